@@ -1,0 +1,10 @@
+pkg/rbt_pkg.sv
+ingress/rbt_ingress.sv
+psfp/rbt_psfp.sv
+frer/rbt_frer.sv
+buffer/rbt_buffer.sv
+sched/rbt_sched.sv
+edit/rbt_edit.sv
+admit/rbt_admit.sv
+regs/rbt_regs.sv
+top/rbt_top.sv

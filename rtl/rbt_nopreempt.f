@@ -1,0 +1,3 @@
+-GFRER_EN=1
+-GPREEMPT_EN=0
+-F rbt_files.f
