@@ -27,6 +27,7 @@ module rbt_admit
     input  logic                                                  i_swap_req,
     input  logic      [PORT_W-1:0]                                i_swap_port,
     output logic                                                  o_swap_ack,
+    output logic      [PORT_W-1:0]                                o_swap_ack_port,
     output logic                                                  o_swap_ok,
     output logic      [NUM_PORTS-1:0]                             o_port_reserved,
     input  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_express_map,
@@ -46,6 +47,7 @@ module rbt_admit
   assign o_sum_port      = '0;
   assign o_sum_bank      = BANK_OPER;
   assign o_swap_ack      = 1'b0;
+  assign o_swap_ack_port = '0;
   assign o_swap_ok       = 1'b0;
   assign o_port_reserved = '0;
   assign o_init_done     = 1'b1;

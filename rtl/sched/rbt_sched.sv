@@ -41,6 +41,7 @@ module rbt_sched
     output logic                                                  o_swap_req,
     output logic      [PORT_W-1:0]                                o_swap_port,
     input  logic                                                  i_swap_ack,
+    input  logic      [PORT_W-1:0]                                i_swap_ack_port,
     input  logic                                                  i_swap_ok,
     input  logic      [NUM_PORTS-1:0]                             i_port_reserved,
 

@@ -127,6 +127,7 @@ module rbt_top
   logic                                                  swap_req;
   logic      [PORT_W-1:0]                                swap_port;
   logic                                                  swap_ack;
+  logic      [PORT_W-1:0]                                swap_ack_port;
   logic                                                  swap_ok;
   logic      [NUM_PORTS-1:0]                             port_reserved;
 
@@ -272,6 +273,7 @@ module rbt_top
       .o_swap_req      (swap_req),
       .o_swap_port     (swap_port),
       .i_swap_ack      (swap_ack),
+      .i_swap_ack_port (swap_ack_port),
       .i_swap_ok       (swap_ok),
       .i_port_reserved (port_reserved),
       .o_init_done     (sched_init_done),
@@ -332,6 +334,7 @@ module rbt_top
       .i_swap_req      (swap_req),
       .i_swap_port     (swap_port),
       .o_swap_ack      (swap_ack),
+      .o_swap_ack_port (swap_ack_port),
       .o_swap_ok       (swap_ok),
       .o_port_reserved (port_reserved),
       .i_express_map   (express_map),

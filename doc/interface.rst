@@ -1,0 +1,892 @@
+..
+   ============================================================================
+   interface.rst : ports, registers and behavior seen outside the bridge
+   ============================================================================
+
+########################################
+Rebab-TSN Interface Specification
+########################################
+
+1 Design
+========
+
+Rebab-TSN is an eight-port time-sensitive Ethernet bridge in one clock domain
+at 480 MHz. Ports 0 and 1 run at 10 Gb/s and ports 2 to 7 at 1 Gb/s. Every
+port attaches to a MAC client over 64-bit AXI4-Stream interfaces. A received
+frame is parsed, identified as a stream, filtered and policed, passed through
+frame replication and elimination, stored once in a shared buffer, queued per
+egress port and traffic class, released by time-aware gates and credit-based
+shapers, rebuilt with the egress tags and sent. Configuration, statistics and
+admission requests use an AXI4-Lite slave.
+
+This document specifies everything that can be observed at the ports and
+registers. It is the reference for the testbench and its transaction-level
+model. Internal structure is described in the Microarchitecture document.
+
+Two parameters select the build.
+
+.. table:: Build parameters
+
+   ==========  =======  =====================================================
+   Parameter   Default  Effect when 0
+   ==========  =======  =====================================================
+   FRER_EN     1        No sequence generation or recovery. Frames keep no
+                        R-TAG at egress. The FRER window answers SLVERR.
+   PREEMPT_EN  1        The preemptable transmit channels stay idle and every
+                        class uses the express channel. o_mm_hold stays low.
+   ==========  =======  =====================================================
+
+2 Ports
+=======
+
+Receive and transmit signals are packed arrays indexed by port. Bit slice
+``[p]`` belongs to port p.
+
+.. table:: Top-level ports of rbt_top
+
+   ====================  ===  =========  ===========================================
+   Signal                Dir  Width      Description
+   ====================  ===  =========  ===========================================
+   i_clk                 in   1          core clock, 480 MHz
+   i_rst_n               in   1          synchronous reset, active low
+   i_time_ns             in   64         network time in ns, valid every cycle
+   i_rx_tvalid           in   8          receive beat valid
+   o_rx_tready           out  8          receive beat accepted
+   i_rx_tdata            in   8 x 64     receive data, first byte in bits 7:0
+   i_rx_tkeep            in   8 x 8      receive byte enables
+   i_rx_tlast            in   8          last beat of a frame
+   i_rx_tuser            in   8          with tlast, the frame is bad
+   o_txe_tvalid          out  8          express transmit beat valid
+   i_txe_tready          in   8          express transmit beat accepted
+   o_txe_tdata           out  8 x 64     express transmit data
+   o_txe_tkeep           out  8 x 8      express transmit byte enables
+   o_txe_tlast           out  8          last beat of a frame
+   o_txe_tuser           out  8          with tlast, abort the frame
+   o_txp_*               out  as txe     preemptable transmit, same set
+   i_txp_tready          in   8          preemptable transmit beat accepted
+   o_mm_hold             out  8          MAC merge hold request
+   o_gate_state          out  8 x 8      operational gate states, bit c = class c
+   i_axil_aw*, w*, b*    --   --         AXI4-Lite write channels, 32-bit data
+   i_axil_ar*, r*        --   --         AXI4-Lite read channels
+   o_irq                 out  1          interrupt, level, active high
+   ====================  ===  =========  ===========================================
+
+The AXI4-Lite signals are awvalid, awready, awaddr[31:0], wvalid, wready,
+wdata[31:0], wstrb[3:0], bvalid, bready, bresp[1:0], arvalid, arready,
+araddr[31:0], rvalid, rready, rdata[31:0] and rresp[1:0]. There are no prot
+signals.
+
+3 Client Interfaces
+===================
+
+3.1 Receive
+-----------
+
+A frame arrives as consecutive beats from DA to the end of the payload,
+without preamble and without FCS. The MAC has already checked the FCS and
+marks a bad frame by asserting tuser with tlast. tdata[7:0] carries the first
+byte of the beat. tkeep is all ones on every beat but the last, and on the
+last beat it has 1 to 8 ones contiguous from bit 0. The MAC may leave gaps
+(tvalid low) between beats of a frame.
+
+The bridge asserts o_rx_tready while it is out of reset and initialized. It
+deasserts it only while the port write FIFO is full, which cannot happen at
+line rate, and never while another frame is dropped. The MAC is expected to
+deliver at most line rate, which is one beat per 6.4 ns at 10 Gb/s and one
+beat per 64 ns at 1 Gb/s, with 20 bytes of preamble and gap between frames.
+
+The following frames are dropped and counted per port. The length is counted
+as received, without FCS.
+
+.. table:: Receive errors
+
+   ==============  ==========================================================
+   Error           Condition
+   ==============  ==========================================================
+   FCS             tuser asserted with tlast
+   Runt            fewer than 60 bytes
+   Oversize        more than 1,518 bytes once the VLAN tag and R-TAG are
+                   removed
+   Malformed       tkeep not all ones before the last beat, or not
+                   contiguous from bit 0, or zero on the last beat
+   ==============  ==========================================================
+
+3.2 Transmit
+------------
+
+Each port has an express channel (o_txe_*) and a preemptable channel
+(o_txp_*). A frame leaves as consecutive beats with no gap in tvalid from the
+first beat to the last, without preamble and without FCS. tkeep follows the
+receive rules. A frame shorter than 60 bytes after editing is padded with zero
+bytes to 60. tuser on the last beat tells the MAC to send the frame with a bad
+FCS (abort). The MAC may hold tready low at any time.
+
+A frame of a class that is express on its egress port (EXPRESS_MAP) leaves on
+the express channel and any other frame on the preemptable channel. The MAC
+merge sublayer interleaves the two. While o_mm_hold[p] is high the sublayer
+must not start or resume preemptable fragments on port p. Without preemption
+every frame leaves on the express channel.
+
+3.3 Reset Contract
+------------------
+
+The MACs share i_rst_n with the bridge. A MAC drops a frame that reset cuts,
+in both directions, so that a cut frame is never spliced onto the next one.
+After reset the receive MAC resumes at the start of a new frame. The bridge
+discards every frame in flight when reset is asserted.
+
+3.4 Time
+--------
+
+i_time_ns is the 802.1AS time in nanoseconds from the time unit. It is
+sampled every cycle and normally advances by about 2.083 ns per cycle. A step
+is declared when the sampled time goes backward, or forward by more than
+TIME_STEP_THRESH ns in one cycle. After a step every gate list restarts as
+described in section 5.5.
+
+4 Frame Processing
+==================
+
+4.1 Parsing
+-----------
+
+A frame may carry one C-VLAN tag (TPID 0x8100) after the SA, and one R-TAG
+(EtherType 0xF1C1, 16 reserved bits, 16-bit sequence number) after the VLAN
+tag or after the SA. Both are removed, so the stored frame is DA, SA,
+EtherType and payload. An untagged frame takes the port default VID and PCP
+from PORT_CFG. A frame whose VLAN tag has VID 0 (priority tagged) takes the
+default VID and keeps its PCP. The traffic class is PCP_MAP[PCP] of the
+ingress port unless a stream gate gives an IPV.
+
+The stored length is the received length less 4 for a VLAN tag and 6 for an
+R-TAG.
+
+4.2 Identification and Forwarding
+---------------------------------
+
+The stream table maps a key to a stream handle (0 to 1,023) and an egress port
+mask. Two kinds of key exist: null-stream (DA, VID) and source (SA, VID). Every
+frame looks up both, and the null-stream entry wins when both match. A frame
+with a match is forwarded to the entry mask. A frame without a match is best
+effort and is forwarded to the default egress mask of its ingress port. The
+ingress port is always removed from the mask. There is no address learning.
+A frame with an empty mask is dropped without a count.
+
+The table has an active bank, used by frames, and a shadow bank, written by
+software. Commands (section 6.3) insert and delete keys in the shadow bank,
+read either bank and flip the banks. A flip makes the shadow bank active for
+every frame whose header completes after the flip. Right after the flip the
+hardware copies the new active bank into the new shadow bank, and commands
+wait for the copy to finish. The table holds at most 1,024 keys per bank. An
+insert may fail with FULL below that number only when both candidate buckets
+and the 16-entry stash are full, which is rare at up to 1,024 keys.
+
+4.3 Filtering and Policing
+--------------------------
+
+A frame with a handle whose stream filter is enabled is counted as matching
+and checked in this order:
+
+1. A blocked filter drops the frame (gate drop counter).
+2. If the filter names a stream gate, the gate state is sampled when the
+   header completes. A closed gate drops the frame (gate drop counter). An open
+   gate entry with an IPV sets the frame class to that IPV.
+3. When the frame ends, a stored length above MAX_SDU (when MAX_SDU is not
+   0) drops it (SDU drop counter) and blocks the filter if BLOCK_OVERSIZE is
+   set.
+4. If the filter names a flow meter, the frame is metered with its stored
+   length. A red frame is dropped (red drop counter). A yellow frame is
+   dropped if DROP_YELLOW is set and otherwise leaves with DEI set.
+5. A frame that passes every check counts as passing.
+
+Frames without a handle, or whose filter is disabled, skip filtering.
+
+The meters follow the MEF 10.3 two-rate three-color algorithm. Buckets are
+updated when a frame ends, from the elapsed core cycles, so a time step has no
+effect on policing. Rates are in units of 2^-20 bytes per cycle. Color-aware
+meters take DEI as the incoming color (1 yellow). With MARK_ALL_RED, the first
+red frame sets the meter RED_STATE, and every later frame is red until
+software clears it. A meter starts with full buckets after reset and after
+any write to its CBS or EBS.
+
+4.4 Replication and Elimination
+-------------------------------
+
+Each handle may select one generation function and one recovery function
+(FRER_SEL). A generation function owns a 16-bit counter. Every frame of the
+handle takes the next number, which wraps from 65,535 to 0, and every egress
+copy carries an R-TAG with it. A frame is numbered when it ends, or when its
+header completes if it is cut through.
+
+A recovery function runs the 802.1CB vector recovery algorithm on frames
+that end complete and good and pass filtering and buffer admission. A frame
+without an R-TAG is counted as tagless and passed. A frame whose number lies
+outside the history window is rogue and discarded. A number seen before in the
+window is discarded. Any other number passes, and a number below the highest
+one seen counts as out of order. The function resets when no frame has passed
+for RESET_TIMEOUT microseconds, or on a write to RCV_CFG. After a reset the
+next frame is taken as it comes (TakeAny). A frame that passed recovery leaves
+without an R-TAG. A frame that arrived with an R-TAG and meets no recovery
+function leaves with the same R-TAG, unless generation renumbers it.
+
+With IN_ORDER set, a passed frame whose number is ahead of the next expected
+number is held until the missing numbers arrive or HOLD_TIMEOUT microseconds
+pass since it was held. Held frames then leave in sequence order, and each
+number given up on counts as lost. A reset of the function releases every
+held frame in order. Frames of a recovery function are never cut through.
+
+4.5 Buffer Admission and Queueing
+---------------------------------
+
+The buffer holds 2,048 cells of 128 bytes and 4,096 queue nodes. A frame uses
+ceil(stored length / 128) cells and one node per egress copy. Each class has
+a reserved pool and a limit in the shared pool, for cells and for nodes. The
+shared pool holds the cells (nodes) not reserved by any class. A frame is
+admitted when its header completes only if its charged class can take a
+maximum-size frame (12 cells) and one node per copy, either from its own
+reserved pool or within its shared limit and the free shared pool. Otherwise
+it is dropped and counted per class. The hold falls back to the cells
+actually used when the frame ends.
+
+A copy is queued at (egress port, frame class) unless it is demoted. A copy
+is demoted to the PORT_BE_CLASS of its egress port when its class is at or
+above the lowest class in RESERVED_CLASSES of that port and its handle is not
+admitted on that port (section 7). PORT_BE_CLASS must lie below that lowest
+class. A frame is charged to the class of its copies. A frame whose copies
+fall in two classes is charged to both, and it is dropped only on the demoted
+ports when only the best-effort class lacks room.
+
+Within a queue, frames leave in the order they were enqueued. A store-and-
+forward frame is enqueued when it ends. A cut-through frame is enqueued when
+its header completes.
+
+4.6 Transmission Selection
+--------------------------
+
+Each channel serves its classes by strict priority, class 7 highest. A class
+is eligible when its queue holds a frame, its gate is open, the guard band
+allows the head frame and, for a credit-shaped class, its credit is not
+negative. The guard band allows a frame only if its transmission, with
+preamble, IFG, inserted tags, padding and FCS, ends no later than the close
+of its gate, counted from the time the frame will start on the wire. While a
+list change is pending, the remaining open time is bounded by the first entry
+of the new list. The head of a cut-through frame is checked at its class
+QMAX_SDU.
+
+Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
+IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
+at SEND_SLOPE while it transmits, is limited to HI_CREDIT and LO_CREDIT, and
+is frozen while the class gate is closed. Without a frame waiting, positive
+credit is reset to 0.
+
+4.7 Cut-Through
+---------------
+
+A frame is cut through when all of these hold when its header completes:
+CUT_THROUGH_EN is set, its class is express on every egress port, the queue
+of its class is empty and the express channel is idle on every egress port,
+every egress port is no faster than the ingress port, and its handle has no
+recovery function. Its first beat leaves within 48 cycles of its first beat
+in when it comes from a 10 Gb/s port and no other cut-through frame competes.
+If the frame then fails at its end (receive error, SDU, meter), every copy
+ends with tuser set and is counted as aborted. A copy also ends with tuser
+as soon as it has sent QMAX_SDU bytes of its class without reaching its end,
+so an oversize cut-through frame never overruns its gate.
+
+4.8 Editing
+-----------
+
+Each copy is rebuilt as DA, SA, a VLAN tag, an R-TAG, then EtherType and
+payload. The VLAN tag is present unless the frame VID equals UNTAG_VID of the
+egress port and UNTAG_EN is set. Its PCP is CLASS_PCP_MAP[class] of the
+egress port, its DEI is the frame DEI, and its VID is the frame VID. The
+R-TAG is present when the copy carries a sequence number (section 4.4), with
+the reserved field 0.
+
+4.9 Ordering
+------------
+
+Frames of one stream from one ingress port to one egress port leave in the
+order they arrived, as long as the stream stays in one class and its
+admission on that port does not change. A frame that takes another class
+(IPV change, demotion change) may pass or be passed by earlier frames of its
+stream.
+
+5 Time-Aware Gates
+==================
+
+5.1 Gate Control Lists
+----------------------
+
+Each port has a gate control list of up to 128 entries in an admin bank and
+an oper bank. An entry holds eight gate states (bit c for class c, 1 open),
+an operation and a time interval in ns. The operations are SetGateStates (0),
+SetAndHoldMAC (1) and SetAndReleaseMAC (2). With GATE_ENABLE clear every
+gate of the port is open and no list runs.
+
+The oper list runs cycles of OPER_CYCLE_TIME ns starting at its base time.
+Entry i starts at the sum of the intervals of entries before it. The last
+entry is cut short at the cycle end, and if the intervals end before the
+cycle end the last entry state holds until then. o_gate_state[p] shows the
+gate states of the current entry. It changes in the first or second cycle
+whose sampled time is at or after the edge.
+
+o_mm_hold[p] rises at the start of a SetAndHoldMAC entry and falls at the
+start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged.
+
+5.2 List Change
+---------------
+
+Software writes the admin list and parameters and then sets CONFIG_CHANGE.
+The request passes through the admission queue (section 7.6). If approved,
+the change becomes pending. The change time is ADMIN_BASE_TIME if that lies
+in the future, and otherwise ADMIN_BASE_TIME plus the smallest whole number of
+ADMIN_CYCLE_TIME that is not in the past. At the change time the admin list
+becomes the oper list. While the change is pending the admin registers and
+entries are frozen and a write to them answers SLVERR. If no oper list runs,
+the gates hold ADMIN_GATE_STATES until the change time.
+
+If the oper cycle that contains the change time would end less than
+ADMIN_CYCLE_EXT ns after it, that cycle is extended to the change time.
+Otherwise the current cycle is cut short at the change time.
+
+5.3 Stream Gates
+----------------
+
+The 64 stream gates follow the same rules with 16 entries per list. An entry
+holds the gate state (open or closed), an optional IPV and an interval.
+Stream gate changes do not pass through admission.
+
+5.4 List Analysis
+-----------------
+
+When a list is committed (CONFIG_CHANGE approved), its summaries per class
+are readable in the analysis registers. CLOSED_MAX is the longest run in
+which the class gate is closed, plus the guard band for the class QMAX_SDU at
+the port rate. OPEN_MIN is the shortest open run. LEAD_CLOSED and
+TRAIL_CLOSED are the closed runs at the start and end of the cycle. Runs
+wrap from the end of the cycle to its start. All values are in ns.
+
+5.5 Time Steps
+--------------
+
+After a step every running list restarts. It finds its position in the cycle
+from the new time, which takes a few hundred cycles, and then continues from
+the entry that holds that position. A restarting port list keeps every gate
+of the port closed. A restarting stream gate keeps its state. A pending
+change keeps its change time.
+
+6 Registers
+===========
+
+6.1 Access
+----------
+
+Every register is 32 bits wide at a word-aligned address. Bits 19:16 of the
+address select a window, one per unit. Writes must have all four strobes set.
+The following cases answer SLVERR and change nothing: an address outside
+every register, a write to a read-only register, a write with partial
+strobes, a write to a frozen register and the cases named with each
+register. A read of a write-only register returns 0. Reserved bits read 0
+and are ignored on writes.
+
+An access can take many cycles, because table accesses wait for the
+datapath. The bridge serves one access at a time. When a write and a read are
+both waiting, the write is served first. No transfer is accepted while the
+bridge is in reset or initializing.
+
+A 64-bit counter is read low word first. Reading the low word latches the high
+word, which the next read of the high word returns. Counters wrap. Counters
+count from reset and are not cleared by software.
+
+.. table:: Register windows
+
+   ========  =======  ===================================================
+   Base      Window   Contents
+   ========  =======  ===================================================
+   0x00000   GLOBAL   identification, status, interrupts
+   0x10000   INGRESS  port receive settings, stream table, receive counters
+   0x20000   PSFP     stream filters, flow meters, stream gates
+   0x30000   FRER     selection, generation, recovery
+   0x40000   BUFFER   class limits, demotion, occupancy
+   0x50000   SCHED    gate control lists, shapers, class maps, time
+   0x60000   EDIT     egress tagging, transmit counters
+   0x70000   ADMIT    admission requests, results, bounds
+   ========  =======  ===================================================
+
+In the tables below, RW is read-write, RO read-only, WO write-only and W1C
+write one to clear. Offsets are from the window base.
+
+6.2 Global
+----------
+
+.. table:: Global registers
+
+   =======  ==========  ====  ==========  ==========================================
+   Offset   Name        Type  Reset       Fields
+   =======  ==========  ====  ==========  ==========================================
+   0x0000   ID          RO    0x5254534E  block identifier
+   0x0004   VERSION     RO    0x00010000  [31:16] major, [15:0] minor
+   0x0008   BUILD       RO    --          [0] FRER_EN, [1] PREEMPT_EN
+   0x000C   STATUS      RO    --          [0] INIT_DONE
+   0x0010   IRQ_STATUS  W1C   0           [0] TABLE, [1] SGATE, [2] FRER,
+                                          [3] SWAP, [4] ADMIT
+   0x0014   IRQ_ENABLE  RW    0           same bits
+   0x0018   SCRATCH     RW    0           free for software
+   =======  ==========  ====  ==========  ==========================================
+
+An IRQ_STATUS bit is set by its event: TABLE when a stream table command
+completes, SGATE when a stream gate list change happens, FRER when a
+recovery function resets by timeout, SWAP when a port list change happens or
+is refused, ADMIT when an admission result is written. o_irq is high while
+any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+6.3 Ingress
+-----------
+
+Port p settings and counters start at 0x0000 + p x 0x40.
+
+.. table:: Ingress port registers
+
+   ======  =============  ====  =========  ==========================================
+   Offset  Name           Type  Reset      Fields
+   ======  =============  ====  =========  ==========================================
+   0x00    PORT_CFG       RW    0xFF0001   [11:0] default VID, [14:12] default PCP,
+                                           [23:16] default egress mask
+   0x04    PCP_MAP        RW    0xFAC688   [3n+2:3n] class of PCP n
+   0x08    RX_FRAMES_LO   RO    0          good frames received, 64-bit
+   0x0C    RX_FRAMES_HI   RO    0
+   0x10    RX_OCTETS_LO   RO    0          bytes of good frames as received, 64-bit
+   0x14    RX_OCTETS_HI   RO    0
+   0x18    RX_ERR_FCS     RO    0          frames with tuser
+   0x1C    RX_ERR_RUNT    RO    0          runts
+   0x20    RX_ERR_OVER    RO    0          oversize frames
+   0x24    RX_ERR_KEEP    RO    0          malformed tkeep
+   0x28    RX_DROP_ROOM   RO    0          frames refused by the buffer
+   ======  =============  ====  =========  ==========================================
+
+A good frame is one without a receive error. The PCP_MAP reset value maps
+PCP n to class n.
+
+The stream table registers start at 0x1000. The 48-bit MAC address is
+written with its first byte on the wire in bits 47:40.
+
+.. table:: Stream table registers
+
+   ======  ===========  ====  =====  ==============================================
+   Offset  Name         Type  Reset  Fields
+   ======  ===========  ====  =====  ==============================================
+   0x1000  KEY_LO       RW    0      MAC address bits 31:0
+   0x1004  KEY_HI       RW    0      [15:0] MAC bits 47:32, [27:16] VID,
+                                     [31] kind (0 null-stream DA, 1 source SA)
+   0x1008  ENTRY        RW    0      [9:0] handle, [23:16] egress mask
+   0x100C  CMD          WO    --     1 INSERT, 2 DELETE, 3 READ_SHADOW,
+                                     4 READ_ACTIVE, 5 FLIP
+   0x1010  CMD_STATUS   RO    0      [0] busy copying, [7:4] result of the last
+                                     command: 0 OK, 1 FULL, 2 NOT_FOUND,
+                                     3 REFUSED
+   0x1014  COUNT        RO    0      [10:0] keys in the active bank,
+                                     [26:16] keys in the shadow bank
+   ======  ===========  ====  =====  ==============================================
+
+A CMD write completes (its write response returns) when the command is done.
+INSERT writes KEY and ENTRY into the shadow bank, replacing the entry of an
+existing key. DELETE removes the key from the shadow bank. READ_SHADOW and
+READ_ACTIVE look the key up and load ENTRY, or set NOT_FOUND and leave ENTRY
+unchanged. FLIP swaps the banks and starts the copy. A command written while
+the copy runs waits for it. INSERT, DELETE and FLIP written while an
+admission request with the flip flag is queued or committing answer SLVERR
+with result REFUSED. Any other CMD value answers SLVERR.
+
+6.4 PSFP
+--------
+
+Stream filter f (0 to 1,023) starts at 0x0000 + f x 0x20.
+
+.. table:: Stream filter registers
+
+   ======  ==========  ====  =====  ===============================================
+   Offset  Name        Type  Reset  Fields
+   ======  ==========  ====  =====  ===============================================
+   0x00    FILTER_CFG  RW    0      [0] enable, [1] gate used, [7:2] gate,
+                                    [8] meter used, [16:9] meter,
+                                    [17] BLOCK_OVERSIZE, [18] blocked (write 0
+                                    clears, write 1 is ignored)
+   0x04    MAX_SDU     RW    0      [10:0] bytes, 0 for no check
+   0x08    MATCHING    RO    0      frames matching
+   0x0C    PASSING     RO    0      frames passing
+   0x10    GATE_DROP   RO    0      frames dropped by gate or blocked filter
+   0x14    SDU_DROP    RO    0      frames dropped by SDU
+   0x18    RED_DROP    RO    0      frames dropped by the meter
+   ======  ==========  ====  =====  ===============================================
+
+Flow meter m (0 to 255) starts at 0x8000 + m x 0x20.
+
+.. table:: Flow meter registers
+
+   ======  =========  ====  =====  ================================================
+   Offset  Name       Type  Reset  Fields
+   ======  =========  ====  =====  ================================================
+   0x00    CIR        RW    0      committed rate, 2^-20 bytes per cycle
+   0x04    CBS        RW    0      [23:0] committed burst, bytes
+   0x08    EIR        RW    0      excess rate, 2^-20 bytes per cycle
+   0x0C    EBS        RW    0      [23:0] excess burst, bytes
+   0x10    METER_CFG  RW    0      [0] coupling, [1] color aware,
+                                   [2] DROP_YELLOW, [3] MARK_ALL_RED,
+                                   [4] RED_STATE (write 0 clears)
+   ======  =========  ====  =====  ================================================
+
+Stream gate g (0 to 63) starts at 0xC000 + g x 0x100.
+
+.. table:: Stream gate registers
+
+   ======  ================  ====  =====  ==========================================
+   Offset  Name              Type  Reset  Fields
+   ======  ================  ====  =====  ==========================================
+   0x00    SG_CTRL           RW    0x4    [0] enable, [1] CONFIG_CHANGE (reads 0),
+                                          [2] admin gate state, [6:3] admin IPV
+                                          ([6] valid, [5:3] value)
+   0x04    SG_BASE_LO        RW    0      admin base time, ns, bits 31:0
+   0x08    SG_BASE_HI        RW    0      bits 63:32
+   0x0C    SG_CYCLE          RW    0      admin cycle time, ns
+   0x10    SG_CYCLE_EXT      RW    0      admin cycle extension, ns
+   0x14    SG_LEN            RW    0      [4:0] admin list length, 1 to 16
+   0x18    SG_STATUS         RO    0      [0] pending, [1] restarting,
+                                          [2] oper gate state, [6:3] oper IPV,
+                                          [11:8] oper entry
+   0x1C    SG_OPER_CYCLE     RO    0      oper cycle time, ns
+   0x20    SG_CHANGE_LO      RO    0      pending change time, bits 31:0
+   0x24    SG_CHANGE_HI      RO    0      bits 63:32
+   0x40    SG_ADMIN[i]       RW    0      entry i at 0x40 + 4i: [0] open,
+                                          [4:1] IPV ([4] valid), [31:8] interval ns
+   0x80    SG_OPER[i]        RO    0      entry i at 0x80 + 4i, same fields
+   ======  ================  ====  =====  ==========================================
+
+A disabled stream gate is open with no IPV.
+
+6.5 FRER
+--------
+
+.. table:: FRER registers
+
+   ===================  ==========  ====  =====  =====================================
+   Offset               Name        Type  Reset  Fields
+   ===================  ==========  ====  =====  =====================================
+   0x0000 + 4h          FRER_SEL    RW    0      handle h: [7:0] generation function,
+                                                 [8] generation used, [23:16] recovery
+                                                 function, [24] recovery used
+   0x1000 + 4n          GEN_SEQ     RW    0      function n: [15:0] next number
+   0x4000 + 0x40n       RCV_CFG     RW    0x2    function n: [5:0] history length
+                                                 2 to 32, [8] IN_ORDER
+   0x4004 + 0x40n       RCV_RESET   RW    0      [15:0] RESET_TIMEOUT, microseconds,
+                                                 0 for none
+   0x4008 + 0x40n       RCV_HOLD    RW    0      [15:0] HOLD_TIMEOUT, microseconds
+   0x400C + 0x40n       RCV_STATUS  RO    0      [15:0] highest number passed,
+                                                 [16] TakeAny, [29:24] frames held
+   0x4010 + 0x40n       PASSED      RO    0      counters, 32-bit
+   0x4014 + 0x40n       DISCARDED   RO    0
+   0x4018 + 0x40n       OUT_OF_ORD  RO    0
+   0x401C + 0x40n       ROGUE       RO    0
+   0x4020 + 0x40n       LOST        RO    0
+   0x4024 + 0x40n       TAGLESS     RO    0
+   0x4028 + 0x40n       RESETS      RO    0
+   ===================  ==========  ====  =====  =====================================
+
+A write to RCV_CFG resets the function. A history length outside 2 to 32
+answers SLVERR.
+
+6.6 Buffer
+----------
+
+.. table:: Buffer registers
+
+   ==================  ================  ====  =======  ================================
+   Offset              Name              Type  Reset    Fields
+   ==================  ================  ====  =======  ================================
+   0x0000 + 0x10c      CELL_RESERVED     RW    0        class c: [11:0] reserved cells
+   0x0004 + 0x10c      CELL_SHARED_MAX   RW    2048     [11:0] shared cells the class
+                                                        may hold
+   0x0008 + 0x10c      NODE_RESERVED     RW    0        [12:0] reserved nodes
+   0x000C + 0x10c      NODE_SHARED_MAX   RW    4096     [12:0] shared nodes
+   0x0100 + 0x10p      PORT_BE_CLASS     RW    0        port p: [2:0] best-effort class
+   0x0104 + 0x10p      RESERVED_CLASSES  RW    0        [7:0] classes with reservations
+   0x0200              BUF_CTRL          RW    0x1      [0] CUT_THROUGH_EN
+   0x0204              FREE_CELLS        RO    2048     [11:0] cells free
+   0x0208              FREE_NODES        RO    4096     [12:0] nodes free
+   0x0300 + 0x10c      CELLS_USED        RO    0        class c: cells held
+   0x0304 + 0x10c      NODES_USED        RO    0        nodes held
+   0x0308 + 0x10c      CLASS_DROPS       RO    0        frames refused, 32-bit
+   0x0400 + 4q         QUEUE_DEPTH       RO    0        queue q = 8 x port + class:
+                                                        [12:0] frames waiting
+   ==================  ================  ====  =======  ================================
+
+A write that would make the reserved cells of all classes exceed 2,048, or
+the reserved nodes exceed 4,096, answers SLVERR. A write to PORT_BE_CLASS or
+RESERVED_CLASSES while the port holds admitted reservations answers SLVERR.
+When the bridge is idle, FREE_CELLS reads 2,048 and FREE_NODES 4,096.
+
+6.7 Scheduler
+-------------
+
+Port p registers start at 0x0000 + p x 0x1000.
+
+.. table:: Port list registers
+
+   ======  ===============  ====  ==========  ========================================
+   Offset  Name             Type  Reset       Fields
+   ======  ===============  ====  ==========  ========================================
+   0x000   PORT_CTRL        RW    0xFF00      [0] GATE_ENABLE, [1] CONFIG_CHANGE
+                                              (reads 0), [15:8] ADMIN_GATE_STATES
+   0x004   ADMIN_BASE_LO    RW    0           admin base time, ns, bits 31:0
+   0x008   ADMIN_BASE_HI    RW    0           bits 63:32
+   0x00C   ADMIN_CYCLE      RW    0           admin cycle time, ns
+   0x010   ADMIN_CYCLE_EXT  RW    0           admin cycle extension, ns
+   0x014   ADMIN_LEN        RW    0           [7:0] admin list length, 1 to 128
+   0x018   LIST_STATUS      RO    0xFF00      [0] pending, [1] restarting,
+                                              [2] last change refused,
+                                              [15:8] oper gate states,
+                                              [22:16] oper entry, [24] oper list
+                                              running
+   0x01C   OPER_CYCLE       RO    0           oper cycle time, ns
+   0x020   OPER_CYCLE_EXT   RO    0           oper cycle extension, ns
+   0x024   OPER_BASE_LO     RO    0           oper base time, bits 31:0
+   0x028   OPER_BASE_HI     RO    0           bits 63:32
+   0x02C   OPER_LEN         RO    0           [7:0] oper list length
+   0x030   CHANGE_LO        RO    0           pending change time, bits 31:0
+   0x034   CHANGE_HI        RO    0           bits 63:32
+   0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
+   0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes
+   0x080   CBS0_CFG         RW    0           [2:0] class, [8] enable
+   0x084   CBS0_IDLE        RW    0           idle slope, 2^-12 bits per cycle
+   0x088   CBS0_SEND        RW    0           send slope, 2^-12 bits per cycle
+   0x08C   CBS0_HI          RW    0           hiCredit, 2^-12 bits, signed
+   0x090   CBS0_LO          RW    0           loCredit, 2^-12 bits, signed
+   0x0A0   CBS1_*           RW    0           second shaper, same layout
+   0x100   OPER_SUM         RO    0           class c at 0x100 + 0x10c: +0 CLOSED_MAX,
+                                              +4 OPEN_MIN, +8 LEAD_CLOSED,
+                                              +C TRAIL_CLOSED, ns
+   0x200   ADMIN_SUM        RO    0           the same for the admin list
+   0x800   ADMIN_ENTRY[i]   RW    0           entry i at 0x800 + 8i: +0 [7:0] gate
+                                              states, [9:8] operation;
+                                              +4 interval ns
+   0xC00   OPER_ENTRY[i]    RO    0           entry i at 0xC00 + 8i, same fields
+   ======  ===============  ====  ==========  ========================================
+
+The global scheduler registers start at 0x8000.
+
+.. table:: Scheduler global registers
+
+   ======  ================  ====  =====  ==========================================
+   Offset  Name              Type  Reset  Fields
+   ======  ================  ====  =====  ==========================================
+   0x8000  TIME_STEP_THRESH  RW    1000   ns
+   0x8004  TIME_LO           RO    --     sampled time, bits 31:0
+   0x8008  TIME_HI           RO    --     bits 63:32 (latched by TIME_LO)
+   0x800C  STEP_COUNT        RO    0      steps declared
+   ======  ================  ====  =====  ==========================================
+
+Writing CONFIG_CHANGE with an admin cycle time of 0, an admin length of 0 or
+above 128, or while a change is pending, answers SLVERR. A write to the CBS
+settings of a class while the port holds admitted reservations answers
+SLVERR. The CBS slopes are given per core cycle, so for a rate R in bit/s the
+idle slope is R x 2^12 / 480e6.
+
+6.8 Editor
+----------
+
+Port p registers start at 0x0000 + p x 0x40.
+
+.. table:: Editor registers
+
+   ======  ==============  ====  ========  ==========================================
+   Offset  Name            Type  Reset     Fields
+   ======  ==============  ====  ========  ==========================================
+   0x00    UNTAG           RW    0x10001   [11:0] UNTAG_VID, [16] UNTAG_EN
+   0x04    CLASS_PCP_MAP   RW    0xFAC688  [3c+2:3c] PCP of class c
+   0x08    TX_FRAMES_LO    RO    0         frames sent without abort, 64-bit
+   0x0C    TX_FRAMES_HI    RO    0
+   0x10    TX_OCTETS_LO    RO    0         bytes of those frames as sent, 64-bit
+   0x14    TX_OCTETS_HI    RO    0
+   0x18    TX_ABORTS       RO    0         frames ended with tuser
+   ======  ==============  ====  ========  ==========================================
+
+Transmit counters cover both channels of the port.
+
+6.9 Admission
+-------------
+
+.. table:: Admission registers
+
+   ==============  ==============  ====  =====  ===========================================
+   Offset          Name            Type  Reset  Fields
+   ==============  ==============  ====  =====  ===========================================
+   0x000           REQ_HANDLE      RW    0      [9:0] stream handle
+   0x004           REQ_CTRL        RW    0      [2:0] port, [6:4] class, [8] remove,
+                                                [9] flip the stream table on accept
+   0x008           REQ_MAX_FRAME   RW    0      [10:0] largest frame as sent, bytes,
+                                                without FCS
+   0x00C           REQ_FPI         RW    0      [15:0] frames per cycle of the port list
+   0x010           REQ_ACC_LAT     RW    0      accumulated latency, 0.1 ns
+   0x014           REQ_BUDGET      RW    0      latency budget, 0.1 ns
+   0x018           REQ_PUSH        WO    --     any value queues the request
+   0x020           RES_STATUS      RO    0      [0] valid, [1] accepted, [7:4] reason,
+                                                [9:8] kind (0 add, 1 remove, 2 list
+                                                change), [22:12] handle or port,
+                                                [27:24] requests queued
+   0x024           RES_BOUND_OPER  RO    0      bound under the oper list, 0.1 ns
+   0x028           RES_BOUND_ADMIN RO    0      bound under the pending list, 0.1 ns
+   0x02C           RES_POP         WO    --     any value removes the oldest result
+   0x030           BRIDGE_DELAY    RO    10000  fixed bridge delay, 0.1 ns
+   0x100 + 4p      RESIDUE         RW    143    port p: [10:0] non-preemptable residue,
+                                                bytes
+   0x200 + 4(8p+c) BOUND           RO    --     current bound of port p, class c,
+                                                0.1 ns, 0xFFFFFFFF when infinite
+   0x400 + 4(8p+c) HEADROOM        RO    --     least headroom of port p, class c,
+                                                0xFFFFFFFF when none
+   0x600 + 4h      ADMITTED        RO    0      handle h: [7:0] admitted ports
+   ==============  ==============  ====  =====  ===========================================
+
+REQ_PUSH answers SLVERR when four requests are already queued. The result
+FIFO holds eight results. A request is not taken from the queue while the
+result FIFO is full. RES_STATUS shows the oldest result.
+
+.. table:: Admission reasons
+
+   ======  ===============  =======================================================
+   Reason  Name             Meaning
+   ======  ===============  =======================================================
+   0       OK               accepted
+   1       BUDGET           the new stream does not fit its own budget
+   2       BREAKS           an admitted stream would exceed its budget
+   3       SHAPED           the class is credit-shaped or below a shaped class
+   4       DUPLICATE        the handle is already admitted on the port, or its
+                            parameters differ from its reservations elsewhere
+   5       UNKNOWN          removal of a reservation that does not exist
+   6       CYCLE            list change to another cycle time while the port
+                            holds reservations
+   7       INFINITE         the shortest open window cannot carry the traffic
+   8       BAD_REQUEST      class at or below PORT_BE_CLASS or outside
+                            RESERVED_CLASSES, or zero frames
+   ======  ===============  =======================================================
+
+7 Admission Arithmetic
+======================
+
+7.1 Units and Rates
+-------------------
+
+Latencies are integers in units of 0.1 ns. One byte takes r = 8 units at
+10 Gb/s and r = 80 units at 1 Gb/s. The wire time of a frame of n bytes
+(without FCS) is W(n) = (max(n, 60) + 24) x r, counting preamble, FCS and IFG.
+List times in ns are multiplied by 10.
+
+The latency of a frame is measured from the acceptance of its last beat at
+ingress to the acceptance of its last beat at egress.
+
+7.2 Bound
+---------
+
+For port p and class c the bound is the sum of four terms.
+
+.. table:: Bound terms
+
+   ======  ===================================================================
+   Term    Value
+   ======  ===================================================================
+   Burst   the sum of FPI x W(MAX_FRAME) over reservations on p at class c
+           or above, the request included when it is an add
+   Block   W(QMAX_SDU[k] + 10) for the largest such value over classes k
+           below c, or 0 for class 0. When c is express on p and PREEMPT_EN
+           is set, W(RESIDUE) plus the same maximum taken over express
+           classes below c only.
+   Gate    10 x CLOSED_MAX[c] plus Block when CLOSED_MAX[c] is not 0, else 0
+   Delay   BRIDGE_DELAY
+   ======  ===================================================================
+
+The extra Block in Gate covers a lower-class frame that starts just before
+the gate opens after the closed run, in addition to the one counted in Block.
+When GATE_ENABLE is clear on the port, CLOSED_MAX is 0 and OPEN_MIN is
+unbounded. The bound is infinite when 10 x OPEN_MIN[c] < Burst + Block.
+
+7.3 Pending List
+----------------
+
+While a list change is pending, the bound is also computed under the admin
+list. Its Gate term uses the larger of the admin CLOSED_MAX[c] and the
+junction J = 10 x (oper TRAIL_CLOSED[c] + oper CYCLE_EXT + admin
+LEAD_CLOSED[c]) plus the guard band of the class. Under the junction, Burst
+counts k bursts, where k = 2 when J is at most 10 x cycle time, and 3
+otherwise. The bound reported for the pending list is the larger of the two.
+
+7.4 Checks
+----------
+
+An add request for handle h, port p and class c is accepted only when all of
+these hold, under the oper list and, when a change is pending, under the
+admin list:
+
+1. c is in RESERVED_CLASSES of p and above PORT_BE_CLASS, FPI is not 0,
+   and no credit-shaped class of p is at or above c.
+2. h holds no reservation on p, and any reservation of h on other ports has
+   the same class, MAX_FRAME, FPI, ACC_LAT and BUDGET.
+3. ACC_LAT + bound(p, c) is at most BUDGET, and the bound is finite.
+4. For every class k at or below c with reservations on p, bound(p, k)
+   with the request included is at most HEADROOM[p][k].
+
+An accepted add sets h in ADMITTED for p, updates the sums and the least
+headroom (BUDGET - ACC_LAT), and flips the stream table if asked, all at one
+cycle as seen by frames. A remove request subtracts the burst of h on p.
+
+7.5 List Change Check
+---------------------
+
+A CONFIG_CHANGE of port p enters the same queue. It is accepted when the
+port holds no reservations. Otherwise it is refused with CYCLE if the admin
+cycle time differs from the oper one, and with BREAKS if any class k with
+reservations would have bound(p, k) above HEADROOM[p][k] under the admin
+list with its junction. A refused change leaves nothing pending and sets
+LIST_STATUS bit 2.
+
+7.6 Order
+---------
+
+Requests and list changes are handled one at a time in the order they were
+queued, each with the state left by the one before. A request arriving while
+another commit on the same port is in progress is therefore checked against
+the state after that commit. A refused request with the flip flag restores
+the shadow stream table from the active bank.
+
+8 Reset and Initialization
+==========================
+
+i_rst_n is synchronous. While it is low, and during initialization after it,
+no port accepts a transfer: o_rx_tready, o_axil_awready, o_axil_wready and
+o_axil_arready are low, and every transmit tvalid, o_mm_hold and o_irq are
+low. o_gate_state reads all open. Reset discards frames in flight, resets
+every register to its reset value and every counter to 0, and empties every
+queue, list bank and table. Initialization clears the valid bits held in
+RAMs and takes at most 2,048 cycles, after which STATUS.INIT_DONE is set and
+receive and register transfers are accepted. An access presented in the
+first cycle after initialization is served normally.
+
+9 Limits
+========
+
+The numbers below are limits of this specification.
+
+.. table:: Limits
+
+   ==================================  ===============
+   Item                                Limit
+   ==================================  ===============
+   stream keys per bank                1,024
+   stored frame                        60 to 1,518 bytes
+   buffer cells, queue nodes           2,048, 4,096
+   port list entries, stream gate      128, 16
+   entries
+   recovery history                    2 to 32
+   admission requests queued           4
+   admission results held              8
+   express first-beat latency from a   48 cycles
+   10 Gb/s port on an idle egress
+   ==================================  ===============

@@ -1,0 +1,147 @@
+..
+   ============================================================================
+   microarchitecture.rst : units and the contracts between them
+   ============================================================================
+
+########################################
+Rebab-TSN Microarchitecture
+########################################
+
+1 Units
+=======
+
+The bridge is built from eight units joined in rbt_top. Shared widths and
+formats are defined in rbt_pkg.
+
+.. table:: Units
+
+   ===========  ==============================================================
+   Unit         Job
+   ===========  ==============================================================
+   rbt_ingress  port parsers, tag removal, 64 to 128-bit packing, stream
+                table, event entry arbiter, receive counters
+   rbt_psfp     stream filters, stream gates, flow meters, filter counters
+   rbt_buffer   write FIFOs, cell store, free list, descriptors, admission,
+                queues and head cache, egress readers
+   rbt_frer     sequence generation, vector recovery, in-order release
+   rbt_sched    time base, port gate lists, list analyzer, guard band,
+                shapers, transmission selection
+   rbt_edit     header rebuild, 128 to 64-bit conversion, transmit counters
+   rbt_admit    admission queue, bound arithmetic, reservation table
+   rbt_regs     AXI4-Lite slave, window decode, global registers, interrupt
+   ===========  ==============================================================
+
+2 Frame Path
+============
+
+2.1 Receive Words
+-----------------
+
+Each parser removes the tags of its frame, packs the stored bytes into
+128-bit words from byte 0 and pushes them into the write FIFO of its port in
+rbt_buffer (wr_word_t). A word is pushed only while i_wr_ready is high, and
+the parser stalls its receive port otherwise. Every frame that pushes a word
+produces exactly one START event and then exactly one END event, and the
+words and events of a port stay in frame order. A frame that ends before its
+header is complete (a runt) produces START and END together, with the END
+marked DROP_RX_ERR.
+
+2.2 Event Pipeline
+------------------
+
+Events pass ingress, rbt_psfp, the admission stage of rbt_buffer, rbt_frer
+and the enqueue stage of rbt_buffer. Each stage has a fixed latency and takes
+one event per cycle with no backpressure. The entry arbiter in rbt_ingress
+serves START events of express frames first. The events of one port keep
+their order.
+
+An END event repeats every START field of its frame, so a stage that acts
+only on END needs no per-port state of earlier stages. A stage that drops a
+frame at START records it per port and marks the END of that frame with the
+same drop code. A class change by an IPV at START is carried onto the END in
+the same way.
+
+.. table:: Event fields written per stage
+
+   ===============  ==================================  =====================================
+   Stage            START                               END
+   ===============  ==================================  =====================================
+   rbt_ingress      port, hit, handle, mask, vid, pcp,  the START fields, length, drop =
+                    dei, tclass, rtag, seq_in           DROP_RX_ERR on a receive error
+   rbt_psfp         drop = DROP_FILTER, tclass by IPV   drop = DROP_SDU or DROP_RED, dei for
+                                                        yellow
+   buffer admit     drop = DROP_NOROOM, frame, cut      frame, cut
+   rbt_frer         seq_valid, seq for a cut frame      seq_valid, seq, drop = DROP_FRER,
+                                                        held
+   buffer enqueue   enqueue a cut frame                 enqueue, free, finish or abort
+   ===============  ==================================  =====================================
+
+rbt_frer also emits EVT_RELEASE events for held frames, carrying only the
+frame field. The enqueue stage reads the descriptor written at the END of
+that frame and enqueues it. rbt_frer never emits two events in one cycle.
+
+2.3 Buffer Admission
+--------------------
+
+On START the admission stage issues o_sel_valid and o_sel_handle. One cycle
+later rbt_frer answers whether the handle has a recovery function and
+rbt_admit answers the ports on which it is admitted. The stage then decides
+demotion, checks the class limits, allocates the first cell, which is the
+frame identifier, and decides cut-through from i_express_map, i_chan_idle and
+the queue state.
+
+2.4 Queues and Readers
+----------------------
+
+The head cache gives rbt_sched one head_t per queue (8 x port + class). The
+scheduler dequeues by pulsing i_deq_valid[ch] with a class while
+o_rd_busy[ch] is low and the head of that queue is valid. From the next cycle
+the head is invalid until the following frame is loaded, and o_rd_busy[ch]
+is high until the reader has fetched the last line of the frame. Channel ch
+below 8 is the express channel of port ch, and channel ch from 8 up is the
+preemptable channel of port ch - 8. Only one channel dequeues a given queue in
+a cycle.
+
+A reader passes rd_word_t words to rbt_edit, the first with the descriptor
+and the last with the byte count and the abort flag. A store-and-forward
+frame is delivered at least as fast as its egress rate once started. A
+cut-through reader never passes the progress published by the writer of its
+frame and keeps a lead of at least 21 cycles of data. It ends its copy with
+abort once it has passed the class QMAX_SDU without reaching the end.
+
+rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
+the MAC. o_chan_idle[ch] is high while the channel has no frame dequeued,
+read or in transmission.
+
+3 Control Path
+==============
+
+3.1 Register Bus
+----------------
+
+rbt_regs decodes address bits 19:16 into a window and drives cfg_req_t of
+that unit with the byte offset in the window. The request is held until the
+unit answers with a one-cycle ready, with err for SLVERR. A unit answers
+every request, including unmapped offsets. Datapath accesses to a RAM come
+first, so a unit may delay ready for as long as its datapath needs the port.
+A unit does not answer before its initialization sweep is done.
+
+3.2 Admission Links
+-------------------
+
+rbt_admit reads list summaries by raising o_sum_req with a port and a bank.
+rbt_sched returns the summaries of all classes one cycle later and holds them
+until the next request. A CONFIG_CHANGE write makes rbt_sched pulse
+o_swap_req with the port and freeze that admin list. rbt_admit answers in
+queue order with o_swap_ack, the port and o_swap_ok. o_port_reserved marks
+ports with reservations, on which rbt_sched refuses shaper changes.
+
+rbt_admit pulses o_flip only while i_table_busy is low. o_flip_pending is
+high from the push of a request with the flip flag until it is committed or
+refused, and rbt_ingress refuses shadow writes during that time.
+
+3.3 Interrupt Events
+--------------------
+
+Each unit pulses its interrupt event for one cycle. rbt_regs sets the
+matching IRQ_STATUS bit.
