@@ -462,7 +462,6 @@ Port p settings and counters start at 0x0000 + p x 0x40.
    0x1C    RX_ERR_RUNT    RO    0          runts
    0x20    RX_ERR_OVER    RO    0          oversize frames
    0x24    RX_ERR_KEEP    RO    0          malformed tkeep
-   0x28    RX_DROP_ROOM   RO    0          frames refused by the buffer
    ======  =============  ====  =========  ==========================================
 
 A good frame is one without a receive error. The PCP_MAP reset value maps

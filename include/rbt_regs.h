@@ -57,7 +57,6 @@
 #define RBT_IN_RX_ERR_RUNT(p)   (RBT_IN_PORT(p) + 0x1Cu)
 #define RBT_IN_RX_ERR_OVER(p)   (RBT_IN_PORT(p) + 0x20u)
 #define RBT_IN_RX_ERR_KEEP(p)   (RBT_IN_PORT(p) + 0x24u)
-#define RBT_IN_RX_DROP_ROOM(p)  (RBT_IN_PORT(p) + 0x28u)
 
 #define RBT_PORT_CFG(vid, pcp, mask) \
   (((uint32_t)(vid) & 0xFFFu) | (((uint32_t)(pcp) & 7u) << 12) | (((uint32_t)(mask) & 0xFFu) << 16))
