@@ -362,10 +362,11 @@ Stream gate changes do not pass through admission.
 
 When a list is committed (CONFIG_CHANGE approved), its summaries per class
 are readable in the analysis registers. CLOSED_MAX is the longest run in
-which the class gate is closed, plus the guard band for the class QMAX_SDU at
-the port rate. OPEN_MIN is the shortest open run. LEAD_CLOSED and
-TRAIL_CLOSED are the closed runs at the start and end of the cycle. Runs
-wrap from the end of the cycle to its start. All values are in ns.
+which the class gate is closed, OPEN_MIN the shortest open run, and
+LEAD_CLOSED and TRAIL_CLOSED the closed runs at the start and the end of the
+cycle. Runs wrap from the end of the cycle to its start, and a class whose
+gate never closes has CLOSED_MAX 0. All values are in ns. The admin
+summaries read 0 while no change is pending.
 
 5.5 Time Steps
 --------------
@@ -785,7 +786,9 @@ ingress to the acceptance of its last beat at egress.
 7.2 Bound
 ---------
 
-For port p and class c the bound is the sum of four terms.
+For port p and class c the bound is built from the terms below, where B is
+Burst, K is Block, G is the guard band W(QMAX_SDU[c] + 10) and D is
+BRIDGE_DELAY.
 
 .. table:: Bound terms
 
@@ -798,24 +801,28 @@ For port p and class c the bound is the sum of four terms.
            below c, or 0 for class 0. When c is express on p and PREEMPT_EN
            is set, W(RESIDUE) plus the same maximum taken over express
            classes below c only.
-   Gate    10 x CLOSED_MAX[c] plus Block when CLOSED_MAX[c] is not 0, else 0
+   Gate    for a list whose CLOSED_MAX[c] is X: 10 x X + G + K when X is not
+           0, else 0
    Delay   BRIDGE_DELAY
    ======  ===================================================================
 
-The extra Block in Gate covers a lower-class frame that starts just before
-the gate opens after the closed run, in addition to the one counted in Block.
-When GATE_ENABLE is clear on the port, CLOSED_MAX is 0 and OPEN_MIN is
-unbounded. The bound is infinite when 10 x OPEN_MIN[c] < Burst + Block.
+The bound under the oper list is B + K + Gate + D. The second K in Gate
+covers a lower-class frame that starts just before the gate opens, in
+addition to the one counted in Block. The bound is infinite when the port has
+GATE_ENABLE set and 10 x OPEN_MIN[c] < B + K. When GATE_ENABLE is clear, Gate
+is 0 and the bound is never infinite.
 
 7.3 Pending List
 ----------------
 
-While a list change is pending, the bound is also computed under the admin
-list. Its Gate term uses the larger of the admin CLOSED_MAX[c] and the
-junction J = 10 x (oper TRAIL_CLOSED[c] + oper CYCLE_EXT + admin
-LEAD_CLOSED[c]) plus the guard band of the class. Under the junction, Burst
-counts k bursts, where k = 2 when J is at most 10 x cycle time, and 3
-otherwise. The bound reported for the pending list is the larger of the two.
+While a list change is pending, two more bounds are computed. The admin bound
+is B + K + Gate + D with the admin summaries. The junction bound covers the
+swap itself. With J = 10 x (oper TRAIL_CLOSED[c] + oper CYCLE_EXT + admin
+LEAD_CLOSED[c]) and m = 2 when J is at most 10 x oper cycle time and 3
+otherwise, it is m x B + K + (J + G + K when J is not 0) + D. The pending
+bound is the larger of the admin and junction bounds, and RES_BOUND_ADMIN
+reports it. BOUND reads the larger of the oper and pending bounds as of the
+last decision on the port.
 
 7.4 Checks
 ----------

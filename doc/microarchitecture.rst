@@ -131,7 +131,8 @@ A unit does not answer before its initialization sweep is done.
 
 rbt_admit reads list summaries by raising o_sum_req with a port and a bank.
 rbt_sched returns the summaries of all classes one cycle later and holds them
-until the next request. A CONFIG_CHANGE write makes rbt_sched pulse
+until the next request. The valid bit of an admin summary is set only while
+a change is pending on the port, and the summaries carry no guard band. A CONFIG_CHANGE write makes rbt_sched pulse
 o_swap_req with the port and freeze that admin list. rbt_admit answers in
 queue order with o_swap_ack, the port and o_swap_ok. o_port_reserved marks
 ports with reservations, on which rbt_sched refuses shaper changes.

@@ -227,11 +227,11 @@ package rbt_pkg;
   } bank_e;
 
   typedef struct packed {
-    logic                  valid;        // list committed and analyzed
+    logic                  valid;        // oper: list running, admin: change pending
     logic                  gated;        // gate control enabled on the port
     logic [INTERVAL_W-1:0] cycle_time;
     logic [INTERVAL_W-1:0] cycle_ext;
-    logic [INTERVAL_W-1:0] closed_max;   // longest closed run plus guard band
+    logic [INTERVAL_W-1:0] closed_max;   // longest closed run
     logic [INTERVAL_W-1:0] open_min;     // shortest open window
     logic [INTERVAL_W-1:0] lead_closed;  // closed run at the cycle start
     logic [INTERVAL_W-1:0] trail_closed; // closed run at the cycle end
