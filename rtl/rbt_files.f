@@ -8,6 +8,8 @@ frer/rbt_frer.sv
 buffer/rbt_buffer.sv
 sched/rbt_sched.sv
 edit/rbt_edit.sv
+admit/rbt_admit_pkg.sv
+admit/rbt_admit_calc.sv
 admit/rbt_admit.sv
 regs/rbt_regs.sv
 top/rbt_top.sv

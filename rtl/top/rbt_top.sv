@@ -120,6 +120,9 @@ module rbt_top
   logic                                                  flip;
   logic                                                  flip_pending;
   logic                                                  table_busy;
+  logic                                                  table_restore;
+  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            reserved_classes;
+  logic      [NUM_PORTS-1:0][CLASS_W-1:0]                be_class;
   logic                                                  sum_req;
   logic      [PORT_W-1:0]                                sum_port;
   bank_e                                                 sum_bank;
@@ -326,6 +329,7 @@ module rbt_top
       .o_sel_admitted  (sel_admitted),
       .o_flip          (flip),
       .o_flip_pending  (flip_pending),
+      .o_table_restore (table_restore),
       .i_table_busy    (table_busy),
       .o_sum_req       (sum_req),
       .o_sum_port      (sum_port),
@@ -340,6 +344,8 @@ module rbt_top
       .i_express_map   (express_map),
       .i_qmax_sdu      (qmax_sdu),
       .i_shaped_map    (shaped_map),
+      .i_reserved_classes (reserved_classes),
+      .i_be_class      (be_class),
       .o_init_done     (admit_init_done),
       .i_cfg_req       (cfg_req[UNIT_ADMIT]),
       .o_cfg_rsp       (cfg_rsp[UNIT_ADMIT]),
@@ -381,5 +387,9 @@ module rbt_top
   );
 
   assign cfg_rsp[UNIT_GLOBAL] = '0;
+
+  // Demotion settings until the buffer exports them
+  assign reserved_classes = '0;
+  assign be_class         = '0;
 
 endmodule
