@@ -686,9 +686,8 @@ The global scheduler registers start at 0x8000.
    ======  ================  ====  =====  ==========================================
 
 Writing CONFIG_CHANGE with an admin cycle time of 0, an admin length of 0 or
-above 128, or while a change is pending, answers SLVERR. A write to the CBS
-settings of a class while the port holds admitted reservations answers
-SLVERR. The CBS slopes are given per core cycle, so for a rate R in bit/s the
+above 128, or while a change is pending, answers SLVERR. A write to EXPRESS_MAP, QMAX_SDU or the CBS settings of a port that
+holds admitted reservations answers SLVERR. The CBS slopes are given per core cycle, so for a rate R in bit/s the
 idle slope is R x 2^12 / 480e6.
 
 6.8 Editor
@@ -746,7 +745,8 @@ Transmit counters cover both channels of the port.
    0x600 + 4h      ADMITTED        RO    0      handle h: [7:0] admitted ports
    ==============  ==============  ====  =====  ===========================================
 
-REQ_PUSH answers SLVERR when four requests are already queued. The result
+REQ_PUSH answers SLVERR when four requests are already queued. A write to
+RESIDUE of a port that holds admitted reservations answers SLVERR. The result
 FIFO holds eight results. A request is not taken from the queue while the
 result FIFO is full. RES_STATUS shows the oldest result.
 
@@ -798,9 +798,9 @@ BRIDGE_DELAY.
    Burst   the sum of FPI x W(MAX_FRAME) over reservations on p at class c
            or above, the request included when it is an add
    Block   W(QMAX_SDU[k] + 10) for the largest such value over classes k
-           below c, or 0 for class 0. When c is express on p and PREEMPT_EN
-           is set, W(RESIDUE) plus the same maximum taken over express
-           classes below c only.
+           below c, or 0 for class 0. When c is express on p, PREEMPT_EN
+           is set and some class of p is preemptable, W(RESIDUE) plus the
+           same maximum taken over express classes below c only.
    Gate    for a list whose CLOSED_MAX[c] is X: 10 x X + G + K when X is not
            0, else 0
    Delay   BRIDGE_DELAY

@@ -131,8 +131,10 @@ A unit does not answer before its initialization sweep is done.
 
 rbt_admit reads list summaries by raising o_sum_req with a port and a bank.
 rbt_sched returns the summaries of all classes one cycle later and holds them
-until the next request. The valid bit of an admin summary is set only while
-a change is pending on the port, and the summaries carry no guard band. A CONFIG_CHANGE write makes rbt_sched pulse
+until the next request. The summaries carry no guard band. rbt_sched raises
+o_swap_req only after the analyzer has finished the admin list, and the valid
+bit of the admin summaries is set from then until the change happens or is
+refused. A CONFIG_CHANGE write makes rbt_sched pulse
 o_swap_req with the port and freeze that admin list. rbt_admit answers in
 queue order with o_swap_ack, the port and o_swap_ok. o_port_reserved marks
 ports with reservations, on which rbt_sched refuses shaper changes.
