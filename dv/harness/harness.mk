@@ -1,0 +1,103 @@
+# ============================================================================
+# harness.mk : top-level testbench build and run rules
+# ============================================================================
+
+DV_HARNESS_DIR := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
+DV_ROOT        ?= $(abspath $(DV_HARNESS_DIR)/../..)
+
+-include $(DV_ROOT)/tools/flow.mk
+
+# ----------------------------------------------------------------------------
+# Simulator commands
+# ----------------------------------------------------------------------------
+# DV_SIM=sim uses the project simulator front end, DV_SIM=verilator plain
+# Verilator (line coverage). The front end takes Verilator's options.
+DV_SIM          ?= sim
+SIM_VERILATE    ?= verilator
+VERILATOR       ?= verilator
+DV_VERILATE      = $(if $(filter verilator,$(DV_SIM)),$(VERILATOR),$(SIM_VERILATE))
+
+DV_BUILD        ?= $(DV_ROOT)/build/dv/$(DV_SIM)
+DV_JOBS         ?= 4
+DV_SEED         ?= 1
+DV_RAND_RESET   ?= 1
+DV_PYTHON       ?= /usr/bin/python3
+DV_CASES        := $(DV_ROOT)/dv/tests/cases
+
+DV_CXXFLAGS     ?= -std=c++17 -O2
+DV_VFLAGS       ?= --cc --exe --build -j $(DV_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+                   --x-assign unique --x-initial unique --top-module rbt_top
+DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
+                   $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2)
+
+DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
+                     tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp)
+DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
+DV_RTL_DIR      ?= $(DV_ROOT)/rtl
+DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv) $(wildcard $(DV_RTL_DIR)/*.f)
+
+DV_DEFINES_full      := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=1
+DV_DEFINES_nofrer    := -DTB_FRER_EN=0 -DTB_PREEMPT_EN=1
+DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
+             tx_backpressure reset_midtraffic regs_basic builds cut_through_latency
+
+DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
+
+# Runs test $(1) on build $(2) and leaves its log in the run folder. The last
+# line is always TEST PASSED or TEST FAILED, even when the binary crashes.
+define dv_run
+	@mkdir -p $(DV_BUILD)/runs/$(2)/$(1)
+	@log=$(DV_BUILD)/runs/$(2)/$(1)/log.txt; status=0; \
+	cd $(DV_ROOT) && $(call DV_BIN,$(2)) +test=$(1) +variant=$(2) +out=$(DV_BUILD)/runs/$(2)/$(1) \
+	  +cases=$(DV_CASES) $(DV_RUN_FLAGS) > $$log 2>&1 || status=$$?; \
+	cat $$log; \
+	if [ $$status -ne 0 ]; then \
+	  tail -n 1 $$log | grep -q '^TEST FAILED' || echo "TEST FAILED: exit status $$status"; \
+	elif ! tail -n 1 $$log | grep -q '^TEST PASSED'; then \
+	  echo "TEST FAILED: no verdict"; status=1; \
+	fi; \
+	exit $$status
+endef
+
+.PHONY: top-tests dv-build dv-cases run-top-test-builds
+
+$(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
+	@mkdir -p $(DV_BUILD)/$*
+	$(DV_VERILATE) $(DV_VFLAGS) -F $(DV_RTL_DIR)/rbt_$*.f $(DV_SOURCES) --Mdir $(DV_BUILD)/$* \
+	  -CFLAGS "$(DV_CXXFLAGS) -I$(DV_ROOT)/include -I$(DV_HARNESS_DIR) $(DV_DEFINES_$*)" \
+	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -n 40 $(DV_BUILD)/$*/build.log; exit 1; }
+
+dv-build: $(call DV_BIN,full) $(call DV_BIN,nofrer) $(call DV_BIN,nopreempt)
+
+run-top-test-builds: $(call DV_BIN,nofrer) $(call DV_BIN,nopreempt)
+	@status=0; \
+	for variant in nofrer nopreempt; do \
+	  for test in smoke line_rate; do \
+	    $(MAKE) --no-print-directory -f $(DV_HARNESS_DIR)/harness.mk dv-run-one \
+	      DV_ONE_TEST=$$test DV_ONE_VARIANT=$$variant || status=1; \
+	  done; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "TEST PASSED"; else echo "TEST FAILED: a reduced build failed"; fi; \
+	exit $$status
+
+dv-run-one: $(call DV_BIN,$(DV_ONE_VARIANT))
+	$(call dv_run,$(DV_ONE_TEST),$(DV_ONE_VARIANT))
+
+run-top-test-%: $(call DV_BIN,full)
+	$(call dv_run,$*,full)
+
+top-tests:
+	@failed=""; \
+	for test in $(TOP_TESTS); do \
+	  $(MAKE) --no-print-directory -f $(DV_HARNESS_DIR)/harness.mk run-top-test-$$test > /dev/null 2>&1 \
+	    && echo "passed  $$test" || { echo "failed  $$test"; failed="$$failed $$test"; }; \
+	done; \
+	if [ -z "$$failed" ]; then echo "TEST PASSED"; else echo "TEST FAILED:$$failed"; exit 1; fi
+
+dv-cases:
+	$(DV_PYTHON) $(DV_CASES)/gen_cases.py $(DV_CASES)

@@ -1,0 +1,113 @@
+// ============================================================================
+// tb_mac.h : MAC client models and time unit
+// ============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <vector>
+
+#include "tb_common.h"
+#include "tb_frame.h"
+
+namespace tb {
+
+struct Beat {
+  bool     valid = false;
+  uint64_t data  = 0;
+  uint8_t  keep  = 0;
+  bool     last  = false;
+  bool     user  = false;
+};
+
+// ----------------------------------------------------------------------------
+// Receive MAC: line-rate pacing, optional gaps, drops a frame cut by reset
+// ----------------------------------------------------------------------------
+class RxMac {
+ public:
+  void setup(int port, uint64_t seed);
+  void send(const Frame& frame) { queue_.push_back(frame); }
+  bool idle() const { return queue_.empty() && !active_; }
+  size_t queued() const { return queue_.size() + (active_ ? 1 : 0); }
+
+  Beat drive(uint64_t now);
+  bool advance(bool accepted, uint64_t now, uint64_t cycle, Frame& done);
+  void cut();
+
+  int      frame_gap_percent = 0;
+  int      beat_gap_percent  = 0;
+  uint64_t extra_gap_bytes   = 0;
+  uint64_t frames_cut        = 0;
+
+ private:
+  void start_frame(uint64_t now);
+
+  int                port_       = 0;
+  uint64_t           byte_units_ = UNITS_PER_BYTE_10;
+  std::deque<Frame>  queue_;
+  bool               active_     = false;
+  Frame              current_;
+  std::vector<Beat>  beats_;
+  size_t             beat_       = 0;
+  uint64_t           start_      = 0;
+  uint64_t           next_frame_ = 0;
+  std::mt19937_64    rng_;
+};
+
+// ----------------------------------------------------------------------------
+// Transmit MAC: one wire per port shared by the two channels, checks the
+// client rules and collects frames
+// ----------------------------------------------------------------------------
+struct TxCollected {
+  int   port    = 0;
+  bool  express = true;
+  Frame frame;
+};
+
+class TxMac {
+ public:
+  void setup(int port, bool preempt_en, uint64_t seed);
+  void drive(uint64_t now, bool hold, bool& ready_express, bool& ready_preempt);
+  void sample(int channel, const Beat& beat, bool ready, uint64_t now, uint64_t cycle,
+              std::vector<TxCollected>& out);
+  void cut();
+  bool idle() const { return !channel_[0].in_frame && !channel_[1].in_frame; }
+
+  int  backpressure_percent = 0;
+  bool stopped              = false;
+  uint64_t frames_cut       = 0;
+
+ private:
+  struct Channel {
+    bool     in_frame   = false;
+    bool     stalled    = false;
+    bool     last_valid = false;
+    Beat     held;
+    Frame    frame;
+  };
+
+  int             port_       = 0;
+  bool            preempt_en_ = true;
+  uint64_t        byte_units_ = UNITS_PER_BYTE_10;
+  uint64_t        wire_       = 0;
+  int             owner_      = -1;
+  Channel         channel_[2];
+  std::mt19937_64 rng_;
+};
+
+// ----------------------------------------------------------------------------
+// Time unit: about 2.083 ns per cycle, can step
+// ----------------------------------------------------------------------------
+class TimeUnit {
+ public:
+  explicit TimeUnit(uint64_t start_ns = 1000000000ull) : units_(start_ns * 3000) {}
+  uint64_t ns() const { return units_ / 3000; }
+  void     advance() { units_ += UNITS_PER_CYCLE; }
+  void     step(int64_t delta_ns) { units_ += static_cast<uint64_t>(delta_ns * 3000); }
+
+ private:
+  uint64_t units_;
+};
+
+}  // namespace tb

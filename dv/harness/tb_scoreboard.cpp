@@ -1,0 +1,143 @@
+// ============================================================================
+// tb_scoreboard.cpp : egress order and content checker
+// ============================================================================
+#include "tb_scoreboard.h"
+
+#include <algorithm>
+
+namespace tb {
+
+static std::tuple<int, int, int, int> flow_of(const Expected& expected) {
+  return std::make_tuple(expected.egress, expected.ingress, expected.cls, expected.handle);
+}
+
+void Scoreboard::expect(const Expected& expected) {
+  CopyKey key{expected.id, expected.egress};
+  if (expected_.count(key)) throw Failure(format("testbench: frame id %u sent twice", expected.id));
+  expected_[key] = expected;
+  flows_[flow_of(expected)].push_back(expected.id);
+}
+
+void Scoreboard::remove_from_flow(const Expected& expected) {
+  auto& queue = flows_[flow_of(expected)];
+  queue.erase(std::remove(queue.begin(), queue.end(), expected.id), queue.end());
+}
+
+size_t Scoreboard::pending_required() const {
+  size_t required = 0;
+  for (const auto& item : expected_)
+    if (!item.second.droppable && !item.second.bad) required++;
+  return required;
+}
+
+// ----------------------------------------------------------------------------
+// One frame seen at egress
+// ----------------------------------------------------------------------------
+void Scoreboard::observe(int port, bool express, const Frame& frame) {
+  const char* channel = express ? "express" : "preemptable";
+  uint32_t    id      = 0;
+  if (!find_id(frame.bytes, id))
+    throw Failure(format("port %d %s: unexpected frame of %zu bytes without a test id (%s...)", port, channel,
+                         frame.bytes.size(), hex_bytes(frame.bytes, 0, 24).c_str()));
+
+  CopyKey key{id, port};
+  auto    found = expected_.find(key);
+  if (found == expected_.end()) {
+    if (skipped_.count(key))
+      throw Failure(format("port %d: frame id %u arrived after a later frame of its flow (order)", port, id));
+    if (voided_ids_.count(id))
+      throw Failure(format("port %d: frame id %u from before reset delivered after reset", port, id));
+    throw Failure(format("port %d %s: unexpected frame id %u (%zu bytes, misrouted or duplicate)", port, channel,
+                         id, frame.bytes.size()));
+  }
+  Expected expected = found->second;
+
+  // aborted copy
+  if (frame.fcs_error) {
+    if (!expected.abortable)
+      throw Failure(format("port %d: frame id %u from port %d aborted (tuser) although %s", port, id,
+                           expected.ingress,
+                           expected.bad ? "it could not be cut through" : "it is good"));
+    size_t compare = std::min<size_t>(12, std::min(frame.bytes.size(), expected.bytes.size()));
+    if (!std::equal(frame.bytes.begin(), frame.bytes.begin() + compare, expected.bytes.begin()))
+      throw Failure(format("port %d: aborted frame id %u has a wrong header", port, id));
+    aborted++;
+    aborts_per_port[port]++;
+    remove_from_flow(expected);
+    expected_.erase(found);
+    return;
+  }
+  if (expected.bad)
+    throw Failure(format("port %d: frame id %u from port %d has a receive error but left as good", port, id,
+                         expected.ingress));
+
+  // content
+  if (frame.bytes != expected.bytes) {
+    size_t diff = 0;
+    while (diff < frame.bytes.size() && diff < expected.bytes.size() && frame.bytes[diff] == expected.bytes[diff])
+      diff++;
+    throw Failure(format("port %d: frame id %u from port %d differs at byte %zu (seen %zu bytes %s..., expected "
+                         "%zu bytes %s...)",
+                         port, id, expected.ingress, diff, frame.bytes.size(),
+                         hex_bytes(frame.bytes, diff, 8).c_str(), expected.bytes.size(),
+                         hex_bytes(expected.bytes, diff, 8).c_str()));
+  }
+  if (express != expected.express)
+    throw Failure(format("port %d: frame id %u left on the %s channel", port, id, channel));
+
+  // order within the flow
+  auto& queue = flows_[flow_of(expected)];
+  while (!queue.empty() && queue.front() != id) {
+    CopyKey   ahead_key{queue.front(), port};
+    Expected& ahead = expected_[ahead_key];
+    if (!ahead.droppable && !ahead.bad)
+      throw Failure(format("port %d: frame id %u left before frame id %u of the same flow from port %d class %d "
+                           "(loss or reorder)",
+                           port, id, ahead.id, expected.ingress, expected.cls));
+    dropped++;
+    dropped_per_class[ahead.cls]++;
+    skipped_.insert(ahead_key);
+    expected_.erase(ahead_key);
+    queue.pop_front();
+  }
+  if (!queue.empty()) queue.pop_front();
+
+  delivered++;
+  delivered_per_port[port]++;
+  octets_per_port[port] += frame.bytes.size();
+  int rate = fast_port(expected.ingress) ? 0 : 1;
+  first_beat[rate].add(frame.first_cycle - expected.rx_first);
+  last_beat[rate].add(frame.last_cycle - expected.rx_last);
+  expected_.erase(found);
+}
+
+// ----------------------------------------------------------------------------
+// Reset and end of test
+// ----------------------------------------------------------------------------
+void Scoreboard::void_pending() {
+  for (const auto& item : expected_) voided_ids_.insert(item.first.first);
+  voided += expected_.size();
+  expected_.clear();
+  flows_.clear();
+}
+
+void Scoreboard::finish() {
+  std::string lost;
+  size_t      lost_count = 0;
+  for (const auto& item : expected_) {
+    const Expected& expected = item.second;
+    if (expected.droppable || expected.bad) {
+      dropped++;
+      dropped_per_class[expected.cls]++;
+      continue;
+    }
+    if (lost_count++ < 4)
+      lost += format(" id %u (port %d to %d, class %d, %zu bytes)", expected.id, expected.ingress, expected.egress,
+                     expected.cls, expected.bytes.size());
+  }
+  expected_.clear();
+  flows_.clear();
+  if (lost_count) throw Failure(format("%zu frames lost:%s", lost_count, lost.c_str()));
+}
+
+}  // namespace tb
