@@ -7,54 +7,54 @@ module rbt_admit
 #(
     parameter bit PREEMPT_EN = 1'b1
 ) (
-    input  logic                                                  i_clk,
-    input  logic                                                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // admitted egress ports per handle, answered one cycle after the request
-    input  logic                                                  i_sel_valid,
-    input  logic      [HANDLE_W-1:0]                              i_sel_handle,
-    output logic      [NUM_PORTS-1:0]                             o_sel_admitted,
+    input  logic                 i_sel_valid,
+    input  logic [ HANDLE_W-1:0] i_sel_handle,
+    output logic [NUM_PORTS-1:0] o_sel_admitted,
 
     // stream table flip and restore
-    output logic                                                  o_flip,
-    output logic                                                  o_flip_pending,
-    output logic                                                  o_table_restore,
-    input  logic                                                  i_table_busy,
+    output logic o_flip,
+    output logic o_flip_pending,
+    output logic o_table_restore,
+    input  logic i_table_busy,
 
     // scheduler
-    output logic                                                  o_sum_req,
-    output logic      [PORT_W-1:0]                                o_sum_port,
-    output bank_e                                                 o_sum_bank,
-    input  list_sum_t [NUM_CLASSES-1:0]                           i_sum,
-    input  logic                                                  i_swap_req,
-    input  logic      [PORT_W-1:0]                                i_swap_port,
-    output logic                                                  o_swap_ack,
-    output logic      [PORT_W-1:0]                                o_swap_ack_port,
-    output logic                                                  o_swap_ok,
-    output logic      [NUM_PORTS-1:0]                             o_port_reserved,
-    input  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_express_map,
-    input  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
-    input  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_shaped_map,
+    output logic                                                    o_sum_req,
+    output logic      [     PORT_W-1:0]                             o_sum_port,
+    output bank_e                                                   o_sum_bank,
+    input  list_sum_t [NUM_CLASSES-1:0]                             i_sum,
+    input  logic                                                    i_swap_req,
+    input  logic      [     PORT_W-1:0]                             i_swap_port,
+    output logic                                                    o_swap_ack,
+    output logic      [     PORT_W-1:0]                             o_swap_ack_port,
+    output logic                                                    o_swap_ok,
+    output logic      [  NUM_PORTS-1:0]                             o_port_reserved,
+    input  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_express_map,
+    input  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
+    input  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_shaped_map,
 
     // buffer demotion settings
-    input  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_reserved_classes,
-    input  logic      [NUM_PORTS-1:0][CLASS_W-1:0]                i_be_class,
+    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_reserved_classes,
+    input logic [NUM_PORTS-1:0][    CLASS_W-1:0] i_be_class,
 
-    output logic                                                  o_init_done,
-    input  cfg_req_t                                              i_cfg_req,
-    output cfg_rsp_t                                              o_cfg_rsp,
-    output logic                                                  o_irq_admit
+    output logic     o_init_done,
+    input  cfg_req_t i_cfg_req,
+    output cfg_rsp_t o_cfg_rsp,
+    output logic     o_irq_admit
 );
 
   // --------------------------------------------------------------------------
   // Types and declarations
   // --------------------------------------------------------------------------
-  localparam int unsigned SUM_W     = 44;
-  localparam int unsigned MULT_W    = WIRE_W + FPI_W;
-  localparam int unsigned COUNT_W   = HANDLE_W + 1;
-  localparam int unsigned QCOUNT_W  = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned RCOUNT_W  = $clog2(RES_DEPTH + 1);
-  localparam int unsigned ENTRY_W   = NUM_PORTS + $bits(reservation_t);
+  localparam int unsigned SUM_W = 44;
+  localparam int unsigned MULT_W = WIRE_W + FPI_W;
+  localparam int unsigned COUNT_W = HANDLE_W + 1;
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RCOUNT_W = $clog2(RES_DEPTH + 1);
+  localparam int unsigned ENTRY_W = NUM_PORTS + $bits(reservation_t);
 
   typedef enum logic [3:0] {
     CT_INIT,
@@ -76,83 +76,83 @@ module rbt_admit
     reservation_t         rsv;
   } entry_t;
 
-  ctrl_e                                           ctrl_r;
-  ctrl_e                                           ctrl_nxt;
-  logic      [HANDLE_W-1:0]                        index_r;
-  logic      [HANDLE_W-1:0]                        index_nxt;
-  logic      [HANDLE_W:0]                          scan_r;
+  ctrl_e                                                             ctrl_r;
+  ctrl_e                                                             ctrl_nxt;
+  logic      [           HANDLE_W-1:0]                               index_r;
+  logic      [           HANDLE_W-1:0]                               index_nxt;
+  logic      [             HANDLE_W:0]                               scan_r;
 
-  request_t                                        cur_r;
-  entry_t                                          entry_r;
-  logic      [CLASS_W-1:0]                         class_r;
-  list_sum_t [NUM_CLASSES-1:0]                     sum_oper_r;
-  list_sum_t [NUM_CLASSES-1:0]                     sum_admin_r;
-  logic      [MULT_W-1:0]                          product_r;
-  logic      [WIRE_W+FPI_W-1:0]                    multiplicand_r;
-  logic      [FPI_W-1:0]                           multiplier_r;
-  logic      [4:0]                                 mult_count_r;
-  logic                                            accepted_r;
-  reason_e                                         reason_r;
-  logic      [LAT_W-1:0]                           scan_min_r;
-  logic                                            scan_valid_r;
+  request_t                                                          cur_r;
+  entry_t                                                            entry_r;
+  logic      [            CLASS_W-1:0]                               class_r;
+  list_sum_t [        NUM_CLASSES-1:0]                               sum_oper_r;
+  list_sum_t [        NUM_CLASSES-1:0]                               sum_admin_r;
+  logic      [             MULT_W-1:0]                               product_r;
+  logic      [       WIRE_W+FPI_W-1:0]                               multiplicand_r;
+  logic      [              FPI_W-1:0]                               multiplier_r;
+  logic      [                    4:0]                               mult_count_r;
+  logic                                                              accepted_r;
+  reason_e                                                           reason_r;
+  logic      [              LAT_W-1:0]                               scan_min_r;
+  logic                                                              scan_valid_r;
 
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][SUM_W-1:0]   burst_sum_r;
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] count_r;
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][LAT_W-1:0]   headroom_r;
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][LAT_W-1:0]   bound_r;
-  logic      [NUM_PORTS-1:0][LEN_W-1:0]                    residue_r;
-  logic      [NUM_PORTS-1:0]                               reserved_r;
+  logic      [          NUM_PORTS-1:0][NUM_CLASSES-1:0][  SUM_W-1:0] burst_sum_r;
+  logic      [          NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] count_r;
+  logic      [          NUM_PORTS-1:0][NUM_CLASSES-1:0][  LAT_W-1:0] headroom_r;
+  logic      [          NUM_PORTS-1:0][NUM_CLASSES-1:0][  LAT_W-1:0] bound_r;
+  logic      [          NUM_PORTS-1:0][      LEN_W-1:0]              residue_r;
+  logic      [          NUM_PORTS-1:0]                               reserved_r;
 
   // request registers
-  logic      [HANDLE_W-1:0]                        req_handle_r;
-  logic      [PORT_W-1:0]                          req_port_r;
-  logic      [CLASS_W-1:0]                         req_class_r;
-  logic                                            req_remove_r;
-  logic                                            req_flip_r;
-  logic      [LEN_W-1:0]                           req_max_frame_r;
-  logic      [FPI_W-1:0]                           req_fpi_r;
-  logic      [LAT_W-1:0]                           req_acc_lat_r;
-  logic      [LAT_W-1:0]                           req_budget_r;
+  logic      [           HANDLE_W-1:0]                               req_handle_r;
+  logic      [             PORT_W-1:0]                               req_port_r;
+  logic      [            CLASS_W-1:0]                               req_class_r;
+  logic                                                              req_remove_r;
+  logic                                                              req_flip_r;
+  logic      [              LEN_W-1:0]                               req_max_frame_r;
+  logic      [              FPI_W-1:0]                               req_fpi_r;
+  logic      [              LAT_W-1:0]                               req_acc_lat_r;
+  logic      [              LAT_W-1:0]                               req_budget_r;
 
   // queues
-  logic                                            queue_push;
-  request_t                                        queue_in;
-  logic                                            queue_full;
-  logic                                            queue_pop;
-  request_t                                        queue_head;
-  logic                                            queue_empty;
-  logic      [QCOUNT_W-1:0]                        queue_count;
-  logic      [$clog2(REQ_DEPTH+1)-1:0]             req_count_r;
-  logic      [QCOUNT_W-1:0]                        flip_count_r;
+  logic                                                              queue_push;
+  request_t                                                          queue_in;
+  logic                                                              queue_full;
+  logic                                                              queue_pop;
+  request_t                                                          queue_head;
+  logic                                                              queue_empty;
+  logic      [           QCOUNT_W-1:0]                               queue_count;
+  logic      [$clog2(REQ_DEPTH+1)-1:0]                               req_count_r;
+  logic      [           QCOUNT_W-1:0]                               flip_count_r;
 
-  logic                                            result_push;
-  result_t                                         result_in;
-  logic                                            result_full;
-  logic                                            result_pop;
-  result_t                                         result_head;
-  logic                                            result_empty;
-  logic      [RCOUNT_W-1:0]                        result_count;
+  logic                                                              result_push;
+  result_t                                                           result_in;
+  logic                                                              result_full;
+  logic                                                              result_pop;
+  result_t                                                           result_head;
+  logic                                                              result_empty;
+  logic      [           RCOUNT_W-1:0]                               result_count;
 
   // RAM ports
-  logic                                            entry_wr_en;
-  logic      [HANDLE_W-1:0]                        entry_wr_addr;
-  entry_t                                          entry_wr_data;
-  logic                                            entry_rd_en;
-  logic      [HANDLE_W-1:0]                        entry_rd_addr;
-  entry_t                                          entry_rd_data;
-  logic                                            mask_rd_en;
-  logic      [HANDLE_W-1:0]                        mask_rd_addr;
-  logic      [NUM_PORTS-1:0]                       mask_rd_data;
+  logic                                                              entry_wr_en;
+  logic      [           HANDLE_W-1:0]                               entry_wr_addr;
+  entry_t                                                            entry_wr_data;
+  logic                                                              entry_rd_en;
+  logic      [           HANDLE_W-1:0]                               entry_rd_addr;
+  entry_t                                                            entry_rd_data;
+  logic                                                              mask_rd_en;
+  logic      [           HANDLE_W-1:0]                               mask_rd_addr;
+  logic      [          NUM_PORTS-1:0]                               mask_rd_data;
 
   // bound calculator
-  logic                                            calc_start;
-  logic                                            calc_busy_r;
-  logic                                            calc_ran_r;
-  logic                                            calc_done;
-  logic      [NUM_CLASSES-1:0][LAT_W-1:0]          calc_burst_sum;
-  bound_t    [NUM_CLASSES-1:0]                     calc_oper;
-  bound_t    [NUM_CLASSES-1:0]                     calc_pend;
-  bound_t    [NUM_CLASSES-1:0]                     calc_force;
+  logic                                                              calc_start;
+  logic                                                              calc_busy_r;
+  logic                                                              calc_ran_r;
+  logic                                                              calc_done;
+  logic      [        NUM_CLASSES-1:0][      LAT_W-1:0]              calc_burst_sum;
+  bound_t    [        NUM_CLASSES-1:0]                               calc_oper;
+  bound_t    [        NUM_CLASSES-1:0]                               calc_pend;
+  bound_t    [        NUM_CLASSES-1:0]                               calc_force;
 
   // register access
   typedef enum logic [1:0] {
@@ -162,21 +162,21 @@ module rbt_admit
     RSP_HOLD
   } rsp_e;
 
-  rsp_e                                            rsp_r;
-  rsp_e                                            rsp_nxt;
-  logic                                            cfg_busy_r;
-  logic                                            cfg_rd_wait_r;
-  logic                                            cfg_rd_issue;
-  logic                                            cfg_done;
-  logic                                            cfg_err;
-  logic      [31:0]                                cfg_rdata;
-  logic                                            cfg_write;
-  logic                                            cfg_read;
-  logic      [CFG_ADDR_W-1:0]                      cfg_addr;
-  logic      [HANDLE_W-1:0]                        cfg_handle;
-  logic                                            cfg_push;
-  logic                                            req_full;
-  logic                                            cfg_pop;
+  rsp_e                  rsp_r;
+  rsp_e                  rsp_nxt;
+  logic                  cfg_busy_r;
+  logic                  cfg_rd_wait_r;
+  logic                  cfg_rd_issue;
+  logic                  cfg_done;
+  logic                  cfg_err;
+  logic [          31:0] cfg_rdata;
+  logic                  cfg_write;
+  logic                  cfg_read;
+  logic [CFG_ADDR_W-1:0] cfg_addr;
+  logic [  HANDLE_W-1:0] cfg_handle;
+  logic                  cfg_push;
+  logic                  req_full;
+  logic                  cfg_pop;
 
   function automatic logic [WIRE_W-1:0] wire_time(input logic [LEN_W-1:0] bytes, input logic fast);
     logic [LEN_W:0] padded;
@@ -193,30 +193,30 @@ module rbt_admit
   // Tables
   // --------------------------------------------------------------------------
   rbt_ram_1r1w #(
-      .DEPTH (NUM_STREAMS),
-      .WIDTH (ENTRY_W)
+      .DEPTH(NUM_STREAMS),
+      .WIDTH(ENTRY_W)
   ) u_entry_ram (
-      .i_clk     (i_clk),
-      .i_wr_en   (entry_wr_en),
-      .i_wr_addr (entry_wr_addr),
-      .i_wr_data (entry_wr_data),
-      .i_rd_en   (entry_rd_en),
-      .i_rd_addr (entry_rd_addr),
-      .o_rd_data (entry_rd_data)
+      .i_clk    (i_clk),
+      .i_wr_en  (entry_wr_en),
+      .i_wr_addr(entry_wr_addr),
+      .i_wr_data(entry_wr_data),
+      .i_rd_en  (entry_rd_en),
+      .i_rd_addr(entry_rd_addr),
+      .o_rd_data(entry_rd_data)
   );
 
   // Copy of the port masks, read by the buffer admission stage
   rbt_ram_1r1w #(
-      .DEPTH (NUM_STREAMS),
-      .WIDTH (NUM_PORTS)
+      .DEPTH(NUM_STREAMS),
+      .WIDTH(NUM_PORTS)
   ) u_mask_ram (
-      .i_clk     (i_clk),
-      .i_wr_en   (entry_wr_en),
-      .i_wr_addr (entry_wr_addr),
-      .i_wr_data (entry_wr_data.mask),
-      .i_rd_en   (mask_rd_en),
-      .i_rd_addr (mask_rd_addr),
-      .o_rd_data (mask_rd_data)
+      .i_clk    (i_clk),
+      .i_wr_en  (entry_wr_en),
+      .i_wr_addr(entry_wr_addr),
+      .i_wr_data(entry_wr_data.mask),
+      .i_rd_en  (mask_rd_en),
+      .i_rd_addr(mask_rd_addr),
+      .o_rd_data(mask_rd_data)
   );
 
   assign cfg_rd_issue   = cfg_rd_wait_r && !i_sel_valid;
@@ -247,43 +247,43 @@ module rbt_admit
   end
 
   rbt_fifo #(
-      .DEPTH (QUEUE_DEPTH),
-      .WIDTH ($bits(request_t))
+      .DEPTH(QUEUE_DEPTH),
+      .WIDTH($bits(request_t))
   ) u_queue (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_push  (queue_push),
-      .i_data  (queue_in),
-      .o_full  (queue_full),
-      .i_pop   (queue_pop),
-      .o_data  (queue_head),
-      .o_empty (queue_empty),
-      .o_count (queue_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (queue_push),
+      .i_data (queue_in),
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_data (queue_head),
+      .o_empty(queue_empty),
+      .o_count(queue_count)
   );
 
   rbt_fifo #(
-      .DEPTH (RES_DEPTH),
-      .WIDTH ($bits(result_t))
+      .DEPTH(RES_DEPTH),
+      .WIDTH($bits(result_t))
   ) u_results (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_push  (result_push),
-      .i_data  (result_in),
-      .o_full  (result_full),
-      .i_pop   (result_pop),
-      .o_data  (result_head),
-      .o_empty (result_empty),
-      .o_count (result_count)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (result_push),
+      .i_data (result_in),
+      .o_full (result_full),
+      .i_pop  (result_pop),
+      .o_data (result_head),
+      .o_empty(result_empty),
+      .o_count(result_count)
   );
 
-  assign queue_pop   = (ctrl_r == CT_IDLE) && !queue_empty && !result_full;
-  assign result_pop  = cfg_pop && !result_empty;
+  assign queue_pop  = (ctrl_r == CT_IDLE) && !queue_empty && !result_full;
+  assign result_pop = cfg_pop && !result_empty;
 
   always_comb begin
-    result_in            = '0;
-    result_in.kind       = cur_r.kind;
-    result_in.accepted   = accepted_r;
-    result_in.reason     = reason_r;
+    result_in = '0;
+    result_in.kind = cur_r.kind;
+    result_in.accepted = accepted_r;
+    result_in.reason = reason_r;
     result_in.id         = (cur_r.kind == KIND_SWAP) ? (HANDLE_W + 1)'(cur_r.port) : (HANDLE_W + 1)'(cur_r.handle);
     if ((cur_r.kind != KIND_SWAP) && calc_ran_r) begin
       result_in.bound_oper = calc_oper[class_r].value;
@@ -294,17 +294,18 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Controller
   // --------------------------------------------------------------------------
-  logic                   reserved_at_port;
-  logic                   rescan_needed;
-  logic                   params_differ;
-  logic [LAT_W:0]         need;
-  logic                   breaks;
-  logic                   table_ready;
+  logic              reserved_at_port;
+  logic              rescan_needed;
+  reason_e           check_reason;
+  logic              params_differ;
+  logic    [LAT_W:0] need;
+  logic              breaks;
+  logic              table_ready;
 
   assign reserved_at_port = reserved_r[cur_r.port];
   assign rescan_needed    = (count_r[cur_r.port][class_r] != COUNT_W'(1))
                           && (headroom_r[cur_r.port][class_r] == (entry_r.rsv.budget - entry_r.rsv.acc_lat));
-  assign table_ready      = !i_table_busy;
+  assign table_ready = !i_table_busy;
   assign params_differ = (entry_r.rsv.tclass != cur_r.tclass) || (entry_r.rsv.max_frame != cur_r.max_frame)
                        || (entry_r.rsv.fpi != cur_r.fpi) || (entry_r.rsv.acc_lat != cur_r.acc_lat)
                        || (entry_r.rsv.budget != cur_r.budget);
@@ -312,7 +313,7 @@ module rbt_admit
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (calc_pend[c].infinite || calc_oper[c].infinite) begin
-        calc_force[c] = '{infinite: 1'b1, value: LAT_INF};
+        calc_force[c] = '{infinite : 1'b1, value: LAT_INF};
       end else if (calc_pend[c].value > calc_oper[c].value) begin
         calc_force[c] = calc_pend[c];
       end else begin
@@ -331,6 +332,32 @@ module rbt_admit
         end
       end
     end
+  end
+
+  always_comb begin
+    check_reason = REASON_OK;
+    unique case (cur_r.kind)
+      KIND_ADD: begin
+        if (!i_reserved_classes[cur_r.port][cur_r.tclass] || (cur_r.tclass <= i_be_class[cur_r.port])
+            || (cur_r.fpi == '0)) begin
+          check_reason = REASON_BAD_REQUEST;
+        end else if (|(i_shaped_map[cur_r.port] & at_or_above(cur_r.tclass))) begin
+          check_reason = REASON_SHAPED;
+        end else if (entry_r.mask[cur_r.port] || ((entry_r.mask != '0) && params_differ)) begin
+          check_reason = REASON_DUPLICATE;
+        end
+      end
+      KIND_REMOVE: begin
+        if (!entry_r.mask[cur_r.port]) begin
+          check_reason = REASON_UNKNOWN;
+        end
+      end
+      default: begin
+        if (reserved_at_port && (sum_admin_r[0].cycle_time != sum_oper_r[0].cycle_time)) begin
+          check_reason = REASON_CYCLE;
+        end
+      end
+    endcase
   end
 
   always_comb begin
@@ -357,7 +384,7 @@ module rbt_admit
         end
       end
       CT_CHECK: begin
-        if (!accepted_r) begin
+        if (check_reason != REASON_OK) begin
           ctrl_nxt = CT_RESULT;
         end else if (cur_r.kind == KIND_REMOVE) begin
           ctrl_nxt = CT_COMMIT;
@@ -407,10 +434,10 @@ module rbt_admit
   // Removal goes through CALC after its commit, and DECIDE then only stores bounds.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ctrl_r <= CT_INIT;
+      ctrl_r  <= CT_INIT;
       index_r <= '0;
     end else begin
-      ctrl_r <= ctrl_nxt;
+      ctrl_r  <= ctrl_nxt;
       index_r <= index_nxt;
     end
   end
@@ -442,12 +469,16 @@ module rbt_admit
         CT_ADMIN: begin
           sum_admin_r <= i_sum;
           if (cur_r.kind == KIND_REMOVE) begin
-            class_r        <= entry_r.rsv.tclass;
-            multiplicand_r <= (WIRE_W + FPI_W)'(wire_time(entry_r.rsv.max_frame, is_fast_port(cur_r.port)));
-            multiplier_r   <= entry_r.rsv.fpi;
+            class_r <= entry_r.rsv.tclass;
+            multiplicand_r <= (WIRE_W + FPI_W)'(wire_time(
+                entry_r.rsv.max_frame, is_fast_port(cur_r.port)
+            ));
+            multiplier_r <= entry_r.rsv.fpi;
           end else begin
-            multiplicand_r <= (WIRE_W + FPI_W)'(wire_time(cur_r.max_frame, is_fast_port(cur_r.port)));
-            multiplier_r   <= cur_r.fpi;
+            multiplicand_r <= (WIRE_W + FPI_W)'(wire_time(
+                cur_r.max_frame, is_fast_port(cur_r.port)
+            ));
+            multiplier_r <= cur_r.fpi;
           end
           product_r    <= '0;
           mult_count_r <= 5'(FPI_W);
@@ -463,33 +494,10 @@ module rbt_admit
           end
         end
         CT_CHECK: begin
-          unique case (cur_r.kind)
-            KIND_ADD: begin
-              if (!i_reserved_classes[cur_r.port][cur_r.tclass] || (cur_r.tclass <= i_be_class[cur_r.port])
-                  || (cur_r.fpi == '0)) begin
-                accepted_r <= 1'b0;
-                reason_r   <= REASON_BAD_REQUEST;
-              end else if (|(i_shaped_map[cur_r.port] & at_or_above(cur_r.tclass))) begin
-                accepted_r <= 1'b0;
-                reason_r   <= REASON_SHAPED;
-              end else if (entry_r.mask[cur_r.port] || ((entry_r.mask != '0) && params_differ)) begin
-                accepted_r <= 1'b0;
-                reason_r   <= REASON_DUPLICATE;
-              end
-            end
-            KIND_REMOVE: begin
-              if (!entry_r.mask[cur_r.port]) begin
-                accepted_r <= 1'b0;
-                reason_r   <= REASON_UNKNOWN;
-              end
-            end
-            default: begin
-              if (reserved_at_port && (sum_admin_r[0].cycle_time != sum_oper_r[0].cycle_time)) begin
-                accepted_r <= 1'b0;
-                reason_r   <= REASON_CYCLE;
-              end
-            end
-          endcase
+          if (check_reason != REASON_OK) begin
+            accepted_r <= 1'b0;
+            reason_r   <= check_reason;
+          end
         end
         CT_DECIDE: begin
           if (cur_r.kind == KIND_ADD) begin
@@ -557,12 +565,12 @@ module rbt_admit
     entry_wr_data = '0;
     if (commit_now) begin
       if (cur_r.kind == KIND_ADD) begin
-        entry_wr_data.mask              = entry_r.mask | (NUM_PORTS'(1) << cur_r.port);
-        entry_wr_data.rsv.tclass        = cur_r.tclass;
-        entry_wr_data.rsv.max_frame     = cur_r.max_frame;
-        entry_wr_data.rsv.fpi           = cur_r.fpi;
-        entry_wr_data.rsv.acc_lat       = cur_r.acc_lat;
-        entry_wr_data.rsv.budget        = cur_r.budget;
+        entry_wr_data.mask          = entry_r.mask | (NUM_PORTS'(1) << cur_r.port);
+        entry_wr_data.rsv.tclass    = cur_r.tclass;
+        entry_wr_data.rsv.max_frame = cur_r.max_frame;
+        entry_wr_data.rsv.fpi       = cur_r.fpi;
+        entry_wr_data.rsv.acc_lat   = cur_r.acc_lat;
+        entry_wr_data.rsv.budget    = cur_r.budget;
       end else begin
         entry_wr_data      = entry_r;
         entry_wr_data.mask = entry_r.mask & ~(NUM_PORTS'(1) << cur_r.port);
@@ -637,24 +645,24 @@ module rbt_admit
   end
 
   rbt_admit_calc #(
-      .PREEMPT_EN (PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_calc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (calc_start),
-      .i_fast       (is_fast_port(cur_r.port)),
-      .i_qmax_sdu   (i_qmax_sdu[cur_r.port]),
-      .i_express    (i_express_map[cur_r.port]),
-      .i_residue    (residue_r[cur_r.port]),
-      .i_burst_sum  (calc_burst_sum),
-      .i_new_valid  (cur_r.kind == KIND_ADD),
-      .i_new_class  (class_r),
-      .i_new_burst  ((product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0]),
-      .i_sum_oper   (sum_oper_r),
-      .i_sum_admin  (sum_admin_r),
-      .o_done       (calc_done),
-      .o_bound_oper (calc_oper),
-      .o_bound_pend (calc_pend)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_start     (calc_start),
+      .i_fast      (is_fast_port(cur_r.port)),
+      .i_qmax_sdu  (i_qmax_sdu[cur_r.port]),
+      .i_express   (i_express_map[cur_r.port]),
+      .i_residue   (residue_r[cur_r.port]),
+      .i_burst_sum (calc_burst_sum),
+      .i_new_valid (cur_r.kind == KIND_ADD),
+      .i_new_class (class_r),
+      .i_new_burst ((product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0]),
+      .i_sum_oper  (sum_oper_r),
+      .i_sum_admin (sum_admin_r),
+      .o_done      (calc_done),
+      .o_bound_oper(calc_oper),
+      .o_bound_pend(calc_pend)
   );
 
   // --------------------------------------------------------------------------
@@ -667,8 +675,11 @@ module rbt_admit
     end else begin
       flip_count_r <= flip_count_r + QCOUNT_W'(cfg_push && req_flip_r && !i_swap_req)
                     - QCOUNT_W'((ctrl_r == CT_RESULT) && (ctrl_nxt == CT_IDLE) && cur_r.flip);
-      req_count_r  <= req_count_r + ($clog2(REQ_DEPTH + 1))'(cfg_push && !i_swap_req)
-                    - ($clog2(REQ_DEPTH + 1))'(queue_pop && (queue_head.kind != KIND_SWAP));
+      req_count_r <= req_count_r + ($clog2(
+          REQ_DEPTH + 1
+      ))'(cfg_push && !i_swap_req) - ($clog2(
+          REQ_DEPTH + 1
+      ))'(queue_pop && (queue_head.kind != KIND_SWAP));
     end
   end
 
@@ -689,53 +700,53 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  localparam logic [CFG_ADDR_W-1:0] A_REQ_HANDLE    = 16'h0000;
-  localparam logic [CFG_ADDR_W-1:0] A_REQ_CTRL      = 16'h0004;
+  localparam logic [CFG_ADDR_W-1:0] A_REQ_HANDLE = 16'h0000;
+  localparam logic [CFG_ADDR_W-1:0] A_REQ_CTRL = 16'h0004;
   localparam logic [CFG_ADDR_W-1:0] A_REQ_MAX_FRAME = 16'h0008;
-  localparam logic [CFG_ADDR_W-1:0] A_REQ_FPI       = 16'h000C;
-  localparam logic [CFG_ADDR_W-1:0] A_REQ_ACC_LAT   = 16'h0010;
-  localparam logic [CFG_ADDR_W-1:0] A_REQ_BUDGET    = 16'h0014;
-  localparam logic [CFG_ADDR_W-1:0] A_REQ_PUSH      = 16'h0018;
-  localparam logic [CFG_ADDR_W-1:0] A_RES_STATUS    = 16'h0020;
-  localparam logic [CFG_ADDR_W-1:0] A_RES_BOUND_OP  = 16'h0024;
-  localparam logic [CFG_ADDR_W-1:0] A_RES_BOUND_AD  = 16'h0028;
-  localparam logic [CFG_ADDR_W-1:0] A_RES_POP       = 16'h002C;
-  localparam logic [CFG_ADDR_W-1:0] A_BRIDGE_DELAY  = 16'h0030;
-  localparam logic [CFG_ADDR_W-1:0] A_RESIDUE       = 16'h0100;
-  localparam logic [CFG_ADDR_W-1:0] A_BOUND         = 16'h0200;
-  localparam logic [CFG_ADDR_W-1:0] A_HEADROOM      = 16'h0400;
-  localparam logic [CFG_ADDR_W-1:0] A_ADMITTED      = 16'h0600;
+  localparam logic [CFG_ADDR_W-1:0] A_REQ_FPI = 16'h000C;
+  localparam logic [CFG_ADDR_W-1:0] A_REQ_ACC_LAT = 16'h0010;
+  localparam logic [CFG_ADDR_W-1:0] A_REQ_BUDGET = 16'h0014;
+  localparam logic [CFG_ADDR_W-1:0] A_REQ_PUSH = 16'h0018;
+  localparam logic [CFG_ADDR_W-1:0] A_RES_STATUS = 16'h0020;
+  localparam logic [CFG_ADDR_W-1:0] A_RES_BOUND_OP = 16'h0024;
+  localparam logic [CFG_ADDR_W-1:0] A_RES_BOUND_AD = 16'h0028;
+  localparam logic [CFG_ADDR_W-1:0] A_RES_POP = 16'h002C;
+  localparam logic [CFG_ADDR_W-1:0] A_BRIDGE_DELAY = 16'h0030;
+  localparam logic [CFG_ADDR_W-1:0] A_RESIDUE = 16'h0100;
+  localparam logic [CFG_ADDR_W-1:0] A_BOUND = 16'h0200;
+  localparam logic [CFG_ADDR_W-1:0] A_HEADROOM = 16'h0400;
+  localparam logic [CFG_ADDR_W-1:0] A_ADMITTED = 16'h0600;
 
-  logic                     hit_residue;
-  logic                     hit_bound;
-  logic                     hit_headroom;
-  logic                     hit_admitted;
-  logic [PORT_W-1:0]        addr_port;
-  logic [QUEUE_W-1:0]       addr_queue;
-  logic [31:0]              res_status;
+  logic               hit_residue;
+  logic               hit_bound;
+  logic               hit_headroom;
+  logic               hit_admitted;
+  logic [ PORT_W-1:0] addr_port;
+  logic [QUEUE_W-1:0] addr_queue;
+  logic [       31:0] res_status;
 
-  assign cfg_addr     = i_cfg_req.addr;
-  assign cfg_write    = i_cfg_req.valid && i_cfg_req.write && !cfg_busy_r && o_init_done;
-  assign cfg_read     = i_cfg_req.valid && !i_cfg_req.write && !cfg_busy_r && o_init_done;
-  assign hit_residue  = (cfg_addr[15:5] == A_RESIDUE[15:5]);
-  assign hit_bound    = (cfg_addr[15:8] == A_BOUND[15:8]);
+  assign cfg_addr = i_cfg_req.addr;
+  assign cfg_write = i_cfg_req.valid && i_cfg_req.write && !cfg_busy_r && o_init_done;
+  assign cfg_read = i_cfg_req.valid && !i_cfg_req.write && !cfg_busy_r && o_init_done;
+  assign hit_residue = (cfg_addr[15:5] == A_RESIDUE[15:5]);
+  assign hit_bound = (cfg_addr[15:8] == A_BOUND[15:8]);
   assign hit_headroom = (cfg_addr[15:8] == A_HEADROOM[15:8]);
   assign hit_admitted = (cfg_addr >= A_ADMITTED) && (cfg_addr < (A_ADMITTED + 16'(4 * NUM_STREAMS)));
-  assign cfg_handle   = HANDLE_W'((cfg_addr - A_ADMITTED) >> 2);
-  assign addr_port    = cfg_addr[2+:PORT_W];
-  assign addr_queue   = cfg_addr[2+:QUEUE_W];
-  assign req_full     = (32'(req_count_r) == REQ_DEPTH);
-  assign cfg_push     = cfg_write && (cfg_addr == A_REQ_PUSH) && !req_full && !i_swap_req;
-  assign cfg_pop      = cfg_write && (cfg_addr == A_RES_POP);
+  assign cfg_handle = HANDLE_W'((cfg_addr - A_ADMITTED) >> 2);
+  assign addr_port = cfg_addr[2+:PORT_W];
+  assign addr_queue = cfg_addr[2+:QUEUE_W];
+  assign req_full = (32'(req_count_r) == REQ_DEPTH);
+  assign cfg_push = cfg_write && (cfg_addr == A_REQ_PUSH) && !req_full && !i_swap_req;
+  assign cfg_pop = cfg_write && (cfg_addr == A_RES_POP);
 
   always_comb begin
-    res_status         = '0;
-    res_status[0]      = !result_empty;
-    res_status[1]      = result_head.accepted;
-    res_status[7:4]    = result_head.reason;
-    res_status[9:8]    = result_head.kind;
-    res_status[22:12]  = result_head.id;
-    res_status[27:24]  = 4'(queue_count);
+    res_status        = '0;
+    res_status[0]     = !result_empty;
+    res_status[1]     = result_head.accepted;
+    res_status[7:4]   = result_head.reason;
+    res_status[9:8]   = result_head.kind;
+    res_status[22:12] = result_head.id;
+    res_status[27:24] = 4'(queue_count);
   end
 
   // A push that meets a swap request in the same cycle waits one cycle.
@@ -758,18 +769,19 @@ module rbt_admit
     end else if (cfg_read) begin
       cfg_done = !hit_admitted;
       unique case (cfg_addr)
-        A_REQ_HANDLE:    cfg_rdata = 32'(req_handle_r);
-        A_REQ_CTRL:      cfg_rdata = 32'({req_flip_r, req_remove_r, 1'b0, req_class_r, 1'b0, req_port_r});
+        A_REQ_HANDLE: cfg_rdata = 32'(req_handle_r);
+        A_REQ_CTRL:
+        cfg_rdata = 32'({req_flip_r, req_remove_r, 1'b0, req_class_r, 1'b0, req_port_r});
         A_REQ_MAX_FRAME: cfg_rdata = 32'(req_max_frame_r);
-        A_REQ_FPI:       cfg_rdata = 32'(req_fpi_r);
-        A_REQ_ACC_LAT:   cfg_rdata = req_acc_lat_r;
-        A_REQ_BUDGET:    cfg_rdata = req_budget_r;
-        A_REQ_PUSH:      cfg_rdata = '0;
-        A_RES_POP:       cfg_rdata = '0;
-        A_RES_STATUS:    cfg_rdata = res_status;
-        A_RES_BOUND_OP:  cfg_rdata = result_head.bound_oper;
-        A_RES_BOUND_AD:  cfg_rdata = result_head.bound_pend;
-        A_BRIDGE_DELAY:  cfg_rdata = 32'(BRIDGE_DELAY);
+        A_REQ_FPI: cfg_rdata = 32'(req_fpi_r);
+        A_REQ_ACC_LAT: cfg_rdata = req_acc_lat_r;
+        A_REQ_BUDGET: cfg_rdata = req_budget_r;
+        A_REQ_PUSH: cfg_rdata = '0;
+        A_RES_POP: cfg_rdata = '0;
+        A_RES_STATUS: cfg_rdata = res_status;
+        A_RES_BOUND_OP: cfg_rdata = result_head.bound_oper;
+        A_RES_BOUND_AD: cfg_rdata = result_head.bound_pend;
+        A_BRIDGE_DELAY: cfg_rdata = 32'(BRIDGE_DELAY);
         default: begin
           if (hit_residue) begin
             cfg_rdata = 32'(residue_r[addr_port]);
@@ -863,16 +875,21 @@ module rbt_admit
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_queue_room : assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
-  a_one_swap_per_port : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full);
+  a_one_swap_per_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_swap_req |-> queue_count < QCOUNT_W'(QUEUE_DEPTH));
-  a_flip_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip |-> !i_table_busy);
-  a_count_nonneg : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_flip_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip |-> !i_table_busy);
+  a_count_nonneg :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit_now && (cur_r.kind == KIND_REMOVE) |-> count_r[cur_r.port][class_r] != '0);
-  a_result_room : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_result_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       result_push |-> 32'(result_count) < RES_DEPTH);
-  a_cfg_one_answer : assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_cfg_rsp.ready |=> !o_cfg_rsp.ready);
+  a_cfg_one_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_rsp.ready |=> !o_cfg_rsp.ready);
 `endif
 
 endmodule

@@ -7,24 +7,24 @@ module rbt_admit_calc
 #(
     parameter bit PREEMPT_EN = 1'b1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-    input  logic                                 i_start,
-    input  logic                                 i_fast,
-    input  logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
-    input  logic      [NUM_CLASSES-1:0]          i_express,
-    input  logic      [LEN_W-1:0]                i_residue,
-    input  logic      [NUM_CLASSES-1:0][LAT_W-1:0] i_burst_sum,
-    input  logic                                 i_new_valid,
-    input  logic      [CLASS_W-1:0]              i_new_class,
-    input  logic      [LAT_W-1:0]                i_new_burst,
-    input  list_sum_t [NUM_CLASSES-1:0]          i_sum_oper,
-    input  list_sum_t [NUM_CLASSES-1:0]          i_sum_admin,
+    input logic                                   i_start,
+    input logic                                   i_fast,
+    input logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
+    input logic      [NUM_CLASSES-1:0]            i_express,
+    input logic      [      LEN_W-1:0]            i_residue,
+    input logic      [NUM_CLASSES-1:0][LAT_W-1:0] i_burst_sum,
+    input logic                                   i_new_valid,
+    input logic      [    CLASS_W-1:0]            i_new_class,
+    input logic      [      LAT_W-1:0]            i_new_burst,
+    input list_sum_t [NUM_CLASSES-1:0]            i_sum_oper,
+    input list_sum_t [NUM_CLASSES-1:0]            i_sum_admin,
 
-    output logic                                 o_done,
-    output bound_t    [NUM_CLASSES-1:0]          o_bound_oper,
-    output bound_t    [NUM_CLASSES-1:0]          o_bound_pend
+    output logic                     o_done,
+    output bound_t [NUM_CLASSES-1:0] o_bound_oper,
+    output bound_t [NUM_CLASSES-1:0] o_bound_pend
 );
 
   // --------------------------------------------------------------------------
@@ -45,37 +45,37 @@ module rbt_admit_calc
 
   localparam int unsigned WIDE_W = LAT_W + 6;
 
-  state_e                                 state_r;
-  state_e                                 state_nxt;
-  logic   [CLASS_W-1:0]                   class_r;
-  logic   [CLASS_W-1:0]                   class_nxt;
+  state_e                               state_r;
+  state_e                               state_nxt;
+  logic   [    CLASS_W-1:0]             class_r;
+  logic   [    CLASS_W-1:0]             class_nxt;
 
-  logic   [NUM_CLASSES-1:0][WIRE_W-1:0]   guard_r;
-  logic   [WIRE_W-1:0]                    residue_wire_r;
-  logic   [NUM_CLASSES-1:0][WIRE_W-1:0]   block_all_r;
-  logic   [NUM_CLASSES-1:0][WIRE_W-1:0]   block_express_r;
-  logic                                   any_preemptable;
-  logic   [WIDE_W-1:0]                    cycle10_r;
+  logic   [NUM_CLASSES-1:0][WIRE_W-1:0] guard_r;
+  logic   [     WIRE_W-1:0]             residue_wire_r;
+  logic   [NUM_CLASSES-1:0][WIRE_W-1:0] block_all_r;
+  logic   [NUM_CLASSES-1:0][WIRE_W-1:0] block_express_r;
+  logic                                 any_preemptable;
+  logic   [     WIDE_W-1:0]             cycle10_r;
 
-  logic   [WIDE_W-1:0]                    burst_r;
-  logic   [WIDE_W-1:0]                    block_r;
-  logic   [WIDE_W-1:0]                    closed_oper_r;
-  logic   [WIDE_W-1:0]                    closed_admin_r;
-  logic   [WIDE_W-1:0]                    open_oper_r;
-  logic   [WIDE_W-1:0]                    open_admin_r;
-  logic   [WIDE_W-1:0]                    junction_r;
-  logic   [WIDE_W-1:0]                    gate_oper_r;
-  logic   [WIDE_W-1:0]                    gate_admin_r;
-  logic   [WIDE_W-1:0]                    base_r;
-  logic   [WIDE_W-1:0]                    total_oper_r;
-  logic   [WIDE_W-1:0]                    total_admin_r;
-  logic   [WIDE_W-1:0]                    total_junction_r;
-  logic                                   inf_oper_r;
-  logic                                   inf_admin_r;
+  logic   [     WIDE_W-1:0]             burst_r;
+  logic   [     WIDE_W-1:0]             block_r;
+  logic   [     WIDE_W-1:0]             closed_oper_r;
+  logic   [     WIDE_W-1:0]             closed_admin_r;
+  logic   [     WIDE_W-1:0]             open_oper_r;
+  logic   [     WIDE_W-1:0]             open_admin_r;
+  logic   [     WIDE_W-1:0]             junction_r;
+  logic   [     WIDE_W-1:0]             gate_oper_r;
+  logic   [     WIDE_W-1:0]             gate_admin_r;
+  logic   [     WIDE_W-1:0]             base_r;
+  logic   [     WIDE_W-1:0]             total_oper_r;
+  logic   [     WIDE_W-1:0]             total_admin_r;
+  logic   [     WIDE_W-1:0]             total_junction_r;
+  logic                                 inf_oper_r;
+  logic                                 inf_admin_r;
 
-  bound_t [NUM_CLASSES-1:0]               bound_oper_r;
-  bound_t [NUM_CLASSES-1:0]               bound_pend_r;
-  logic                                   done_r;
+  bound_t [NUM_CLASSES-1:0]             bound_oper_r;
+  bound_t [NUM_CLASSES-1:0]             bound_pend_r;
+  logic                                 done_r;
 
   function automatic logic [WIRE_W-1:0] wire_time(input logic [LEN_W:0] bytes, input logic fast);
     logic [LEN_W+1:0] padded;
@@ -124,6 +124,7 @@ module rbt_admit_calc
         class_nxt = class_r + 1'b1;
         if (class_r == CLASS_W'(NUM_CLASSES - 1)) begin
           state_nxt = ST_BURST;
+          class_nxt = CLASS_W'(NUM_CLASSES - 1);
         end
       end
       ST_BURST: state_nxt = ST_SCALE;
@@ -158,7 +159,8 @@ module rbt_admit_calc
   always_ff @(posedge i_clk) begin
     if (state_r == ST_WIRE) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        guard_r[c] <= wire_time((LEN_W + 1)'(i_qmax_sdu[c]) + (LEN_W + 1)'(CTAG_BYTES + RTAG_BYTES), i_fast);
+        guard_r[c] <=
+            wire_time((LEN_W + 1)'(i_qmax_sdu[c]) + (LEN_W + 1)'(CTAG_BYTES + RTAG_BYTES), i_fast);
       end
       residue_wire_r <= wire_time((LEN_W + 1)'(i_residue), i_fast);
       cycle10_r      <= times10(i_sum_oper[0].cycle_time);
@@ -195,30 +197,30 @@ module rbt_admit_calc
         end
       end
       ST_SCALE: begin
-        closed_oper_r  <= times10(i_sum_oper[class_r].closed_max);
+        closed_oper_r <= times10(i_sum_oper[class_r].closed_max);
         closed_admin_r <= times10(i_sum_admin[class_r].closed_max);
-        open_oper_r    <= times10(i_sum_oper[class_r].open_min);
-        open_admin_r   <= times10(i_sum_admin[class_r].open_min);
+        open_oper_r <= times10(i_sum_oper[class_r].open_min);
+        open_admin_r <= times10(i_sum_admin[class_r].open_min);
         junction_r     <= WIDE_W'(i_sum_oper[class_r].trail_closed) + WIDE_W'(i_sum_oper[class_r].cycle_ext);
-        base_r         <= burst_r + block_r;
+        base_r <= burst_r + block_r;
       end
       ST_GATE: begin
         gate_oper_r  <= (i_sum_oper[class_r].closed_max != '0) ?
             closed_oper_r + WIDE_W'(guard_r[class_r]) : '0;
         gate_admin_r <= (i_sum_admin[class_r].closed_max != '0) ?
             closed_admin_r + WIDE_W'(guard_r[class_r]) : '0;
-        junction_r   <= junction_r + WIDE_W'(i_sum_admin[class_r].lead_closed);
-        inf_oper_r   <= i_sum_oper[class_r].gated && (open_oper_r < base_r);
-        inf_admin_r  <= i_sum_admin[class_r].gated && (open_admin_r < base_r);
+        junction_r <= junction_r + WIDE_W'(i_sum_admin[class_r].lead_closed);
+        inf_oper_r <= i_sum_oper[class_r].gated && (open_oper_r < base_r);
+        inf_admin_r <= i_sum_admin[class_r].gated && (open_admin_r < base_r);
       end
       ST_SUM: begin
-        gate_oper_r  <= (gate_oper_r != '0) ? gate_oper_r + block_r : '0;
+        gate_oper_r <= (gate_oper_r != '0) ? gate_oper_r + block_r : '0;
         gate_admin_r <= (gate_admin_r != '0) ? gate_admin_r + block_r : '0;
-        junction_r   <= times10((|junction_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_r[INTERVAL_W-1:0]);
-        base_r       <= base_r + WIDE_W'(BRIDGE_DELAY);
+        junction_r <= times10((|junction_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_r[INTERVAL_W-1:0]);
+        base_r <= base_r + WIDE_W'(BRIDGE_DELAY);
       end
       ST_TOTAL: begin
-        total_oper_r  <= base_r + gate_oper_r;
+        total_oper_r <= base_r + gate_oper_r;
         total_admin_r <= base_r + gate_admin_r;
         // m bursts across the junction, twice or three times Burst
         total_junction_r <= ((junction_r <= cycle10_r) ? (burst_r << 1) : ((burst_r << 1) + burst_r))
@@ -251,8 +253,10 @@ module rbt_admit_calc
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_start_idle : assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
-  a_no_wrap : assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  a_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_STORE |-> !burst_r[WIDE_W-1]);
 `endif
 

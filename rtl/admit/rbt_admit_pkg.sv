@@ -4,15 +4,15 @@
 package rbt_admit_pkg;
   import rbt_pkg::*;
 
-  localparam int unsigned LAT_W        = 32;
+  localparam int unsigned LAT_W = 32;
   localparam logic [LAT_W-1:0] LAT_MAX = 32'hFFFF_FFFE;
   localparam logic [LAT_W-1:0] LAT_INF = 32'hFFFF_FFFF;
-  localparam int unsigned WIRE_W       = 18;
-  localparam int unsigned FPI_W        = 16;
+  localparam int unsigned WIRE_W = 18;
+  localparam int unsigned FPI_W = 16;
   localparam int unsigned BRIDGE_DELAY = 10000;  // 1.0 us in 0.1 ns units
-  localparam int unsigned REQ_DEPTH    = 4;
-  localparam int unsigned QUEUE_DEPTH  = REQ_DEPTH + NUM_PORTS;
-  localparam int unsigned RES_DEPTH    = 8;
+  localparam int unsigned REQ_DEPTH = 4;
+  localparam int unsigned QUEUE_DEPTH = REQ_DEPTH + NUM_PORTS;
+  localparam int unsigned RES_DEPTH = 8;
 
   typedef enum logic [1:0] {
     KIND_ADD    = 2'd0,
@@ -33,7 +33,7 @@ package rbt_admit_pkg;
   } reason_e;
 
   typedef struct packed {
-    logic             infinite;
+    logic infinite;
     logic [LAT_W-1:0] value;
   } bound_t;
 
@@ -51,20 +51,20 @@ package rbt_admit_pkg;
 
   // One reservation per handle, shared by every port it is admitted on
   typedef struct packed {
-    logic [CLASS_W-1:0]   tclass;
-    logic [LEN_W-1:0]     max_frame;
-    logic [FPI_W-1:0]     fpi;
-    logic [LAT_W-1:0]     acc_lat;
-    logic [LAT_W-1:0]     budget;
+    logic [CLASS_W-1:0] tclass;
+    logic [LEN_W-1:0]   max_frame;
+    logic [FPI_W-1:0]   fpi;
+    logic [LAT_W-1:0]   acc_lat;
+    logic [LAT_W-1:0]   budget;
   } reservation_t;
 
   typedef struct packed {
-    kind_e                 kind;
-    logic                  accepted;
-    reason_e               reason;
-    logic [HANDLE_W:0]     id;
-    logic [LAT_W-1:0]      bound_oper;
-    logic [LAT_W-1:0]      bound_pend;
+    kind_e             kind;
+    logic              accepted;
+    reason_e           reason;
+    logic [HANDLE_W:0] id;
+    logic [LAT_W-1:0]  bound_oper;
+    logic [LAT_W-1:0]  bound_pend;
   } result_t;
 
 endpackage

@@ -1,0 +1,618 @@
+// ============================================================================
+// tb_admit.sv : admission controller unit testbench
+// ============================================================================
+`timescale 1ns / 1ps
+
+module tb_admit;
+  import rbt_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Constants of the specification
+  // --------------------------------------------------------------------------
+  localparam longint DELAY = 10000;
+  localparam longint SAT = 64'hFFFF_FFFE;
+  localparam longint INF = 64'hFFFF_FFFF;
+  localparam int WATCHDOG = 4_000_000;
+
+  localparam logic [15:0] A_HANDLE = 16'h000, A_CTRL = 16'h004, A_MAXF = 16'h008, A_FPI = 16'h00C;
+  localparam logic [15:0] A_ACC = 16'h010, A_BUDGET = 16'h014, A_PUSH = 16'h018, A_STATUS = 16'h020;
+  localparam logic [15:0] A_BOPER = 16'h024, A_BPEND = 16'h028, A_POP = 16'h02C, A_DELAY = 16'h030;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic                                                    clk = 1'b0;
+  logic                                                    rst_n;
+  logic                                                    sel_valid;
+  logic      [   HANDLE_W-1:0]                             sel_handle;
+  logic      [  NUM_PORTS-1:0]                             sel_admitted;
+  logic                                                    flip;
+  logic                                                    flip_pending;
+  logic                                                    table_restore;
+  logic                                                    table_busy;
+  logic                                                    sum_req;
+  logic      [     PORT_W-1:0]                             sum_port;
+  bank_e                                                   sum_bank;
+  list_sum_t [NUM_CLASSES-1:0]                             sum;
+  logic                                                    swap_req;
+  logic      [     PORT_W-1:0]                             swap_port;
+  logic                                                    swap_ack;
+  logic      [     PORT_W-1:0]                             swap_ack_port;
+  logic                                                    swap_ok;
+  logic      [  NUM_PORTS-1:0]                             port_reserved;
+  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
+  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
+  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]            shaped_map;
+  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]            reserved_classes;
+  logic      [  NUM_PORTS-1:0][    CLASS_W-1:0]            be_class;
+  logic                                                    init_done;
+  cfg_req_t                                                cfg_req;
+  cfg_rsp_t                                                cfg_rsp;
+  logic                                                    irq;
+
+  always #1 clk = ~clk;
+
+  rbt_admit #(
+      .PREEMPT_EN(1'b1)
+  ) dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_sel_valid       (sel_valid),
+      .i_sel_handle      (sel_handle),
+      .o_sel_admitted    (sel_admitted),
+      .o_flip            (flip),
+      .o_flip_pending    (flip_pending),
+      .o_table_restore   (table_restore),
+      .i_table_busy      (table_busy),
+      .o_sum_req         (sum_req),
+      .o_sum_port        (sum_port),
+      .o_sum_bank        (sum_bank),
+      .i_sum             (sum),
+      .i_swap_req        (swap_req),
+      .i_swap_port       (swap_port),
+      .o_swap_ack        (swap_ack),
+      .o_swap_ack_port   (swap_ack_port),
+      .o_swap_ok         (swap_ok),
+      .o_port_reserved   (port_reserved),
+      .i_express_map     (express_map),
+      .i_qmax_sdu        (qmax_sdu),
+      .i_shaped_map      (shaped_map),
+      .i_reserved_classes(reserved_classes),
+      .i_be_class        (be_class),
+      .o_init_done       (init_done),
+      .i_cfg_req         (cfg_req),
+      .o_cfg_rsp         (cfg_rsp),
+      .o_irq_admit       (irq)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scheduler summary model
+  // --------------------------------------------------------------------------
+  list_sum_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] oper_sum;
+  list_sum_t [NUM_PORTS-1:0][NUM_CLASSES-1:0] admin_sum;
+
+  always_ff @(posedge clk) begin
+    if (sum_req) begin
+      sum <= (sum_bank == BANK_ADMIN) ? admin_sum[sum_port] : oper_sum[sum_port];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit       used;
+    bit [7:0] ports;
+    int       tclass;
+    int       max_frame;
+    int       fpi;
+    longint   acc;
+    longint   budget;
+  } rsv_t;
+
+  rsv_t   model              [NUM_STREAMS];
+  int     model_class_new;
+  int     flip_count = 0;
+  int     restore_count = 0;
+  longint residue            [  NUM_PORTS];
+  int     errors = 0;
+  int     checked = 0;
+  int     accepted_count = 0;
+
+  function automatic longint wire_units(int bytes, int port);
+    int padded = (bytes < 60) ? 60 : bytes;
+    return longint'(padded + 24) * ((port < 2) ? 8 : 80);
+  endfunction
+
+  function automatic longint burst_at(int port, int tclass, int new_handle, int new_class,
+                                      longint new_burst);
+    longint total = 0;
+    for (int h = 0; h < NUM_STREAMS; h++) begin
+      if (model[h].used && model[h].ports[port] && model[h].tclass >= tclass) begin
+        total += longint'(model[h].fpi) * wire_units(model[h].max_frame, port);
+      end
+    end
+    if (new_handle >= 0 && new_class >= tclass) total += new_burst;
+    return total;
+  endfunction
+
+  function automatic longint block_at(int port, int tclass);
+    longint all_max = 0;
+    longint express_max = 0;
+    bit any_pre = 1'b0;
+    for (int c = 0; c < NUM_CLASSES; c++) if (!express_map[port][c]) any_pre = 1'b1;
+    for (int c = 0; c < tclass; c++) begin
+      longint w = wire_units(int'(qmax_sdu[port][c]) + 10, port);
+      if (w > all_max) all_max = w;
+      if (express_map[port][c] && w > express_max) express_max = w;
+    end
+    if (express_map[port][tclass] && any_pre)
+      return wire_units(int'(residue[port]), port) + express_max;
+    return all_max;
+  endfunction
+
+  // Returns the bound with bit 63 set when infinite.
+  function automatic longint list_bound(list_sum_t s, longint b, longint k, longint g);
+    longint gate = (s.closed_max != 0) ? 10 * longint'(s.closed_max) + g + k : 0;
+    longint total = b + k + gate + DELAY;
+    if (s.gated && (10 * longint'(s.open_min) < b + k)) return INF;
+    return (total > SAT) ? SAT : total;
+  endfunction
+
+  function automatic void bounds(int port, int tclass, int new_handle, longint new_burst,
+                                 output longint oper, output longint pend);
+    list_sum_t so = oper_sum[port][tclass];
+    list_sum_t sa = admin_sum[port][tclass];
+    longint b = burst_at(
+        port, tclass, new_handle, (new_handle >= 0) ? model_class_new : 0, new_burst
+    );
+    longint k = block_at(port, tclass);
+    longint g = wire_units(int'(qmax_sdu[port][tclass]) + 10, port);
+    oper = list_bound(so, b, k, g);
+    pend = 0;
+    if (sa.valid) begin
+      longint admin_bound = list_bound(sa, b, k, g);
+      longint j_ns = longint'(so.trail_closed) + longint'(so.cycle_ext) + longint'(sa.lead_closed);
+      longint j, m, junction;
+      if (j_ns > 64'hFFFF_FFFF) j_ns = 64'hFFFF_FFFF;
+      j = 10 * j_ns;
+      m = (j <= 10 * longint'(so.cycle_time)) ? 2 : 3;
+      junction = m * b + k + ((j != 0) ? j + g + k : 0) + DELAY;
+      if (junction > SAT) junction = SAT;
+      if (admin_bound == INF) pend = INF;
+      else pend = (admin_bound > junction) ? admin_bound : junction;
+    end
+  endfunction
+
+  function automatic longint force_bound(longint oper, longint pend);
+    if (oper == INF || pend == INF) return INF;
+    return (pend > oper) ? pend : oper;
+  endfunction
+
+  function automatic longint headroom(int port, int tclass);
+    longint least = INF;
+    for (int h = 0; h < NUM_STREAMS; h++) begin
+      if (model[h].used && model[h].ports[port] && model[h].tclass == tclass
+          && (model[h].budget - model[h].acc) < least) begin
+        least = model[h].budget - model[h].acc;
+      end
+    end
+    return least;
+  endfunction
+
+  function automatic bit has_reservations(int port);
+    for (int h = 0; h < NUM_STREAMS; h++) if (model[h].used && model[h].ports[port]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register access
+  // --------------------------------------------------------------------------
+  task automatic cfg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    @(posedge clk);
+    cfg_req <= '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
+    do @(posedge clk); while (!cfg_rsp.ready);
+    rdata = cfg_rsp.rdata;
+    err   = cfg_rsp.err;
+    cfg_req <= '0;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data, input bit expect_err = 1'b0);
+    logic [31:0] unused;
+    bit err;
+    cfg_access(1'b1, addr, data, unused, err);
+    if (err != expect_err) begin
+      $error("write %h: err %0d, expected %0d", addr, err, expect_err);
+      errors++;
+    end
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    cfg_access(1'b0, addr, '0, data, err);
+    if (err != expect_err) begin
+      $error("read %h: err %0d, expected %0d", addr, err, expect_err);
+      errors++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // One request against the model
+  // --------------------------------------------------------------------------
+  task automatic request(input int handle, input int port, input int tclass, input bit remove,
+                         input int max_frame, input int fpi, input longint acc,
+                         input longint budget, input bit flip_table, input string tag,
+                         input int expect_reason = -1);
+    logic   [31:0] status;
+    logic   [31:0] bound_oper;
+    logic   [31:0] bound_pend;
+    int            reason;
+    longint        exp_oper = 0;
+    longint        exp_pend = 0;
+    bit            exp_calc = 1'b0;
+    int            exp_reason = 0;
+    longint        new_burst = longint'(fpi) * wire_units(max_frame, port);
+    int            flips_before = flip_count;
+    int            restores_before = restore_count;
+
+    // expected decision
+    if (!remove) begin
+      model_class_new = tclass;
+      if (!reserved_classes[port][tclass] || tclass <= int'(be_class[port]) || fpi == 0)
+        exp_reason = 8;
+      else if (|(shaped_map[port] & ~((8'(1) << tclass) - 1))) exp_reason = 3;
+      else if (model[handle].used && (model[handle].ports[port] || model[handle].tclass != tclass
+               || model[handle].max_frame != max_frame || model[handle].fpi != fpi
+               || model[handle].acc != acc || model[handle].budget != budget))
+        exp_reason = 4;
+      else begin
+        longint b_oper, b_pend, force_b;
+        exp_calc = 1'b1;
+        bounds(port, tclass, handle, new_burst, exp_oper, exp_pend);
+        force_b = force_bound(exp_oper, exp_pend);
+        if (force_b == INF) exp_reason = 7;
+        else if (acc + force_b > budget) exp_reason = 1;
+        else begin
+          for (int c = 0; c <= tclass; c++) begin
+            longint h = headroom(port, c);
+            if (h != INF) begin
+              bounds(port, c, handle, new_burst, b_oper, b_pend);
+              if (force_bound(b_oper, b_pend) == INF || force_bound(b_oper, b_pend) > h)
+                exp_reason = 2;
+            end
+          end
+        end
+      end
+    end else begin
+      if (!(model[handle].used && model[handle].ports[port])) exp_reason = 5;
+      else exp_calc = 1'b1;
+    end
+
+    if (expect_reason >= 0 && expect_reason != exp_reason) begin
+      $error("%s: model reason %0d, test expected %0d", tag, exp_reason, expect_reason);
+      errors++;
+    end
+
+    // apply removal to the model before the bound check, as the design does
+    if (remove && exp_reason == 0) begin
+      model[handle].ports[port] = 1'b0;
+      if (model[handle].ports == 0) model[handle].used = 1'b0;
+      model_class_new = model[handle].tclass;
+      bounds(port, model[handle].tclass, -1, 0, exp_oper, exp_pend);
+    end
+
+    wr(A_HANDLE, 32'(handle));
+    wr(A_CTRL, 32'(port) | (32'(tclass) << 4) | (32'(remove) << 8) | (32'(flip_table) << 9));
+    wr(A_MAXF, 32'(max_frame));
+    wr(A_FPI, 32'(fpi));
+    wr(A_ACC, 32'(acc));
+    wr(A_BUDGET, 32'(budget));
+    wr(A_PUSH, 32'd1);
+    do rd(A_STATUS, status); while (!status[0]);
+    rd(A_BOPER, bound_oper);
+    rd(A_BPEND, bound_pend);
+    wr(A_POP, 32'd1);
+    reason = int'(status[7:4]);
+    checked++;
+
+    if (reason != exp_reason || status[1] != (exp_reason == 0)) begin
+      $error("%s: handle %0d port %0d class %0d remove %0d: reason %0d, expected %0d", tag, handle,
+             port, tclass, remove, reason, exp_reason);
+      errors++;
+    end
+    if (exp_calc && (longint'(bound_oper) != exp_oper || longint'(bound_pend) != exp_pend)) begin
+      $error("%s: bounds %0d/%0d, expected %0d/%0d", tag, bound_oper, bound_pend, exp_oper,
+             exp_pend);
+      errors++;
+    end
+
+    if (!remove && exp_reason == 0) begin
+      model[handle].used        = 1'b1;
+      model[handle].ports[port] = 1'b1;
+      model[handle].tclass      = tclass;
+      model[handle].max_frame   = max_frame;
+      model[handle].fpi         = fpi;
+      model[handle].acc         = acc;
+      model[handle].budget      = budget;
+      accepted_count++;
+    end
+
+    repeat (2) @(posedge clk);
+    if (flip_table && exp_reason == 0 && flip_count != flips_before + 1) begin
+      $error("%s: no stream table flip on accept", tag);
+      errors++;
+    end
+    if (flip_table && exp_reason != 0 && remove == 0 && restore_count != restores_before + 1) begin
+      $error("%s: no stream table restore on refusal", tag);
+      errors++;
+    end
+    if (port_reserved[port] != has_reservations(port)) begin
+      $error("%s: port_reserved %0d, expected %0d", tag, port_reserved[port], has_reservations(port
+             ));
+      errors++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (flip) flip_count++;
+    if (table_restore) restore_count++;
+    if (flip && table_busy) begin
+      $error("flip while the table copy runs");
+      errors++;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // List change through the queue
+  // --------------------------------------------------------------------------
+  task automatic swap(input int port, input int expect_ok, input string tag);
+    int seen = -1;
+    @(posedge clk);
+    swap_req  <= 1'b1;
+    swap_port <= PORT_W'(port);
+    @(posedge clk);
+    swap_req <= 1'b0;
+    fork
+      begin
+        while (seen < 0) begin
+          @(posedge clk);
+          if (swap_ack) begin
+            if (swap_ack_port != PORT_W'(port)) begin
+              $error("%s: swap ack for port %0d", tag, swap_ack_port);
+              errors++;
+            end
+            seen = swap_ok;
+          end
+        end
+      end
+    join
+    begin
+      logic [31:0] status;
+      rd(A_STATUS, status);
+      if (!status[0] || status[9:8] != 2'd2) begin
+        $error("%s: no swap result", tag);
+        errors++;
+      end
+      wr(A_POP, 1);
+    end
+    if (seen != expect_ok) begin
+      $error("%s: swap ok %0d, expected %0d", tag, seen, expect_ok);
+      errors++;
+    end
+    checked++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus helpers
+  // --------------------------------------------------------------------------
+  function automatic list_sum_t open_list();
+    list_sum_t s = '0;
+    return s;
+  endfunction
+
+  function automatic list_sum_t gated_list(int cycle, int closed, int open_min, int lead, int trail,
+                                           bit valid);
+    list_sum_t s = '0;
+    s.valid        = valid;
+    s.gated        = 1'b1;
+    s.cycle_time   = 32'(cycle);
+    s.closed_max   = 32'(closed);
+    s.open_min     = 32'(open_min);
+    s.lead_closed  = 32'(lead);
+    s.trail_closed = 32'(trail);
+    return s;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Test sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    logic [31:0] value;
+    int seed = 7;
+
+    if ($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+
+    rst_n       = 1'b0;
+    cfg_req     = '0;
+    sel_valid   = 1'b0;
+    sel_handle  = '0;
+    table_busy  = 1'b0;
+    swap_req    = 1'b0;
+    swap_port   = '0;
+    express_map = '1;
+    shaped_map  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      reserved_classes[p] = 8'hF0;
+      be_class[p]         = 3'd0;
+      residue[p]          = 143;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        qmax_sdu[p][c]  = LEN_W'(1518);
+        oper_sum[p][c]  = open_list();
+        admin_sum[p][c] = open_list();
+      end
+    end
+    for (int h = 0; h < NUM_STREAMS; h++) model[h] = '{default: 0};
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // access in the first cycle after reset waits for initialization
+    rd(A_DELAY, value);
+    if (!init_done || value != 32'(DELAY)) begin
+      $error("BRIDGE_DELAY %0d before init done", value);
+      errors++;
+    end
+
+    // ---------------- directed cases ----------------
+    // plain admission on an ungated 10 Gb/s port
+    request(1, 0, 6, 0, 300, 2, 1000, 200000, 1'b1, "plain", 0);
+    // duplicate on the same port, and differing parameters elsewhere
+    request(1, 0, 6, 0, 300, 2, 1000, 200000, 1'b0, "duplicate", 4);
+    request(1, 1, 6, 0, 400, 2, 1000, 200000, 1'b1, "differing", 4);
+    request(1, 1, 6, 0, 300, 2, 1000, 200000, 1'b0, "second port", 0);
+    // class outside the reserved set, zero frames
+    request(2, 0, 2, 0, 300, 1, 0, 100000, 1'b0, "bad class", 8);
+    request(2, 0, 6, 0, 300, 0, 0, 100000, 1'b0, "zero frames", 8);
+    // shaped class above the request
+    shaped_map[3] = 8'h80;
+    request(3, 3, 5, 0, 300, 1, 0, 900000, 1'b0, "shaped above", 3);
+    shaped_map[3] = 8'h00;
+    // budget too small
+    request(4, 2, 7, 0, 1500, 4, 0, 50000, 1'b1, "budget", 1);
+    // a later stream at a higher class that breaks an earlier one
+    request(5, 2, 5, 0, 1000, 1, 0, 700000, 1'b0, "tight class 5", -1);
+    request(6, 2, 7, 0, 1500, 30, 0, 9000000, 1'b0, "breaks class 5", 2);
+    // removal of an unknown reservation and a real one
+    request(7, 2, 5, 1, 0, 0, 0, 0, 1'b0, "unknown removal", 5);
+    request(5, 2, 5, 1, 0, 0, 0, 0, 1'b0, "removal", 0);
+
+    // express residue with preemption: classes 6 and 7 express on port 4
+    express_map[4] = 8'hC0;
+    request(8, 4, 7, 0, 200, 1, 0, 2000000, 1'b0, "express block", -1);
+
+    // gated port: 1 ms cycle, class 6 closed 500 us
+    for (int c = 0; c < NUM_CLASSES; c++)
+    oper_sum[5][c] = gated_list(1000000, 500000, 500000, 0, 500000, 1'b1);
+    request(9, 5, 6, 0, 500, 2, 0, 8000000, 1'b0, "gated", 0);
+    // junction: admin list closed at its start, same cycle (refused as BREAKS)
+    for (int c = 0; c < NUM_CLASSES; c++)
+    admin_sum[5][c] = gated_list(1000000, 500000, 500000, 500000, 0, 1'b1);
+    request(10, 5, 6, 0, 500, 1, 0, 5500000, 1'b0, "junction tight", -1);
+    swap(5, 0, "junction swap refused");
+    // another cycle time is refused while reservations exist
+    for (int c = 0; c < NUM_CLASSES; c++)
+    admin_sum[5][c] = gated_list(250000, 100000, 150000, 0, 0, 1'b1);
+    swap(5, 0, "cycle change refused");
+    // same cycle, mild list: accepted
+    for (int c = 0; c < NUM_CLASSES; c++)
+    admin_sum[5][c] = gated_list(1000000, 1000, 999000, 0, 1000, 1'b1);
+    swap(5, 1, "same cycle accepted");
+    for (int c = 0; c < NUM_CLASSES; c++) admin_sum[5][c] = open_list();
+    // a port without reservations takes any change
+    for (int c = 0; c < NUM_CLASSES; c++)
+    admin_sum[6][c] = gated_list(250000, 1000, 1000, 0, 0, 1'b1);
+    swap(6, 1, "free port");
+    for (int c = 0; c < NUM_CLASSES; c++) admin_sum[6][c] = open_list();
+
+    // residue is locked while the port holds reservations
+    wr(16'h0100 + 16'(4 * 0), 32'd200, 1'b1);
+    wr(16'h0100 + 16'(4 * 7), 32'd200, 1'b0);
+    residue[7] = 200;
+    // unmapped and read-only
+    wr(A_STATUS, 32'd0, 1'b1);
+    rd(16'h3000, value, 1'b1);
+
+    // request queue full answers SLVERR; refused flipping requests wait for the table
+    wr(A_CTRL, 32'd0 | (32'd2 << 4) | (32'd1 << 9));
+    wr(A_FPI, 32'd1);
+    wr(A_MAXF, 32'd100);
+    wr(A_BUDGET, 32'd100000000);
+    table_busy = 1'b1;
+    restore_count = 0;
+    for (int i = 0; i < 6; i++) begin
+      wr(A_HANDLE, 32'(900 + i));
+      wr(A_PUSH, 1, (i == 5));
+    end
+    if (!flip_pending) begin
+      $error("flip pending not shown while flipping requests wait");
+      errors++;
+    end
+    repeat (50) @(posedge clk);
+    if (restore_count != 0) begin
+      $error("restore while the table copy runs");
+      errors++;
+    end
+    table_busy = 1'b0;
+    for (int i = 0; i < 5; i++) begin
+      do rd(A_STATUS, value); while (!value[0]);
+      if (value[1] || value[7:4] != 4'd8 || value[21:12] != 10'(900 + i)) begin
+        $error("queued request %0d: status %h", i, value);
+        errors++;
+      end
+      wr(A_POP, 1);
+    end
+    repeat (4) @(posedge clk);
+    if (flip_pending || restore_count != 5) begin
+      $error("flip pending %0d, restores %0d after the queue drained", flip_pending, restore_count);
+      errors++;
+    end
+    restore_count = 0;
+
+    // ---------------- random requests ----------------
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      express_map[p] = ($urandom_range(0, 1) != 0) ? 8'hF0 : 8'hFF;
+      for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[p][c] = LEN_W'($urandom_range(64, 1518));
+    end
+    // only ports without reservations may change their settings
+    for (int i = 0; i < 400; i++) begin
+      int h = $urandom_range(0, 63);
+      int p = $urandom_range(0, NUM_PORTS - 1);
+      if (model[h].used && $urandom_range(0, 2) == 0) begin
+        int ports[$];
+        for (int q = 0; q < NUM_PORTS; q++) if (model[h].ports[q]) ports.push_back(q);
+        request(h, ports[$urandom_range(0, ports.size()-1)], model[h].tclass, 1, 0, 0, 0, 0, 1'b0,
+                "random removal");
+      end else if (model[h].used) begin
+        request(h, p, model[h].tclass, 0, model[h].max_frame, model[h].fpi, model[h].acc,
+                model[h].budget, $urandom_range(0, 1), "random second port");
+      end else begin
+        request(h, p, $urandom_range(3, 7), 0, $urandom_range(64, 1518), $urandom_range(1, 8),
+                $urandom_range(0, 200000), $urandom_range(50000, 4000000), $urandom_range(0, 1),
+                "random add");
+      end
+    end
+
+    // admitted masks through the lookup port and the register
+    for (int h = 0; h < 64; h++) begin
+      logic [31:0] mask;
+      @(posedge clk);
+      sel_valid  <= 1'b1;
+      sel_handle <= HANDLE_W'(h);
+      @(posedge clk);
+      sel_valid <= 1'b0;
+      @(posedge clk);
+      if (sel_admitted != (model[h].used ? model[h].ports : 8'h00)) begin
+        $error("lookup handle %0d: %b, expected %b", h, sel_admitted, model[h].ports);
+        errors++;
+      end
+      rd(16'h0600 + 16'(4 * h), mask);
+      if (mask[7:0] != (model[h].used ? model[h].ports : 8'h00)) begin
+        $error("ADMITTED %0d: %b", h, mask[7:0]);
+        errors++;
+      end
+    end
+
+    $display("admission: %0d requests checked, %0d accepted", checked, accepted_count);
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "TEST FAILED: cycle watchdog");
+  end
+
+endmodule
