@@ -9,6 +9,8 @@ psfp/rbt_psfp.sv
 frer/rbt_frer.sv
 buffer/rbt_buffer.sv
 sched/rbt_sched.sv
+edit/rbt_edit_counter.sv
+edit/rbt_edit_chan.sv
 edit/rbt_edit.sv
 admit/rbt_admit_pkg.sv
 admit/rbt_admit_calc.sv
