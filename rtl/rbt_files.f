@@ -4,6 +4,10 @@ common/rbt_ram_1r1w.sv
 common/rbt_fifo.sv
 common/rbt_divider.sv
 common/rbt_gcl_engine.sv
+ingress/rbt_ingress_pkg.sv
+ingress/rbt_rr_arbiter.sv
+ingress/rbt_rx_parser.sv
+ingress/rbt_rx_frame.sv
 ingress/rbt_ingress.sv
 psfp/rbt_psfp.sv
 frer/rbt_frer.sv

@@ -1,0 +1,430 @@
+// ============================================================================
+// rbt_rx_parser.sv : receive parser, tag removal and word packing
+// ============================================================================
+module rbt_rx_parser
+  import rbt_pkg::*;
+  import rbt_ingress_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_enable,
+
+    // receive client
+    input  logic              i_tvalid,
+    output logic              o_tready,
+    input  logic [AXIS_W-1:0] i_tdata,
+    input  logic [KEEP_W-1:0] i_tkeep,
+    input  logic              i_tlast,
+    input  logic              i_tuser,
+
+    // words into the buffer write FIFO
+    output logic     o_wr_valid,
+    input  logic     i_wr_ready,
+    output wr_word_t o_wr_word,
+
+    // port settings
+    input logic [      VID_W-1:0]              i_default_vid,
+    input logic [      PCP_W-1:0]              i_default_pcp,
+    input logic [NUM_CLASSES-1:0][CLASS_W-1:0] i_pcp_map,
+
+    // header and end of frame to the frame context
+    input  logic    i_hdr_ready,
+    output logic    o_hdr_valid,
+    output rx_hdr_t o_hdr,
+    output logic    o_end_valid,
+    output rx_end_t o_end
+);
+
+  localparam int unsigned BEAT_BYTES = KEEP_W;
+  localparam int unsigned FILL_W = 4;
+  localparam int unsigned TOTAL_W = 5;
+  localparam int unsigned WIN_W = WORD_W + AXIS_W;
+  localparam int unsigned NB_W = 4;
+
+  // Beat position in the frame, saturating at BEAT_LATER
+  typedef enum logic [1:0] {
+    BEAT_DA    = 2'd0,
+    BEAT_SA    = 2'd1,
+    BEAT_TAG   = 2'd2,
+    BEAT_LATER = 2'd3
+  } beat_e;
+
+  // --------------------------------------------------------------------------
+  // Helpers
+  // --------------------------------------------------------------------------
+  function automatic logic [NB_W-1:0] lead_ones(input logic [KEEP_W-1:0] keep);
+    logic [NB_W-1:0] count;
+    count = '0;
+    for (int i = 0; i < KEEP_W; i++) begin
+      if (keep[i] && (count == NB_W'(i))) begin
+        count = NB_W'(i + 1);
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic logic [AXIS_W-1:0] byte_mask(input logic [NB_W-1:0] count);
+    logic [AXIS_W-1:0] mask;
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      mask[8*i+:8] = (NB_W'(i) < count) ? 8'hFF : 8'h00;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [NB_W-1:0] sub_floor(input logic [NB_W-1:0] count,
+                                                input logic [NB_W-1:0] cut);
+    return (count > cut) ? count - cut : '0;
+  endfunction
+
+  function automatic logic [15:0] be16(input logic [AXIS_W-1:0] data, input int unsigned first);
+    return {data[8*first+:8], data[8*(first+1)+:8]};
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Input beat register
+  // --------------------------------------------------------------------------
+  logic              in_valid_r;
+  logic [AXIS_W-1:0] in_data_r;
+  logic [KEEP_W-1:0] in_keep_r;
+  logic              in_last_r;
+  logic              in_user_r;
+  logic              advance;
+  logic              take;
+
+  assign o_tready = i_enable && (!in_valid_r || advance);
+  assign take     = i_tvalid && o_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_valid_r <= 1'b0;
+    end else if (take) begin
+      in_valid_r <= 1'b1;
+    end else if (advance) begin
+      in_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      in_data_r <= i_tdata;
+      in_keep_r <= i_tkeep;
+      in_last_r <= i_tlast;
+      in_user_r <= i_tuser;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Frame state
+  // --------------------------------------------------------------------------
+  beat_e                   beat_r;
+  logic                    hdr_sent_r;
+  logic                    vlan_r;
+  logic                    rtag_r;
+  logic     [   MAC_W-1:0] da_r;
+  logic     [        15:0] sa_hi_r;
+  logic     [        31:0] sa_lo_r;
+  logic     [        15:0] tci_r;
+  logic     [RX_LEN_W-1:0] rx_len_r;
+  logic     [RX_LEN_W-1:0] st_len_r;
+  logic                    keep_err_r;
+  logic     [  WORD_W-1:0] acc_r;
+  logic     [  FILL_W-1:0] fill_r;
+  logic                    flush_r;
+  logic                    wr_valid_r;
+  wr_word_t                wr_word_r;
+  logic                    hdr_valid_r;
+  rx_hdr_t                 hdr_r;
+  logic                    end_valid_r;
+  rx_end_t                 end_r;
+
+  // --------------------------------------------------------------------------
+  // Beat decode
+  // --------------------------------------------------------------------------
+  logic     [    NB_W-1:0] keep_lead;
+  logic                    keep_ok;
+  logic     [    NB_W-1:0] rx_bytes;
+  logic                    tag_vlan;
+  logic                    tag_rtag;
+  logic                    inner_rtag;
+  logic     [         2:0] skip;
+  logic     [    NB_W-1:0] store_bytes;
+  logic     [  AXIS_W-1:0] insert;
+  logic     [   WIN_W-1:0] window;
+  logic     [ TOTAL_W-1:0] total;
+  logic                    hdr_now;
+  logic                    hdr_block;
+  logic                    out_free;
+  logic     [  RX_LEN_W:0] rx_sum;
+  logic     [  RX_LEN_W:0] st_sum;
+  logic     [RX_LEN_W-1:0] rx_len_sat;
+  logic     [RX_LEN_W-1:0] st_len_sat;
+  logic                    keep_bad;
+  rx_err_e                 err;
+  logic     [        15:0] seq_now;
+  logic                    vlan_now;
+  logic     [        15:0] tci_now;
+  logic     [   VID_W-1:0] vid_now;
+  logic     [   PCP_W-1:0] pcp_now;
+
+  always_comb begin
+    keep_lead = lead_ones(in_keep_r);
+    if (in_last_r) begin
+      keep_ok  = (keep_lead != '0) && (in_keep_r == KEEP_W'((9'h1 << keep_lead) - 9'h1));
+      rx_bytes = (keep_lead == '0) ? NB_W'(1) : keep_lead;
+    end else begin
+      keep_ok  = (in_keep_r == '1);
+      rx_bytes = NB_W'(BEAT_BYTES);
+    end
+  end
+
+  // Tag recognition counts a type field only when both of its bytes arrived.
+  always_comb begin
+    tag_vlan = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(in_data_r, 4) == TPID_CTAG);
+    tag_rtag = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(in_data_r, 4) == ETYPE_RTAG);
+    inner_rtag = (beat_r == BEAT_TAG) && vlan_r && (rx_bytes >= NB_W'(2)) &&
+        (be16(in_data_r, 0) == ETYPE_RTAG);
+    skip = '0;
+    store_bytes = rx_bytes;
+    seq_now = '0;
+    unique case (beat_r)
+      BEAT_SA: begin
+        if (tag_vlan || tag_rtag) begin
+          store_bytes = (rx_bytes > NB_W'(4)) ? NB_W'(4) : rx_bytes;
+        end
+      end
+      BEAT_TAG: begin
+        if (inner_rtag) begin
+          skip        = 3'd6;
+          store_bytes = sub_floor(rx_bytes, NB_W'(6));
+          seq_now     = be16(in_data_r, 4);
+        end else if (rtag_r) begin
+          skip        = 3'd2;
+          store_bytes = sub_floor(rx_bytes, NB_W'(2));
+          seq_now     = be16(in_data_r, 0);
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Realign and pack
+  always_comb begin
+    insert = (in_data_r >> (8 * skip)) & byte_mask(store_bytes);
+    window = {{AXIS_W{1'b0}}, acc_r} | (WIN_W'(insert) << (8 * fill_r));
+    total  = TOTAL_W'(fill_r) + TOTAL_W'(store_bytes);
+  end
+
+  // Header completes on the SA beat of an untagged frame, on the tag beat, or at tlast.
+  always_comb begin
+    hdr_now = !hdr_sent_r && (in_last_r || (beat_r == BEAT_TAG) ||
+              ((beat_r == BEAT_SA) && !tag_vlan && !tag_rtag));
+  end
+
+  assign out_free  = !wr_valid_r || i_wr_ready;
+  assign hdr_block = hdr_valid_r || !i_hdr_ready;
+  assign advance   = in_valid_r && out_free && !flush_r && !(hdr_now && hdr_block);
+
+  // --------------------------------------------------------------------------
+  // Header fields
+  // --------------------------------------------------------------------------
+  always_comb begin
+    vlan_now = (beat_r == BEAT_TAG) && vlan_r;
+    tci_now  = tci_r;
+    vid_now  = i_default_vid;
+    pcp_now  = i_default_pcp;
+    if (vlan_now) begin
+      pcp_now = tci_now[15:13];
+      if (tci_now[VID_W-1:0] != '0) begin
+        vid_now = tci_now[VID_W-1:0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lengths and errors
+  // --------------------------------------------------------------------------
+  always_comb begin
+    rx_sum     = {1'b0, rx_len_r} + (RX_LEN_W + 1)'(rx_bytes);
+    st_sum     = {1'b0, st_len_r} + (RX_LEN_W + 1)'(store_bytes);
+    rx_len_sat = rx_sum[RX_LEN_W] ? '1 : rx_sum[RX_LEN_W-1:0];
+    st_len_sat = st_sum[RX_LEN_W] ? '1 : st_sum[RX_LEN_W-1:0];
+    keep_bad   = keep_err_r || !keep_ok;
+    if (keep_bad) begin
+      err = RX_KEEP;
+    end else if (in_user_r) begin
+      err = RX_FCS;
+    end else if (rx_len_sat < RX_LEN_W'(MIN_RX_LEN)) begin
+      err = RX_RUNT;
+    end else if (st_len_sat > RX_LEN_W'(MAX_STORED_LEN)) begin
+      err = RX_OVER;
+    end else begin
+      err = RX_OK;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Frame state update
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r     <= BEAT_DA;
+      hdr_sent_r <= 1'b0;
+      rx_len_r   <= '0;
+      st_len_r   <= '0;
+      keep_err_r <= 1'b0;
+      acc_r      <= '0;
+      fill_r     <= '0;
+      flush_r    <= 1'b0;
+    end else if (advance) begin
+      if (in_last_r) begin
+        beat_r     <= BEAT_DA;
+        hdr_sent_r <= 1'b0;
+        rx_len_r   <= '0;
+        st_len_r   <= '0;
+        keep_err_r <= 1'b0;
+      end else begin
+        beat_r     <= (beat_r == BEAT_LATER) ? BEAT_LATER : beat_e'(beat_r + 2'd1);
+        hdr_sent_r <= hdr_sent_r || hdr_now;
+        rx_len_r   <= rx_len_sat;
+        st_len_r   <= st_len_sat;
+        keep_err_r <= keep_bad;
+      end
+
+      if (total >= TOTAL_W'(WORD_BYTES)) begin
+        acc_r   <= WORD_W'(window[WIN_W-1:WORD_W]);
+        fill_r  <= FILL_W'(total - TOTAL_W'(WORD_BYTES));
+        flush_r <= in_last_r && (total > TOTAL_W'(WORD_BYTES));
+        if (in_last_r && (total == TOTAL_W'(WORD_BYTES))) begin
+          acc_r  <= '0;
+          fill_r <= '0;
+        end
+      end else if (in_last_r) begin
+        acc_r  <= '0;
+        fill_r <= '0;
+      end else begin
+        acc_r  <= window[WORD_W-1:0];
+        fill_r <= FILL_W'(total);
+      end
+    end else if (flush_r && out_free) begin
+      acc_r   <= '0;
+      fill_r  <= '0;
+      flush_r <= 1'b0;
+    end
+  end
+
+  // Header capture
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      unique case (beat_r)
+        BEAT_DA: begin
+          da_r    <= {be16(in_data_r, 0), be16(in_data_r, 2), be16(in_data_r, 4)};
+          sa_hi_r <= be16(in_data_r, 6);
+        end
+        BEAT_SA: begin
+          sa_lo_r <= {be16(in_data_r, 0), be16(in_data_r, 2)};
+          tci_r   <= be16(in_data_r, 6);
+          vlan_r  <= tag_vlan;
+          rtag_r  <= tag_rtag;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output word
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else if (advance && ((total >= TOTAL_W'(WORD_BYTES)) || in_last_r)) begin
+      wr_valid_r <= 1'b1;
+    end else if (flush_r && out_free) begin
+      wr_valid_r <= 1'b1;
+    end else if (i_wr_ready) begin
+      wr_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && ((total >= TOTAL_W'(WORD_BYTES)) || in_last_r)) begin
+      wr_word_r.data <= window[WORD_W-1:0];
+      wr_word_r.last <= in_last_r && (total <= TOTAL_W'(WORD_BYTES));
+      wr_word_r.bytes <= (total >= TOTAL_W'(WORD_BYTES)) ? WBYTES_W'(WORD_BYTES) : WBYTES_W'(total);
+    end else if (flush_r && out_free) begin
+      wr_word_r.data  <= acc_r;
+      wr_word_r.last  <= 1'b1;
+      wr_word_r.bytes <= WBYTES_W'(fill_r);
+    end
+  end
+
+  assign o_wr_valid = wr_valid_r;
+  assign o_wr_word  = wr_word_r;
+
+  // --------------------------------------------------------------------------
+  // Header and end pulses
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hdr_valid_r <= 1'b0;
+      end_valid_r <= 1'b0;
+    end else begin
+      hdr_valid_r <= advance && hdr_now;
+      end_valid_r <= advance && in_last_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance && hdr_now) begin
+      hdr_r.lookup <= (beat_r == BEAT_TAG) || !in_last_r;
+      hdr_r.da <= da_r;
+      hdr_r.sa <= (beat_r == BEAT_SA) ? {sa_hi_r, be16(
+          in_data_r, 0
+      ), be16(
+          in_data_r, 2
+      )} : {sa_hi_r, sa_lo_r};
+      hdr_r.vid <= vid_now;
+      hdr_r.pcp <= pcp_now;
+      hdr_r.dei <= vlan_now && tci_now[12];
+      hdr_r.tclass <= i_pcp_map[pcp_now];
+      hdr_r.rtag <= inner_rtag || ((beat_r == BEAT_TAG) && rtag_r);
+      hdr_r.seq <= seq_now;
+    end
+    if (advance && in_last_r) begin
+      end_r.length    <= (st_len_sat > RX_LEN_W'({LEN_W{1'b1}})) ? '1 : LEN_W'(st_len_sat);
+      end_r.rx_length <= rx_len_sat;
+      end_r.err       <= err;
+    end
+  end
+
+  assign o_hdr_valid = hdr_valid_r;
+  assign o_hdr       = hdr_r;
+  assign o_end_valid = end_valid_r;
+  assign o_end       = end_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_no_accept_disabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_tready);
+  a_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable(
+      o_wr_word
+  ));
+  a_wr_bytes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid |-> (o_wr_word.bytes != '0) && (o_wr_word.bytes <= WBYTES_W'(WORD_BYTES)));
+  a_wr_full_unless_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_valid && !o_wr_word.last |-> o_wr_word.bytes == WBYTES_W'(WORD_BYTES));
+  a_hdr_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |-> i_hdr_ready);
+  a_flush_only_after_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> fill_r != '0);
+`endif
+
+endmodule
