@@ -8,6 +8,8 @@ ingress/rbt_ingress_pkg.sv
 ingress/rbt_rr_arbiter.sv
 ingress/rbt_rx_parser.sv
 ingress/rbt_rx_frame.sv
+ingress/rbt_stream_hash.sv
+ingress/rbt_stream_table.sv
 ingress/rbt_ingress.sv
 psfp/rbt_psfp.sv
 frer/rbt_frer.sv
