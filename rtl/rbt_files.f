@@ -10,6 +10,7 @@ ingress/rbt_rx_parser.sv
 ingress/rbt_rx_frame.sv
 ingress/rbt_stream_hash.sv
 ingress/rbt_stream_table.sv
+ingress/rbt_ingress_regs.sv
 ingress/rbt_ingress.sv
 psfp/rbt_psfp.sv
 frer/rbt_frer.sv
