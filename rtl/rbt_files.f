@@ -12,6 +12,13 @@ ingress/rbt_stream_hash.sv
 ingress/rbt_stream_table.sv
 ingress/rbt_ingress_regs.sv
 ingress/rbt_ingress.sv
+psfp/rbt_psfp_pkg.sv
+psfp/rbt_psfp_mul.sv
+psfp/rbt_psfp_meter.sv
+psfp/rbt_psfp_count.sv
+psfp/rbt_psfp_filter.sv
+psfp/rbt_psfp_gates.sv
+psfp/rbt_psfp_regs.sv
 psfp/rbt_psfp.sv
 frer/rbt_frer.sv
 buffer/rbt_buffer.sv

@@ -1,0 +1,12 @@
+rtl/pkg/rbt_pkg.sv
+rtl/psfp/rbt_psfp_pkg.sv
+rtl/common/rbt_ram_1r1w.sv
+rtl/psfp/rbt_psfp_mul.sv
+rtl/psfp/rbt_psfp_meter.sv
+rtl/psfp/rbt_psfp_count.sv
+rtl/psfp/rbt_psfp_filter.sv
+rtl/psfp/rbt_psfp_gates.sv
+rtl/psfp/rbt_psfp_regs.sv
+rtl/psfp/rbt_psfp.sv
++incdir+dv/unit/psfp
+dv/unit/psfp/tb_psfp.sv

@@ -1,0 +1,113 @@
+// ============================================================================
+// rbt_psfp_pkg.sv : filter, meter and stream gate formats
+// ============================================================================
+package rbt_psfp_pkg;
+  import rbt_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Meter arithmetic, in units of 2^-20 bytes
+  // --------------------------------------------------------------------------
+  localparam int unsigned RATE_W = 32;
+  localparam int unsigned BURST_W = 24;
+  localparam int unsigned FRAC_W = 20;
+  localparam int unsigned BUCKET_W = BURST_W + FRAC_W;
+  localparam int unsigned REFILL_W = 45;  // refill saturates above CBS + EBS
+  localparam int unsigned TOKEN_W = 48;  // signed loop arithmetic
+  localparam int unsigned STAMP_W = 64;
+  localparam int unsigned ELAPSED_W = 32;
+  localparam int unsigned METER_LATENCY = 5;  // request to color
+
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+  localparam int unsigned COUNT_W = 32;
+  localparam int unsigned NUM_COUNTERS = 5;
+
+  typedef enum logic [2:0] {
+    CNT_MATCHING  = 3'd0,
+    CNT_PASSING   = 3'd1,
+    CNT_GATE_DROP = 3'd2,
+    CNT_SDU_DROP  = 3'd3,
+    CNT_RED_DROP  = 3'd4
+  } counter_e;
+
+  typedef logic [NUM_COUNTERS-1:0][COUNT_W-1:0] count_word_t;
+
+  typedef enum logic [1:0] {
+    COLOR_GREEN  = 2'd0,
+    COLOR_YELLOW = 2'd1,
+    COLOR_RED    = 2'd2
+  } color_e;
+
+  // --------------------------------------------------------------------------
+  // Table rows
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic               enable;
+    logic               gate_used;
+    logic [SGATE_W-1:0] gate;
+    logic               meter_used;
+    logic [METER_W-1:0] meter;
+    logic               block_oversize;
+    logic [LEN_W-1:0]   max_sdu;
+  } filter_cfg_t;
+
+  typedef struct packed {
+    logic [RATE_W-1:0]  cir;
+    logic [BURST_W-1:0] cbs;
+    logic [RATE_W-1:0]  eir;
+    logic [BURST_W-1:0] ebs;
+    logic               mark_all_red;
+    logic               drop_yellow;
+    logic               color_aware;
+    logic               coupling;
+  } meter_cfg_t;
+
+  typedef struct packed {
+    logic               open;
+    logic               ipv_valid;
+    logic [CLASS_W-1:0] ipv;
+  } gate_state_t;
+
+  // --------------------------------------------------------------------------
+  // Register access inside the unit
+  // --------------------------------------------------------------------------
+  localparam int unsigned INDEX_W = 10;
+  localparam int unsigned SEL_W = 6;
+
+  typedef struct packed {
+    logic               valid;
+    logic               write;
+    logic [INDEX_W-1:0] index;  // filter, meter or gate number
+    logic [SEL_W-1:0]   sel;    // word offset in the item
+    logic [31:0]        wdata;
+  } ctl_req_t;
+
+  // Filter register words
+  localparam logic [SEL_W-1:0] SEL_FILTER_CFG = 6'd0;
+  localparam logic [SEL_W-1:0] SEL_MAX_SDU = 6'd1;
+  localparam logic [SEL_W-1:0] SEL_MATCHING = 6'd2;
+  localparam logic [SEL_W-1:0] SEL_RED_DROP = 6'd6;
+
+  // Meter register words
+  localparam logic [SEL_W-1:0] SEL_CIR = 6'd0;
+  localparam logic [SEL_W-1:0] SEL_CBS = 6'd1;
+  localparam logic [SEL_W-1:0] SEL_EIR = 6'd2;
+  localparam logic [SEL_W-1:0] SEL_EBS = 6'd3;
+  localparam logic [SEL_W-1:0] SEL_METER_CFG = 6'd4;
+
+  // Stream gate register words
+  localparam logic [SEL_W-1:0] SEL_SG_CTRL = 6'd0;
+  localparam logic [SEL_W-1:0] SEL_SG_BASE_LO = 6'd1;
+  localparam logic [SEL_W-1:0] SEL_SG_BASE_HI = 6'd2;
+  localparam logic [SEL_W-1:0] SEL_SG_CYCLE = 6'd3;
+  localparam logic [SEL_W-1:0] SEL_SG_CYCLE_EXT = 6'd4;
+  localparam logic [SEL_W-1:0] SEL_SG_LEN = 6'd5;
+  localparam logic [SEL_W-1:0] SEL_SG_STATUS = 6'd6;
+  localparam logic [SEL_W-1:0] SEL_SG_OPER_CYC = 6'd7;
+  localparam logic [SEL_W-1:0] SEL_SG_CHANGE_LO = 6'd8;
+  localparam logic [SEL_W-1:0] SEL_SG_CHANGE_HI = 6'd9;
+  localparam logic [SEL_W-1:0] SEL_SG_ADMIN = 6'd16;  // to 31
+  localparam logic [SEL_W-1:0] SEL_SG_OPER = 6'd32;  // to 47
+
+endpackage
