@@ -60,7 +60,7 @@ module rbt_edit_chan
     SHIFT_6 = 2'd3
   } shift_e;
 
-  // Per-frame tag decisions travel with every word; only the first word uses them.
+  // Tag decisions ride on every word, and only the first word uses them.
   typedef struct packed {
     logic [WORD_BYTES-1:0][7:0] data;
     logic                       first;
@@ -419,6 +419,7 @@ module rbt_edit_chan
       sent_r      <= '0;
       lasts_r     <= '0;
       out_valid_r <= 1'b0;
+      out_keep_r  <= '0;
       out_last_r  <= 1'b0;
       out_user_r  <= 1'b0;
     end else begin
@@ -430,6 +431,9 @@ module rbt_edit_chan
       abort_r     <= abort_nxt;
       sent_r      <= sent_nxt;
       lasts_r     <= lasts_nxt;
+      if (out_free && emit) begin
+        out_keep_r <= keep_mask(keep_cnt);
+      end
       if (out_free) begin
         out_valid_r <= emit;
         out_last_r  <= emit && beat_last;
@@ -443,7 +447,6 @@ module rbt_edit_chan
     carry_r <= carry_nxt;
     if (out_free && emit) begin
       out_data_r  <= beat;
-      out_keep_r  <= keep_mask(keep_cnt);
       out_bytes_r <= sent_r + LEN_W'(keep_cnt);
     end
   end
