@@ -34,7 +34,7 @@ DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_en
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
-DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv) $(wildcard $(DV_RTL_DIR)/*.f)
+DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
 
 DV_DEFINES_full      := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=1
 DV_DEFINES_nofrer    := -DTB_FRER_EN=0 -DTB_PREEMPT_EN=1

@@ -119,7 +119,16 @@ void Env::tick() {
   if (in_reset || initializing) check_reset_outputs();
 
   bool rx_fire[NUM_PORTS];
-  for (int p = 0; p < NUM_PORTS; p++) rx_fire[p] = rx_beat[p].valid && ((top->o_rx_tready >> p) & 1);
+  for (int p = 0; p < NUM_PORTS; p++) {
+    bool ready = (top->o_rx_tready >> p) & 1;
+    rx_fire[p] = rx_beat[p].valid && ready;
+    if (rx_beat[p].valid && !ready && !initializing) {
+      rx_stall_cycles[p]++;
+      if (forbid_rx_stall)
+        throw Failure(format("port %d: o_rx_tready low at line rate (only a full write FIFO may stall, "
+                             "Receive)", p));
+    }
+  }
 
   std::vector<TxCollected> collected;
   if (!in_reset) {
@@ -437,12 +446,17 @@ void Env::finish() {
                            (unsigned long long)scoreboard.aborts_per_port[p]));
   }
 
+  uint64_t stalls = 0;
+  for (uint64_t value : rx_stall_cycles) stalls += value;
+  figure("rx_stall_cycles", static_cast<double>(stalls), "cycles");
   figure("frames_sent", static_cast<double>(frames_sent), "frames");
   figure("frames_delivered", static_cast<double>(scoreboard.delivered), "copies");
   figure("frames_dropped", static_cast<double>(scoreboard.dropped), "copies");
   figure("frames_aborted", static_cast<double>(scoreboard.aborted), "copies");
   figure("cycles", static_cast<double>(cycle), "cycles");
 }
+
+bool Env::top_irq() const { return top->o_irq != 0; }
 
 void Env::figure(const std::string& name, double value, const char* unit) {
   std::printf("figure: %-28s %12.2f %s\n", name.c_str(), value, unit);

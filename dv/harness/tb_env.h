@@ -92,6 +92,8 @@ class Env {
   void     drain(uint64_t limit);
   void     finish();
 
+  bool top_irq() const;
+
   // reporting
   void figure(const std::string& name, double value, const char* unit);
 
@@ -111,6 +113,8 @@ class Env {
   Scoreboard                   scoreboard;
 
   uint8_t  droppable_classes = 0;
+  bool     forbid_rx_stall   = false;
+  std::array<uint64_t, NUM_PORTS> rx_stall_cycles{};
   bool     in_reset          = false;
   bool     initializing      = false;
   uint64_t init_cycles       = 0;

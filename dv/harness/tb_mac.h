@@ -34,6 +34,7 @@ class RxMac {
   Beat drive(uint64_t now);
   bool advance(bool accepted, uint64_t now, uint64_t cycle, Frame& done);
   void cut();
+  void clear() { queue_.clear(); }
 
   int      frame_gap_percent = 0;
   int      beat_gap_percent  = 0;
