@@ -357,7 +357,8 @@ module tb_edit;
   // --------------------------------------------------------------------------
   task automatic cfg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
                             output logic [31:0] rdata, output bit err);
-    @(posedge clk);
+    // Callers run just after a clock edge, so the request goes out in the
+    // same cycle, also straight after reset and after the previous answer.
     cfg_req <= '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
     forever begin
       @(posedge clk);
