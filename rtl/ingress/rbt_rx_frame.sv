@@ -155,13 +155,24 @@ module rbt_rx_frame
   assign o_lk_sa     = hdr_r.sa;
   assign o_lk_vid    = hdr_r.vid;
 
-  // Express hint before the mask is known: the class is express on some port.
+  // Express hint before the mask is known: the class is express on some port
+  logic hint_express;
+  logic lk_express_r;
+
   always_comb begin
-    o_lk_express = 1'b0;
+    hint_express = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_lk_express = o_lk_express || i_express_map[p][hdr_r.tclass];
+      hint_express = hint_express || i_express_map[p][i_hdr.tclass];
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (i_hdr_valid) begin
+      lk_express_r <= hint_express;
+    end
+  end
+
+  assign o_lk_express = lk_express_r;
 
   // --------------------------------------------------------------------------
   // Event queue

@@ -81,37 +81,56 @@ module rbt_rx_parser
   endfunction
 
   // --------------------------------------------------------------------------
-  // Input beat register
+  // Input beat buffer
   // --------------------------------------------------------------------------
-  logic              in_valid_r;
-  logic [AXIS_W-1:0] in_data_r;
-  logic [KEEP_W-1:0] in_keep_r;
-  logic              in_last_r;
-  logic              in_user_r;
-  logic              advance;
-  logic              take;
+  // Two entries let tready come from flip-flops alone, so no path runs from
+  // the write FIFO ready back to the receive client.
+  localparam int unsigned IN_DEPTH = 2;
 
-  assign o_tready = i_enable && (!in_valid_r || advance);
+  typedef struct packed {
+    logic [AXIS_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic              last;
+    logic              user;
+  } beat_t;
+
+  beat_t                          in_beat;
+  beat_t                          head_beat;
+  logic                           in_full;
+  logic                           in_empty;
+  logic  [$clog2(IN_DEPTH+1)-1:0] in_count;
+  logic                           beat_valid;
+  logic  [            AXIS_W-1:0] beat_data;
+  logic  [            KEEP_W-1:0] beat_keep;
+  logic                           beat_last;
+  logic                           beat_user;
+  logic                           consume;
+  logic                           take;
+
+  assign o_tready = i_enable && !in_full;
   assign take     = i_tvalid && o_tready;
+  assign in_beat  = '{data: i_tdata, keep: i_tkeep, last: i_tlast, user: i_tuser};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_valid_r <= 1'b0;
-    end else if (take) begin
-      in_valid_r <= 1'b1;
-    end else if (advance) begin
-      in_valid_r <= 1'b0;
-    end
-  end
+  rbt_fifo #(
+      .DEPTH(IN_DEPTH),
+      .WIDTH($bits(beat_t))
+  ) u_in_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (take),
+      .i_data (in_beat),
+      .o_full (in_full),
+      .i_pop  (consume),
+      .o_data (head_beat),
+      .o_empty(in_empty),
+      .o_count(in_count)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (take) begin
-      in_data_r <= i_tdata;
-      in_keep_r <= i_tkeep;
-      in_last_r <= i_tlast;
-      in_user_r <= i_tuser;
-    end
-  end
+  assign beat_valid = !in_empty;
+  assign beat_data  = head_beat.data;
+  assign beat_keep  = head_beat.keep;
+  assign beat_last  = head_beat.last;
+  assign beat_user  = head_beat.user;
 
   // --------------------------------------------------------------------------
   // Frame state
@@ -167,22 +186,22 @@ module rbt_rx_parser
   logic     [   PCP_W-1:0] pcp_now;
 
   always_comb begin
-    keep_lead = lead_ones(in_keep_r);
-    if (in_last_r) begin
-      keep_ok  = (keep_lead != '0) && (in_keep_r == KEEP_W'((9'h1 << keep_lead) - 9'h1));
+    keep_lead = lead_ones(beat_keep);
+    if (beat_last) begin
+      keep_ok  = (keep_lead != '0) && (beat_keep == KEEP_W'((9'h1 << keep_lead) - 9'h1));
       rx_bytes = (keep_lead == '0) ? NB_W'(1) : keep_lead;
     end else begin
-      keep_ok  = (in_keep_r == '1);
+      keep_ok  = (beat_keep == '1);
       rx_bytes = NB_W'(BEAT_BYTES);
     end
   end
 
   // Tag recognition counts a type field only when both of its bytes arrived.
   always_comb begin
-    tag_vlan = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(in_data_r, 4) == TPID_CTAG);
-    tag_rtag = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(in_data_r, 4) == ETYPE_RTAG);
+    tag_vlan = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(beat_data, 4) == TPID_CTAG);
+    tag_rtag = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(beat_data, 4) == ETYPE_RTAG);
     inner_rtag = (beat_r == BEAT_TAG) && vlan_r && (rx_bytes >= NB_W'(2)) &&
-        (be16(in_data_r, 0) == ETYPE_RTAG);
+        (be16(beat_data, 0) == ETYPE_RTAG);
     skip = '0;
     store_bytes = rx_bytes;
     seq_now = '0;
@@ -196,11 +215,11 @@ module rbt_rx_parser
         if (inner_rtag) begin
           skip        = 3'd6;
           store_bytes = sub_floor(rx_bytes, NB_W'(6));
-          seq_now     = be16(in_data_r, 4);
+          seq_now     = be16(beat_data, 4);
         end else if (rtag_r) begin
           skip        = 3'd2;
           store_bytes = sub_floor(rx_bytes, NB_W'(2));
-          seq_now     = be16(in_data_r, 0);
+          seq_now     = be16(beat_data, 0);
         end
       end
       default: begin
@@ -210,20 +229,20 @@ module rbt_rx_parser
 
   // Realign and pack
   always_comb begin
-    insert = (in_data_r >> (8 * skip)) & byte_mask(store_bytes);
+    insert = (beat_data >> (8 * skip)) & byte_mask(store_bytes);
     window = {{AXIS_W{1'b0}}, acc_r} | (WIN_W'(insert) << (8 * fill_r));
     total  = TOTAL_W'(fill_r) + TOTAL_W'(store_bytes);
   end
 
   // Header completes on the SA beat of an untagged frame, on the tag beat, or at tlast.
   always_comb begin
-    hdr_now = !hdr_sent_r && (in_last_r || (beat_r == BEAT_TAG) ||
+    hdr_now = !hdr_sent_r && (beat_last || (beat_r == BEAT_TAG) ||
               ((beat_r == BEAT_SA) && !tag_vlan && !tag_rtag));
   end
 
   assign out_free  = !wr_valid_r || i_wr_ready;
   assign hdr_block = hdr_valid_r || !i_hdr_ready;
-  assign advance   = in_valid_r && out_free && !flush_r && !(hdr_now && hdr_block);
+  assign consume   = beat_valid && out_free && !flush_r && !(hdr_now && hdr_block);
 
   // --------------------------------------------------------------------------
   // Header fields
@@ -252,7 +271,7 @@ module rbt_rx_parser
     keep_bad   = keep_err_r || !keep_ok;
     if (keep_bad) begin
       err = RX_KEEP;
-    end else if (in_user_r) begin
+    end else if (beat_user) begin
       err = RX_FCS;
     end else if (rx_len_sat < RX_LEN_W'(MIN_RX_LEN)) begin
       err = RX_RUNT;
@@ -276,8 +295,8 @@ module rbt_rx_parser
       acc_r      <= '0;
       fill_r     <= '0;
       flush_r    <= 1'b0;
-    end else if (advance) begin
-      if (in_last_r) begin
+    end else if (consume) begin
+      if (beat_last) begin
         beat_r     <= BEAT_DA;
         hdr_sent_r <= 1'b0;
         rx_len_r   <= '0;
@@ -294,12 +313,12 @@ module rbt_rx_parser
       if (total >= TOTAL_W'(WORD_BYTES)) begin
         acc_r   <= WORD_W'(window[WIN_W-1:WORD_W]);
         fill_r  <= FILL_W'(total - TOTAL_W'(WORD_BYTES));
-        flush_r <= in_last_r && (total > TOTAL_W'(WORD_BYTES));
-        if (in_last_r && (total == TOTAL_W'(WORD_BYTES))) begin
+        flush_r <= beat_last && (total > TOTAL_W'(WORD_BYTES));
+        if (beat_last && (total == TOTAL_W'(WORD_BYTES))) begin
           acc_r  <= '0;
           fill_r <= '0;
         end
-      end else if (in_last_r) begin
+      end else if (beat_last) begin
         acc_r  <= '0;
         fill_r <= '0;
       end else begin
@@ -315,15 +334,15 @@ module rbt_rx_parser
 
   // Header capture
   always_ff @(posedge i_clk) begin
-    if (advance) begin
+    if (consume) begin
       unique case (beat_r)
         BEAT_DA: begin
-          da_r    <= {be16(in_data_r, 0), be16(in_data_r, 2), be16(in_data_r, 4)};
-          sa_hi_r <= be16(in_data_r, 6);
+          da_r    <= {be16(beat_data, 0), be16(beat_data, 2), be16(beat_data, 4)};
+          sa_hi_r <= be16(beat_data, 6);
         end
         BEAT_SA: begin
-          sa_lo_r <= {be16(in_data_r, 0), be16(in_data_r, 2)};
-          tci_r   <= be16(in_data_r, 6);
+          sa_lo_r <= {be16(beat_data, 0), be16(beat_data, 2)};
+          tci_r   <= be16(beat_data, 6);
           vlan_r  <= tag_vlan;
           rtag_r  <= tag_rtag;
         end
@@ -339,7 +358,7 @@ module rbt_rx_parser
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
-    end else if (advance && ((total >= TOTAL_W'(WORD_BYTES)) || in_last_r)) begin
+    end else if (consume && ((total >= TOTAL_W'(WORD_BYTES)) || beat_last)) begin
       wr_valid_r <= 1'b1;
     end else if (flush_r && out_free) begin
       wr_valid_r <= 1'b1;
@@ -349,9 +368,9 @@ module rbt_rx_parser
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && ((total >= TOTAL_W'(WORD_BYTES)) || in_last_r)) begin
+    if (consume && ((total >= TOTAL_W'(WORD_BYTES)) || beat_last)) begin
       wr_word_r.data <= window[WORD_W-1:0];
-      wr_word_r.last <= in_last_r && (total <= TOTAL_W'(WORD_BYTES));
+      wr_word_r.last <= beat_last && (total <= TOTAL_W'(WORD_BYTES));
       wr_word_r.bytes <= (total >= TOTAL_W'(WORD_BYTES)) ? WBYTES_W'(WORD_BYTES) : WBYTES_W'(total);
     end else if (flush_r && out_free) begin
       wr_word_r.data  <= acc_r;
@@ -371,19 +390,19 @@ module rbt_rx_parser
       hdr_valid_r <= 1'b0;
       end_valid_r <= 1'b0;
     end else begin
-      hdr_valid_r <= advance && hdr_now;
-      end_valid_r <= advance && in_last_r;
+      hdr_valid_r <= consume && hdr_now;
+      end_valid_r <= consume && beat_last;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && hdr_now) begin
-      hdr_r.lookup <= (beat_r == BEAT_TAG) || !in_last_r;
+    if (consume && hdr_now) begin
+      hdr_r.lookup <= (beat_r == BEAT_TAG) || !beat_last;
       hdr_r.da <= da_r;
       hdr_r.sa <= (beat_r == BEAT_SA) ? {sa_hi_r, be16(
-          in_data_r, 0
+          beat_data, 0
       ), be16(
-          in_data_r, 2
+          beat_data, 2
       )} : {sa_hi_r, sa_lo_r};
       hdr_r.vid <= vid_now;
       hdr_r.pcp <= pcp_now;
@@ -392,7 +411,7 @@ module rbt_rx_parser
       hdr_r.rtag <= inner_rtag || ((beat_r == BEAT_TAG) && rtag_r);
       hdr_r.seq <= seq_now;
     end
-    if (advance && in_last_r) begin
+    if (consume && beat_last) begin
       end_r.length    <= (st_len_sat > RX_LEN_W'({LEN_W{1'b1}})) ? '1 : LEN_W'(st_len_sat);
       end_r.rx_length <= rx_len_sat;
       end_r.err       <= err;
@@ -408,6 +427,8 @@ module rbt_rx_parser
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_in_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(in_count) <= IN_DEPTH);
   a_no_accept_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_tready);
   a_wr_hold :

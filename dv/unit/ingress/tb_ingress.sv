@@ -386,6 +386,7 @@ module tb_ingress;
   info_t  race_alt_info;
   bit     race_alt_hit;
   int     express_seen;
+  int     err_seen       [        5];
 
   function automatic int be(ref logic [7:0] bytes[$], input int at);
     logic [7:0] hi = (at < bytes.size()) ? bytes[at] : 8'h00;
@@ -488,6 +489,7 @@ module tb_ingress;
       exp_octets[p] += n;
     end else begin
       exp_err[p][err]++;
+      err_seen[err]++;
     end
 
     start         = '0;
@@ -586,6 +588,7 @@ module tb_ingress;
   // Port drivers
   // --------------------------------------------------------------------------
   bit stop_drivers = 0;
+  bit line_rate = 0;
   int frames_sent[NUM_PORTS];
 
   task automatic drive_port(int p);
@@ -615,6 +618,7 @@ module tb_ingress;
         rx_tlast[p]  = (b == beats - 1);
         rx_tuser[p]  = (b == beats - 1) && f.user;
         #1;
+        if (line_rate && !rx_tready[p]) fail($sformatf("port %0d: tready low at line rate", p));
         while (!rx_tready[p] && rst_n) begin
           @(negedge clk);
           #1;
@@ -887,6 +891,42 @@ module tb_ingress;
     check_counters();
   endtask
 
+  // Minimum frames on every port at a beat every three cycles, slightly above
+  // 10 Gb/s, with the 20-byte gap: tready must never drop.
+  task automatic test_line_rate();
+    $display("test: minimum frames at line rate on all ports");
+    for (int i = 0; i < 8; i++) begin
+      insert(make_key(0, {8'h02, 40'(i)}, 12'(300 + i)), {10'(i), 8'hFF});
+    end
+    flip_cmd();
+    wait_table_idle();
+    line_rate = 1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < 60; i++) begin
+        frame_t f = build(
+            {
+              8'h02, 40'(i % 10)
+            },
+            {
+              8'h04, 40'($urandom)
+            },
+            i % 4,
+            {
+              3'($urandom), 1'b0, 12'(300 + i % 10)
+            },
+            16'(i),
+            60
+        );
+        f.gap = 8;
+        f.beat_gap = 2;
+        tx_queue[p].push_back(f);
+      end
+    end
+    wait_drained();
+    line_rate = 0;
+    check_counters();
+  endtask
+
   task automatic test_table_fill(int seed);
     key_t keys[$];
     key_t key;
@@ -1134,6 +1174,8 @@ module tb_ingress;
     test_parser(150);
     test_burst();
     apply_reset();
+    test_line_rate();
+    apply_reset();
     test_table_fill(1);
     apply_reset();
     test_table_fill(2);
@@ -1144,6 +1186,11 @@ module tb_ingress;
     test_reset_in_traffic();
     $display("words %0d, events %0d, express starts %0d", checked_words, checked_events,
              express_seen);
+    $display("errors seen: keep %0d, fcs %0d, runt %0d, over %0d", err_seen[E_KEEP],
+             err_seen[E_FCS], err_seen[E_RUNT], err_seen[E_OVER]);
+    for (int e = E_KEEP; e <= E_OVER; e++) begin
+      if (err_seen[e] == 0) fail("an error kind was never exercised");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
