@@ -196,10 +196,17 @@ void Env::tick() {
     }
   }
 
+  // Initialization ends with the first ready of any port, and every receive
+  // port must be ready from then on.
   if (initializing) {
     init_cycles++;
-    if (top->o_rx_tready == 0xFF) initializing = false;
-    else if (init_cycles > INIT_LIMIT)
+    bool any_ready = top->o_rx_tready || top->o_axil_awready || top->o_axil_wready || top->o_axil_arready;
+    if (any_ready) {
+      initializing = false;
+      if (top->o_rx_tready != 0xFF)
+        throw Failure(format("initialization ended with o_rx_tready 0x%02x, every port must be ready",
+                             top->o_rx_tready));
+    } else if (init_cycles > INIT_LIMIT)
       throw Failure(format("initialization not done %llu cycles after reset (limit 2,048, Reset and "
                            "Initialization)",
                            (unsigned long long)init_cycles));
