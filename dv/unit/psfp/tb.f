@@ -11,5 +11,4 @@ rtl/common/rbt_gcl_engine.sv
 rtl/psfp/rbt_psfp_gates.sv
 rtl/psfp/rbt_psfp_regs.sv
 rtl/psfp/rbt_psfp.sv
-+incdir+dv/unit/psfp
 dv/unit/psfp/tb_psfp.sv

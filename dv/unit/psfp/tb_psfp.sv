@@ -43,10 +43,13 @@ module tb_psfp;
   end
 
   // about 2.083 ns a cycle: 2 ns plus 1 ns every 12th cycle
+  longint time_jump = 0;
+
   always @(posedge clk) begin
-    time_step <= 1'b0;
+    time_step <= (time_jump != 0);
     time_frac <= (time_frac == 11) ? 0 : time_frac + 1;
-    time_ns   <= time_ns + ((time_frac == 11) ? 3 : 2);
+    time_ns   <= time_ns + ((time_frac == 11) ? 3 : 2) + time_jump;
+    time_jump = 0;
   end
 
   always @(posedge clk) begin
@@ -118,6 +121,25 @@ module tb_psfp;
   bit                    g_ipv_valid  [ NUM_SGATES];
   logic            [2:0] g_ipv        [ NUM_SGATES];
 
+  // stream gate lists: index 0 oper, 1 pending
+  bit                    sg_enable  [NUM_SGATES];
+  bit                    sg_running [NUM_SGATES];
+  bit                    sg_pending [NUM_SGATES];
+  longint                sg_change  [NUM_SGATES];
+  longint                sg_base    [NUM_SGATES][2];
+  longint                sg_cycle   [NUM_SGATES][2];
+  int                    sg_len     [NUM_SGATES][2];
+  bit                    sg_e_open  [NUM_SGATES][2][SGATE_LIST_LEN];
+  bit                    sg_e_ipv_v [NUM_SGATES][2][SGATE_LIST_LEN];
+  logic [2:0]            sg_e_ipv   [NUM_SGATES][2][SGATE_LIST_LEN];
+  longint                sg_e_gap   [NUM_SGATES][2][SGATE_LIST_LEN];
+  longint                gate_quiet_until;
+  bit                    sg_admin_open [NUM_SGATES];
+  bit                    sg_admin_ipv_v[NUM_SGATES];
+  logic [2:0]            sg_admin_ipv  [NUM_SGATES];
+  int                    irq_count;
+  int                    ipv_count;
+
   int                    errors;
   int                    checked;
   int                    colors       [          3];
@@ -158,8 +180,21 @@ module tb_psfp;
       g_open[g] = 1;
       g_ipv_valid[g] = 0;
       g_ipv[g] = 0;
+      sg_enable[g] = 0;
+      sg_admin_open[g] = 1;
+      sg_admin_ipv_v[g] = 0;
+      sg_admin_ipv[g] = 0;
+      sg_running[g] = 0;
+      sg_pending[g] = 0;
     end
+    gate_quiet_until = 0;
   endfunction
+
+  // gate change interrupts
+  always @(posedge clk) begin
+    if (!rst_n) irq_count <= 0;
+    else if (irq_gate) irq_count <= irq_count + 1;
+  end
 
   // --------------------------------------------------------------------------
   // Reference meter, MEF 10.3 bandwidth profile in 2^-20 byte units
@@ -213,6 +248,50 @@ module tb_psfp;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Reference stream gate
+  // --------------------------------------------------------------------------
+  // entry of list l that holds time t
+  function automatic int gate_entry(int g, int l, longint t);
+    longint position;
+    longint start;
+    position = (t - sg_base[g][l]) % sg_cycle[g][l];
+    if (position < 0) position += sg_cycle[g][l];
+    start = 0;
+    for (int i = 0; i < sg_len[g][l]; i++) begin
+      if (i == sg_len[g][l] - 1 || position < start + sg_e_gap[g][l][i]) return i;
+      start += sg_e_gap[g][l][i];
+    end
+    return 0;
+  endfunction
+
+  // open, IPV valid, IPV, list and entry at time t
+  function automatic logic [9:0] gate_at(int g, longint t);
+    int l;
+    int i;
+    if (!sg_enable[g]) return {1'b1, 1'b0, 3'h0, 5'h1F};
+    if (sg_pending[g] && t >= sg_change[g]) l = 1;
+    else if (sg_running[g]) l = 0;
+    else return {sg_admin_open[g], sg_admin_ipv_v[g], sg_admin_ipv[g], 5'h1E};
+    i = gate_entry(g, l, t);
+    return {sg_e_open[g][l][i], sg_e_ipv_v[g][l][i], sg_e_ipv[g][l][i], 1'(l), 4'(i)};
+  endfunction
+
+  // A gate whose state can change within the margin of now is not sampled.
+  function automatic bit gate_settled(int g, longint t);
+    longint margin = 40;
+    return gate_at(g, t - margin) == gate_at(g, t) && gate_at(g, t + margin) == gate_at(g, t)
+        && t > gate_quiet_until;
+  endfunction
+
+  function automatic void gate_sample(int g, longint t);
+    logic [9:0] state;
+    state          = gate_at(g, t);
+    g_open[g]      = state[9];
+    g_ipv_valid[g] = state[8];
+    g_ipv[g]       = state[7:5];
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Reference filter, applied in event order
   // --------------------------------------------------------------------------
   function automatic evt_t model_event(evt_t e, longint unsigned stamp);
@@ -232,6 +311,7 @@ module tb_psfp;
       p_matched[p]   = 0;
       p_dropped[p]   = 0;
       p_ipv_valid[p] = 0;
+      if (e.hit && f_enable[f] && f_gate_used[f]) gate_sample(f_gate[f], longint'(time_ns));
       if (e.hit && f_enable[f]) begin
         p_matched[p] = 1;
         f_count[f][C_MATCHING]++;
@@ -242,6 +322,7 @@ module tb_psfp;
             f_count[f][C_GATE_DROP]++;
           end else if (f_gate_used[f] && g_ipv_valid[f_gate[f]]) begin
             r.tclass = g_ipv[f_gate[f]];
+            ipv_count++;
             p_ipv_valid[p] = 1;
             p_ipv[p] = g_ipv[f_gate[f]];
           end
@@ -470,6 +551,10 @@ module tb_psfp;
     e.hit = ($urandom_range(0, 9) != 0);
     e.handle = e.hit ? HANDLE_W'(handles[$urandom_range(0, handles.size()-1)]) :
         HANDLE_W'($urandom);
+    if (e.hit && f_enable[e.handle] && f_gate_used[e.handle]
+        && !gate_settled(f_gate[e.handle], longint'(time_ns))) begin
+      e.hit = 1'b0;
+    end
     e.mask = NUM_PORTS'($urandom) & ~(NUM_PORTS'(1) << p);
     e.vid = VID_W'($urandom);
     e.pcp = PCP_W'($urandom);
@@ -558,6 +643,508 @@ module tb_psfp;
     end
   endtask
 
-  `include "tb_psfp_tests.svh"
+
+  // --------------------------------------------------------------------------
+  // Pass-through and register map
+  // --------------------------------------------------------------------------
+  task automatic test_passthrough();
+    handles.delete();
+    for (int i = 0; i < 16; i++) handles.push_back($urandom_range(0, NUM_STREAMS - 1));
+    traffic(600, 100, 1518);
+    traffic(300, 30, 1518);
+    finish_frames();
+  endtask
+
+  task automatic test_registers();
+    logic [31:0] data;
+    wr(16'hA000, 32'h1, 1);
+    rd(16'hA000, data, 1);
+    rd(16'h001C, data, 1);
+    wr(16'h0008, 32'h1, 1);
+    wr(16'h0018, 32'h1, 1);
+    rd(16'h8014, data, 1);
+    wr(16'h801C, 32'h1, 1);
+
+    // read back, blocked ignores a written 1
+    wr(A_FILTER + 16'd1000 * 32, 32'h0007_FFFF);
+    rd_check(A_FILTER + 16'd1000 * 32, 32'h0003_FFFF, "FILTER_CFG");
+    wr(A_FILTER + 16'd1000 * 32 + 4, 32'hFFFF_FFFF);
+    rd_check(A_FILTER + 16'd1000 * 32 + 4, 32'h0000_07FF, "MAX_SDU");
+    wr(A_FILTER + 16'd1000 * 32, 32'h0);
+    wr(A_FILTER + 16'd1000 * 32 + 4, 32'h0);
+    wr(A_METER + 16'd255 * 32 + 16'h00, 32'hDEAD_BEEF);
+    wr(A_METER + 16'd255 * 32 + 16'h04, 32'hFFFF_FFFF);
+    wr(A_METER + 16'd255 * 32 + 16'h08, 32'h1234_5678);
+    wr(A_METER + 16'd255 * 32 + 16'h0C, 32'h00AB_CDEF);
+    wr(A_METER + 16'd255 * 32 + 16'h10, 32'hFFFF_FFFF);
+    rd_check(A_METER + 16'd255 * 32 + 16'h00, 32'hDEAD_BEEF, "CIR");
+    rd_check(A_METER + 16'd255 * 32 + 16'h04, 32'h00FF_FFFF, "CBS");
+    rd_check(A_METER + 16'd255 * 32 + 16'h08, 32'h1234_5678, "EIR");
+    rd_check(A_METER + 16'd255 * 32 + 16'h0C, 32'h00AB_CDEF, "EBS");
+    rd_check(A_METER + 16'd255 * 32 + 16'h10, 32'h0000_000F, "METER_CFG");
+    set_meter(255, 0, 0, 0, 0, 0, 0, 0, 0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Filters, meters and counters under random traffic
+  // --------------------------------------------------------------------------
+  task automatic random_meter(input int m);
+    longint unsigned cir;
+    longint unsigned eir;
+    case ($urandom_range(
+        0, 5
+    ))
+      0: cir = 0;
+      1: cir = $urandom_range(1, 1000);
+      2: cir = 64'($urandom) | 64'h8000_0000;
+      default: cir = $urandom_range(1 << 20, 40 << 20);
+    endcase
+    case ($urandom_range(
+        0, 4
+    ))
+      0: eir = 0;
+      1: eir = 64'($urandom);
+      default: eir = $urandom_range(1 << 19, 30 << 20);
+    endcase
+    set_meter(m, cir, $urandom_range(0, 1) ? $urandom_range(0, 3000) : $urandom_range(0, 200000), eir,
+              $urandom_range(0, 1) ? $urandom_range(0, 3000) : $urandom_range(0, 200000),
+              $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 3) == 0, $urandom_range(
+              0, 5) == 0);
+  endtask
+
+  task automatic test_random_filters(input int rounds);
+    int f;
+    for (int round = 0; round < rounds; round++) begin
+      handles.delete();
+      for (int m = 0; m < 12; m++) random_meter(m * 21);
+      for (int i = 0; i < 24; i++) begin
+        f = $urandom_range(0, NUM_STREAMS - 1);
+        handles.push_back(f);
+        set_filter(f, $urandom_range(0, 7) != 0, 1'b0, 0, $urandom_range(0, 3) != 0, $urandom_range(
+                   0, 11) * 21, $urandom_range(0, 1), $urandom_range(0, 1) ? 0 : $urandom_range(
+                   100, 1600));
+      end
+      traffic(1500, 50, 1518);
+      traffic(1500, 100, 1518);
+      traffic(500, 10, 1518);
+      finish_frames();
+      foreach (handles[i]) check_counters(handles[i]);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Meter profiles, one stream per meter
+  // --------------------------------------------------------------------------
+  task automatic test_meter_profiles();
+    // CIR, CBS, EIR, EBS (2^-20 bytes per cycle, bytes) and flags
+    longint unsigned profile[10][4] = '{
+        '{64'd2_700_000, 64'd3_000, 64'd1_000_000, 64'd6_000},
+        '{64'd500_000, 64'd20_000, 64'd500_000, 64'd20_000},
+        '{64'd10_000_000, 64'd1_518, 64'd0, 64'd0},
+        '{64'd0, 64'd0, 64'd5_000_000, 64'd10_000},
+        '{64'd1, 64'd100_000, 64'd1, 64'd100_000},
+        '{64'd4_000_000, 64'd64, 64'd4_000_000, 64'd16_777_215},
+        '{64'hFFFF_FFFF, 64'd1_600, 64'hFFFF_FFFF, 64'd1_600},
+        '{64'd20_000_000, 64'd9_000, 64'd10_000_000, 64'd3_000},
+        '{64'd100_000, 64'd2_000, 64'd0, 64'd4_000},
+        '{64'd7_000_000, 64'd16_777_215, 64'd7_000_000, 64'd0}
+    };
+    for (int mode = 0; mode < 8; mode++) begin
+      handles.delete();
+      for (int i = 0; i < 10; i++) begin
+        set_meter(100 + i, profile[i][0], profile[i][1], profile[i][2], profile[i][3], mode[0],
+                  mode[1], mode[2] && i[0], mode == 7 && i < 3);
+        set_filter(200 + i, 1, 0, 0, 1, 100 + i, 0, 0);
+        handles.push_back(200 + i);
+      end
+      traffic(800, 40, 1518);
+      traffic(800, 100, 300);
+      finish_frames();
+      foreach (handles[i]) check_counters(handles[i]);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Back-to-back events on one filter and one meter
+  // --------------------------------------------------------------------------
+  task automatic test_back_to_back();
+    handles.delete();
+    set_meter(7, 3_000_000, 4_000, 2_000_000, 4_000, 1, 0, 0, 0);
+    set_filter(5, 1, 0, 0, 1, 7, 0, 0);
+    handles.push_back(5);
+    traffic(1000, 100, 1518);
+    finish_frames();
+    check_counters(5);
+
+    // two filters sharing the meter, the second with an SDU limit that blocks
+    set_filter(6, 1, 0, 0, 1, 7, 1, 900);
+    handles.push_back(6);
+    traffic(1000, 100, 1518);
+    finish_frames();
+    check_counters(5);
+    check_counters(6);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Oversize frames with and without blocking
+  // --------------------------------------------------------------------------
+  task automatic test_oversize();
+    evt_t        e;
+    logic [31:0] data;
+    handles.delete();
+    set_filter(300, 1, 0, 0, 0, 0, 0, 500);
+    set_filter(301, 1, 0, 0, 0, 0, 1, 500);
+    for (int f = 300; f <= 301; f++) begin
+      for (int len = 499; len <= 502; len++) begin
+        e = '0;
+        e.kind = EVT_START;
+        e.port = 3;
+        e.hit = 1;
+        e.handle = HANDLE_W'(f);
+        send(e);
+        e.kind   = EVT_END;
+        e.length = LEN_W'(len);
+        send(e);
+      end
+    end
+    drain();
+    check_counters(300);
+    check_counters(301);
+    rd_check(A_FILTER + 16'd301 * 32, 32'h0006_0001, "blocked FILTER_CFG");
+
+    // a written 1 leaves it blocked, a written 0 clears it
+    wr(A_FILTER + 16'd301 * 32, 32'h0006_0001);
+    rd_check(A_FILTER + 16'd301 * 32, 32'h0006_0001, "blocked FILTER_CFG");
+    wr(A_FILTER + 16'd301 * 32, 32'h0002_0001);
+    f_blocked[301] = 0;
+    rd(A_FILTER + 16'd301 * 32, data);
+    if (data[18]) begin
+      $error("blocked flag not cleared");
+      errors++;
+    end
+    e = '0;
+    e.kind = EVT_START;
+    e.port = 4;
+    e.hit = 1;
+    e.handle = 301;
+    send(e);
+    e.kind   = EVT_END;
+    e.length = 400;
+    send(e);
+    drain();
+    check_counters(301);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A meter change under traffic leaves the other filters untouched
+  // --------------------------------------------------------------------------
+  task automatic test_meter_change();
+    handles.delete();
+    set_meter(30, 2_000_000, 3_000, 1_000_000, 3_000, 0, 0, 0, 0);
+    set_meter(31, 2_000_000, 3_000, 1_000_000, 3_000, 1, 1, 0, 0);
+    set_filter(400, 1, 0, 0, 1, 30, 0, 0);
+    set_filter(401, 1, 0, 0, 1, 31, 0, 0);
+    set_filter(402, 1, 0, 0, 1, 31, 0, 1200);
+    handles = '{400, 401, 402};
+    traffic(600, 60, 1518);
+
+    // stop filter 400, change its meter while the others run on
+    handles = '{401, 402};
+    traffic(200, 60, 1518);
+    fork
+      traffic(1500, 60, 1518);
+      begin
+        repeat (50) @(posedge clk);
+        #0.2;
+        set_meter(30, 9_000_000, 12_000, 0, 0, 0, 0, 1, 1);
+        set_filter(400, 1, 0, 0, 1, 30, 1, 1000);
+      end
+    join
+    handles = '{400, 401, 402};
+    traffic(1500, 60, 1518);
+    finish_frames();
+    check_counters(400);
+    check_counters(401);
+    check_counters(402);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in mid-traffic
+  // --------------------------------------------------------------------------
+  task automatic test_reset();
+    logic [31:0] data;
+    handles.delete();
+    set_meter(40, 1_000_000, 2_000, 1_000_000, 2_000, 0, 0, 0, 0);
+    set_filter(500, 1, 0, 0, 1, 40, 1, 800);
+    handles.push_back(500);
+    fork
+      traffic(100_000, 80, 1518);
+    join_none
+    idle(333);
+    disable fork;
+    do_reset(3);
+    if (out_valid) begin
+      $error("event out in the cycle after reset");
+      errors++;
+    end
+    wait_init();
+
+    // first cycle after initialization
+    rd_check(A_FILTER + 16'd500 * 32, 32'h0, "FILTER_CFG after reset");
+    rd_check(A_FILTER + 16'd500 * 32 + 8, 32'h0, "MATCHING after reset");
+    rd_check(A_METER + 16'd40 * 32, 32'h0, "CIR after reset");
+    rd(16'hA004, data, 1);
+    test_passthrough();
+    set_meter(40, 1_000_000, 2_000, 1_000_000, 2_000, 0, 0, 0, 0);
+    set_filter(500, 1, 0, 0, 1, 40, 1, 800);
+    handles = '{500};
+    traffic(600, 80, 1518);
+    finish_frames();
+    check_counters(500);
+  endtask
+
+
+  // --------------------------------------------------------------------------
+  // Stream gates
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit         open;
+    bit         ipv_valid;
+    logic [2:0] ipv;
+    int         gap;
+  } sg_entry_t;
+
+  task automatic sg_ctrl(input int g, input bit enable, input bit open, input bit ipv_valid,
+                         input logic [2:0] ipv);
+    wr(A_GATE + 16'(g * 256), {25'h0, ipv_valid, ipv, open, 1'b0, enable});
+    sg_enable[g]      = enable;
+    sg_admin_open[g]  = open;
+    sg_admin_ipv_v[g] = ipv_valid;
+    sg_admin_ipv[g]   = ipv;
+  endtask
+
+  // retire a change whose time has passed
+  function automatic void sg_retire(int g);
+    if (sg_pending[g] && longint'(time_ns) > sg_change[g]) begin
+      sg_base[g][0]  = sg_base[g][1];
+      sg_cycle[g][0] = sg_cycle[g][1];
+      sg_len[g][0]   = sg_len[g][1];
+      for (int i = 0; i < SGATE_LIST_LEN; i++) begin
+        sg_e_open[g][0][i]  = sg_e_open[g][1][i];
+        sg_e_ipv_v[g][0][i] = sg_e_ipv_v[g][1][i];
+        sg_e_ipv[g][0][i]   = sg_e_ipv[g][1][i];
+        sg_e_gap[g][0][i]   = sg_e_gap[g][1][i];
+      end
+      sg_running[g] = 1;
+      sg_pending[g] = 0;
+    end
+  endfunction
+
+  task automatic sg_list(input int g, input sg_entry_t list[$], input longint base,
+                         input longint cycle);
+    logic [15:0] at;
+    longint      now;
+    at = A_GATE + 16'(g * 256);
+    foreach (list[i]) begin
+      wr(at + 16'h40 + 16'(4 * i), {list[i].gap[23:0], 3'h0, list[i].ipv_valid, list[i].ipv,
+                                    list[i].open});
+    end
+    wr(at + 16'h04, base[31:0]);
+    wr(at + 16'h08, base[63:32]);
+    wr(at + 16'h0C, 32'(cycle));
+    wr(at + 16'h10, 32'h0);
+    wr(at + 16'h14, 32'(list.size()));
+    sg_retire(g);
+    now = longint'(time_ns);
+    wr(at, {25'h0, sg_admin_ipv_v[g], sg_admin_ipv[g], sg_admin_open[g], 1'b1, sg_enable[g]});
+    sg_base[g][1]  = base;
+    sg_cycle[g][1] = cycle;
+    sg_len[g][1]   = list.size();
+    foreach (list[i]) begin
+      sg_e_open[g][1][i]  = list[i].open;
+      sg_e_ipv_v[g][1][i] = list[i].ipv_valid;
+      sg_e_ipv[g][1][i]   = list[i].ipv;
+      sg_e_gap[g][1][i]   = list[i].gap;
+    end
+    sg_pending[g] = 1;
+    sg_change[g]  = (base > now) ? base : base + ((now - base + cycle - 1) / cycle) * cycle;
+  endtask
+
+  task automatic test_gate_registers();
+    logic [31:0] data;
+    rd_check(A_GATE + 16'd10 * 256, 32'h4, "SG_CTRL reset");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h18, 32'h4, "SG_STATUS reset");
+    rd_check(A_GATE + 16'd63 * 256 + 16'h14, 32'h0, "SG_LEN reset");
+    wr(A_GATE + 16'd10 * 256 + 16'h18, 32'h0, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h80, 32'h0, 1);
+    rd(A_GATE + 16'd10 * 256 + 16'h28, data, 1);
+    rd(A_GATE + 16'd10 * 256 + 16'hC0, data, 1);
+
+    // refused changes
+    wr(A_GATE + 16'd10 * 256 + 16'h14, 32'h2);
+    wr(A_GATE + 16'd10 * 256, 32'h6, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h0C, 32'd1000);
+    wr(A_GATE + 16'd10 * 256 + 16'h14, 32'h0);
+    wr(A_GATE + 16'd10 * 256, 32'h6, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h14, 32'd17);
+    wr(A_GATE + 16'd10 * 256, 32'h6, 1);
+    rd_check(A_GATE + 16'd10 * 256 + 16'h14, 32'd17, "SG_LEN");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h0C, 32'd1000, "SG_CYCLE");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h18, 32'h4, "SG_STATUS after refusals");
+    wr(A_GATE + 16'd10 * 256 + 16'h48, 32'h1234_561F);
+    rd_check(A_GATE + 16'd10 * 256 + 16'h48, 32'h1234_561F, "SG_ADMIN");
+    wr(A_GATE + 16'd10 * 256 + 16'h10, 32'd77);
+    rd_check(A_GATE + 16'd10 * 256 + 16'h10, 32'd77, "SG_CYCLE_EXT");
+  endtask
+
+  task automatic test_gates();
+    sg_entry_t   list_a[$];
+    sg_entry_t   list_b[$];
+    sg_entry_t   list_c[$];
+    longint      base;
+    longint      now;
+    logic [31:0] data;
+    int          irq_before;
+
+    list_a = '{'{1, 1, 3'd5, 3000}, '{0, 0, 3'd0, 2000}, '{1, 0, 3'd0, 2500}, '{1, 1, 3'd2, 2500}};
+    list_b = '{'{0, 0, 3'd0, 1500}, '{1, 1, 3'd7, 1500}, '{1, 0, 3'd0, 900}};
+    list_c = '{'{1, 1, 3'd1, 4000}, '{0, 0, 3'd0, 1000}, '{1, 1, 3'd6, 4000}, '{0, 0, 3'd0, 500},
+               '{1, 0, 3'd0, 200}};
+
+    handles.delete();
+    set_meter(50, 3_000_000, 3_000, 1_000_000, 3_000, 1, 0, 0, 0);
+    set_filter(600, 1, 1, 10, 0, 0, 0, 0);
+    set_filter(601, 1, 1, 10, 1, 50, 1, 1000);
+    set_filter(602, 1, 0, 0, 0, 0, 0, 0);
+    set_filter(603, 1, 1, 11, 0, 0, 0, 0);
+    set_filter(604, 1, 1, 12, 0, 0, 0, 0);
+    handles = '{600, 601, 602, 603, 604};
+
+    // gate 10 starts closed, gate 12 disabled with a list
+    sg_ctrl(10, 1, 0, 0, 0);
+    sg_ctrl(11, 1, 1, 1, 3'd4);
+    traffic(400, 50, 1518);
+    irq_before = irq_count;
+    now = longint'(time_ns);
+    base = now + 20_000;
+    sg_list(10, list_a, base, 10_000);
+    sg_list(11, list_b, now - 777_777, 5_000);
+    sg_list(12, list_c, now + 3_000, 10_000);
+
+    // frozen while pending
+    rd_check(A_GATE + 16'd10 * 256 + 16'h18, 32'h1, "SG_STATUS pending closed");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h20, base[31:0], "SG_CHANGE_LO");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h24, base[63:32], "SG_CHANGE_HI");
+    wr(A_GATE + 16'd10 * 256 + 16'h40, 32'h0, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h0C, 32'h0, 1);
+    wr(A_GATE + 16'd10 * 256, 32'h3, 1);
+
+    traffic(30_000, 50, 1518);
+    finish_frames();
+    foreach (handles[i]) check_counters(handles[i]);
+    sg_retire(10);
+    sg_retire(11);
+    sg_retire(12);
+    if (irq_count - irq_before != 3) begin
+      $error("%0d gate interrupts, expected 3", irq_count - irq_before);
+      errors++;
+    end
+    rd_check(A_GATE + 16'd10 * 256 + 16'h1C, 32'd10_000, "SG_OPER_CYCLE");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h84, {24'd2000, 8'h0}, "SG_OPER[1]");
+    rd_check(A_GATE + 16'd11 * 256 + 16'h84, {24'd1500, 8'h1F}, "SG_OPER[1]");
+    rd(A_GATE + 16'd10 * 256 + 16'h18, data);
+    if (data[0] || data[1]) begin
+      $error("gate 10 status %h after the change", data);
+      errors++;
+    end
+
+    // swap gate 10 to a new list under traffic, at its next cycle boundary
+    fork
+      traffic(20_000, 50, 1518);
+      begin
+        repeat (3000) @(posedge clk);
+        while (((longint'(time_ns) - base) % 10_000) < 3_000 ||
+               ((longint'(time_ns) - base) % 10_000) > 6_000) begin
+          @(posedge clk);
+        end
+        #0.2;
+        sg_list(10, list_c, base, 10_000);
+      end
+    join
+    finish_frames();
+    foreach (handles[i]) check_counters(handles[i]);
+
+    // time steps, forward and back
+    for (int step = 0; step < 2; step++) begin
+      fork
+        traffic(8_000, 50, 1518);
+        begin
+          repeat (2000) @(posedge clk);
+          sg_retire(10);
+          time_jump = (step == 0) ? 64'sd1_234_567 : -64'sd345_678;
+          gate_quiet_until = longint'(time_ns) + time_jump + 4_000;
+        end
+      join
+      finish_frames();
+      foreach (handles[i]) check_counters(handles[i]);
+    end
+
+    // disabled gates are open without IPV
+    sg_ctrl(10, 0, 0, 0, 0);
+    sg_ctrl(11, 0, 0, 0, 0);
+    traffic(2000, 50, 1518);
+    finish_frames();
+    foreach (handles[i]) check_counters(handles[i]);
+    $display("gate drops %0d %0d %0d %0d, IPV classes %0d", f_count[600][C_GATE_DROP],
+             f_count[601][C_GATE_DROP], f_count[603][C_GATE_DROP], f_count[604][C_GATE_DROP],
+             ipv_count);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    errors    = 0;
+    checked   = 0;
+    evt_valid = 1'b0;
+    evt       = '0;
+    cfg_req   = '0;
+    time_ns   = 64'd1_000_000;
+    time_frac = 0;
+    for (int f = 0; f < NUM_STREAMS; f++) skip_handle[f] = 0;
+    do_reset(5);
+    wait_init();
+    rd_check(A_FILTER, 32'h0, "FILTER_CFG in the first cycle");
+
+    $display("passthrough");
+    test_passthrough();
+    $display("registers");
+    test_registers();
+    $display("oversize");
+    test_oversize();
+    $display("back to back");
+    test_back_to_back();
+    $display("meter profiles");
+    test_meter_profiles();
+    $display("random filters");
+    test_random_filters(3);
+    $display("meter change");
+    test_meter_change();
+    $display("gate registers");
+    test_gate_registers();
+    $display("gates");
+    test_gates();
+    $display("reset");
+    test_reset();
+
+    $display("%0d events checked, colors green %0d yellow %0d red %0d", checked, colors[0],
+             colors[1], colors[2]);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors", errors);
+    end
+  end
 
 endmodule
