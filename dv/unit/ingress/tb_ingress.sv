@@ -927,6 +927,58 @@ module tb_ingress;
     check_counters();
   endtask
 
+  // Length limits: 59 and 60 bytes received, 1,518 and 1,519 stored
+  task automatic test_boundaries();
+    int lengths[] = '{59, 60, 1518, 1519};
+    $display("test: runt and oversize boundaries");
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      foreach (lengths[i]) begin
+        for (int kind = 0; kind < 4; kind++) begin
+          frame_t f = build(
+              {8'h02, 40'($urandom)}, {8'h04, 40'($urandom)}, kind, 16'h6003, 16'h1234, lengths[i]
+          );
+          // received length for the runt cases
+          if (lengths[i] < 100) begin
+            while (f.bytes.size() > lengths[i]) void'(f.bytes.pop_back());
+            while (f.bytes.size() < lengths[i]) f.bytes.push_back(8'h5A);
+          end
+          tx_queue[p].push_back(f);
+        end
+      end
+    end
+    wait_drained();
+    check_counters();
+  endtask
+
+  // Counters started close to a carry by deposit, so both halves and the
+  // high-word latch are exercised.
+  task automatic test_counter_carry();
+    logic [31:0] lo, hi;
+    $display("test: 64-bit counter carry and latch");
+    @(negedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      u_dut.u_regs.frames_lo_r[p] = 32'hFFFF_FFFE;
+      u_dut.u_regs.frames_hi_r[p] = 32'(p + 1);
+      u_dut.u_regs.octets_lo_r[p] = 32'hFFFF_FF00;
+      u_dut.u_regs.octets_hi_r[p] = 32'(16 * p + 7);
+      exp_frames[p] = {32'(p + 1), 32'hFFFF_FFFE};
+      exp_octets[p] = {32'(16 * p + 7), 32'hFFFF_FF00};
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < 5; i++) begin
+        tx_queue[p].push_back(build({8'h02, 40'(i)}, {8'h04, 40'(i)}, 0, 0, 0, 100));
+      end
+    end
+    wait_drained();
+    check_counters();
+    // a low read latches the high word of its own counter only
+    cfg_read(16'(3 * 64) + A_OCTETS_LO, lo);
+    cfg_read(16'(3 * 64) + A_FRAMES_HI, hi);
+    if (hi != exp_frames[3][63:32]) fail("frames high word taken from the octets latch");
+    cfg_read(16'(3 * 64) + A_OCTETS_HI, hi);
+    if ({hi, lo} != exp_octets[3]) fail("octets latch lost by a read of another counter");
+  endtask
+
   task automatic test_table_fill(int seed);
     key_t keys[$];
     key_t key;
@@ -1019,11 +1071,21 @@ module tb_ingress;
       insert(keys[i], {10'(700 + i), 8'h0F});
     end
     check_count();
+    // staged keys are not yet active
+    read_key(keys[0], 1);
+    read_key(keys[20], 1);
     delete_key(keys[3]);
     delete_key(keys[12]);
     insert(keys[24], {10'd999, 8'h33});
     insert(keys[3], {10'd998, 8'h35});
     insert(keys[12], {10'd997, 8'h36});
+    flip_cmd();
+    wait_table_idle();
+    foreach (keys[i]) read_key(keys[i], 1);
+    // the copy refilled the new shadow bank, stash included
+    foreach (keys[i]) read_key(keys[i], 0);
+    delete_key(keys[20]);
+    insert(keys[24], {10'd996, 8'h37});
     flip_cmd();
     wait_table_idle();
     foreach (keys[i]) read_key(keys[i], 1);
@@ -1173,12 +1235,15 @@ module tb_ingress;
     test_registers();
     test_parser(150);
     test_burst();
+    test_boundaries();
+    test_counter_carry();
     apply_reset();
     test_line_rate();
     apply_reset();
     test_table_fill(1);
     apply_reset();
     test_table_fill(2);
+    apply_reset();
     test_flip_pending();
     apply_reset();
     test_stash();
@@ -1194,8 +1259,9 @@ module tb_ingress;
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
     end
-    $fatal(1, "TEST FAILED with %0d errors", errors);
   end
 
   initial begin
