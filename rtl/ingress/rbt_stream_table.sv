@@ -21,8 +21,9 @@ module rbt_stream_table
     output logic                      o_res_hit,
     output stream_info_t              o_res_info,
 
-    // bank flips
+    // bank flips and shadow restore
     input  logic i_flip,
+    input  logic i_restore,
     input  logic i_flip_pending,
     output logic o_busy,
     output logic o_copying,
@@ -531,12 +532,14 @@ module rbt_stream_table
   // Control sequence
   // --------------------------------------------------------------------------
   logic flip_now;
+  logic restore_now;
   logic cmd_start;
 
-  assign o_cmd_ready = (state_r == ST_IDLE) && !i_flip;
+  assign o_cmd_ready = (state_r == ST_IDLE) && !i_flip && !i_restore;
   assign cmd_start = i_cmd_valid && o_cmd_ready;
   assign flip_now    = (state_r == ST_IDLE) &&
                        (i_flip || (cmd_start && (i_cmd == CMD_FLIP) && !i_flip_pending));
+  assign restore_now = (state_r == ST_IDLE) && i_restore && !i_flip;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -563,6 +566,9 @@ module rbt_stream_table
         active_r          <= !active_r;
         count_r[active_r] <= count_r[!active_r];
       end
+      if (restore_now) begin
+        count_r[!active_r] <= count_r[active_r];
+      end
 
       unique case (state_r)
         ST_INIT: begin
@@ -575,7 +581,7 @@ module rbt_stream_table
 
         ST_IDLE: begin
           copy_rd_idx_r <= '0;
-          if (flip_now) begin
+          if (flip_now || restore_now) begin
             state_r <= ST_COPY;
           end
           if (cmd_start) begin
@@ -683,6 +689,8 @@ module rbt_stream_table
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_restore_when_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_restore |-> !o_busy && !i_flip);
   a_flip_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flip |-> !o_busy);
   a_count_limit :

@@ -205,6 +205,15 @@ module tb_ingress;
     return R_OK;
   endfunction
 
+  function automatic void model_restore();
+    int shadow = 1 - model_active;
+    model_bank[shadow] = model_bank[model_active];
+    occ[shadow] = occ[model_active];
+    stash_used[shadow] = stash_used[model_active];
+    in_stash[shadow] = in_stash[model_active];
+    key_sub[shadow] = key_sub[model_active];
+  endfunction
+
   function automatic void model_flip();
     int old = model_active;
     model_active = 1 - model_active;
@@ -1173,6 +1182,31 @@ module tb_ingress;
     check_count();
   endtask
 
+  // A refused flipping request restores the shadow bank from the active bank.
+  // The restore request is forced on the internal net, because the unit port
+  // from admission is not yet in place.
+  task automatic test_restore();
+    key_t kept = make_key(0, 48'h0200_0000_0100, 12'd12);
+    key_t staged = make_key(0, 48'h0200_0000_0101, 12'd12);
+    $display("test: shadow restore");
+    insert(kept, 18'h0_0101);
+    flip_cmd();
+    wait_table_idle();
+    insert(staged, 18'h0_0202);
+    delete_key(kept);
+    check_count();
+    while (table_busy) @(negedge clk);
+    force u_dut.table_restore = 1'b1;
+    @(negedge clk);
+    release u_dut.table_restore;
+    model_restore();
+    if (!table_busy) fail("o_table_busy low during the restore copy");
+    read_key(staged, 0);
+    read_key(kept, 0);
+    read_key(kept, 1);
+    check_count();
+  endtask
+
   // Reset in mid-frame on every port, then traffic and an access right after initialization
   task automatic test_reset_in_traffic();
     logic [31:0] data;
@@ -1248,6 +1282,7 @@ module tb_ingress;
     apply_reset();
     test_stash();
     test_race();
+    test_restore();
     test_reset_in_traffic();
     $display("words %0d, events %0d, express starts %0d", checked_words, checked_events,
              express_seen);
