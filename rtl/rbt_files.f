@@ -21,6 +21,17 @@ psfp/rbt_psfp_gates.sv
 psfp/rbt_psfp_regs.sv
 psfp/rbt_psfp.sv
 frer/rbt_frer.sv
+buffer/rbt_buf_pkg.sv
+buffer/rbt_buf_arb.sv
+buffer/rbt_buf_data.sv
+buffer/rbt_buf_cells.sv
+buffer/rbt_buf_wr.sv
+buffer/rbt_buf_admit.sv
+buffer/rbt_buf_enq.sv
+buffer/rbt_buf_queue.sv
+buffer/rbt_buf_release.sv
+buffer/rbt_buf_rd.sv
+buffer/rbt_buf_regs.sv
 buffer/rbt_buffer.sv
 sched/rbt_sched.sv
 edit/rbt_edit_counter.sv

@@ -1,0 +1,1073 @@
+// ============================================================================
+// tb_buffer.sv : rbt_buffer unit testbench
+// ============================================================================
+`timescale 1ns / 1ps
+
+module tb_buffer;
+  import rbt_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  localparam int WATCHDOG = 400000;
+  localparam int EVT_LATENCY = 2;  // admission output to enqueue input
+  localparam int HOLD_CYCLES = 300;  // parked frames wait this long
+  localparam int BUF_BASE = 0;  // window offsets only
+
+  localparam int R_CELL_RES = 'h0000;
+  localparam int R_CELL_SHR = 'h0004;
+  localparam int R_NODE_RES = 'h0008;
+  localparam int R_NODE_SHR = 'h000C;
+  localparam int R_BE_CLASS = 'h0100;
+  localparam int R_RESERVED = 'h0104;
+  localparam int R_BUF_CTRL = 'h0200;
+  localparam int R_FREE_CELLS = 'h0204;
+  localparam int R_FREE_NODES = 'h0208;
+  localparam int R_CELLS_USED = 'h0300;
+  localparam int R_NODES_USED = 'h0304;
+  localparam int R_DROPS = 'h0308;
+  localparam int R_DEPTH = 'h0400;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // --------------------------------------------------------------------------
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  logic     [   NUM_PORTS-1:0]                             wr_valid;
+  logic     [   NUM_PORTS-1:0]                             wr_ready;
+  wr_word_t [   NUM_PORTS-1:0]                             wr_word;
+  logic                                                    adm_in_valid;
+  evt_t                                                    adm_in;
+  logic                                                    adm_out_valid;
+  evt_t                                                    adm_out;
+  logic                                                    sel_valid;
+  logic     [    HANDLE_W-1:0]                             sel_handle;
+  logic                                                    sel_recovery;
+  logic     [   NUM_PORTS-1:0]                             sel_admitted;
+  logic                                                    enq_valid;
+  evt_t                                                    enq;
+  logic     [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
+  logic     [NUM_CHANNELS-1:0]                             chan_idle;
+  logic     [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
+  head_t    [  NUM_QUEUES-1:0]                             head;
+  logic     [NUM_CHANNELS-1:0]                             deq_valid;
+  logic     [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
+  logic     [NUM_CHANNELS-1:0]                             rd_busy;
+  logic     [NUM_CHANNELS-1:0]                             rd_valid;
+  logic     [NUM_CHANNELS-1:0]                             rd_ready;
+  rd_word_t [NUM_CHANNELS-1:0]                             rd_word;
+  logic                                                    init_done;
+  cfg_req_t                                                cfg_req;
+  cfg_rsp_t                                                cfg_rsp;
+
+  rbt_buffer dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_wr_valid     (wr_valid),
+      .o_wr_ready     (wr_ready),
+      .i_wr_word      (wr_word),
+      .i_adm_evt_valid(adm_in_valid),
+      .i_adm_evt      (adm_in),
+      .o_adm_evt_valid(adm_out_valid),
+      .o_adm_evt      (adm_out),
+      .o_sel_valid    (sel_valid),
+      .o_sel_handle   (sel_handle),
+      .i_sel_recovery (sel_recovery),
+      .i_sel_admitted (sel_admitted),
+      .i_enq_evt_valid(enq_valid),
+      .i_enq_evt      (enq),
+      .i_express_map  (express_map),
+      .i_chan_idle    (chan_idle),
+      .i_qmax_sdu     (qmax_sdu),
+      .o_head         (head),
+      .i_deq_valid    (deq_valid),
+      .i_deq_class    (deq_class),
+      .o_rd_busy      (rd_busy),
+      .o_rd_valid     (rd_valid),
+      .i_rd_ready     (rd_ready),
+      .o_rd_word      (rd_word),
+      .o_init_done    (init_done),
+      .i_cfg_req      (cfg_req),
+      .o_cfg_rsp      (cfg_rsp)
+  );
+
+  // --------------------------------------------------------------------------
+  // Frames
+  // --------------------------------------------------------------------------
+  class frame_c;
+    int           id;
+    int           port;
+    int           len;
+    int           tclass;
+    bit    [ 7:0] mask;
+    int           handle;
+    bit           hit;
+    bit    [11:0] vid;
+    byte          data                                            [];
+    drop_e        start_drop;  // set by the filter model at START
+    drop_e        end_drop;  // set upstream at END
+    bit           frer_drop;  // discarded by elimination at END
+    bit           held;  // parked in a recovery window
+    bit           seq_valid;
+    // decided by the buffer
+    bit           seen_start;
+    bit           admitted;
+    bit           cut;
+    bit    [ 7:0] out_mask;
+    int           frame_cell;
+    int           qclass                                          [NUM_PORTS];
+    int           copies_left;
+  endclass
+
+  frame_c frames  [int];
+  int     next_id;
+
+  function automatic byte pattern(int id, int index);
+    if (index == 0) return byte'(id);
+    if (index == 1) return byte'(id >> 8);
+    return byte'((id * 7) + (index * 13) + (index >> 8));
+  endfunction
+
+  function automatic frame_c make_frame(int port, int len, int tclass, bit [7:0] mask, int handle,
+                                        bit hit);
+    frame_c f;
+    f    = new();
+    f.id = next_id;
+    next_id++;
+    f.port       = port;
+    f.len        = len;
+    f.tclass     = tclass;
+    f.mask       = mask & ~(8'(1) << port);
+    f.handle     = handle;
+    f.hit        = hit;
+    f.vid        = 12'($urandom_range(1, 4094));
+    f.seq_valid  = $urandom_range(0, 1);
+    f.start_drop = DROP_NONE;
+    f.end_drop   = DROP_NONE;
+    f.data       = new[len];
+    for (int i = 0; i < len; i++) begin
+      f.data[i] = pattern(f.id, i);
+    end
+    frames[f.id] = f;
+    return f;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Model state and settings
+  // --------------------------------------------------------------------------
+  int errors;
+  int cycle;
+  frame_c port_q[NUM_PORTS][$];  // frames waiting to be sent
+  frame_c drv_frame[NUM_PORTS];
+  int drv_word[NUM_PORTS];
+  int drv_gap[NUM_PORTS];
+  int port_gap[NUM_PORTS];  // cycles between words
+  evt_t evt_q[$];  // events toward the admission stage
+  evt_t frer_pipe[EVT_LATENCY];
+  bit frer_pipe_v[EVT_LATENCY];
+  evt_t release_q[$];
+  int release_at[$];
+  int exp_q[NUM_QUEUES][$];  // expected frame ids per queue
+  bit gate_open[NUM_PORTS];
+  int ready_pct;
+  bit serial_mode;  // one frame at a time, for exact limits
+  int serial_wait;
+  bit deq_block[NUM_CHANNELS];
+  bit sel_pend;
+  int sel_pend_handle;
+  bit [7:0] admitted_ports[int];
+  bit recovery_tab[int];
+  bit ed_busy[NUM_CHANNELS];
+  byte ed_data[NUM_CHANNELS][$];
+  edit_desc_t ed_desc[NUM_CHANNELS];
+  int pace[NUM_PORTS];
+  int pace_cnt[NUM_PORTS];
+  int dry_events;
+  int frames_out;
+  int frames_aborted;
+  int cut_frames;
+
+  // buffer settings mirrored by the model
+  int cfg_cell_res[NUM_CLASSES];
+  int cfg_cell_shr[NUM_CLASSES];
+  int cfg_node_res[NUM_CLASSES];
+  int cfg_node_shr[NUM_CLASSES];
+  int cfg_be[NUM_PORTS];
+  bit [7:0] cfg_reserved[NUM_PORTS];
+  bit cfg_cut_en;
+  bit model_limits;  // predict admission from the model
+  int m_cells[NUM_CLASSES];
+  int m_nodes[NUM_CLASSES];
+  int m_drops[NUM_CLASSES];
+
+  // --------------------------------------------------------------------------
+  // Register access
+  // --------------------------------------------------------------------------
+  task automatic cfg_access(input bit write, input int addr, input int wdata, output int rdata,
+                            output bit err);
+    cfg_req <= '{valid: 1'b1, write: write, addr: 16'(addr), wdata: wdata};
+    do begin
+      @(posedge clk);
+    end while (!cfg_rsp.ready);
+    rdata = cfg_rsp.rdata;
+    err   = cfg_rsp.err;
+    cfg_req <= '0;
+    @(posedge clk);
+  endtask
+
+  task automatic cfg_write(input int addr, input int wdata, input bit expect_err = 1'b0);
+    int rdata;
+    bit err;
+    cfg_access(1'b1, addr, wdata, rdata, err);
+    if (err != expect_err) begin
+      $error("register write 0x%0h = 0x%0h answered err=%0d", addr, wdata, err);
+      errors++;
+    end
+  endtask
+
+  task automatic cfg_read(input int addr, output int rdata);
+    bit err;
+    cfg_access(1'b0, addr, 0, rdata, err);
+    if (err) begin
+      $error("register read 0x%0h answered SLVERR", addr);
+      errors++;
+    end
+  endtask
+
+  task automatic cfg_expect(input int addr, input int value, input string name);
+    int rdata;
+    cfg_read(addr, rdata);
+    if (rdata != value) begin
+      $error("%s reads %0d, expected %0d", name, rdata, value);
+      errors++;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Model of demotion and class room
+  // --------------------------------------------------------------------------
+  function automatic int queue_class(frame_c f, int p);
+    bit reserved_below;
+    reserved_below = 1'b0;
+    for (int c = 0; c <= f.tclass; c++) begin
+      if (cfg_reserved[p][c]) reserved_below = 1'b1;
+    end
+    if (reserved_below && !(f.hit && admitted_ports.exists(
+            f.handle
+        ) && admitted_ports[f.handle][p])) begin
+      return cfg_be[p];
+    end
+    return f.tclass;
+  endfunction
+
+  function automatic int room(int c, bit cells);
+    int used, res, shr, total, pool, over_all, own, left, free;
+    used     = cells ? m_cells[c] : m_nodes[c];
+    res      = cells ? cfg_cell_res[c] : cfg_node_res[c];
+    shr      = cells ? cfg_cell_shr[c] : cfg_node_shr[c];
+    total    = cells ? NUM_CELLS : NUM_NODES;
+    pool     = total;
+    over_all = 0;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      int u, r;
+      u = cells ? m_cells[k] : m_nodes[k];
+      r = cells ? cfg_cell_res[k] : cfg_node_res[k];
+      pool -= r;
+      if (u > r) over_all += u - r;
+    end
+    own  = (res > used) ? res - used : 0;
+    left = (shr > ((used > res) ? used - res : 0)) ? shr - ((used > res) ? used - res : 0) : 0;
+    free = (pool > over_all) ? pool - over_all : 0;
+    return own + ((left < free) ? left : free);
+  endfunction
+
+  // Expected admission of a START, applied to the model counters
+  task automatic model_start(frame_c f, output bit admit, output bit [7:0] mask);
+    int copies [NUM_CLASSES];
+    bit refused[NUM_CLASSES];
+    foreach (copies[c]) copies[c] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (f.mask[p]) copies[queue_class(f, p)]++;
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      refused[c] = (copies[c] != 0) &&
+          ((room(c, 1'b1) < MAX_FRAME_CELLS) || (room(c, 1'b0) < copies[c]));
+    end
+    mask = f.mask;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (f.mask[p] && refused[queue_class(f, p)]) mask[p] = 1'b0;
+    end
+    admit = !refused[f.tclass] && (mask != 0);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (refused[c]) m_drops[c]++;
+    end
+    if (admit) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        int n;
+        n = 0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (mask[p] && queue_class(f, p) == c) n++;
+        end
+        if (n != 0) begin
+          m_cells[c] += MAX_FRAME_CELLS;
+          m_nodes[c] += n;
+        end
+      end
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Cycle model: ingress, filter, elimination, scheduler and editor
+  // --------------------------------------------------------------------------
+  function automatic evt_t frame_event(frame_c f, evt_kind_e kind);
+    evt_t e;
+    e        = '0;
+    e.kind   = kind;
+    e.port   = PORT_W'(f.port);
+    e.hit    = f.hit;
+    e.handle = HANDLE_W'(f.handle);
+    e.mask   = f.mask;
+    e.vid    = f.vid;
+    e.pcp    = PCP_W'(f.tclass);
+    e.tclass = CLASS_W'(f.tclass);
+    e.length = LEN_W'(f.len);
+    e.seq_in = SEQ_W'(f.id);
+    e.drop   = f.start_drop;
+    if ((kind == EVT_END) && (f.start_drop == DROP_NONE)) e.drop = f.end_drop;
+    return e;
+  endfunction
+
+  int cell_owner[NUM_CELLS];
+
+  task automatic enqueue_copies(frame_c f);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (f.out_mask[p]) begin
+        exp_q[p*NUM_CLASSES+f.qclass[p]].push_back(f.id);
+      end
+    end
+    f.copies_left = $countones(f.out_mask);
+`ifdef BUF_DEBUG
+    $display("DEBUG %0d enqueue %0d mask %b", cycle, f.id, f.out_mask);
+`endif
+  endtask
+
+  task automatic check_frame(int ch);
+    int     port;
+    int     q;
+    int     id;
+    frame_c f;
+    bit     abort;
+    bit     expect_abort;
+    int     n;
+    port  = ch % NUM_PORTS;
+    q     = port * NUM_CLASSES + ed_desc[ch].tclass;
+    abort = rd_word[ch].abort;
+    if (exp_q[q].size() == 0) begin
+      $error("channel %0d sent a frame for queue %0d that holds none", ch, q);
+      errors++;
+      return;
+    end
+    id = exp_q[q].pop_front();
+    f = frames[id];
+    expect_abort = f.cut && ((f.end_drop != DROP_NONE) || (f.len > qmax_sdu[port][f.qclass[port]]));
+    if (abort != expect_abort) begin
+      $error("frame %0d on channel %0d: abort %0d, expected %0d", id, ch, abort, expect_abort);
+      errors++;
+    end
+    n = ed_data[ch].size();
+    if (!abort && (n != f.len)) begin
+      $error("frame %0d on channel %0d: %0d bytes, expected %0d", id, ch, n, f.len);
+      errors++;
+    end
+    if (abort) n = (n > WORD_BYTES) ? n - WORD_BYTES : 0;
+    if (n > f.len) n = f.len;
+    for (int i = 0; i < n; i++) begin
+      if (ed_data[ch][i] != f.data[i]) begin
+        $error("frame %0d on channel %0d: byte %0d is 0x%0h, expected 0x%0h", id, ch, i,
+               ed_data[ch][i], f.data[i]);
+        errors++;
+        break;
+      end
+    end
+    if ((ed_desc[ch].vid != f.vid) || (ed_desc[ch].length != (f.cut ? 0 : f.len))
+        || (ed_desc[ch].seq_valid != f.seq_valid) || (f.seq_valid && ed_desc[ch].seq != SEQ_W'(f.id))) begin
+      $error("frame %0d on channel %0d: descriptor fields differ", id, ch);
+      errors++;
+    end
+    if (((ch < NUM_PORTS) != express_map[port][f.qclass[port]])) begin
+      $error("frame %0d left on the wrong channel %0d", id, ch);
+      errors++;
+    end
+`ifdef BUF_DEBUG
+    $display("DEBUG %0d out %0d ch %0d", cycle, id, ch);
+`endif
+    frames_out++;
+    if (abort) frames_aborted++;
+    f.copies_left--;
+    if (f.copies_left == 0) cell_owner[f.frame_cell] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+    end
+    if (!rst_n) begin
+      wr_valid     <= '0;
+      adm_in_valid <= 1'b0;
+      enq_valid    <= 1'b0;
+      deq_valid    <= '0;
+      sel_pend     <= 1'b0;
+    end else begin
+      // ---------------- ingress words and events ----------------
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (wr_valid[p] && wr_ready[p]) begin
+          frame_c f;
+          f = drv_frame[p];
+          if (drv_word[p] == 1) begin
+            evt_q.push_back(frame_event(f, EVT_START));
+          end
+          if ((drv_word[p] + 1) * WORD_BYTES >= f.len) begin
+            evt_q.push_back(frame_event(f, EVT_END));
+            drv_frame[p] = null;
+          end else begin
+            drv_word[p]++;
+          end
+          drv_gap[p] = port_gap[p];
+          wr_valid[p] <= 1'b0;
+        end
+        if (drv_frame[p] == null && port_q[p].size() != 0 && !(serial_mode && serial_wait > 0)) begin
+          drv_frame[p] = port_q[p].pop_front();
+          drv_word[p]  = 0;
+          if (serial_mode) serial_wait = 1000000;
+        end
+        if (drv_frame[p] != null) begin
+          if (drv_gap[p] > 0) begin
+            drv_gap[p]--;
+            if (!(wr_valid[p] && !wr_ready[p])) wr_valid[p] <= 1'b0;
+          end else if (!(wr_valid[p] && !wr_ready[p])) begin
+            frame_c f;
+            wr_word_t w;
+            int base;
+            f       = drv_frame[p];
+            base    = drv_word[p] * WORD_BYTES;
+            w       = '0;
+            w.last  = (base + WORD_BYTES >= f.len);
+            w.bytes = w.last ? WBYTES_W'(f.len - base) : WBYTES_W'(WORD_BYTES);
+            for (int i = 0; i < WORD_BYTES; i++) begin
+              if (base + i < f.len) w.data[8*i+:8] = f.data[base+i];
+            end
+            wr_word[p]  <= w;
+            wr_valid[p] <= 1'b1;
+          end
+        end
+      end
+
+      // ---------------- filter stage output ----------------
+      if (evt_q.size() != 0) begin
+        adm_in       <= evt_q.pop_front();
+        adm_in_valid <= 1'b1;
+      end else begin
+        adm_in_valid <= 1'b0;
+      end
+
+      // ---------------- handle lookups ----------------
+      sel_recovery <= 1'b0;
+      sel_admitted <= '0;
+      if (sel_valid) begin
+        int h;
+        h = int'(sel_handle);
+        sel_recovery <= recovery_tab.exists(h) ? recovery_tab[h] : 1'b0;
+        sel_admitted <= admitted_ports.exists(h) ? admitted_ports[h] : 8'h00;
+      end
+
+      // ---------------- admission output, elimination model ----------------
+      for (int k = EVT_LATENCY - 1; k > 0; k--) begin
+        frer_pipe[k]   = frer_pipe[k-1];
+        frer_pipe_v[k] = frer_pipe_v[k-1];
+      end
+      frer_pipe_v[0] = adm_out_valid;
+      frer_pipe[0]   = adm_out;
+      if (adm_out_valid) begin
+        frame_c f;
+        int     id;
+        id = int'(adm_out.seq_in);
+        if (!frames.exists(id)) begin
+          $error("admission output names unknown frame %0d", id);
+          errors++;
+        end else begin
+          f = frames[id];
+          if (adm_out.kind == EVT_START) begin
+            bit       exp_admit;
+            bit [7:0] exp_mask;
+            f.seen_start = 1'b1;
+            f.admitted   = (adm_out.drop == DROP_NONE);
+            f.cut        = adm_out.cut && f.admitted;
+            f.frame_cell = int'(adm_out.frame);
+            f.out_mask   = adm_out.mask;
+            for (int p = 0; p < NUM_PORTS; p++) f.qclass[p] = queue_class(f, p);
+            if (f.start_drop != DROP_NONE) begin
+              exp_admit = 1'b0;
+              exp_mask  = f.mask;
+            end else if (model_limits) begin
+              model_start(f, exp_admit, exp_mask);
+            end else begin
+              exp_admit = 1'b1;
+              exp_mask  = f.mask;
+            end
+            if (f.admitted != exp_admit || (exp_admit && adm_out.mask != exp_mask)) begin
+              $error("frame %0d: admitted %0d mask %02h, expected %0d mask %02h", id, f.admitted,
+                     adm_out.mask, exp_admit, exp_mask);
+              errors++;
+            end
+            if (f.start_drop != DROP_NONE && adm_out.drop != f.start_drop) begin
+              $error("frame %0d: filter drop code not kept", id);
+              errors++;
+            end
+            if (f.cut) begin
+              cut_frames++;
+              for (int p = 0; p < NUM_PORTS; p++) begin
+                if (f.out_mask[p] && (!express_map[p][f.qclass[p]]
+                    || (f.port >= NUM_FAST_PORTS && p < NUM_FAST_PORTS))) begin
+                  $error("frame %0d cut through against the rules", id);
+                  errors++;
+                end
+              end
+              if (!cfg_cut_en || (recovery_tab.exists(
+                      f.handle
+                  ) && recovery_tab[f.handle] && f.hit)) begin
+                $error("frame %0d cut through while not allowed", id);
+                errors++;
+              end
+            end
+            if (f.admitted) begin
+              if (cell_owner[f.frame_cell] >= 0) begin
+                $error("frame %0d got cell %0d still held by frame %0d", id, f.frame_cell,
+                       cell_owner[f.frame_cell]);
+                errors++;
+              end
+              cell_owner[f.frame_cell] = id;
+            end
+          end else if (adm_out.kind == EVT_END) begin
+            if (f.admitted && (adm_out.frame != cell_addr(
+                    f.frame_cell
+                ) || adm_out.cut != f.cut)) begin
+              $error("frame %0d: END fields differ from START", id);
+              errors++;
+            end
+            if (!f.admitted && adm_out.drop == DROP_NONE) begin
+              $error("frame %0d: END of a refused frame not marked", id);
+              errors++;
+            end
+            if (model_limits && f.admitted && adm_out.drop == DROP_NONE && !f.cut) begin
+              for (int c = 0; c < NUM_CLASSES; c++) begin
+                bit charged;
+                charged = 1'b0;
+                for (int p = 0; p < NUM_PORTS; p++) begin
+                  if (f.out_mask[p] && f.qclass[p] == c) charged = 1'b1;
+                end
+                if (charged)
+                  m_cells[c] -= MAX_FRAME_CELLS - ((f.len + CELL_BYTES - 1) / CELL_BYTES);
+              end
+            end
+          end
+        end
+      end
+
+      // elimination marks and parked frames
+      enq_valid <= 1'b0;
+      if (frer_pipe_v[EVT_LATENCY-1]) begin
+        evt_t   e;
+        frame_c f;
+        e           = frer_pipe[EVT_LATENCY-1];
+        f           = frames[int'(e.seq_in)];
+        e.seq_valid = f.seq_valid;
+        e.seq       = SEQ_W'(f.id);
+        if (e.kind == EVT_END && e.drop == DROP_NONE && !f.cut) begin
+          if (f.frer_drop) begin
+            e.drop = DROP_FRER;
+          end else if (f.held) begin
+            e.held = 1'b1;
+            release_q.push_back(e);
+            release_at.push_back(cycle + HOLD_CYCLES);
+          end
+        end
+        enq       <= e;
+        enq_valid <= 1'b1;
+        // enqueue order is the order seen here
+        if (f.admitted) begin
+          if ((e.kind == EVT_START && f.cut) || (e.kind == EVT_END && !f.cut && e.drop == DROP_NONE && !e.held)) begin
+            enqueue_copies(f);
+          end
+          if (e.kind == EVT_END && !f.cut && e.drop != DROP_NONE) begin
+            f.copies_left = 0;
+            cell_owner[f.frame_cell] = -1;
+          end
+        end
+        if (e.kind == EVT_END && serial_mode) serial_wait = 40;
+      end else if (release_q.size() != 0 && release_at[0] <= cycle) begin
+        evt_t   e;
+        frame_c f;
+        e = '0;
+        e.kind = EVT_RELEASE;
+        e.frame = release_q[0].frame;
+        f = frames[int'(release_q[0].seq_in)];
+        void'(release_q.pop_front());
+        void'(release_at.pop_front());
+        enq       <= e;
+        enq_valid <= 1'b1;
+        enqueue_copies(f);
+      end
+      if (serial_mode && serial_wait > 0 && serial_wait < 1000000) serial_wait--;
+
+      // ---------------- scheduler ----------------
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        int port;
+        bit express;
+        bit found;
+        int pick;
+        port    = ch % NUM_PORTS;
+        express = (ch < NUM_PORTS);
+        found   = 1'b0;
+        pick    = 0;
+        deq_valid[ch] <= 1'b0;
+        if (deq_block[ch]) begin
+          deq_block[ch] = 1'b0;
+        end else if (!rd_busy[ch] && gate_open[port]) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            if (head[port*NUM_CLASSES+c].valid && (express_map[port][c] == express)) begin
+              found = 1'b1;
+              pick  = c;
+            end
+          end
+          if (found) begin
+            deq_valid[ch] <= 1'b1;
+            deq_class[ch] <= CLASS_W'(pick);
+            deq_block[ch] = 1'b1;
+          end
+        end
+        chan_idle[ch] <= !rd_busy[ch] && !deq_block[ch] && !ed_busy[ch] && !rd_valid[ch];
+      end
+
+      // ---------------- editor ----------------
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (rd_valid[ch] && rd_ready[ch]) begin
+          rd_word_t w;
+          w = rd_word[ch];
+          if (w.first) begin
+            if (ed_busy[ch]) begin
+              $error("channel %0d: first word inside a frame", ch);
+              errors++;
+            end
+            ed_busy[ch] = 1'b1;
+            ed_desc[ch] = w.desc;
+            ed_data[ch].delete();
+          end else if (!ed_busy[ch]) begin
+            $error("channel %0d: word outside a frame", ch);
+            errors++;
+          end
+          for (int i = 0; i < int'(w.bytes); i++) begin
+            ed_data[ch].push_back(byte'(w.data[8*i+:8]));
+          end
+          if (w.last) begin
+            check_frame(ch);
+            ed_busy[ch] = 1'b0;
+          end
+        end
+        if (ready_pct != 0) rd_ready[ch] <= ($urandom_range(1, 100) <= ready_pct);
+      end
+
+      // Line-rate editor: each port takes a word every pace cycles, express
+      // first. A stored frame that has no word ready then ran dry.
+      if (ready_pct == 0) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          int ch;
+          rd_ready[p]           <= 1'b0;
+          rd_ready[p+NUM_PORTS] <= 1'b0;
+          if (pace_cnt[p] > 0) begin
+            pace_cnt[p]--;
+          end else begin
+            ch = -1;
+            if (rd_valid[p]) ch = p;
+            else if (!ed_busy[p] && rd_valid[p+NUM_PORTS]) ch = p + NUM_PORTS;
+            if (ch >= 0) begin
+              rd_ready[ch] <= 1'b1;
+              pace_cnt[p] = pace[p];
+            end else if ((ed_busy[p] && ed_desc[p].length != 0)
+                         || (!ed_busy[p] && ed_busy[p + NUM_PORTS] && ed_desc[p + NUM_PORTS].length != 0)) begin
+              dry_events++;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  function automatic logic [CELL_W-1:0] cell_addr(int index);
+    return CELL_W'(index);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Test phases
+  // --------------------------------------------------------------------------
+  task automatic model_clear();
+    foreach (exp_q[q]) exp_q[q].delete();
+    foreach (port_q[p]) port_q[p].delete();
+    foreach (drv_frame[p]) drv_frame[p] = null;
+    evt_q.delete();
+    release_q.delete();
+    release_at.delete();
+    foreach (frer_pipe_v[k]) frer_pipe_v[k] = 1'b0;
+    foreach (ed_busy[ch]) ed_busy[ch] = 1'b0;
+    foreach (deq_block[ch]) deq_block[ch] = 1'b0;
+    foreach (cell_owner[c]) cell_owner[c] = -1;
+    frames.delete();
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_cell_res[c] = 0;
+      cfg_cell_shr[c] = NUM_CELLS;
+      cfg_node_res[c] = 0;
+      cfg_node_shr[c] = NUM_NODES;
+      m_cells[c]      = 0;
+      m_nodes[c]      = 0;
+      m_drops[c]      = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_be[p]       = 0;
+      cfg_reserved[p] = '0;
+      gate_open[p]    = 1'b1;
+      port_gap[p]     = 0;
+    end
+    cfg_cut_en   = 1'b1;
+    model_limits = 1'b0;
+    serial_mode  = 1'b0;
+    serial_wait  = 0;
+  endtask
+
+  task automatic apply_reset(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    model_clear();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    wait (init_done);
+  endtask
+
+  task automatic set_cut(bit enable);
+    cfg_cut_en = enable;
+    cfg_write(R_BUF_CTRL, int'(enable));
+  endtask
+
+  function automatic bit traffic_left();
+    if (evt_q.size() != 0 || release_q.size() != 0) return 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port_q[p].size() != 0 || drv_frame[p] != null) return 1'b1;
+    end
+    for (int k = 0; k < EVT_LATENCY; k++) if (frer_pipe_v[k]) return 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) if (exp_q[q].size() != 0) return 1'b1;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) if (ed_busy[ch] || rd_busy[ch]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic drain(string name);
+    int limit;
+    int quiet;
+    limit = cycle + 150000;
+    quiet = 0;
+    while (quiet < 50 && cycle < limit) begin
+      @(posedge clk);
+      quiet = traffic_left() ? 0 : quiet + 1;
+    end
+    if (traffic_left()) begin
+      $error("%s: traffic did not drain", name);
+      errors++;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (exp_q[q].size() != 0)
+          $display("  queue %0d still expects %0d frames", q, exp_q[q].size());
+      end
+    end
+    repeat (100) @(posedge clk);
+`ifdef BUF_DEBUG
+    $display("DEBUG jobs empty %0d open %0d left %b pf_empty %0d fresh %0d", dut.u_queue.job_empty,
+             dut.u_queue.job_open_r, dut.u_queue.job_left, dut.u_queue.pf_empty,
+             dut.u_queue.fresh_r);
+    $display("DEBUG rd busy %b", rd_busy);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (dut.u_queue.count_r[q] != 0)
+        $display(
+            "DEBUG queue %0d count %0d head valid %0d frame %0d reload %0d",
+            q,
+            dut.u_queue.count_r[q],
+            dut.u_queue.head_valid_r[q],
+            dut.u_queue.head_r[q].frame,
+            dut.u_queue.reload_r[q]
+        );
+    end
+`endif
+  endtask
+
+  task automatic check_idle(string name);
+    cfg_expect(R_FREE_CELLS, NUM_CELLS, {name, ": FREE_CELLS"});
+    cfg_expect(R_FREE_NODES, NUM_NODES, {name, ": FREE_NODES"});
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_expect(R_CELLS_USED + 16 * c, 0, $sformatf("%s: CELLS_USED[%0d]", name, c));
+      cfg_expect(R_NODES_USED + 16 * c, 0, $sformatf("%s: NODES_USED[%0d]", name, c));
+    end
+    for (int q = 0; q < NUM_QUEUES; q += 9) begin
+      cfg_expect(R_DEPTH + 4 * q, 0, $sformatf("%s: QUEUE_DEPTH[%0d]", name, q));
+    end
+    $display("%s: done at cycle %0d, %0d copies out, %0d aborted, %0d cut through", name, cycle,
+             frames_out, frames_aborted, cut_frames);
+  endtask
+
+  function automatic int rand_len();
+    int kind;
+    kind = $urandom_range(0, 3);
+    if (kind == 0) return 60;
+    if (kind == 1) return $urandom_range(1400, 1518);
+    return $urandom_range(60, 1518);
+  endfunction
+
+  // random unicast and multicast traffic
+  task automatic random_traffic(int count, bit multicast);
+    for (int n = 0; n < count; n++) begin
+      int           port;
+      bit     [7:0] mask;
+      frame_c       f;
+      port = $urandom_range(0, NUM_PORTS - 1);
+      do begin
+        if (multicast) mask = 8'($urandom_range(1, 255));
+        else mask = 8'(1) << $urandom_range(0, NUM_PORTS - 1);
+        mask &= ~(8'(1) << port);
+      end while (mask == 0);
+      f = make_frame(port, rand_len(), $urandom_range(0, 7), mask, $urandom_range(0, 15),
+                     $urandom_range(0, 1));
+      port_q[port].push_back(f);
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Main sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    int rdata;
+    errors         = 0;
+    cycle          = 0;
+    next_id        = 1;
+    frames_out     = 0;
+    frames_aborted = 0;
+    cut_frames     = 0;
+    dry_events     = 0;
+    ready_pct      = 100;
+    rst_n          = 1'b0;
+    wr_valid       = '0;
+    wr_word        = '0;
+    adm_in_valid   = 1'b0;
+    adm_in         = '0;
+    sel_recovery   = 1'b0;
+    sel_admitted   = '0;
+    enq_valid      = 1'b0;
+    enq            = '0;
+    deq_valid      = '0;
+    deq_class      = '0;
+    rd_ready       = '0;
+    chan_idle      = '1;
+    cfg_req        = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        express_map[p][c] = (c >= 6);
+        qmax_sdu[p][c]    = LEN_W'(1518);
+      end
+    end
+    model_clear();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // A register access in the first cycle after initialization
+    wait (init_done);
+    cfg_expect(R_FREE_CELLS, NUM_CELLS, "first access: FREE_CELLS");
+    cfg_expect(R_BUF_CTRL, 1, "BUF_CTRL reset");
+    cfg_expect(R_CELL_SHR + 16 * 3, NUM_CELLS, "CELL_SHARED_MAX reset");
+    cfg_expect(R_NODE_SHR + 16 * 5, NUM_NODES, "NODE_SHARED_MAX reset");
+    cfg_write('h0FF0, 1, 1'b1);
+    cfg_write(R_FREE_CELLS, 1, 1'b1);
+    cfg_write(R_CELL_RES + 16 * 0, 1500);
+    cfg_write(R_CELL_RES + 16 * 1, 600, 1'b1);
+    cfg_write(R_CELL_RES + 16 * 1, 548);
+    cfg_write(R_CELL_RES + 16 * 0, 0);
+    cfg_write(R_CELL_RES + 16 * 1, 0);
+    cfg_write(R_NODE_RES + 16 * 2, 4097, 1'b1);
+
+    // ---------------- store-and-forward unicast ----------------
+    set_cut(1'b0);
+    ready_pct = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_gap[p] = (p < NUM_FAST_PORTS) ? 5 : 25;
+      pace[p]     = (p < NUM_FAST_PORTS) ? 5 : 25;
+      pace_cnt[p] = 0;
+    end
+    random_traffic(120, 1'b0);
+    drain("unicast");
+    check_idle("unicast");
+    if (dry_events != 0) begin
+      $error("the editor found no word inside a stored frame %0d times", dry_events);
+      errors++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) port_gap[p] = 0;
+
+    // ---------------- multicast with backpressure ----------------
+    ready_pct = 60;
+    random_traffic(120, 1'b1);
+    drain("multicast");
+    check_idle("multicast");
+
+    // ---------------- demotion ----------------
+    ready_pct = 80;
+    for (int p = 2; p < 5; p++) begin
+      cfg_reserved[p] = 8'hC0;
+      cfg_be[p]       = 1;
+      cfg_write(R_RESERVED + 16 * p, 'hC0);
+      cfg_write(R_BE_CLASS + 16 * p, 1);
+    end
+    admitted_ports[3] = 8'b0000_1100;
+    admitted_ports[4] = 8'b0001_0000;
+    for (int n = 0; n < 80; n++) begin
+      frame_c f;
+      int port;
+      port = $urandom_range(0, 1);
+      f = make_frame(port, rand_len(), $urandom_range(5, 7), 8'b0001_1100, $urandom_range(2, 5),
+                     1'b1);
+      port_q[port].push_back(f);
+    end
+    drain("demotion");
+    check_idle("demotion");
+
+    // ---------------- elimination drops, parked frames, filter drops ----------------
+    for (int n = 0; n < 60; n++) begin
+      frame_c f;
+      int port;
+      port = $urandom_range(0, 7);
+      f = make_frame(port, rand_len(), $urandom_range(0, 7), 8'($urandom_range(1, 255)), 7, 1'b1);
+      if (f.mask == 0) f.mask = (port == 0) ? 8'h02 : 8'h01;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: f.frer_drop = 1'b1;
+        1: f.held = 1'b1;
+        2: f.start_drop = DROP_FILTER;
+        3: f.end_drop = DROP_RX_ERR;
+        default: ;
+      endcase
+      port_q[port].push_back(f);
+    end
+    drain("drops and parked frames");
+    check_idle("drops and parked frames");
+
+    // ---------------- class limits ----------------
+    apply_reset(3);
+    ready_pct    = 100;
+    model_limits = 1'b1;
+    serial_mode  = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b0;
+    cfg_cell_res[7] = 100;
+    cfg_write(R_CELL_RES + 16 * 7, 100);
+    cfg_node_res[7] = 20;
+    cfg_write(R_NODE_RES + 16 * 7, 20);
+    cfg_cell_shr[0] = 200;
+    cfg_write(R_CELL_SHR + 16 * 0, 200);
+    cfg_reserved[5] = 8'h80;
+    cfg_be[5]       = 0;
+    cfg_write(R_RESERVED + 16 * 5, 'h80);
+    admitted_ports[9] = 8'b0001_0000;
+    set_cut(1'b0);
+    for (int n = 0; n < 40; n++) begin
+      port_q[2].push_back(make_frame(2, rand_len(), 0, 8'h08, 0, 1'b0));
+    end
+    // a reserved class still admits a largest frame
+    port_q[2].push_back(make_frame(2, 1518, 7, 8'h10, 9, 1'b1));
+    // copies in two classes: only the demoted copy is refused
+    port_q[2].push_back(make_frame(2, 1000, 7, 8'h30, 9, 1'b1));
+    port_q[2].push_back(make_frame(2, 1518, 7, 8'h10, 9, 1'b1));
+    while (port_q[2].size() != 0 || drv_frame[2] != null || evt_q.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_expect(R_DROPS + 16 * c, m_drops[c], $sformatf("CLASS_DROPS[%0d]", c));
+      cfg_expect(R_CELLS_USED + 16 * c, m_cells[c], $sformatf("CELLS_USED[%0d] under load", c));
+      cfg_expect(R_NODES_USED + 16 * c, m_nodes[c], $sformatf("NODES_USED[%0d] under load", c));
+    end
+    if (m_drops[0] == 0) begin
+      $error("class limits: best effort was never refused");
+      errors++;
+    end
+    serial_mode  = 1'b0;
+    model_limits = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("class limits");
+    check_idle("class limits");
+
+    // ---------------- cut-through ----------------
+    apply_reset(2);
+    set_cut(1'b1);
+    ready_pct = 100;
+    for (int p = 0; p < NUM_PORTS; p++) port_gap[p] = 5;
+    for (int n = 0; n < 40; n++) begin
+      frame_c f;
+      int src;
+      int dst;
+      src = $urandom_range(0, 1);
+      dst = (n % 3 == 0) ? $urandom_range(2, 7) : 1 - src;
+      f   = make_frame(src, rand_len(), 7, 8'(1) << dst, 0, 1'b0);
+      if (n % 7 == 3) f.end_drop = DROP_SDU;
+      port_q[src].push_back(f);
+      while (port_q[src].size() != 0 || drv_frame[src] != null) @(posedge clk);
+      repeat ($urandom_range(50, 400)) @(posedge clk);
+    end
+    drain("cut-through");
+    if (cut_frames < 20) begin
+      $error("cut-through: only %0d of 40 frames were cut through", cut_frames);
+      errors++;
+    end
+    // oversize for the class limit: the copy ends with abort
+    for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(300);
+    for (int n = 0; n < 6; n++) begin
+      port_q[0].push_back(make_frame(0, 800 + 100 * n, 7, 8'h08, 0, 1'b0));
+      while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
+      repeat (600) @(posedge clk);
+    end
+    drain("cut-through oversize");
+    for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(1518);
+    check_idle("cut-through");
+
+    // ---------------- mixed load with cut-through and backpressure ----------------
+    ready_pct = 70;
+    for (int p = 0; p < NUM_PORTS; p++) port_gap[p] = (p < 2) ? 2 : 8;
+    random_traffic(150, 1'b1);
+    drain("mixed");
+    check_idle("mixed");
+
+    // ---------------- reset in mid-traffic ----------------
+    random_traffic(100, 1'b1);
+    repeat (3000) @(posedge clk);
+    apply_reset(4);
+    cfg_expect(R_FREE_CELLS, NUM_CELLS, "after reset: FREE_CELLS");
+    ready_pct = 90;
+    random_traffic(80, 1'b1);
+    drain("after reset");
+    check_idle("after reset");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1, "failures");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,491 @@
+// ============================================================================
+// rbt_buf_admit.sv : buffer admission, demotion and class usage
+// ============================================================================
+module rbt_buf_admit
+  import rbt_pkg::*;
+  import rbt_buf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // event stage
+    input  logic i_evt_valid,
+    input  evt_t i_evt,
+    output logic o_evt_valid,
+    output evt_t o_evt,
+
+    // handle lookups
+    output logic                 o_sel_valid,
+    output logic [ HANDLE_W-1:0] o_sel_handle,
+    input  logic                 i_sel_recovery,
+    input  logic [NUM_PORTS-1:0] i_sel_admitted,
+
+    // settings
+    input logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] i_cell_reserved,
+    input logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] i_cell_shared_max,
+    input logic [NUM_CLASSES-1:0][ NODE_CNT_W-1:0] i_node_reserved,
+    input logic [NUM_CLASSES-1:0][ NODE_CNT_W-1:0] i_node_shared_max,
+    input logic [  NUM_PORTS-1:0][    CLASS_W-1:0] i_be_class,
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] i_reserved_classes,
+    input logic                                    i_cut_en,
+
+    // cut-through conditions
+    input logic [ NUM_PORTS-1:0][NUM_CLASSES-1:0] i_express_map,
+    input logic [ NUM_PORTS-1:0]                  i_express_idle,
+    input logic [NUM_QUEUES-1:0]                  i_queue_empty,
+    input logic [ NUM_PORTS-1:0]                  i_cut_busy,
+
+    // first cell
+    input  logic              i_first_avail,
+    output logic              o_first_take,
+    input  logic [CELL_W-1:0] i_first_cell,
+
+    // per-frame result and cut-through start
+    output logic               o_meta_we,
+    output logic  [CELL_W-1:0] o_meta_addr,
+    output meta_t              o_meta,
+    output logic               o_cut_start,
+    output logic  [PORT_W-1:0] o_cut_port,
+
+    // releases
+    input logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] i_rel_enq_cells,
+    input logic [NUM_CLASSES-1:0][     COPIES_W-1:0] i_rel_enq_nodes,
+    input logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] i_rel_free_cells,
+    input logic                                      i_rel_done,
+    input logic [    CLASS_W-1:0]                    i_rel_done_class,
+
+    // usage
+    output logic [NUM_CLASSES-1:0][CELL_CNT_W:0] o_cells_used,
+    output logic [NUM_CLASSES-1:0][NODE_CNT_W:0] o_nodes_used,
+    output logic [NUM_CLASSES-1:0][        31:0] o_drops
+);
+
+  localparam int unsigned CU_W = CELL_CNT_W + 1;  // class cell usage
+  localparam int unsigned NU_W = NODE_CNT_W + 1;  // class node usage
+  localparam int unsigned SUM_W = 16;
+  localparam int unsigned HIST = 3;  // cycles before a charge shows in room_r
+
+  // --------------------------------------------------------------------------
+  // Stage 1: request the handle lookups
+  // --------------------------------------------------------------------------
+  logic v1_r;
+  evt_t e1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v1_r <= 1'b0;
+    end else begin
+      v1_r <= i_evt_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e1_r <= i_evt;
+  end
+
+  assign o_sel_valid  = v1_r && (e1_r.kind == EVT_START);
+  assign o_sel_handle = e1_r.handle;
+
+  // --------------------------------------------------------------------------
+  // Stage 2: demotion and queue classes
+  // --------------------------------------------------------------------------
+  logic                 v2_r;
+  evt_t                 e2_r;
+  logic                 recovery2;
+  logic [NUM_PORTS-1:0] admitted2;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v2_r <= 1'b0;
+    end else begin
+      v2_r <= v1_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e2_r <= e1_r;
+  end
+
+  // answers arrive in the cycle after the request
+  assign recovery2 = i_sel_recovery && e2_r.hit;
+  assign admitted2 = e2_r.hit ? i_sel_admitted : '0;
+
+  logic    [  NUM_PORTS-1:0]               demote2;
+  qclass_t                                 qclass2;
+  logic    [NUM_CLASSES-1:0][COPIES_W-1:0] copies2;
+  logic    [  NUM_PORTS-1:0]               cut_ok2;
+  logic    [NUM_CLASSES-1:0]               at_or_below2;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      at_or_below2[c] = (CLASS_W'(c) <= e2_r.tclass);
+    end
+
+    // A copy in or above a reserved class without an admission is demoted.
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      demote2[p] = ((i_reserved_classes[p] & at_or_below2) != '0) && !admitted2[p];
+      qclass2[p] = demote2[p] ? i_be_class[p] : e2_r.tclass;
+      cut_ok2[p] = i_express_map[p][qclass2[p]]
+                 && i_queue_empty[{PORT_W'(p), qclass2[p]}]
+                 && i_express_idle[p]
+                 && (is_fast_port(e2_r.port) || !is_fast_port(PORT_W'(p)));
+    end
+
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      copies2[c] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        copies2[c] = copies2[c] + COPIES_W'(e2_r.mask[p] && (qclass2[p] == CLASS_W'(c)));
+      end
+    end
+  end
+
+  logic                                    v3_r;
+  evt_t                                    e3_r;
+  logic                                    recovery3_r;
+  logic    [  NUM_PORTS-1:0]               demote3_r;
+  qclass_t                                 qclass3_r;
+  logic    [NUM_CLASSES-1:0][COPIES_W-1:0] copies3_r;
+  logic    [  NUM_PORTS-1:0]               cut_ok3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v3_r <= 1'b0;
+    end else begin
+      v3_r <= v2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e3_r        <= e2_r;
+    recovery3_r <= recovery2;
+    demote3_r   <= demote2;
+    qclass3_r   <= qclass2;
+    copies3_r   <= copies2;
+    cut_ok3_r   <= cut_ok2;
+  end
+
+  // --------------------------------------------------------------------------
+  // Room per class, three cycles behind the usage counters
+  // --------------------------------------------------------------------------
+  logic [NUM_CLASSES-1:0][ CU_W-1:0] cells_used_r;
+  logic [NUM_CLASSES-1:0][ NU_W-1:0] nodes_used_r;
+
+  logic [NUM_CLASSES-1:0][ CU_W-1:0] cell_own_r;
+  logic [NUM_CLASSES-1:0][ CU_W-1:0] cell_over_r;
+  logic [NUM_CLASSES-1:0][ NU_W-1:0] node_own_r;
+  logic [NUM_CLASSES-1:0][ NU_W-1:0] node_over_r;
+  logic [NUM_CLASSES-1:0][ CU_W-1:0] cell_own2_r;
+  logic [NUM_CLASSES-1:0][ NU_W-1:0] node_own2_r;
+  logic [NUM_CLASSES-1:0][ CU_W-1:0] cell_left_r;
+  logic [NUM_CLASSES-1:0][ NU_W-1:0] node_left_r;
+  logic [      SUM_W-1:0]            cell_shared_used_r;
+  logic [      SUM_W-1:0]            node_shared_used_r;
+  logic [      SUM_W-1:0]            cell_reserved_sum_r;
+  logic [      SUM_W-1:0]            node_reserved_sum_r;
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] cell_room_r;
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] node_room_r;
+
+  // own reserved room and use beyond it
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (cells_used_r[c] < CU_W'(i_cell_reserved[c])) begin
+        cell_own_r[c]  <= CU_W'(i_cell_reserved[c]) - cells_used_r[c];
+        cell_over_r[c] <= '0;
+      end else begin
+        cell_own_r[c]  <= '0;
+        cell_over_r[c] <= cells_used_r[c] - CU_W'(i_cell_reserved[c]);
+      end
+      if (nodes_used_r[c] < NU_W'(i_node_reserved[c])) begin
+        node_own_r[c]  <= NU_W'(i_node_reserved[c]) - nodes_used_r[c];
+        node_over_r[c] <= '0;
+      end else begin
+        node_own_r[c]  <= '0;
+        node_over_r[c] <= nodes_used_r[c] - NU_W'(i_node_reserved[c]);
+      end
+    end
+  end
+
+  // shared pool use and each class limit
+  always_ff @(posedge i_clk) begin
+    logic [SUM_W-1:0] cell_sum;
+    logic [SUM_W-1:0] node_sum;
+    logic [SUM_W-1:0] cell_res_sum;
+    logic [SUM_W-1:0] node_res_sum;
+    cell_sum     = '0;
+    node_sum     = '0;
+    cell_res_sum = '0;
+    node_res_sum = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cell_sum     = cell_sum + SUM_W'(cell_over_r[c]);
+      node_sum     = node_sum + SUM_W'(node_over_r[c]);
+      cell_res_sum = cell_res_sum + SUM_W'(i_cell_reserved[c]);
+      node_res_sum = node_res_sum + SUM_W'(i_node_reserved[c]);
+      cell_left_r[c] <= (CU_W'(i_cell_shared_max[c]) > cell_over_r[c])
+                      ? CU_W'(i_cell_shared_max[c]) - cell_over_r[c] : '0;
+      node_left_r[c] <= (NU_W'(i_node_shared_max[c]) > node_over_r[c])
+                      ? NU_W'(i_node_shared_max[c]) - node_over_r[c] : '0;
+    end
+    cell_shared_used_r  <= cell_sum;
+    node_shared_used_r  <= node_sum;
+    cell_reserved_sum_r <= cell_res_sum;
+    node_reserved_sum_r <= node_res_sum;
+    cell_own2_r         <= cell_own_r;
+    node_own2_r         <= node_own_r;
+  end
+
+  // room = own reserved room + min(limit left, shared pool left)
+  always_ff @(posedge i_clk) begin
+    logic [SUM_W-1:0] cell_pool;
+    logic [SUM_W-1:0] node_pool;
+    logic [SUM_W-1:0] cell_free;
+    logic [SUM_W-1:0] node_free;
+    cell_pool = (cell_reserved_sum_r < SUM_W'(NUM_CELLS)) ? SUM_W'(NUM_CELLS) - cell_reserved_sum_r : '0;
+    node_pool = (node_reserved_sum_r < SUM_W'(NUM_NODES)) ? SUM_W'(NUM_NODES) - node_reserved_sum_r : '0;
+    cell_free = (cell_pool > cell_shared_used_r) ? cell_pool - cell_shared_used_r : '0;
+    node_free = (node_pool > node_shared_used_r) ? node_pool - node_shared_used_r : '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cell_room_r[c] <= SUM_W'(cell_own2_r[c])
+                      + ((SUM_W'(cell_left_r[c]) < cell_free) ? SUM_W'(cell_left_r[c]) : cell_free);
+      node_room_r[c] <= SUM_W'(node_own2_r[c])
+                      + ((SUM_W'(node_left_r[c]) < node_free) ? SUM_W'(node_left_r[c]) : node_free);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: decision
+  // --------------------------------------------------------------------------
+  // Charges of the last HIST decisions are not yet in room_r, so they are
+  // taken off every class. This is conservative and never over-admits.
+  logic [ HIST-1:0][SUM_W-1:0] hist_cells_r;
+  logic [ HIST-1:0][SUM_W-1:0] hist_nodes_r;
+  logic [SUM_W-1:0]            recent_cells;
+  logic [SUM_W-1:0]            recent_nodes;
+
+  always_comb begin
+    recent_cells = '0;
+    recent_nodes = '0;
+    for (int k = 0; k < HIST; k++) begin
+      recent_cells = recent_cells + hist_cells_r[k];
+      recent_nodes = recent_nodes + hist_nodes_r[k];
+    end
+  end
+
+  logic                                  start3;
+  logic                                  end3;
+  logic [NUM_CLASSES-1:0]                need3;
+  logic [NUM_CLASSES-1:0]                fits3;
+  logic [NUM_CLASSES-1:0]                refused3;
+  logic                                  admit3;
+  logic [  NUM_PORTS-1:0]                mask3;
+  logic [NUM_CLASSES-1:0]                charge3;
+  logic [NUM_CLASSES-1:0][ COPIES_W-1:0] charge_nodes3;
+  logic                                  cut3;
+  logic [      SUM_W-1:0]                total_cells3;
+  logic [      SUM_W-1:0]                total_nodes3;
+  logic [NUM_CLASSES-1:0]                count_drop3;
+  evt_t                                  out3;
+
+  // per-port record of the open frame
+  logic [  NUM_PORTS-1:0]                rec_admit_r;
+  logic [  NUM_PORTS-1:0]                rec_cut_r;
+  logic [  NUM_PORTS-1:0][   CELL_W-1:0] rec_frame_r;
+  logic [  NUM_PORTS-1:0][NUM_PORTS-1:0] rec_mask_r;
+
+  assign start3 = v3_r && (e3_r.kind == EVT_START);
+  assign end3   = v3_r && (e3_r.kind == EVT_END);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      need3[c] = (copies3_r[c] != '0);
+      fits3[c] = (cell_room_r[c] >= SUM_W'(MAX_FRAME_CELLS) + recent_cells)
+              && (node_room_r[c] >= SUM_W'(copies3_r[c]) + recent_nodes);
+    end
+    refused3 = need3 & ~fits3;
+
+    mask3 = e3_r.mask;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (refused3[qclass3_r[p]]) begin
+        mask3[p] = 1'b0;
+      end
+    end
+
+    // The frame class decides for the whole frame; other classes only lose
+    // their own copies.
+    admit3 = start3 && (e3_r.drop == DROP_NONE) && (e3_r.mask != '0)
+          && !refused3[e3_r.tclass] && (mask3 != '0) && i_first_avail;
+
+    charge3 = '0;
+    charge_nodes3 = '0;
+    total_cells3 = '0;
+    total_nodes3 = '0;
+    if (admit3) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        charge_nodes3[c] = '0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          charge_nodes3[c] = charge_nodes3[c] + COPIES_W'(mask3[p] && (qclass3_r[p] == CLASS_W'(c)));
+        end
+        charge3[c]   = (charge_nodes3[c] != '0);
+        total_cells3 = total_cells3 + (charge3[c] ? SUM_W'(MAX_FRAME_CELLS) : '0);
+        total_nodes3 = total_nodes3 + SUM_W'(charge_nodes3[c]);
+      end
+    end
+
+    cut3 = admit3 && i_cut_en && !recovery3_r && !i_cut_busy[e3_r.port]
+        && ((cut_ok3_r | ~mask3) == '1);
+
+    // refusals counted per class
+    count_drop3 = '0;
+    if (start3 && (e3_r.drop == DROP_NONE) && (e3_r.mask != '0)) begin
+      count_drop3 = refused3;
+      if (!admit3 && (refused3 == '0)) begin
+        count_drop3[e3_r.tclass] = 1'b1;
+      end
+    end
+
+    // event fields written here
+    out3 = e3_r;
+    if (start3) begin
+      out3.frame = i_first_cell;
+      out3.cut   = cut3;
+      out3.mask  = admit3 ? mask3 : e3_r.mask;
+      if (!admit3 && (e3_r.drop == DROP_NONE)) begin
+        out3.drop = DROP_NOROOM;
+      end
+    end else if (end3) begin
+      out3.frame = rec_frame_r[e3_r.port];
+      out3.cut   = rec_cut_r[e3_r.port];
+      out3.mask  = rec_mask_r[e3_r.port];
+      if (!rec_admit_r[e3_r.port] && (e3_r.drop == DROP_NONE)) begin
+        out3.drop = DROP_NOROOM;
+      end
+    end
+  end
+
+`ifdef BUF_DEBUG
+  always @(posedge i_clk)
+    if (start3 && !admit3 && e3_r.drop == DROP_NONE)
+      $display(
+          "%t refuse port %0d refused %b avail %b room0 %0d recent %0d",
+          $time,
+          e3_r.port,
+          refused3,
+          i_first_avail,
+          cell_room_r[e3_r.tclass],
+          recent_cells
+      );
+`endif
+  assign o_first_take = admit3;
+  assign o_meta_we    = admit3;
+  assign o_meta_addr  = i_first_cell;
+  assign o_meta       = '{demote: demote3_r & mask3, qclass: qclass3_r, charge: charge3};
+  assign o_cut_start  = cut3;
+  assign o_cut_port   = e3_r.port;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_admit_r  <= '0;
+      rec_cut_r    <= '0;
+      rec_frame_r  <= '0;
+      rec_mask_r   <= '0;
+      hist_cells_r <= '0;
+      hist_nodes_r <= '0;
+    end else begin
+      if (start3) begin
+        rec_admit_r[e3_r.port] <= admit3;
+        rec_cut_r[e3_r.port]   <= cut3;
+        rec_frame_r[e3_r.port] <= i_first_cell;
+        rec_mask_r[e3_r.port]  <= admit3 ? mask3 : e3_r.mask;
+      end
+      hist_cells_r <= {hist_cells_r[HIST-2:0], total_cells3};
+      hist_nodes_r <= {hist_nodes_r[HIST-2:0], total_nodes3};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output
+  // --------------------------------------------------------------------------
+  logic v4_r;
+  evt_t e4_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v4_r <= 1'b0;
+    end else begin
+      v4_r <= v3_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    e4_r <= out3;
+  end
+
+  assign o_evt_valid = v4_r;
+  assign o_evt       = e4_r;
+
+  // --------------------------------------------------------------------------
+  // Usage counters
+  // --------------------------------------------------------------------------
+  logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] rel_enq_cells_r;
+  logic [NUM_CLASSES-1:0][     COPIES_W-1:0] rel_enq_nodes_r;
+  logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] rel_free_cells_r;
+  logic [NUM_CLASSES-1:0]                    rel_done_r;
+  logic [NUM_CLASSES-1:0][             31:0] drops_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rel_enq_cells_r  <= '0;
+      rel_enq_nodes_r  <= '0;
+      rel_free_cells_r <= '0;
+      rel_done_r       <= '0;
+    end else begin
+      rel_enq_cells_r  <= i_rel_enq_cells;
+      rel_enq_nodes_r  <= i_rel_enq_nodes;
+      rel_free_cells_r <= i_rel_free_cells;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        rel_done_r[c] <= i_rel_done && (i_rel_done_class == CLASS_W'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cells_used_r <= '0;
+      nodes_used_r <= '0;
+      drops_r      <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cells_used_r[c] <= cells_used_r[c]
+                         + (charge3[c] ? CU_W'(MAX_FRAME_CELLS) : '0)
+                         - CU_W'(rel_enq_cells_r[c]) - CU_W'(rel_free_cells_r[c]);
+        nodes_used_r[c] <= nodes_used_r[c] + NU_W'(charge_nodes3[c])
+                         - NU_W'(rel_enq_nodes_r[c]) - NU_W'(rel_done_r[c]);
+        if (count_drop3[c]) begin
+          drops_r[c] <= drops_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_cells_used = cells_used_r;
+  assign o_nodes_used = nodes_used_r;
+  assign o_drops      = drops_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
+    a_cells_not_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cells_used_r[c] >= CU_W'(rel_enq_cells_r[c]) + CU_W'(rel_free_cells_r[c]));
+    a_nodes_not_negative :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        nodes_used_r[c] >= NU_W'(rel_enq_nodes_r[c]) + NU_W'(rel_done_r[c]));
+  end
+  a_no_release_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) v3_r |-> (e3_r.kind != EVT_RELEASE));
+  a_cut_admitted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut3 |-> admit3);
+`endif
+
+endmodule

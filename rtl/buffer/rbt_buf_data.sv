@@ -1,0 +1,219 @@
+// ============================================================================
+// rbt_buf_data.sv : cell data store with write and read slots
+// ============================================================================
+module rbt_buf_data
+  import rbt_pkg::*;
+  import rbt_buf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // line writes from the port writers
+    input  logic [NUM_PORTS-1:0]                  i_wr_req,
+    input  logic [NUM_PORTS-1:0]                  i_wr_urgent,
+    input  logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] i_wr_addr,
+    input  logic [NUM_PORTS-1:0][     LINE_W-1:0] i_wr_data,
+    output logic [NUM_PORTS-1:0]                  o_wr_grant,
+
+    // line reads from the egress readers
+    input  logic [NUM_CHANNELS-1:0]                  i_rd_req,
+    input  logic [NUM_CHANNELS-1:0]                  i_rd_urgent,
+    input  logic [NUM_CHANNELS-1:0]                  i_rd_first,
+    input  logic [NUM_CHANNELS-1:0][LINE_ADDR_W-1:0] i_rd_addr,
+    output logic [NUM_CHANNELS-1:0]                  o_rd_grant,
+
+    // read data, three cycles after the grant
+    output logic                 o_ret_valid,
+    output logic [CHANNEL_W-1:0] o_ret_chan,
+    output logic [   LINE_W-1:0] o_ret_data
+);
+
+  // --------------------------------------------------------------------------
+  // Slot phase
+  // --------------------------------------------------------------------------
+  // Phase 0 takes a write request and reads the RAM; phase 1 takes a read
+  // request and writes the RAM.
+  logic phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= 1'b0;
+    end else begin
+      phase_r <= !phase_r;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Write arbitration
+  // --------------------------------------------------------------------------
+  logic                 wr_found;
+  logic [NUM_PORTS-1:0] wr_onehot;
+  logic [   PORT_W-1:0] wr_index;
+  logic                 wr_take;
+
+  assign wr_take = !phase_r;
+
+  // Cut-through lines first, fast ports (lowest index) before slow ones
+  rbt_buf_arb #(
+      .N(NUM_PORTS)
+  ) u_wr_arb (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (i_wr_req),
+      .i_urgent(i_wr_urgent),
+      .i_first ('0),
+      .i_accept(wr_take),
+      .o_valid (wr_found),
+      .o_grant (wr_onehot),
+      .o_index (wr_index)
+  );
+
+  assign o_wr_grant = wr_take ? wr_onehot : '0;
+
+  logic                   wr_pend_r;
+  logic [LINE_ADDR_W-1:0] wr_addr_r;
+  logic [     LINE_W-1:0] wr_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_pend_r <= 1'b0;
+    end else if (wr_take) begin
+      wr_pend_r <= wr_found;
+    end else begin
+      wr_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_take) begin
+      wr_addr_r <= i_wr_addr[wr_index];
+      wr_data_r <= i_wr_data[wr_index];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Read arbitration
+  // --------------------------------------------------------------------------
+  logic                    rd_found;
+  logic [NUM_CHANNELS-1:0] rd_onehot;
+  logic [   CHANNEL_W-1:0] rd_index;
+  logic                    rd_take;
+
+  assign rd_take = phase_r;
+
+  rbt_buf_arb #(
+      .N(NUM_CHANNELS)
+  ) u_rd_arb (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (i_rd_req),
+      .i_urgent(i_rd_urgent),
+      .i_first (i_rd_first),
+      .i_accept(rd_take),
+      .o_valid (rd_found),
+      .o_grant (rd_onehot),
+      .o_index (rd_index)
+  );
+
+  assign o_rd_grant = rd_take ? rd_onehot : '0;
+
+  logic                   rd_pend_r;
+  logic [LINE_ADDR_W-1:0] rd_addr_r;
+  logic [  CHANNEL_W-1:0] rd_chan_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_pend_r <= 1'b0;
+    end else if (rd_take) begin
+      rd_pend_r <= rd_found;
+    end else begin
+      rd_pend_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_take) begin
+      rd_addr_r <= i_rd_addr[rd_index];
+      rd_chan_r <= rd_index;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Banks
+  // --------------------------------------------------------------------------
+  logic [   BANK_W-1:0]             slot_bank;
+  logic [    ROW_W-1:0]             slot_row;
+  logic                             slot_en;
+  logic [NUM_BANKS-1:0][LINE_W-1:0] bank_rdata;
+
+  always_comb begin
+    if (phase_r) begin
+      slot_en   = wr_pend_r;
+      slot_bank = wr_addr_r[LINE_ADDR_W-1-:BANK_W];
+      slot_row  = wr_addr_r[ROW_W-1:0];
+    end else begin
+      slot_en   = rd_pend_r;
+      slot_bank = rd_addr_r[LINE_ADDR_W-1-:BANK_W];
+      slot_row  = rd_addr_r[ROW_W-1:0];
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    rbt_ram_1p #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(LINE_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (slot_en && (slot_bank == BANK_W'(b))),
+        .i_we   (phase_r),
+        .i_addr (slot_row),
+        .i_wdata(wr_data_r),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Read return
+  // --------------------------------------------------------------------------
+  logic                 ram_valid_r;
+  logic [   BANK_W-1:0] ram_bank_r;
+  logic [CHANNEL_W-1:0] ram_chan_r;
+  logic                 ret_valid_r;
+  logic [CHANNEL_W-1:0] ret_chan_r;
+  logic [   LINE_W-1:0] ret_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_valid_r <= 1'b0;
+      ret_valid_r <= 1'b0;
+    end else begin
+      ram_valid_r <= !phase_r && rd_pend_r;
+      ret_valid_r <= ram_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ram_bank_r <= slot_bank;
+    ram_chan_r <= rd_chan_r;
+    ret_chan_r <= ram_chan_r;
+    ret_data_r <= bank_rdata[ram_bank_r];
+  end
+
+  assign o_ret_valid = ret_valid_r;
+  assign o_ret_chan  = ret_chan_r;
+  assign o_ret_data  = ret_data_r;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_wr_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_grant));
+  a_rd_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_grant));
+  a_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                              !((o_wr_grant != '0) && (o_rd_grant != '0)));
+`endif
+
+endmodule

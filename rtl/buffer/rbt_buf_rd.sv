@@ -1,0 +1,423 @@
+// ============================================================================
+// rbt_buf_rd.sv : egress reader of one transmit channel
+// ============================================================================
+module rbt_buf_rd
+  import rbt_pkg::*;
+  import rbt_buf_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // dequeue from the scheduler
+    input  logic               i_deq_valid,
+    input  logic [CLASS_W-1:0] i_deq_class,
+    input  logic [ CELL_W-1:0] i_deq_frame,
+    input  logic [ NODE_W-1:0] i_deq_node,
+    output logic               o_busy,
+
+    // descriptor lookup, answered one cycle after the grant
+    output logic               o_desc_req,
+    output logic  [CELL_W-1:0] o_desc_frame,
+    input  logic               i_desc_grant,
+    input  logic               i_desc_valid,
+    input  desc_t              i_desc,
+    input  logic               i_desc_written,
+
+    // link lookup, answered one cycle after the grant
+    output logic              o_link_req,
+    output logic [CELL_W-1:0] o_link_cell,
+    input  logic              i_link_grant,
+    input  logic              i_link_valid,
+    input  logic [CELL_W-1:0] i_link_next,
+
+    // line reads
+    output logic                   o_rd_req,
+    output logic                   o_rd_first,
+    output logic                   o_rd_urgent,
+    output logic [LINE_ADDR_W-1:0] o_rd_addr,
+    input  logic                   i_rd_grant,
+    input  logic                   i_ret_valid,
+    input  logic [     LINE_W-1:0] i_ret_data,
+
+    // writer progress per ingress port and class limits of this port
+    input progress_t [  NUM_PORTS-1:0]            i_prog,
+    input logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
+
+    // copy finished
+    output logic  o_done_req,
+    output done_t o_done,
+    input  logic  i_done_grant,
+
+    // editor
+    output logic     o_rd_valid,
+    input  logic     i_rd_ready,
+    output rd_word_t o_rd_word
+);
+
+  localparam int unsigned LINE_DEPTH = 4;
+  localparam int unsigned LCNT_W = 3;
+  localparam int unsigned META_W = 1 + 1 + 1 + WBYTES_W + 1;
+  localparam int unsigned EDESC_W = $bits(edit_desc_t);
+  localparam int unsigned LINE_BITS = $bits(rd_line_t);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_LOOKUP,
+    ST_DESC,
+    ST_OPEN,
+    ST_READ,
+    ST_ABORT,
+    ST_DRAIN,
+    ST_DONE
+  } state_e;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  state_e                         state_r;
+  logic       [       CELL_W-1:0] frame_r;
+  logic       [       NODE_W-1:0] node_r;
+  logic       [      CLASS_W-1:0] class_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // Handle, mask and demotion fields of the descriptor are not needed here.
+  desc_t                          desc_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [       CELL_W-1:0] cell_r;
+  logic                           need_link_r;
+  logic                           link_wait_r;
+  logic       [FRAME_LINES_W-1:0] line_r;  // next line to read
+  logic       [FRAME_LINES_W-1:0] lines_r;  // lines of a stored frame
+  logic                           first_r;  // no line pushed yet
+
+  progress_t                      prog;
+  logic       [        LEN_W-1:0] qmax;
+  logic       [        LEN_W-1:0] line_start;
+  logic       [        LEN_W-1:0] total_bytes;
+  logic       [        LEN_W-1:0] tail_bytes;
+  logic                           is_last;
+  logic                           may_read;
+  logic                           over_sdu;
+  logic                           credit_ok;
+
+  // in-flight and buffered lines
+  logic                           meta_empty;
+  logic       [       META_W-1:0] meta_in;
+  logic       [       META_W-1:0] meta_out;
+  logic       [       LCNT_W-1:0] meta_count;
+  logic                           line_push;
+  rd_line_t                       line_in;
+  logic                           line_full;
+  logic                           line_empty;
+  logic                           line_pop;
+  logic       [    LINE_BITS-1:0] line_bits;
+  rd_line_t                       line_head;
+  logic       [       LCNT_W-1:0] line_count;
+  logic                           edesc_push;
+  logic                           edesc_full;
+  logic                           edesc_empty;
+  logic                           edesc_pop;
+  edit_desc_t                     edesc_in;
+  logic       [      EDESC_W-1:0] edesc_bits;
+
+  assign prog        = i_prog[desc_r.port];
+  assign qmax        = i_qmax_sdu[class_r];
+  assign line_start  = {line_r, 5'b0};
+  assign total_bytes = desc_r.cut ? prog.bytes : desc_r.length;
+  assign tail_bytes  = total_bytes - line_start;
+  assign credit_ok   = (32'(line_count) + 32'(meta_count)) < LINE_DEPTH;
+
+  // A cut-through copy stays a line behind the writer until the frame has
+  // ended, so the last line is known when it is read. Starting two lines in
+  // gives the lead that keeps the editor fed.
+  always_comb begin
+    if (desc_r.cut) begin
+      is_last = prog.done && ((line_r + 1'b1) == prog.lines);
+      may_read = ((line_r + 1'b1) < prog.lines) || (prog.done && prog.ended && (line_r < prog.lines));
+      over_sdu = (line_start >= qmax) && (line_r < prog.lines);
+    end else begin
+      is_last  = ((line_r + 1'b1) == lines_r);
+      may_read = 1'b1;
+      over_sdu = 1'b0;
+    end
+  end
+
+  assign o_rd_req    = (state_r == ST_READ) && !need_link_r && credit_ok && may_read
+                     && !(desc_r.cut && ((prog.ended && prog.drop) || over_sdu));
+  assign o_rd_first = desc_r.cut && is_fast_port(desc_r.port);
+  assign o_rd_urgent = desc_r.cut;
+  assign o_rd_addr = {cell_r, line_r[LINE_SEL_W-1:0]};
+
+  assign o_link_req  = (state_r == ST_READ) && need_link_r && !link_wait_r
+                     && (!desc_r.cut || (line_r < prog.lines));
+  assign o_link_cell = cell_r;
+
+  assign o_desc_req = (state_r == ST_LOOKUP);
+  assign o_desc_frame = frame_r;
+
+  assign o_done_req = (state_r == ST_DONE);
+  assign o_done = '{frame: frame_r, node: node_r, tclass: class_r};
+  assign o_busy = (state_r != ST_IDLE);
+
+  // metadata of a granted line
+  assign meta_in = {
+    is_last && (tail_bytes > LEN_W'(WORD_BYTES)) || !is_last,
+    first_r,
+    is_last,
+    is_last ? WBYTES_W'((tail_bytes > LEN_W'(WORD_BYTES))
+                                       ? tail_bytes - LEN_W'(WORD_BYTES) : tail_bytes)
+                            : WBYTES_W'(WORD_BYTES),
+    is_last && desc_r.cut && prog.drop
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r     <= ST_IDLE;
+      frame_r     <= '0;
+      node_r      <= '0;
+      class_r     <= '0;
+      desc_r      <= '0;
+      cell_r      <= '0;
+      need_link_r <= 1'b0;
+      link_wait_r <= 1'b0;
+      line_r      <= '0;
+      lines_r     <= '0;
+      first_r     <= 1'b0;
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (i_deq_valid) begin
+            state_r <= ST_LOOKUP;
+            frame_r <= i_deq_frame;
+            node_r  <= i_deq_node;
+            class_r <= i_deq_class;
+          end
+        end
+
+        ST_LOOKUP: begin
+          if (i_desc_grant) begin
+            state_r <= ST_DESC;
+          end
+        end
+
+        // A stored frame may still be in its writer; ask again until written.
+        ST_DESC: begin
+          if (i_desc_valid) begin
+            desc_r <= i_desc;
+            if (!i_desc.cut && !i_desc_written) begin
+              state_r <= ST_LOOKUP;
+            end else begin
+              state_r <= ST_OPEN;
+            end
+          end
+        end
+
+        ST_OPEN: begin
+          if (!edesc_full) begin
+            state_r     <= ST_READ;
+            cell_r      <= frame_r;
+            need_link_r <= 1'b0;
+            link_wait_r <= 1'b0;
+            line_r      <= '0;
+            lines_r     <= lines_of(desc_r.length);
+            first_r     <= 1'b1;
+          end
+        end
+
+        ST_READ: begin
+          if (o_link_req && i_link_grant) begin
+            link_wait_r <= 1'b1;
+          end
+          if (i_link_valid && link_wait_r) begin
+            cell_r      <= i_link_next;
+            need_link_r <= 1'b0;
+            link_wait_r <= 1'b0;
+          end
+          if (i_rd_grant) begin
+            line_r  <= line_r + 1'b1;
+            first_r <= 1'b0;
+            if (line_r[LINE_SEL_W-1:0] == LINE_SEL_W'(LINES_PER_CELL - 1)) begin
+              need_link_r <= 1'b1;
+            end
+            if (is_last) begin
+              state_r <= ST_DRAIN;
+            end
+          end else if (desc_r.cut && !need_link_r && ((prog.ended && prog.drop) || over_sdu)) begin
+            state_r <= ST_ABORT;
+          end
+        end
+
+        // The abort word goes behind every line already in flight.
+        ST_ABORT: begin
+          if (meta_empty && !line_full) begin
+            state_r <= ST_DONE;
+          end
+        end
+
+        ST_DRAIN: begin
+          if (meta_empty) begin
+            state_r <= ST_DONE;
+          end
+        end
+
+        ST_DONE: begin
+          if (i_done_grant) begin
+            state_r <= ST_IDLE;
+          end
+        end
+
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Lines in flight and buffered
+  // --------------------------------------------------------------------------
+  // Fill counts and flags not needed here are left open.
+  // verilator lint_off PINCONNECTEMPTY
+  rbt_fifo #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(META_W)
+  ) u_meta (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_rd_grant),
+      .i_data (meta_in),
+      .o_full (),
+      .i_pop  (i_ret_valid),
+      .o_data (meta_out),
+      .o_empty(meta_empty),
+      .o_count(meta_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_comb begin
+    if ((state_r == ST_ABORT) && meta_empty && !line_full) begin
+      line_push = 1'b1;
+      line_in = '{
+          data: '0,
+          two: 1'b0,
+          first: first_r,
+          last: 1'b1,
+          bytes: WBYTES_W'(WORD_BYTES),
+          aborted: 1'b1
+      };
+    end else begin
+      line_push = i_ret_valid;
+      line_in = '{
+          data: i_ret_data,
+          two: meta_out[META_W-1],
+          first: meta_out[META_W-2],
+          last: meta_out[META_W-3],
+          bytes: meta_out[WBYTES_W:1],
+          aborted: meta_out[0]
+      };
+    end
+  end
+
+  rbt_fifo #(
+      .DEPTH(LINE_DEPTH),
+      .WIDTH(LINE_BITS)
+  ) u_lines (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (line_push),
+      .i_data (line_in),
+      .o_full (line_full),
+      .i_pop  (line_pop),
+      .o_data (line_bits),
+      .o_empty(line_empty),
+      .o_count(line_count)
+  );
+
+  assign line_head = rd_line_t'(line_bits);
+
+  assign edesc_push = (state_r == ST_OPEN) && !edesc_full;
+  assign edesc_in = '{
+          length: desc_r.cut ? '0 : desc_r.length,
+          vid: desc_r.vid,
+          pcp: desc_r.pcp,
+          dei: desc_r.dei,
+          tclass: class_r,
+          seq_valid: desc_r.seq_valid,
+          seq: desc_r.seq
+      };
+
+  // Fill counts and flags not needed here are left open.
+  // verilator lint_off PINCONNECTEMPTY
+  rbt_fifo #(
+      .DEPTH(2),
+      .WIDTH(EDESC_W)
+  ) u_edesc (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (edesc_push),
+      .i_data (edesc_in),
+      .o_full (edesc_full),
+      .i_pop  (edesc_pop),
+      .o_data (edesc_bits),
+      .o_empty(edesc_empty),
+      .o_count()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // --------------------------------------------------------------------------
+  // Words to the editor
+  // --------------------------------------------------------------------------
+  logic word_hi_r;
+  logic last_word;
+  logic accept;
+
+  assign last_word  = !line_head.two || word_hi_r;
+  assign o_rd_valid = !line_empty && !edesc_empty;
+  assign accept     = o_rd_valid && i_rd_ready;
+  assign line_pop   = accept && last_word;
+  assign edesc_pop  = accept && last_word && line_head.last;
+
+  always_comb begin
+    o_rd_word       = '0;
+    o_rd_word.data  = word_hi_r ? line_head.data[LINE_W-1:WORD_W] : line_head.data[WORD_W-1:0];
+    o_rd_word.first = line_head.first && !word_hi_r;
+    o_rd_word.last  = line_head.last && last_word;
+    o_rd_word.bytes = (line_head.last && last_word) ? line_head.bytes : WBYTES_W'(WORD_BYTES);
+    o_rd_word.abort = line_head.aborted && line_head.last && last_word;
+    o_rd_word.desc  = edit_desc_t'(edesc_bits);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_hi_r <= 1'b0;
+    end else if (accept) begin
+      word_hi_r <= !last_word;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_deq_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> (state_r == ST_IDLE));
+  a_line_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) line_push |-> !line_full);
+  a_grant_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_grant |-> o_rd_req);
+  a_ret_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ret_valid |-> !meta_empty);
+  a_hold_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     o_rd_valid && !i_rd_ready |=> o_rd_valid && $stable(
+      o_rd_word
+  ));
+  a_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     i_rd_grant && desc_r.cut |-> (line_r < prog.lines));
+  a_cut_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     (state_r == ST_READ) && desc_r.cut |-> prog.active && (prog.frame == frame_r));
+  a_frame_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     i_rd_grant |-> (32'(line_r) < MAX_FRAME_LINES));
+`endif
+
+endmodule

@@ -1,0 +1,233 @@
+// ============================================================================
+// rbt_buf_regs.sv : buffer register window
+// ============================================================================
+module rbt_buf_regs
+  import rbt_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  cfg_req_t i_cfg_req,
+    output cfg_rsp_t o_cfg_rsp,
+
+    // settings
+    output logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] o_cell_reserved,
+    output logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] o_cell_shared_max,
+    output logic [NUM_CLASSES-1:0][ NODE_CNT_W-1:0] o_node_reserved,
+    output logic [NUM_CLASSES-1:0][ NODE_CNT_W-1:0] o_node_shared_max,
+    output logic [  NUM_PORTS-1:0][    CLASS_W-1:0] o_be_class,
+    output logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] o_reserved_classes,
+    output logic                                    o_cut_en,
+
+    // status
+    input logic [ CELL_CNT_W-1:0]                 i_free_cells,
+    input logic [ NODE_CNT_W-1:0]                 i_free_nodes,
+    input logic [NUM_CLASSES-1:0][  CELL_CNT_W:0] i_cells_used,
+    input logic [NUM_CLASSES-1:0][  NODE_CNT_W:0] i_nodes_used,
+    input logic [NUM_CLASSES-1:0][          31:0] i_drops,
+    input logic [ NUM_QUEUES-1:0][NODE_CNT_W-1:0] i_depth
+);
+
+  localparam int unsigned SUM_W = 16;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam logic [CFG_ADDR_W-1:0] A_CLASS_BASE = 16'h0000;
+  localparam logic [CFG_ADDR_W-1:0] A_PORT_BASE = 16'h0100;
+  localparam logic [CFG_ADDR_W-1:0] A_BUF_CTRL = 16'h0200;
+  localparam logic [CFG_ADDR_W-1:0] A_FREE_CELLS = 16'h0204;
+  localparam logic [CFG_ADDR_W-1:0] A_FREE_NODES = 16'h0208;
+  localparam logic [CFG_ADDR_W-1:0] A_USAGE_BASE = 16'h0300;
+  localparam logic [CFG_ADDR_W-1:0] A_DEPTH_BASE = 16'h0400;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_EXEC,
+    ST_RESP,
+    ST_GAP
+  } state_e;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] cell_reserved_r;
+  logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] cell_shared_max_r;
+  logic [NUM_CLASSES-1:0][ NODE_CNT_W-1:0] node_reserved_r;
+  logic [NUM_CLASSES-1:0][ NODE_CNT_W-1:0] node_shared_max_r;
+  logic [  NUM_PORTS-1:0][    CLASS_W-1:0] be_class_r;
+  logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] reserved_classes_r;
+  logic                                    cut_en_r;
+  logic [      SUM_W-1:0]                  cell_sum_r;
+  logic [      SUM_W-1:0]                  node_sum_r;
+
+  assign o_cell_reserved    = cell_reserved_r;
+  assign o_cell_shared_max  = cell_shared_max_r;
+  assign o_node_reserved    = node_reserved_r;
+  assign o_node_shared_max  = node_shared_max_r;
+  assign o_be_class         = be_class_r;
+  assign o_reserved_classes = reserved_classes_r;
+  assign o_cut_en           = cut_en_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [SUM_W-1:0] cell_sum;
+    logic [SUM_W-1:0] node_sum;
+    cell_sum = '0;
+    node_sum = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cell_sum = cell_sum + SUM_W'(cell_reserved_r[c]);
+      node_sum = node_sum + SUM_W'(node_reserved_r[c]);
+    end
+    cell_sum_r <= cell_sum;
+    node_sum_r <= node_sum;
+  end
+
+  // --------------------------------------------------------------------------
+  // Access
+  // --------------------------------------------------------------------------
+  state_e                    state_r;
+  // verilator lint_off UNUSEDSIGNAL
+  // The valid bit is held in state_r.
+  cfg_req_t                  req_r;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                      err_r;
+  logic     [          31:0] rdata_r;
+
+  logic     [CFG_ADDR_W-1:0] addr;
+  logic     [           2:0] index;
+  logic     [           5:0] queue;
+  logic                      in_class;
+  logic                      in_port;
+  logic                      in_usage;
+  logic                      in_depth;
+  logic                      hit;
+  logic                      read_only;
+  logic                      refused;
+  logic     [          31:0] rdata;
+  logic     [     SUM_W-1:0] cell_sum_new;
+  logic     [     SUM_W-1:0] node_sum_new;
+
+  assign addr = req_r.addr;
+  assign index = addr[6:4];
+  assign queue = addr[7:2];
+  assign in_class = (addr[CFG_ADDR_W-1:7] == A_CLASS_BASE[CFG_ADDR_W-1:7]);
+  assign in_port = (addr[CFG_ADDR_W-1:7] == A_PORT_BASE[CFG_ADDR_W-1:7]) && !addr[3];
+  assign in_usage = (addr[CFG_ADDR_W-1:7] == A_USAGE_BASE[CFG_ADDR_W-1:7]) && (addr[3:2] != 2'd3);
+  assign in_depth = (addr[CFG_ADDR_W-1:8] == A_DEPTH_BASE[CFG_ADDR_W-1:8]);
+
+  assign cell_sum_new = cell_sum_r - SUM_W'(cell_reserved_r[index]) + SUM_W'(req_r.wdata[11:0]);
+  assign node_sum_new = node_sum_r - SUM_W'(node_reserved_r[index]) + SUM_W'(req_r.wdata[12:0]);
+
+  always_comb begin
+    hit       = 1'b1;
+    read_only = 1'b0;
+    refused   = 1'b0;
+    rdata     = '0;
+    if (in_class) begin
+      case (addr[3:2])
+        2'd0: begin
+          rdata   = 32'(cell_reserved_r[index]);
+          refused = (cell_sum_new > SUM_W'(NUM_CELLS));
+        end
+        2'd1: rdata = 32'(cell_shared_max_r[index]);
+        2'd2: begin
+          rdata   = 32'(node_reserved_r[index]);
+          refused = (node_sum_new > SUM_W'(NUM_NODES));
+        end
+        default: rdata = 32'(node_shared_max_r[index]);
+      endcase
+    end else if (in_port) begin
+      rdata = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
+    end else if (addr == A_BUF_CTRL) begin
+      rdata = 32'(cut_en_r);
+    end else if (addr == A_FREE_CELLS) begin
+      rdata     = 32'(i_free_cells);
+      read_only = 1'b1;
+    end else if (addr == A_FREE_NODES) begin
+      rdata     = 32'(i_free_nodes);
+      read_only = 1'b1;
+    end else if (in_usage) begin
+      read_only = 1'b1;
+      case (addr[3:2])
+        2'd0:    rdata = 32'(i_cells_used[index]);
+        2'd1:    rdata = 32'(i_nodes_used[index]);
+        default: rdata = i_drops[index];
+      endcase
+    end else if (in_depth) begin
+      rdata     = 32'(i_depth[queue]);
+      read_only = 1'b1;
+    end else begin
+      hit = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r            <= ST_IDLE;
+      req_r              <= '0;
+      err_r              <= 1'b0;
+      rdata_r            <= '0;
+      cell_reserved_r    <= '0;
+      node_reserved_r    <= '0;
+      be_class_r         <= '0;
+      reserved_classes_r <= '0;
+      cut_en_r           <= 1'b1;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        cell_shared_max_r[c] <= CELL_CNT_W'(NUM_CELLS);
+        node_shared_max_r[c] <= NODE_CNT_W'(NUM_NODES);
+      end
+    end else begin
+      case (state_r)
+        ST_IDLE: begin
+          if (i_cfg_req.valid) begin
+            req_r   <= i_cfg_req;
+            state_r <= ST_EXEC;
+          end
+        end
+
+        ST_EXEC: begin
+          state_r <= ST_RESP;
+          rdata_r <= req_r.write ? '0 : rdata;
+          err_r   <= !hit || (req_r.write && (read_only || refused));
+          if (req_r.write && hit && !read_only && !refused) begin
+            if (in_class) begin
+              case (addr[3:2])
+                2'd0:    cell_reserved_r[index]   <= req_r.wdata[CELL_CNT_W-1:0];
+                2'd1:    cell_shared_max_r[index] <= req_r.wdata[CELL_CNT_W-1:0];
+                2'd2:    node_reserved_r[index]   <= req_r.wdata[NODE_CNT_W-1:0];
+                default: node_shared_max_r[index] <= req_r.wdata[NODE_CNT_W-1:0];
+              endcase
+            end else if (in_port) begin
+              if (addr[2]) begin
+                reserved_classes_r[index] <= req_r.wdata[NUM_CLASSES-1:0];
+              end else begin
+                be_class_r[index] <= req_r.wdata[CLASS_W-1:0];
+              end
+            end else if (addr == A_BUF_CTRL) begin
+              cut_en_r <= req_r.wdata[0];
+            end
+          end
+        end
+
+        // The requester drops valid in the cycle after ready.
+        ST_RESP: state_r <= ST_GAP;
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  assign o_cfg_rsp = '{ready: (state_r == ST_RESP), err: err_r, rdata: rdata_r};
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_cell_reserve_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         (state_r == ST_IDLE) |-> cell_sum_r <= SUM_W'(NUM_CELLS));
+  a_node_reserve_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         (state_r == ST_IDLE) |-> node_sum_r <= SUM_W'(NUM_NODES));
+`endif
+
+endmodule
