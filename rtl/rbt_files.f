@@ -33,6 +33,13 @@ buffer/rbt_buf_release.sv
 buffer/rbt_buf_rd.sv
 buffer/rbt_buf_regs.sv
 buffer/rbt_buffer.sv
+sched/rbt_sched_time.sv
+sched/rbt_sched_chan.sv
+sched/rbt_sched_cbs.sv
+sched/rbt_sched_guard.sv
+sched/rbt_sched_analyzer.sv
+sched/rbt_sched_port.sv
+sched/rbt_sched_regs.sv
 sched/rbt_sched.sv
 edit/rbt_edit_counter.sv
 edit/rbt_edit_chan.sv

@@ -1,0 +1,13 @@
+rtl/pkg/rbt_pkg.sv
+rtl/common/rbt_ram_1r1w.sv
+rtl/common/rbt_divider.sv
+rtl/common/rbt_gcl_engine.sv
+rtl/sched/rbt_sched_time.sv
+rtl/sched/rbt_sched_chan.sv
+rtl/sched/rbt_sched_cbs.sv
+rtl/sched/rbt_sched_guard.sv
+rtl/sched/rbt_sched_analyzer.sv
+rtl/sched/rbt_sched_port.sv
+rtl/sched/rbt_sched_regs.sv
+rtl/sched/rbt_sched.sv
+dv/unit/sched/tb_sched.sv

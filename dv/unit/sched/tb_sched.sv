@@ -1,0 +1,944 @@
+// ============================================================================
+// tb_sched.sv : scheduler unit testbench with list and wire models
+// ============================================================================
+`timescale 1ns / 1ps
+module tb_sched;
+  import rbt_pkg::*;
+
+  localparam longint CYCLE_FS = 2_083_333;
+  localparam int WATCHDOG = 900_000;
+  localparam longint START_LAT_NS = 64;
+  localparam int MAX_SEGS = 8;
+
+  // --------------------------------------------------------------------------
+  // DUT
+  // --------------------------------------------------------------------------
+  logic                                                     clk = 1'b0;
+  logic                                                     rst_n;
+  logic      [      TIME_W-1:0]                             time_ns;
+  logic      [      TIME_W-1:0]                             time_sampled;
+  logic                                                     time_step;
+  head_t     [  NUM_QUEUES-1:0]                             head;
+  logic      [NUM_CHANNELS-1:0]                             deq_valid;
+  logic      [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
+  logic      [NUM_CHANNELS-1:0]                             rd_busy;
+  logic      [NUM_CHANNELS-1:0]                             tx_done;
+  logic      [NUM_CHANNELS-1:0]                             chan_idle;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            shaped_map;
+  logic      [   NUM_PORTS-1:0]                             untag_en;
+  logic      [   NUM_PORTS-1:0][      VID_W-1:0]            untag_vid;
+  logic      [   NUM_PORTS-1:0]                             mm_hold;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            gate_state;
+  logic                                                     sum_req;
+  logic      [      PORT_W-1:0]                             sum_port;
+  bank_e                                                    sum_bank;
+  list_sum_t [ NUM_CLASSES-1:0]                             sum;
+  logic                                                     swap_req;
+  logic      [      PORT_W-1:0]                             swap_port;
+  logic                                                     swap_ack;
+  logic      [      PORT_W-1:0]                             swap_ack_port;
+  logic                                                     swap_ok;
+  logic      [   NUM_PORTS-1:0]                             port_reserved;
+  logic                                                     init_done;
+  cfg_req_t                                                 cfg_req;
+  cfg_rsp_t                                                 cfg_rsp;
+  logic                                                     irq_swap;
+
+  always #1.0417 clk = ~clk;
+
+  rbt_sched #(
+      .PREEMPT_EN(1'b1)
+  ) dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_time_ns      (time_ns),
+      .o_time_ns      (time_sampled),
+      .o_time_step    (time_step),
+      .i_head         (head),
+      .o_deq_valid    (deq_valid),
+      .o_deq_class    (deq_class),
+      .i_rd_busy      (rd_busy),
+      .i_tx_done      (tx_done),
+      .o_chan_idle    (chan_idle),
+      .o_express_map  (express_map),
+      .o_qmax_sdu     (qmax_sdu),
+      .o_shaped_map   (shaped_map),
+      .i_untag_en     (untag_en),
+      .i_untag_vid    (untag_vid),
+      .o_mm_hold      (mm_hold),
+      .o_gate_state   (gate_state),
+      .i_sum_req      (sum_req),
+      .i_sum_port     (sum_port),
+      .i_sum_bank     (sum_bank),
+      .o_sum          (sum),
+      .o_swap_req     (swap_req),
+      .o_swap_port    (swap_port),
+      .i_swap_ack     (swap_ack),
+      .i_swap_ack_port(swap_ack_port),
+      .i_swap_ok      (swap_ok),
+      .i_port_reserved(port_reserved),
+      .o_init_done    (init_done),
+      .i_cfg_req      (cfg_req),
+      .o_cfg_rsp      (cfg_rsp),
+      .o_irq_swap     (irq_swap)
+  );
+
+  int errors;
+  int cycles;
+
+  `define CHECK(cond, msg) \
+    if (!(cond)) begin errors++; $error msg; end
+
+  // --------------------------------------------------------------------------
+  // Time model
+  // --------------------------------------------------------------------------
+  longint unsigned time_fs;
+  longint          step_to_ns;
+  bit              step_req;
+  longint          raw_hist        [4];
+  int              steps_driven;
+  int              step_pulses;
+  int              last_step_cycle;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WATCHDOG) $fatal(1, "watchdog expired at cycle %0d", cycles);
+    raw_hist[3] = raw_hist[2];
+    raw_hist[2] = raw_hist[1];
+    raw_hist[1] = raw_hist[0];
+    raw_hist[0] = longint'(time_ns);
+    if (step_req) begin
+      // frames on the wire keep their place relative to the new time
+      automatic longint delta_ps = longint'(step_to_ns) * 1000 - longint'(time_fs / 1000);
+      foreach (wire_free[ch]) begin
+        wire_free[ch] += delta_ps;
+        foreach (done_at[ch][i]) done_at[ch][i] += delta_ps;
+      end
+      time_fs  = longint'(step_to_ns) * 1_000_000;
+      step_req = 1'b0;
+      steps_driven++;
+      last_step_cycle = cycles;
+    end else begin
+      time_fs = time_fs + CYCLE_FS;
+    end
+    time_ns <= time_fs / 1_000_000;
+    if (rst_n && time_step) step_pulses++;
+  end
+
+  function automatic longint now();
+    return longint'(time_ns);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Register bus
+  // --------------------------------------------------------------------------
+  task automatic cfg_access(input bit write, input int addr, input logic [31:0] wdata,
+                            output logic [31:0] rdata, output bit err);
+    int waited;
+    @(negedge clk);
+    cfg_req.valid = 1'b1;
+    cfg_req.write = write;
+    cfg_req.addr = CFG_ADDR_W'(addr);
+    cfg_req.wdata = wdata;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      if (waited > 5000) $fatal(1, "register access %h hangs", addr);
+    end while (!cfg_rsp.ready);
+    rdata = cfg_rsp.rdata;
+    err   = cfg_rsp.err;
+    @(negedge clk);
+    cfg_req.valid = 1'b0;
+  endtask
+
+  task automatic wr(input int addr, input logic [31:0] data, input bit expect_err = 1'b0);
+    logic [31:0] rd;
+    bit          err;
+    cfg_access(1'b1, addr, data, rd, err);
+    `CHECK(err == expect_err, ("write %h: err %0d, expected %0d", addr, err, expect_err))
+  endtask
+
+  task automatic rd(input int addr, output logic [31:0] data, input bit expect_err = 1'b0);
+    bit err;
+    cfg_access(1'b0, addr, '0, data, err);
+    `CHECK(err == expect_err, ("read %h: err %0d, expected %0d", addr, err, expect_err))
+  endtask
+
+  task automatic rd_check(input int addr, input logic [31:0] expected);
+    logic [31:0] data;
+    rd(addr, data);
+    `CHECK(data === expected, ("read %h = %h, expected %h", addr, data, expected))
+  endtask
+
+  function automatic int padr(input int p, input int offset);
+    return p * 32'h1000 + offset;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Admission model: answers every swap request after a delay
+  // --------------------------------------------------------------------------
+  bit refuse_next;
+  int swap_reqs;
+  int irq_pulses;
+
+  initial begin
+    swap_ack      = 1'b0;
+    swap_ack_port = '0;
+    swap_ok       = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (swap_req) begin
+        automatic logic [PORT_W-1:0] p = swap_port;
+        swap_reqs++;
+        repeat (20) @(posedge clk);
+        @(negedge clk);
+        swap_ack      = 1'b1;
+        swap_ack_port = p;
+        swap_ok       = !refuse_next;
+        refuse_next   = 1'b0;
+        @(negedge clk);
+        swap_ack = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) if (rst_n && irq_swap) irq_pulses++;
+
+  // --------------------------------------------------------------------------
+  // Gate list model
+  // --------------------------------------------------------------------------
+  typedef struct {
+    longint     base;
+    longint     cycle;
+    longint     ext;
+    int         len;
+    logic [7:0] gates[LIST_LEN];
+    logic [1:0] op[LIST_LEN];
+    longint     intv[LIST_LEN];
+  } list_t;
+
+  // Segment 0 is the state before any list runs. Segment i runs from its
+  // change time.
+  list_t        seg_list  [NUM_PORTS] [MAX_SEGS];
+  longint       seg_time  [NUM_PORTS] [MAX_SEGS];
+  int           num_segs  [NUM_PORTS];
+  logic   [7:0] idle_gates[NUM_PORTS];
+  bit           gate_en   [NUM_PORTS];
+  list_t        admin_m   [NUM_PORTS];
+
+  function automatic longint modulo(input longint a, input longint b);
+    longint r;
+    r = a % b;
+    if (r < 0) r += b;
+    return r;
+  endfunction
+
+  function automatic int entry_at(input list_t l, input longint t);
+    longint pos;
+    longint acc;
+    pos = modulo(t - l.base, l.cycle);
+    acc = 0;
+    for (int i = 0; i < l.len; i++) begin
+      acc += l.intv[i];
+      if (pos < acc || i == l.len - 1) return i;
+    end
+    return l.len - 1;
+  endfunction
+
+  function automatic longint list_next_boundary(input list_t l, input longint t);
+    longint pos;
+    longint acc;
+    longint start;
+    pos   = modulo(t - l.base, l.cycle);
+    start = t - pos;
+    acc   = 0;
+    for (int i = 0; i < l.len - 1; i++) begin
+      acc += l.intv[i];
+      if (acc > pos && acc < l.cycle) return start + acc;
+    end
+    return start + l.cycle;
+  endfunction
+
+  // A list that has taken over stays in force when time later steps back
+  // before its change time.
+  int seg_floor[NUM_PORTS];
+
+  function automatic int seg_at(input int p, input longint t);
+    int s;
+    s = seg_floor[p];
+    for (int i = seg_floor[p] + 1; i < num_segs[p]; i++) if (t >= seg_time[p][i]) s = i;
+    return s;
+  endfunction
+
+  // The cycle before a change is extended when the change falls less than
+  // the extension after the cycle boundary before it.
+  function automatic logic [7:0] expect_gates(input int p, input longint t);
+    int     s;
+    longint boundary;
+    longint pos;
+    if (!gate_en[p]) return 8'hFF;
+    s = seg_at(p, t);
+    if (s + 1 < num_segs[p] && s > 0) begin
+      list_t l;
+      l        = seg_list[p][s];
+      pos      = modulo(seg_time[p][s+1] - l.base, l.cycle);
+      boundary = seg_time[p][s+1] - pos;
+      if (pos != 0 && pos < l.ext && t >= boundary) return l.gates[l.len-1];
+    end
+    if (s == 0) return idle_gates[p];
+    return seg_list[p][s].gates[entry_at(seg_list[p][s], t)];
+  endfunction
+
+  function automatic longint next_change(input int p, input longint t);
+    int     s;
+    longint n;
+    s = seg_at(p, t);
+    n = t + 1_000_000;
+    if (s > 0) n = list_next_boundary(seg_list[p][s], t);
+    if (s + 1 < num_segs[p] && seg_time[p][s+1] < n) n = seg_time[p][s+1];
+    return n;
+  endfunction
+
+  function automatic longint close_time(input int p, input int c, input longint t);
+    longint tt;
+    tt = t;
+    for (int k = 0; k < 4000; k++) begin
+      if (!expect_gates(p, tt) [c]) return tt;
+      tt = next_change(p, tt);
+      if (tt > t + 100_000) return tt;
+    end
+    return tt;
+  endfunction
+
+  function automatic bit late_match(input int p, input logic [7:0] g, input longint t);
+    for (int k = 0; k <= 8; k++) if (g === expect_gates(p, t - 25 * k)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Gate edge checker
+  // --------------------------------------------------------------------------
+  bit gate_check_en[NUM_PORTS];
+  int gate_checks;
+  logic [7:0] exp_now;
+  logic [7:0] exp_late;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (seg_at(p, raw_hist[3]) > seg_floor[p]) seg_floor[p] = seg_at(p, raw_hist[3]);
+        if (gate_check_en[p]) begin
+          exp_now  = expect_gates(p, raw_hist[1]);
+          exp_late = expect_gates(p, raw_hist[2]);
+          if (cycles - last_step_cycle < 12
+              || (cycles - last_step_cycle < 3000 && (gate_state[p] === 8'h00
+                  || late_match(
+                  p, gate_state[p], raw_hist[1]
+              )))) begin
+            // step not yet seen, the list restarting after it, or catching up
+            // through the edges that passed while it restarted
+          end else if (gate_state[p] !== exp_now && gate_state[p] !== exp_late) begin
+            errors++;
+            if (errors < 20)
+              $error(
+                  "port %0d t=%0d gates %h expected %h or %h",
+                  p,
+                  raw_hist[1],
+                  gate_state[p],
+                  exp_now,
+                  exp_late
+              );
+          end
+          gate_checks++;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Buffer, reader and wire models
+  // --------------------------------------------------------------------------
+  typedef struct {
+    int          length;
+    logic [11:0] vid;
+    bit          seq;
+    bit          cut;
+    int          id;
+  } frame_t;
+
+  frame_t queue_m       [  NUM_QUEUES] [          $];
+  int     reload        [  NUM_QUEUES];
+  int     busy_cnt      [NUM_CHANNELS];
+  longint wire_free     [NUM_CHANNELS];
+  longint done_at       [NUM_CHANNELS] [          $];
+  bit     guard_check_en[   NUM_PORTS];
+  bit     prio_check_en [   NUM_PORTS];
+  int     deq_count     [   NUM_PORTS] [NUM_CLASSES];
+  longint deq_bytes     [   NUM_PORTS] [NUM_CLASSES];
+  int     gaps          [NUM_CHANNELS];
+  bit     gap_check_en  [NUM_CHANNELS];
+  int     guard_checks;
+  int     next_id;
+  int     order_last    [  NUM_QUEUES];
+
+  function automatic longint wire_bytes(input int p, input frame_t f, input int c);
+    longint n;
+    n = f.cut ? longint'(qmax_sdu[p][c]) : f.length;
+    if (!(untag_en[p] && untag_vid[p] == f.vid)) n += 4;
+    if (f.seq) n += 6;
+    if (n < 60) n = 60;
+    return n + 24;
+  endfunction
+
+  // wire time in ps
+  function automatic longint wire_ps(input int p, input longint bytes);
+    return (p < NUM_FAST_PORTS) ? bytes * 800 : bytes * 8000;
+  endfunction
+
+  task automatic push_frame(input int p, input int c, input int length,
+                            input logic [11:0] vid = 12'd1, input bit seq = 1'b0,
+                            input bit cut = 1'b0);
+    frame_t f;
+    f.length = length;
+    f.vid    = vid;
+    f.seq    = seq;
+    f.cut    = cut;
+    f.id     = next_id++;
+    queue_m[p*NUM_CLASSES+c].push_back(f);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head    <= '0;
+      rd_busy <= '0;
+      tx_done <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (deq_valid[ch]) begin
+          automatic int     p = ch % NUM_PORTS;
+          automatic int     c = deq_class[ch];
+          automatic int     q = p * NUM_CLASSES + c;
+          automatic frame_t f;
+          automatic longint start_ps;
+          automatic longint end_ps;
+          automatic longint bytes;
+          `CHECK(!rd_busy[ch], ("deq on busy channel %0d", ch))
+          `CHECK(head[q].valid && queue_m[q].size() > 0, ("deq of empty queue %0d", q))
+          `CHECK(express_map[p][c] == (ch < NUM_PORTS), ("class %0d on wrong channel %0d", c, ch))
+          for (int other = ch + 1; other < NUM_CHANNELS; other++) begin
+            `CHECK(!(deq_valid[other] && other % NUM_PORTS == p && deq_class[other] == c),
+                   ("two channels on queue %0d", q))
+          end
+          if (prio_check_en[p]) begin
+            for (int h = c + 1; h < NUM_CLASSES; h++) begin
+              if (express_map[p][h] == express_map[p][c] && head[p*NUM_CLASSES+h].valid
+                  && gate_state[p][h]) begin
+                errors++;
+                $error("port %0d dequeued class %0d over ready class %0d", p, c, h);
+              end
+            end
+          end
+          if (queue_m[q].size() > 0) begin
+            f = queue_m[q].pop_front();
+            `CHECK(f.id > order_last[q], ("queue %0d out of order", q))
+            order_last[q] = f.id;
+            bytes    = wire_bytes(p, f, c);
+            start_ps = (now() + START_LAT_NS) * 1000;
+            if (wire_free[ch] > start_ps) start_ps = wire_free[ch];
+            else if (gap_check_en[ch]) begin
+              gaps[ch]++;
+              if (gaps[ch] < 4)
+                $display(
+                    "gap on channel %0d: deq at %0d ns, wire free at %0d ps",
+                    ch,
+                    now(),
+                    wire_free[ch]
+                );
+            end
+            end_ps        = start_ps + wire_ps(p, bytes);
+            wire_free[ch] = end_ps;
+            done_at[ch].push_back(end_ps);
+            deq_count[p][c]++;
+            deq_bytes[p][c] += bytes;
+            if (guard_check_en[p] && ch < NUM_PORTS && cycles - last_step_cycle > 24) begin
+              automatic longint close;
+              close = close_time(p, c, start_ps / 1000);
+              guard_checks++;
+              if (close * 1000 < end_ps) begin
+                errors++;
+                $error(
+                    "port %0d class %0d frame of %0d bytes ends at %0d ps after its gate closes at %0d ns",
+                    p, c, bytes, end_ps, close);
+              end
+            end
+          end
+          reload[q]    = 2;
+          busy_cnt[ch] = 2 + f.length / 32;
+        end
+      end
+
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (reload[q] > 0) reload[q]--;
+        head[q].valid <= (reload[q] == 0) && (queue_m[q].size() > 0)
+                         && !(deq_valid[q % NUM_PORTS + ((q / NUM_CLASSES) * 0)] && 1'b0);
+        if (queue_m[q].size() > 0) begin
+          head[q].length    <= queue_m[q][0].cut ? '0 : LEN_W'(queue_m[q][0].length);
+          head[q].vid       <= queue_m[q][0].vid;
+          head[q].seq_valid <= queue_m[q][0].seq;
+          head[q].cut       <= queue_m[q][0].cut;
+        end
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (deq_valid[ch]) begin
+          automatic int q = (ch % NUM_PORTS) * NUM_CLASSES + deq_class[ch];
+          head[q].valid <= 1'b0;
+        end
+        if (busy_cnt[ch] > 0) busy_cnt[ch]--;
+        rd_busy[ch] <= (busy_cnt[ch] > 0) || deq_valid[ch];
+        tx_done[ch] <= 1'b0;
+        if (done_at[ch].size() > 0 && done_at[ch][0] <= now() * 1000) begin
+          void'(done_at[ch].pop_front());
+          tx_done[ch] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // List programming
+  // --------------------------------------------------------------------------
+  task automatic write_list(input int p, input longint base, input longint cyc, input longint ext,
+                            input int n, input logic [7:0] gates[], input longint intvs[],
+                            input logic [1:0] ops[] = '{});
+    admin_m[p].base  = base;
+    admin_m[p].cycle = cyc;
+    admin_m[p].ext   = ext;
+    admin_m[p].len   = n;
+    for (int i = 0; i < n; i++) begin
+      admin_m[p].gates[i] = gates[i];
+      admin_m[p].op[i]    = (ops.size() > i) ? ops[i] : 2'd0;
+      admin_m[p].intv[i]  = intvs[i];
+      wr(padr(p, 'h800 + 8 * i), {22'd0, admin_m[p].op[i], gates[i]});
+      wr(padr(p, 'h804 + 8 * i), 32'(intvs[i]));
+    end
+    wr(padr(p, 'h004), base[31:0]);
+    wr(padr(p, 'h008), base[63:32]);
+    wr(padr(p, 'h00C), 32'(cyc));
+    wr(padr(p, 'h010), 32'(ext));
+    wr(padr(p, 'h014), n);
+  endtask
+
+  // Commits the admin list and checks the change time it gets.
+  task automatic commit_list(input int p, input bit expect_future, input bit refuse = 1'b0);
+    logic   [31:0] lo;
+    logic   [31:0] hi;
+    logic   [31:0] status;
+    longint        t0;
+    longint        ct;
+    int            polls;
+    bit            checking;
+    // The gate check pauses until the change time is known, because a change
+    // time already reached while polling cannot be read back.
+    checking         = gate_check_en[p];
+    gate_check_en[p] = 1'b0;
+    refuse_next      = refuse;
+    t0               = now();
+    wr(padr(p, 'h000), {16'd0, idle_gates[p], 6'd0, 2'b11});
+    gate_en[p] = 1'b1;
+    polls = 0;
+    do begin
+      rd(padr(p, 'h018), status);
+      rd(padr(p, 'h030), lo);
+      rd(padr(p, 'h034), hi);
+      polls++;
+    end while (polls < 400 && status[0] && {hi, lo} == 0);
+    if (refuse) begin
+      `CHECK(!status[0] && status[2], ("port %0d refused change status %h", p, status))
+      gate_check_en[p] = checking;
+      return;
+    end
+    ct = longint'({hi, lo});
+    if ({hi, lo} == 0) begin
+      ct = admin_m[p].base;
+      if (ct < t0) ct = t0 + modulo(admin_m[p].base - t0, admin_m[p].cycle);
+    end
+    if (expect_future) begin
+      `CHECK(ct == admin_m[p].base,
+             ("port %0d change time %0d, expected base %0d", p, ct, admin_m[p].base))
+    end else begin
+      `CHECK(modulo(ct - admin_m[p].base, admin_m[p].cycle
+             ) == 0 && ct >= t0 && ct <= t0 + admin_m[p].cycle + 2000,
+             ("port %0d change time %0d is not the next cycle of base %0d after %0d", p, ct,
+              admin_m[p].base, t0))
+    end
+    $display("[%0d] port %0d change at %0d ns, committed at %0d", cycles, p, ct, t0);
+    seg_list[p][num_segs[p]] = admin_m[p];
+    seg_time[p][num_segs[p]] = ct;
+    num_segs[p]++;
+    repeat (4) @(posedge clk);
+    gate_check_en[p] = checking;
+  endtask
+
+  task automatic do_step(input longint to_ns);
+    step_to_ns = to_ns;
+    step_req   = 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic wait_ns(input longint ns);
+    longint t_end;
+    t_end = now() + ns;
+    while (now() < t_end) @(posedge clk);
+  endtask
+
+  task automatic wait_swap(input int p);
+    int polls;
+    logic [31:0] status;
+    polls = 0;
+    do begin
+      rd(padr(p, 'h018), status);
+      polls++;
+    end while (status[0] && polls < 5000);
+    `CHECK(!status[0], ("port %0d change never happened", p))
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Summary model
+  // --------------------------------------------------------------------------
+  task automatic check_summary(input int p, input bank_e bank, input list_t l);
+    longint dur          [LIST_LEN];
+    longint cum;
+    longint runs_len     [       $];
+    bit     runs_open    [       $];
+    longint closed_max;
+    longint open_min;
+    longint lead_closed;
+    longint trail_closed;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cum = 0;
+      runs_len.delete();
+      runs_open.delete();
+      for (int i = 0; i < l.len; i++) begin
+        longint e;
+        e = (i == l.len - 1) ? l.cycle : ((cum + l.intv[i] > l.cycle) ? l.cycle : cum + l.intv[i]);
+        dur[i] = (e > cum) ? e - cum : 0;
+        if (e > cum) cum = e;
+        if (dur[i] > 0) begin
+          if (runs_len.size() > 0 && runs_open[$] == l.gates[i][c]) runs_len[$] += dur[i];
+          else begin
+            runs_len.push_back(dur[i]);
+            runs_open.push_back(l.gates[i][c]);
+          end
+        end
+      end
+      lead_closed  = runs_open[0] ? 0 : runs_len[0];
+      trail_closed = runs_open[$] ? 0 : runs_len[$];
+      if (runs_len.size() == 1) begin
+        closed_max = runs_open[0] ? 0 : 64'hFFFF_FFFF;
+        open_min   = runs_open[0] ? 64'hFFFF_FFFF : 0;
+      end else begin
+        if (runs_open[0] == runs_open[$]) begin
+          runs_len[0] += runs_len[$];
+          void'(runs_len.pop_back());
+          void'(runs_open.pop_back());
+        end
+        closed_max = 0;
+        open_min   = 64'hFFFF_FFFF;
+        foreach (runs_len[k]) begin
+          if (runs_open[k] && runs_len[k] < open_min) open_min = runs_len[k];
+          if (!runs_open[k] && runs_len[k] > closed_max) closed_max = runs_len[k];
+        end
+      end
+      @(negedge clk);
+      sum_req  = 1'b1;
+      sum_port = PORT_W'(p);
+      sum_bank = bank;
+      @(negedge clk);
+      sum_req = 1'b0;
+      `CHECK(sum[c].valid, ("port %0d bank %0d summary not valid", p, bank))
+      `CHECK(sum[c].cycle_time == l.cycle, ("summary cycle %0d", sum[c].cycle_time))
+      `CHECK(
+          sum[c].closed_max == closed_max && sum[c].open_min == open_min
+             && sum[c].lead_closed == lead_closed && sum[c].trail_closed == trail_closed,
+          ("port %0d bank %0d class %0d summary %0d %0d %0d %0d expected %0d %0d %0d %0d", p, bank,
+              c, sum[c].closed_max, sum[c].open_min, sum[c].lead_closed, sum[c].trail_closed,
+              closed_max, open_min, lead_closed, trail_closed))
+      rd_check(padr(p, (bank == BANK_OPER ? 'h100 : 'h200) + 'h10 * c), 32'(closed_max));
+      rd_check(padr(p, (bank == BANK_OPER ? 'h104 : 'h204) + 'h10 * c), 32'(open_min));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Tests
+  // --------------------------------------------------------------------------
+  task automatic test_registers();
+    logic [31:0] data;
+    $display("[%0d] registers", cycles);
+    rd_check(padr(0, 'h000), 32'hFF00);
+    rd_check(padr(3, 'h018), 32'hFF00);
+    rd_check(padr(5, 'h040), 32'hFF);
+    rd_check(padr(7, 'h07C), 32'd1518);
+    rd_check('h8000, 32'd1000);
+    rd_check('h800C, 32'd0);
+    rd(padr(2, 'h050), data, 1'b1);
+    rd('h8010, data, 1'b1);
+    rd('h9000, data, 1'b1);
+    wr(padr(2, 'h018), 32'h1, 1'b1);
+    wr('h8004, 32'h1, 1'b1);
+    wr(padr(2, 'hC00), 32'h1, 1'b1);
+    wr(padr(4, 'h068), 32'd800);
+    rd_check(padr(4, 'h068), 32'd800);
+    `CHECK(qmax_sdu[4][2] == 800, ("QMAX_SDU not exported"))
+    wr(padr(4, 'h068), 32'd1518);
+    // a change needs a cycle time and a length of 1 to 128
+    wr(padr(6, 'h00C), 32'd0);
+    wr(padr(6, 'h014), 32'd3);
+    wr(padr(6, 'h000), 32'hFF03, 1'b1);
+    wr(padr(6, 'h00C), 32'd1000);
+    wr(padr(6, 'h014), 32'd0);
+    wr(padr(6, 'h000), 32'hFF03, 1'b1);
+    wr(padr(6, 'h014), 32'd129);
+    wr(padr(6, 'h000), 32'hFF03, 1'b1);
+    // time readback latches the high word
+    rd(('h8004), data);
+    rd(('h8008), data);
+    `CHECK(data == 0, ("TIME_HI %h", data))
+    // shaper writes refused on a port with reservations
+    port_reserved[3] = 1'b1;
+    wr(padr(3, 'h080), 32'h105, 1'b1);
+    port_reserved[3] = 1'b0;
+    wr(padr(3, 'h080), 32'h105);
+    `CHECK(shaped_map[3] == 8'h20, ("shaped map %h", shaped_map[3]))
+    wr(padr(3, 'h080), 32'h0);
+    // entry readback
+    wr(padr(6, 'h808), 32'h2A5);
+    wr(padr(6, 'h80C), 32'd4321);
+    rd_check(padr(6, 'h808), 32'h2A5);
+    rd_check(padr(6, 'h80C), 32'd4321);
+    wr(padr(6, 'h80C), 32'd99);
+    rd_check(padr(6, 'h808), 32'h2A5);
+  endtask
+
+  task automatic test_priority();
+    $display("[%0d] strict priority and back-to-back", cycles);
+    prio_check_en[0] = 1'b1;
+    prio_check_en[2] = 1'b1;
+    for (int i = 0; i < 20; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        push_frame(0, c, 64 + 97 * ((i + c) % 15));
+        push_frame(2, c, 60 + 13 * i);
+      end
+    end
+    gaps[0] = 0;
+    gaps[2] = 0;
+    wait_ns(3000);
+    gap_check_en[0] = 1'b1;
+    gap_check_en[2] = 1'b1;
+    while (queue_m[0*8+0].size() > 1 || queue_m[2*8+0].size() > 1) @(posedge clk);
+    gap_check_en[0] = 1'b0;
+    gap_check_en[2] = 1'b0;
+    while (queue_m[0*8+0].size() > 0 || queue_m[2*8+0].size() > 0) @(posedge clk);
+    wait_ns(20_000);
+    `CHECK(gaps[0] == 0 && gaps[2] == 0,
+           ("wire idle between queued frames: %0d %0d", gaps[0], gaps[2]))
+    `CHECK(chan_idle[0] && chan_idle[2], ("channels not idle after traffic"))
+    prio_check_en[0] = 1'b0;
+    prio_check_en[2] = 1'b0;
+  endtask
+
+  task automatic test_preempt();
+    $display("[%0d] express and preemptable channels", cycles);
+    wr(padr(5, 'h040), 32'hC0);
+    prio_check_en[5] = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) push_frame(5, c, 200);
+    end
+    while (queue_m[5*8+0].size() > 0 || queue_m[5*8+7].size() > 0) @(posedge clk);
+    `CHECK(deq_count[5][7] == 10 && deq_count[5][0] == 10, ("preempt counts"))
+    wait_ns(30_000);
+    prio_check_en[5] = 1'b0;
+    wr(padr(5, 'h040), 32'hFF);
+  endtask
+
+  task automatic test_gates();
+    logic   [7:0] g1[] = '{8'h81, 8'h42, 8'h24, 8'hFF};
+    longint       i1[] = '{3000, 2500, 1500, 3000};
+    logic   [1:0] o1[] = '{2'd1, 2'd0, 2'd2, 2'd0};
+    logic   [7:0] g2[] = '{8'h0F, 8'hF0, 8'h3C};
+    longint       i2[] = '{4000, 4000, 2000};
+    logic   [7:0] g3[] = '{8'h11, 8'hEE};
+    longint       i3[] = '{6000, 6000};
+    $display("[%0d] gate lists and changes on port 1", cycles);
+    gate_check_en[1]  = 1'b1;
+    guard_check_en[1] = 1'b1;
+
+    // base in the future
+    write_list(1, now() + 20_000, 10_000, 0, 4, g1, i1, o1);
+    commit_list(1, 1'b1);
+    check_summary(1, BANK_ADMIN, admin_m[1]);
+    for (int i = 0; i < 30; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) push_frame(1, c, 60 + 211 * ((i * 3 + c) % 7));
+    end
+    wait_swap(1);
+    check_summary(1, BANK_OPER, admin_m[1]);
+    wait_ns(25_000);
+    `CHECK(mm_hold[1] == 1'b0 || mm_hold[1] == 1'b1, ("hold unknown"))
+
+    // base in the past, extension of the oper list 0
+    write_list(1, 1234, 10_000, 4000, 3, g2, i2);
+    commit_list(1, 1'b0);
+    for (int i = 0; i < 30; i++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) push_frame(1, c, 1500 - 97 * ((i + c) % 9));
+    end
+    wait_swap(1);
+    wait_ns(30_000);
+
+    // base in the past, the oper extension of 4000 ns applies when in reach
+    write_list(1, 777, 12_000, 0, 2, g3, i3);
+    commit_list(1, 1'b0);
+    wait_swap(1);
+    wait_ns(40_000);
+
+    // refused change leaves nothing pending
+    write_list(1, now() + 5000, 12_000, 0, 2, g3, i3);
+    commit_list(1, 1'b1, 1'b1);
+    wait_ns(10_000);
+    while (queue_m[1*8+0].size() > 0 || queue_m[1*8+4].size() > 0) @(posedge clk);
+  endtask
+
+  task automatic test_guard_swap();
+    logic   [7:0] g1[] = '{8'h08, 8'h01};
+    longint       i1[] = '{9000, 3000};
+    logic   [7:0] g2[] = '{8'h01, 8'h08};
+    longint       i2[] = '{2000, 8000};
+    $display("[%0d] change during a guard band on port 0", cycles);
+    gate_check_en[0]  = 1'b1;
+    guard_check_en[0] = 1'b1;
+    write_list(0, 0, 12_000, 0, 2, g1, i1);
+    commit_list(0, 1'b0);
+    wait_swap(0);
+    for (int i = 0; i < 60; i++) push_frame(0, 3, 1518);
+    for (int i = 0; i < 60; i++) push_frame(0, 0, 1200);
+    wait_ns(30_000);
+    // the change lands inside the open window of class 3, which the new list
+    // closes first
+    write_list(0, now() + 6000 - modulo(now(), 12_000) + 24_000, 12_000, 0, 2, g2, i2);
+    commit_list(0, 1'b1);
+    wait_swap(0);
+    wait_ns(40_000);
+  endtask
+
+  task automatic test_steps();
+    logic   [ 7:0] g1    [] = '{8'h03, 8'h0C, 8'h30, 8'hC0};
+    longint        i1    [] = '{1000, 2000, 3000, 4000};
+    logic   [31:0] count;
+    $display("[%0d] time steps on port 6", cycles);
+    gate_check_en[6] = 1'b1;
+    write_list(6, 500, 10_000, 0, 4, g1, i1);
+    commit_list(6, 1'b0);
+    wait_swap(6);
+    wait_ns(15_000);
+    do_step(now() + 3_456_789);
+    wait_ns(20_000);
+    do_step(now() - 1_234_567);
+    wait_ns(20_000);
+    // a small forward jump below the threshold is no step
+    do_step(now() + 700);
+    wait_ns(20_000);
+    // a pending change keeps its time across a step
+    write_list(6, now() + 30_000, 10_000, 0, 4, g1, i1);
+    commit_list(6, 1'b1);
+    wait_ns(5_000);
+    do_step(now() - 4_000);
+    wait_swap(6);
+    wait_ns(20_000);
+    rd('h800C, count);
+    `CHECK(count == 3 && step_pulses == 3, ("steps counted %0d, pulses %0d", count, step_pulses))
+  endtask
+
+  task automatic test_cbs();
+    int     f0;
+    longint b0;
+    longint t0;
+    longint rate;
+    $display("[%0d] credit-based shaper on port 0", cycles);
+    gate_en[0] = 1'b0;
+    gate_check_en[0] = 1'b0;
+    guard_check_en[0] = 1'b0;
+    wr(padr(0, 'h000), 32'hFF00);
+    // class 5 at 1 Gb/s on a 10 Gb/s port
+    wr(padr(0, 'h084), 32'd8533);
+    wr(padr(0, 'h088), 32'd76800);
+    // hiCredit covers one best-effort frame, loCredit one maximum frame
+    wr(padr(0, 'h08C), 32'd4_000_000);
+    wr(padr(0, 'h090), -32'sd50_000_000);
+    wr(padr(0, 'h080), 32'h105);
+    for (int i = 0; i < 80; i++) push_frame(0, 5, 500);
+    for (int i = 0; i < 400; i++) push_frame(0, 1, 1000);
+    wait_ns(10_000);
+    b0 = deq_bytes[0][5];
+    t0 = now();
+    wait_ns(150_000);
+    rate = (deq_bytes[0][5] - b0) * 8 * 1000 / (now() - t0);
+    $display("class 5 rate %0d Mb/s", rate);
+    `CHECK(rate > 880 && rate < 1120, ("shaped rate %0d Mb/s, expected 1000", rate))
+    wr(padr(0, 'h080), 32'h0);
+    foreach (queue_m[q]) if (q / NUM_CLASSES == 0) queue_m[q].delete();
+    wait_ns(20_000);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  initial begin
+    time_fs         = 64'd5_000_000_000;
+    time_ns         = 5000;
+    step_req        = 1'b0;
+    rst_n           = 1'b0;
+    cfg_req         = '0;
+    sum_req         = 1'b0;
+    sum_port        = '0;
+    sum_bank        = BANK_OPER;
+    port_reserved   = '0;
+    untag_en        = '0;
+    untag_vid       = '0;
+    untag_en[1]     = 1'b1;
+    untag_vid[1]    = 12'd1;
+    errors          = 0;
+    cycles          = 0;
+    next_id         = 1;
+    refuse_next     = 1'b0;
+    last_step_cycle = -100000;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      num_segs[p]   = 1;
+      idle_gates[p] = 8'hFF;
+      gate_en[p]    = 1'b0;
+    end
+    foreach (order_last[q]) order_last[q] = 0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    `CHECK(gate_state == '1 && mm_hold == '0, ("outputs after reset"))
+
+    test_registers();
+    test_priority();
+    test_preempt();
+    test_gates();
+    test_guard_swap();
+    test_steps();
+    test_cbs();
+
+    `CHECK(swap_reqs >= 8, ("only %0d swap requests", swap_reqs))
+    `CHECK(irq_pulses == swap_reqs, ("%0d swap interrupts for %0d requests", irq_pulses, swap_reqs))
+    `CHECK(guard_checks > 100, ("only %0d guard checks", guard_checks))
+    $display("cycles %0d, gate checks %0d, guard checks %0d, errors %0d", cycles, gate_checks,
+             guard_checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,207 @@
+// ============================================================================
+// rbt_sched_guard.sv : length-aware guard band for one port
+// ============================================================================
+module rbt_sched_guard
+  import rbt_pkg::*;
+#(
+    parameter int unsigned IDX_W  = LIST_IDX_W,
+    parameter int unsigned SAT_W  = 16,
+    parameter int unsigned OCC_W  = 24,
+    parameter int unsigned MARGIN = 1500
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time_ns,
+    input logic              i_gate_enable,
+
+    // list state
+    input logic                              i_running,
+    input logic [      IDX_W-1:0]            i_entry_idx,
+    input logic                              i_entry_end_valid,
+    input logic [     TIME_W-1:0]            i_entry_end,
+    input logic                              i_cycle_end_valid,
+    input logic [     TIME_W-1:0]            i_cycle_end,
+    input logic                              i_cycle_end_swap,
+    input logic                              i_swap,
+    input logic [NUM_CLASSES-1:0][SAT_W-1:0] i_oper_lead_open,
+    input logic [NUM_CLASSES-1:0][SAT_W-1:0] i_admin_lead_open,
+
+    // open time after each admin entry, from the analyzer
+    input logic                              i_after_we,
+    input logic [      IDX_W-1:0]            i_after_idx,
+    input logic [NUM_CLASSES-1:0][SAT_W-1:0] i_after_data,
+
+    // frames
+    input  logic [NUM_CLASSES-1:0]            i_express,
+    input  logic [      OCC_W-1:0]            i_start_units,
+    input  logic [      OCC_W-1:0]            i_occ_express,
+    input  logic [      OCC_W-1:0]            i_occ_preempt,
+    input  logic [NUM_CLASSES-1:0][OCC_W-1:0] i_wire_units,
+    output logic [NUM_CLASSES-1:0]            o_guard_ok
+);
+
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned DIST_W = SAT_W + 1;
+  localparam int unsigned REM_W = SAT_W + 2;
+  localparam int unsigned ROW_W = NUM_CLASSES * SAT_W;
+  localparam int unsigned UNITS_W = REM_W + 6;
+  localparam logic [DIST_W-1:0] DIST_MAX = '1;
+
+  // --------------------------------------------------------------------------
+  // Open time after each entry, one bank per list
+  // --------------------------------------------------------------------------
+  logic             oper_sel_r;
+  logic [ROW_W-1:0] row_rdata  [2];
+  logic [ROW_W-1:0] after_row;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    rbt_ram_1r1w #(
+        .DEPTH(LIST_LEN),
+        .WIDTH(ROW_W)
+    ) u_after (
+        .i_clk    (i_clk),
+        .i_wr_en  (i_after_we && (oper_sel_r != 1'(b))),
+        .i_wr_addr(i_after_idx),
+        .i_wr_data(i_after_data),
+        .i_rd_en  (oper_sel_r == 1'(b)),
+        .i_rd_addr(i_entry_idx),
+        .o_rd_data(row_rdata[b])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      oper_sel_r <= 1'b0;
+    end else if (i_swap) begin
+      oper_sel_r <= !oper_sel_r;
+    end
+  end
+
+  assign after_row = row_rdata[oper_sel_r];
+
+  // --------------------------------------------------------------------------
+  // Stage 1: low halves of the distances to the coming edges
+  // --------------------------------------------------------------------------
+  logic [  HALF_W:0] ent_lo_r;
+  logic [  HALF_W:0] cyc_lo_r;
+  logic [HALF_W-1:0] ent_hi_r;
+  logic [HALF_W-1:0] cyc_hi_r;
+  logic [HALF_W-1:0] now_hi_r;
+  logic              ent_vld_1_r;
+  logic              cyc_vld_1_r;
+  logic              swap_1_r;
+  logic              idle_1_r;
+
+  always_ff @(posedge i_clk) begin
+    ent_lo_r    <= {1'b0, i_entry_end[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+    cyc_lo_r    <= {1'b0, i_cycle_end[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+    ent_hi_r    <= i_entry_end[TIME_W-1:HALF_W];
+    cyc_hi_r    <= i_cycle_end[TIME_W-1:HALF_W];
+    now_hi_r    <= i_time_ns[TIME_W-1:HALF_W];
+    ent_vld_1_r <= i_entry_end_valid;
+    cyc_vld_1_r <= i_cycle_end_valid;
+    swap_1_r    <= i_cycle_end_swap;
+    idle_1_r    <= !i_running && !i_cycle_end_valid;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: saturated distances in ns
+  // --------------------------------------------------------------------------
+  function automatic logic [DIST_W-1:0] saturate(input logic [HALF_W-1:0] lo,
+                                                 input logic [HALF_W:0] hi);
+    if (hi[HALF_W]) begin
+      return '0;
+    end else if (hi[HALF_W-1:0] != '0 || lo[HALF_W-1:DIST_W] != '0) begin
+      return DIST_MAX;
+    end
+    return lo[DIST_W-1:0];
+  endfunction
+
+  logic [  HALF_W:0] ent_hi_diff;
+  logic [  HALF_W:0] cyc_hi_diff;
+  logic [DIST_W-1:0] ent_dist_r;
+  logic [DIST_W-1:0] cyc_dist_r;
+  logic              ent_vld_2_r;
+  logic              cyc_vld_2_r;
+  logic              swap_2_r;
+  logic              idle_2_r;
+
+  assign ent_hi_diff = {1'b0, ent_hi_r} - {1'b0, now_hi_r} - (HALF_W + 1)'(ent_lo_r[HALF_W]);
+  assign cyc_hi_diff = {1'b0, cyc_hi_r} - {1'b0, now_hi_r} - (HALF_W + 1)'(cyc_lo_r[HALF_W]);
+
+  always_ff @(posedge i_clk) begin
+    ent_dist_r  <= saturate(ent_lo_r[HALF_W-1:0], ent_hi_diff);
+    cyc_dist_r  <= saturate(cyc_lo_r[HALF_W-1:0], cyc_hi_diff);
+    ent_vld_2_r <= ent_vld_1_r;
+    cyc_vld_2_r <= cyc_vld_1_r;
+    swap_2_r    <= swap_1_r;
+    idle_2_r    <= idle_1_r;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: open time left per class
+  // --------------------------------------------------------------------------
+  // The time left runs to the next entry edge and on through the open time
+  // after it. A pending change caps it at the cycle end plus the open time at
+  // the start of the new list.
+  logic [NUM_CLASSES-1:0][REM_W-1:0] left_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [REM_W-1:0] via_entry;
+      logic [REM_W-1:0] via_cycle;
+      logic [SAT_W-1:0] lead;
+      lead      = swap_2_r ? i_admin_lead_open[c] : i_oper_lead_open[c];
+      via_entry = REM_W'(ent_dist_r) + REM_W'(after_row[c*SAT_W+:SAT_W]);
+      via_cycle = REM_W'(cyc_dist_r) + REM_W'(lead);
+      if (idle_2_r) begin
+        left_r[c] <= '1;
+      end else if (ent_vld_2_r && (!cyc_vld_2_r || ent_dist_r < cyc_dist_r)) begin
+        left_r[c] <= (cyc_vld_2_r && swap_2_r && via_cycle < via_entry) ? via_cycle : via_entry;
+      end else if (cyc_vld_2_r) begin
+        left_r[c] <= via_cycle;
+      end else begin
+        left_r[c] <= '0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 4: scale to wire units and compare
+  // --------------------------------------------------------------------------
+  logic [NUM_CLASSES-1:0][UNITS_W-1:0] left_units_r;
+  logic [NUM_CLASSES-1:0][UNITS_W-1:0] need_r;
+  logic [      OCC_W-1:0]              occ_pre;
+  logic [      OCC_W-1:0]              base_express;
+  logic [      OCC_W-1:0]              base_preempt;
+
+  always_comb begin
+    occ_pre      = (i_occ_preempt > i_occ_express) ? i_occ_preempt : i_occ_express;
+    base_express = (i_occ_express > i_start_units) ? i_occ_express : i_start_units;
+    base_preempt = (occ_pre > i_start_units) ? occ_pre : i_start_units;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      left_units_r[c] <= (UNITS_W'(left_r[c]) << 6) - (UNITS_W'(left_r[c]) << 2);
+      need_r[c]       <= UNITS_W'(i_express[c] ? base_express : base_preempt)
+                         + UNITS_W'(i_wire_units[c]) + UNITS_W'(MARGIN);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_guard_ok <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        o_guard_ok[c] <= !i_gate_enable || (left_units_r[c] >= need_r[c]);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_swap_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |=> !i_swap);
+`endif
+
+endmodule

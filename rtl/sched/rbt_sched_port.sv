@@ -1,0 +1,449 @@
+// ============================================================================
+// rbt_sched_port.sv : gate list, guard band and selection of one port
+// ============================================================================
+module rbt_sched_port
+  import rbt_pkg::*;
+#(
+    parameter bit          PREEMPT_EN   = 1'b1,
+    parameter bit          FAST         = 1'b1,
+    parameter int unsigned START_LAT_NS = 64
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic [TIME_W-1:0] i_time_raw,
+    input logic              i_time_step,
+
+    // configuration
+    input logic                                i_gate_enable,
+    input logic [NUM_CLASSES-1:0]              i_admin_gates,
+    input logic [     TIME_W-1:0]              i_admin_base,
+    input logic [ INTERVAL_W-1:0]              i_admin_cycle,
+    input logic [ INTERVAL_W-1:0]              i_admin_ext,
+    input logic [   LIST_IDX_W:0]              i_admin_len,
+    input logic [NUM_CLASSES-1:0]              i_express_map,
+    input logic [NUM_CLASSES-1:0][  LEN_W-1:0] i_qmax_sdu,
+    input logic [            1:0]              i_cbs_enable,
+    input logic [            1:0][CLASS_W-1:0] i_cbs_class,
+    input logic [            1:0][       31:0] i_cbs_idle,
+    input logic [            1:0][       31:0] i_cbs_send,
+    input logic [            1:0][       31:0] i_cbs_hi,
+    input logic [            1:0][       31:0] i_cbs_lo,
+    input logic                                i_untag_en,
+    input logic [      VID_W-1:0]              i_untag_vid,
+
+    // queues and channels, index 0 express and 1 preemptable
+    input  head_t [NUM_CLASSES-1:0]              i_head,
+    input  logic  [            1:0]              i_rd_busy,
+    input  logic  [            1:0]              i_tx_done,
+    output logic  [            1:0]              o_deq_valid,
+    output logic  [            1:0][CLASS_W-1:0] o_deq_class,
+    output logic  [            1:0]              o_chan_idle,
+    output logic  [NUM_CLASSES-1:0]              o_gate_state,
+    output logic                                 o_mm_hold,
+
+    // list control
+    input  logic                   i_analyze,
+    output logic                   o_analyze_done,
+    input  logic                   i_commit,
+    input  logic                   i_mem_req,
+    input  logic                   i_mem_write,
+    input  bank_e                  i_mem_bank,
+    input  logic  [LIST_IDX_W-1:0] i_mem_idx,
+    input  logic  [           9:0] i_mem_wpayload,
+    input  logic  [INTERVAL_W-1:0] i_mem_winterval,
+    output logic                   o_mem_ready,
+    output logic  [           9:0] o_mem_rpayload,
+    output logic  [INTERVAL_W-1:0] o_mem_rinterval,
+
+    // list state
+    output logic                  o_init_done,
+    output logic                  o_running,
+    output logic                  o_restarting,
+    output logic                  o_change_valid,
+    output logic [    TIME_W-1:0] o_change_time,
+    output logic                  o_swap,
+    output logic                  o_copying,
+    output logic [    TIME_W-1:0] o_oper_base,
+    output logic [INTERVAL_W-1:0] o_oper_cycle,
+    output logic [INTERVAL_W-1:0] o_oper_ext,
+    output logic [  LIST_IDX_W:0] o_oper_len,
+    output logic [LIST_IDX_W-1:0] o_entry_idx,
+
+    // summaries, bank 0 oper and 1 admin
+    output logic [1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] o_closed_max,
+    output logic [1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] o_open_min,
+    output logic [1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] o_lead_closed,
+    output logic [1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] o_trail_closed
+);
+
+  localparam int unsigned OCC_W = 24;
+  localparam int unsigned SAT_W = 16;
+  localparam int unsigned PAYLOAD_W = 10;
+  localparam int unsigned AGE_W = 3;
+  localparam int unsigned BYTES_W = LEN_W + 1;
+  localparam logic [AGE_W-1:0] AGE_MIN = AGE_W'(7);
+  localparam logic [OCC_W-1:0] START_UNITS = OCC_W'(START_LAT_NS * 60);
+
+  typedef enum logic [1:0] {
+    OP_SET     = 2'd0,
+    OP_HOLD    = 2'd1,
+    OP_RELEASE = 2'd2
+  } gate_op_e;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  logic [  PAYLOAD_W-1:0]                  payload;
+  logic                                    entry_start;
+  logic                                    running;
+  logic                                    restarting;
+  logic                                    pending;
+  // The change state is kept by the register block.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    computing;
+  logic [  PAYLOAD_W-1:0]                  scan_payload;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    swap;
+  logic                                    entry_end_valid;
+  logic [     TIME_W-1:0]                  entry_end;
+  logic                                    cycle_end_valid;
+  logic [     TIME_W-1:0]                  cycle_end;
+  logic                                    cycle_end_swap;
+  logic                                    scan_rd;
+  logic [ LIST_IDX_W-1:0]                  scan_idx;
+  logic [ INTERVAL_W-1:0]                  scan_interval;
+  logic [ LIST_IDX_W-1:0]                  entry_idx;
+  logic                                    after_we;
+  logic [ LIST_IDX_W-1:0]                  after_idx;
+  logic [NUM_CLASSES-1:0][      SAT_W-1:0] after_data;
+  logic [NUM_CLASSES-1:0][      SAT_W-1:0] oper_lead_open;
+  logic [NUM_CLASSES-1:0][      SAT_W-1:0] admin_lead_open;
+  logic                                    analyzer_busy;
+
+  logic [NUM_CLASSES-1:0]                  gates;
+  logic [NUM_CLASSES-1:0]                  express;
+  logic                                    hold_r;
+  logic [NUM_CLASSES-1:0][    BYTES_W-1:0] frame_bytes_r;
+  logic [NUM_CLASSES-1:0][    BYTES_W-1:0] wire_bytes_r;
+  logic [NUM_CLASSES-1:0][      OCC_W-1:0] wire_units_r;
+  logic [NUM_CLASSES-1:0][      AGE_W-1:0] age_r;
+  logic [NUM_CLASSES-1:0]                  guard_ok;
+  logic [NUM_CLASSES-1:0]                  credit_ok;
+  logic [NUM_CLASSES-1:0]                  just_deq;
+  logic [NUM_CLASSES-1:0]                  ready;
+  logic [            1:0][NUM_CLASSES-1:0] eligible;
+  logic [NUM_CLASSES-1:0]                  checking;
+  logic [            1:0][NUM_CLASSES-1:0] blocking;
+  logic [            1:0]                  deq_valid;
+  logic [            1:0][    CLASS_W-1:0] deq_class;
+  logic [            1:0][      OCC_W-1:0] deq_units;
+  logic [            1:0][      OCC_W-1:0] deq_wait;
+  logic [            1:0][      OCC_W-1:0] occupancy;
+  logic [            1:0]                  chan_idle;
+  logic [            1:0]                  shaper_ok;
+
+  // --------------------------------------------------------------------------
+  // Gate control list
+  // --------------------------------------------------------------------------
+  rbt_gcl_engine #(
+      .LEN      (LIST_LEN),
+      .PAYLOAD_W(PAYLOAD_W)
+  ) u_engine (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time_ns        (i_time_raw),
+      .i_time_step      (i_time_step),
+      .i_admin_base     (i_admin_base),
+      .i_admin_cycle    (i_admin_cycle),
+      .i_admin_ext      (i_admin_ext),
+      .i_admin_len      (i_admin_len),
+      .i_idle_payload   ({OP_SET, i_admin_gates}),
+      .i_commit         (i_commit),
+      .i_mem_req        (i_mem_req),
+      .i_mem_write      (i_mem_write),
+      .i_mem_bank       (i_mem_bank),
+      .i_mem_idx        (i_mem_idx),
+      .i_mem_wpayload   (i_mem_wpayload),
+      .i_mem_winterval  (i_mem_winterval),
+      .o_mem_ready      (o_mem_ready),
+      .o_mem_rpayload   (o_mem_rpayload),
+      .o_mem_rinterval  (o_mem_rinterval),
+      .i_scan_rd        (scan_rd),
+      .i_scan_idx       (scan_idx),
+      .o_scan_payload   (scan_payload),
+      .o_scan_interval  (scan_interval),
+      .o_init_done      (o_init_done),
+      .o_payload        (payload),
+      .o_entry_idx      (entry_idx),
+      .o_entry_start    (entry_start),
+      .o_running        (running),
+      .o_restarting     (restarting),
+      .o_computing      (computing),
+      .o_pending        (pending),
+      .o_change_time    (o_change_time),
+      .o_swap           (swap),
+      .o_copying        (o_copying),
+      .o_oper_base      (o_oper_base),
+      .o_oper_cycle     (o_oper_cycle),
+      .o_oper_ext       (o_oper_ext),
+      .o_oper_len       (o_oper_len),
+      .o_entry_end_valid(entry_end_valid),
+      .o_entry_end      (entry_end),
+      .o_cycle_end_valid(cycle_end_valid),
+      .o_cycle_end      (cycle_end),
+      .o_cycle_end_swap (cycle_end_swap)
+  );
+
+  // --------------------------------------------------------------------------
+  // List analyzer
+  // --------------------------------------------------------------------------
+  rbt_sched_analyzer #(
+      .SAT_W(SAT_W)
+  ) u_analyzer (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_start             (i_analyze),
+      .i_len               (i_admin_len),
+      .i_cycle             (i_admin_cycle),
+      .i_swap              (swap),
+      .o_busy              (analyzer_busy),
+      .o_done              (o_analyze_done),
+      .o_scan_rd           (scan_rd),
+      .o_scan_idx          (scan_idx),
+      .i_scan_gates        (scan_payload[NUM_CLASSES-1:0]),
+      .i_scan_interval     (scan_interval),
+      .o_after_we          (after_we),
+      .o_after_idx         (after_idx),
+      .o_after_data        (after_data),
+      .o_admin_closed_max  (o_closed_max[BANK_ADMIN]),
+      .o_admin_open_min    (o_open_min[BANK_ADMIN]),
+      .o_admin_lead_closed (o_lead_closed[BANK_ADMIN]),
+      .o_admin_trail_closed(o_trail_closed[BANK_ADMIN]),
+      .o_admin_lead_open   (admin_lead_open),
+      .o_oper_closed_max   (o_closed_max[BANK_OPER]),
+      .o_oper_open_min     (o_open_min[BANK_OPER]),
+      .o_oper_lead_closed  (o_lead_closed[BANK_OPER]),
+      .o_oper_trail_closed (o_trail_closed[BANK_OPER]),
+      .o_oper_lead_open    (oper_lead_open)
+  );
+
+  // --------------------------------------------------------------------------
+  // Gate states and hold
+  // --------------------------------------------------------------------------
+  // A restarting list keeps every gate of the port closed.
+  always_comb begin
+    if (!i_gate_enable) begin
+      gates = '1;
+    end else if (restarting) begin
+      gates = '0;
+    end else begin
+      gates = payload[NUM_CLASSES-1:0];
+    end
+    express = PREEMPT_EN ? i_express_map : '1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+    end else if (entry_start) begin
+      if (payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
+        hold_r <= 1'b1;
+      end else if (payload[PAYLOAD_W-1:NUM_CLASSES] == OP_RELEASE) begin
+        hold_r <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Wire time of each head, in units of 1/60 ns
+  // --------------------------------------------------------------------------
+  // A cut-through head has no length yet and is charged at its class limit.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic [  LEN_W-1:0] length;
+      logic               vlan_tag;
+      logic [BYTES_W-1:0] tags;
+      length = i_head[c].cut ? i_qmax_sdu[c] : i_head[c].length;
+      vlan_tag = !(i_untag_en && i_head[c].vid == i_untag_vid);
+      tags   = (vlan_tag ? BYTES_W'(CTAG_BYTES) : '0) + (i_head[c].seq_valid ? BYTES_W'(RTAG_BYTES) : '0);
+      frame_bytes_r[c] <= BYTES_W'(length) + tags;
+      wire_bytes_r[c]  <= ((frame_bytes_r[c] > BYTES_W'(MIN_TX_LEN)) ? frame_bytes_r[c] : BYTES_W'(MIN_TX_LEN))
+                          + BYTES_W'(WIRE_OVERHEAD);
+      if (FAST) begin
+        wire_units_r[c] <= (OCC_W'(wire_bytes_r[c]) << 5) + (OCC_W'(wire_bytes_r[c]) << 4);
+      end else begin
+        wire_units_r[c] <= (OCC_W'(wire_bytes_r[c]) << 9) - (OCC_W'(wire_bytes_r[c]) << 5);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head age
+  // --------------------------------------------------------------------------
+  // The guard band result trails the head by a few stages, so a head takes
+  // part only once it has been valid for AGE_MIN cycles.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      just_deq[c] = (deq_valid[0] && deq_class[0] == CLASS_W'(c))
+                  || (deq_valid[1] && deq_class[1] == CLASS_W'(c));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (!i_head[c].valid || just_deq[c]) begin
+          age_r[c] <= '0;
+        end else if (age_r[c] != AGE_MIN) begin
+          age_r[c] <= age_r[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Guard band
+  // --------------------------------------------------------------------------
+  rbt_sched_guard #(
+      .SAT_W(SAT_W),
+      .OCC_W(OCC_W)
+  ) u_guard (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_time_ns        (i_time_raw),
+      .i_gate_enable    (i_gate_enable),
+      .i_running        (running),
+      .i_entry_idx      (entry_idx),
+      .i_entry_end_valid(entry_end_valid),
+      .i_entry_end      (entry_end),
+      .i_cycle_end_valid(cycle_end_valid),
+      .i_cycle_end      (cycle_end),
+      .i_cycle_end_swap (cycle_end_swap),
+      .i_swap           (swap),
+      .i_oper_lead_open (oper_lead_open),
+      .i_admin_lead_open(admin_lead_open),
+      .i_after_we       (after_we),
+      .i_after_idx      (after_idx),
+      .i_after_data     (after_data),
+      .i_express        (express),
+      .i_start_units    (START_UNITS),
+      .i_occ_express    (occupancy[0]),
+      .i_occ_preempt    (occupancy[1]),
+      .i_wire_units     (wire_units_r),
+      .o_guard_ok       (guard_ok)
+  );
+
+  // --------------------------------------------------------------------------
+  // Credit-based shapers
+  // --------------------------------------------------------------------------
+  for (genvar s = 0; s < 2; s++) begin : g_cbs
+    logic               shaped_deq;
+    logic [CLASS_W-1:0] cls;
+    logic               on_express;
+    assign cls = i_cbs_class[s];
+    assign on_express = express[cls];
+    assign shaped_deq = on_express ? (deq_valid[0] && deq_class[0] == cls)
+                                   : (deq_valid[1] && deq_class[1] == cls);
+
+    rbt_sched_cbs #(
+        .OCC_W(OCC_W)
+    ) u_cbs (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_enable    (i_cbs_enable[s]),
+        .i_idle_slope(i_cbs_idle[s]),
+        .i_send_slope(i_cbs_send[s]),
+        .i_hi_credit (i_cbs_hi[s]),
+        .i_lo_credit (i_cbs_lo[s]),
+        .i_gate_open (gates[cls]),
+        .i_waiting   (i_head[cls].valid),
+        .i_deq       (shaped_deq),
+        .i_deq_wait  (on_express ? deq_wait[0] : deq_wait[1]),
+        .i_deq_units (on_express ? deq_units[0] : deq_units[1]),
+        .o_credit_ok (shaper_ok[s])
+    );
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      credit_ok[c] = 1'b1;
+      for (int s = 0; s < 2; s++) begin
+        if (i_cbs_enable[s] && i_cbs_class[s] == CLASS_W'(c) && !shaper_ok[s]) begin
+          credit_ok[c] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Selection per channel
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      ready[c] = i_head[c].valid && (age_r[c] == AGE_MIN) && !just_deq[c]
+               && gates[c] && guard_ok[c] && credit_ok[c];
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      checking[c] = i_head[c].valid && (age_r[c] != AGE_MIN) && gates[c];
+    end
+    eligible[0] = ready & express;
+    eligible[1] = PREEMPT_EN ? (ready & ~express) : '0;
+    blocking[0] = checking & express;
+    blocking[1] = checking & ~express;
+  end
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_chan
+    rbt_sched_chan #(
+        .OCC_W(OCC_W)
+    ) u_chan (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_eligible   (eligible[ch]),
+        .i_blocking   (blocking[ch]),
+        .i_wire_units (wire_units_r),
+        .i_start_units(START_UNITS),
+        .i_rd_busy    (i_rd_busy[ch]),
+        .i_tx_done    (i_tx_done[ch]),
+        .o_deq_valid  (deq_valid[ch]),
+        .o_deq_class  (deq_class[ch]),
+        .o_deq_units  (deq_units[ch]),
+        .o_deq_wait   (deq_wait[ch]),
+        .o_occupancy  (occupancy[ch]),
+        .o_idle       (chan_idle[ch])
+    );
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_deq_valid    = deq_valid;
+  assign o_deq_class    = deq_class;
+  assign o_chan_idle    = chan_idle;
+  assign o_gate_state   = gates;
+  assign o_mm_hold      = PREEMPT_EN && i_gate_enable && hold_r;
+  assign o_running      = running;
+  assign o_restarting   = restarting;
+  assign o_change_valid = pending;
+  assign o_swap         = swap;
+  assign o_entry_idx    = entry_idx;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_deq_head_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      deq_valid[0] |-> i_head[deq_class[0]].valid);
+  a_deq_one_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      deq_valid[0] && deq_valid[1] |-> deq_class[0] != deq_class[1]);
+  a_deq_pre_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      deq_valid[1] |-> i_head[deq_class[1]].valid && !express[deq_class[1]]);
+  a_analyze_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) analyzer_busy |-> !swap);
+`endif
+
+endmodule
