@@ -74,8 +74,8 @@ module rbt_psfp_meter
     token_t yellow_limit;
     token_t yellow_offset;
     token_t coupled_offset;
-    token_t coupled_limit;
-    token_t coupled_yellow_limit;
+    token_t coupled_bias;
+    token_t coupled_yellow_bias;
     token_t coupled_yellow_offset;
     token_t excess_less_len;
     logic   yellow_when_full;
@@ -86,18 +86,21 @@ module rbt_psfp_meter
   // --------------------------------------------------------------------------
   logic [31:0] stamp_low_r;
   logic [31:0] stamp_high_r;
+  logic [31:0] stamp_high_less_r;
   logic        stamp_carry_r;
 
   // The high half steps together with the wrap of the low half, so the
   // carry is prepared one cycle early.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stamp_low_r   <= '0;
-      stamp_high_r  <= '0;
+      stamp_low_r <= '0;
+      stamp_high_r <= '0;
+      stamp_high_less_r <= '1;
       stamp_carry_r <= 1'b0;
     end else begin
-      stamp_low_r   <= stamp_low_r + 32'd1;
-      stamp_high_r  <= stamp_high_r + 32'(stamp_carry_r);
+      stamp_low_r  <= stamp_low_r + 32'd1;
+      stamp_high_r <= stamp_high_r + 32'(stamp_carry_r);
+      if (stamp_carry_r) stamp_high_less_r <= stamp_high_r;
       stamp_carry_r <= (stamp_low_r == 32'hFFFF_FFFE);
     end
   end
@@ -136,11 +139,15 @@ module rbt_psfp_meter
   stage_t                     s4_r;
   stage_t                     s5_r;
   stage_t                     s6_r;
+  stage_t                     s7_r;
   logic                       s2_valid_r;
   logic                       s3_valid_r;
   logic                       s4_valid_r;
   logic                       s5_valid_r;
   logic                       s6_valid_r;
+  logic                       s7_valid_r;
+  logic       [         31:0] s2_high_less_r;
+  logic       [ELAPSED_W-1:0] elapsed_r;
   logic                       s2_found_r;
   logic       [  STAMP_W-1:0] s2_prev_r;
   prep_t                      prep_r;
@@ -257,6 +264,8 @@ module rbt_psfp_meter
       found_stamp = s5_r.stamp;
     end else if (s6_valid_r && s6_r.meter == i_req_meter) begin
       found_stamp = s6_r.stamp;
+    end else if (s7_valid_r && s7_r.meter == i_req_meter) begin
+      found_stamp = s7_r.stamp;
     end else if (wr_r.valid && wr_r.en_stamp && wr_r.meter == i_req_meter) begin
       found_stamp = wr_r.stamp;
     end else begin
@@ -279,6 +288,7 @@ module rbt_psfp_meter
     s2_r.committed <= '0;
     s2_r.excess    <= '0;
     s2_r.red       <= 1'b0;
+    s2_high_less_r <= stamp_high_less_r;
     s2_found_r     <= found;
     s2_prev_r      <= found_stamp;
   end
@@ -288,7 +298,7 @@ module rbt_psfp_meter
   // --------------------------------------------------------------------------
   stage_t               s2_data;
   logic   [STAMP_W-1:0] prev_stamp;
-  logic   [       31:0] low_diff;
+  logic   [       32:0] low_diff;
   logic                 same_high;
   logic                 next_high;
 
@@ -303,29 +313,28 @@ module rbt_psfp_meter
     // A gap of 2^32 cycles or more saturates, which fills any bucket whose
     // rate brings it from empty to full within 8.9 s.
     prev_stamp = s2_found_r ? s2_prev_r : stamp_rd;
-    low_diff = s2_r.stamp[31:0] - prev_stamp[31:0];
+    low_diff = {1'b0, s2_r.stamp[31:0]} - {1'b0, prev_stamp[31:0]};
     same_high = (s2_r.stamp[63:32] == prev_stamp[63:32]);
-    next_high  = (s2_r.stamp[63:32] == prev_stamp[63:32] + 32'd1)
-               && (s2_r.stamp[31:0] < prev_stamp[31:0]);
-    elapsed = (same_high || next_high) ? low_diff : '1;
+    next_high = (s2_high_less_r == prev_stamp[63:32]) && low_diff[32];
+    elapsed = (same_high || next_high) ? low_diff[31:0] : '1;
   end
 
   rbt_psfp_mul u_mul_committed (
       .i_clk    (i_clk),
-      .i_elapsed(elapsed),
-      .i_rate   (s2_data.cfg.cir),
+      .i_elapsed(elapsed_r),
+      .i_rate   (s3_r.cfg.cir),
       .o_product(add_committed)
   );
 
   rbt_psfp_mul u_mul_excess (
       .i_clk    (i_clk),
-      .i_elapsed(elapsed),
-      .i_rate   (s2_data.cfg.eir),
+      .i_elapsed(elapsed_r),
+      .i_rate   (s3_r.cfg.eir),
       .o_product(add_excess)
   );
 
   // --------------------------------------------------------------------------
-  // Stages 3 to 5: carry the frame beside the multipliers
+  // Stages 3 to 6: carry the frame beside the multipliers
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,20 +342,24 @@ module rbt_psfp_meter
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
       s6_valid_r <= 1'b0;
+      s7_valid_r <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r;
       s6_valid_r <= s5_valid_r;
+      s7_valid_r <= s6_valid_r;
     end
+    elapsed_r <= elapsed;
     s3_r <= patch(s2_data, wr_r);
     s4_r <= patch(s3_r, wr_r);
     s5_r <= patch(s4_r, wr_r);
     s6_r <= patch(s5_r, wr_r);
+    s7_r <= patch(s6_r, wr_r);
   end
 
   // --------------------------------------------------------------------------
-  // Stage 5: thresholds for the bucket loop
+  // Stage 6: thresholds for the bucket loop
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     token_t cf;
@@ -354,9 +367,9 @@ module rbt_psfp_meter
     token_t lf;
     token_t ac;
     token_t ae;
-    cf = token_t'({s5_r.cfg.cbs, FRAC_W'(0)});
-    ef = token_t'({s5_r.cfg.ebs, FRAC_W'(0)});
-    lf = token_t'({s5_r.length, FRAC_W'(0)});
+    cf = token_t'({s6_r.cfg.cbs, FRAC_W'(0)});
+    ef = token_t'({s6_r.cfg.ebs, FRAC_W'(0)});
+    lf = token_t'({s6_r.length, FRAC_W'(0)});
     ac = token_t'(add_committed);
     ae = token_t'(add_excess);
     prep_r.committed_full        <= cf;
@@ -372,24 +385,25 @@ module rbt_psfp_meter
     prep_r.yellow_limit          <= lf - ae;
     prep_r.yellow_offset         <= ae - lf;
     prep_r.coupled_offset        <= ac + ae - cf;
-    prep_r.coupled_limit         <= ef + cf - ac - ae;
-    prep_r.coupled_yellow_limit  <= lf + cf - ac - ae;
+    prep_r.coupled_bias          <= ac + ae - ef - cf - token_t'(1);
+    prep_r.coupled_yellow_bias   <= ac + ae - lf - cf;
     prep_r.coupled_yellow_offset <= ac + ae - cf - lf;
     prep_r.excess_less_len       <= ef - lf;
     prep_r.yellow_when_full      <= (lf <= ef);
   end
 
   // --------------------------------------------------------------------------
-  // Stage 6: bucket loop
+  // Stage 7: bucket loop
   // --------------------------------------------------------------------------
-  // Every sum is taken against a threshold prepared in stage 5, so the loop
+  // Every sum is taken against a threshold prepared in stage 6, so the loop
   // from the write stage back to here holds one carry chain. The loop values
   // stay within the bucket width, so their top bits go unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                s6_data;
+  stage_t                s7_data;
   token_t                bucket_c;
   token_t                bucket_e;
-  token_t                bucket_ce;
+  token_t                coupled_sat;
+  token_t                coupled_fit;
   logic                  over;
   logic                  green_fits;
   token_t                committed_refill;
@@ -409,10 +423,13 @@ module rbt_psfp_meter
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    s6_data          = patch(s6_r, wr_r);
-    bucket_c         = token_t'(s6_data.committed);
-    bucket_e         = token_t'(s6_data.excess);
-    bucket_ce        = bucket_c + bucket_e;
+    s7_data          = patch(s7_r, wr_r);
+    bucket_c         = token_t'(s7_data.committed);
+    bucket_e         = token_t'(s7_data.excess);
+
+    // three-operand sums, each one carry chain
+    coupled_sat      = bucket_c + bucket_e + prep_r.coupled_bias;
+    coupled_fit      = bucket_c + bucket_e + prep_r.coupled_yellow_bias;
 
     // committed bucket
     over             = bucket_c > prep_r.over_limit;
@@ -421,13 +438,14 @@ module rbt_psfp_meter
     committed_green  = over ? prep_r.committed_less_len : bucket_c + prep_r.green_offset;
 
     // excess bucket, with the committed overflow when coupled
-    coupled          = s6_data.cfg.coupling && over;
+    coupled          = s7_data.cfg.coupling && over;
     sat_a            = bucket_e > prep_r.excess_limit;
-    sat_b            = bucket_ce > prep_r.coupled_limit;
+    sat_b            = !coupled_sat[TOKEN_W-1];
     if (coupled) begin
-      yellow_fits   = sat_b ? prep_r.yellow_when_full : (bucket_ce >= prep_r.coupled_yellow_limit);
-      excess_refill = sat_b ? prep_r.excess_full : bucket_ce + prep_r.coupled_offset;
-      excess_yellow = sat_b ? prep_r.excess_less_len : bucket_ce + prep_r.coupled_yellow_offset;
+      yellow_fits = sat_b ? prep_r.yellow_when_full : !coupled_fit[TOKEN_W-1];
+      excess_refill = sat_b ? prep_r.excess_full : bucket_c + bucket_e + prep_r.coupled_offset;
+      excess_yellow = sat_b ? prep_r.excess_less_len
+                            : bucket_c + bucket_e + prep_r.coupled_yellow_offset;
     end else begin
       yellow_fits   = sat_a ? prep_r.yellow_when_full : (bucket_e >= prep_r.yellow_limit);
       excess_refill = sat_a ? prep_r.excess_full : bucket_e + prep_r.add_excess;
@@ -435,32 +453,32 @@ module rbt_psfp_meter
     end
 
     // color
-    red_in        = s6_data.cfg.mark_all_red && s6_data.red;
-    green         = !red_in && !(s6_data.cfg.color_aware && s6_data.dei) && green_fits;
+    red_in        = s7_data.cfg.mark_all_red && s7_data.red;
+    green         = !red_in && !(s7_data.cfg.color_aware && s7_data.dei) && green_fits;
     yellow        = !red_in && !green && yellow_fits;
 
     committed_new = BUCKET_W'(committed_refill);
     excess_new    = BUCKET_W'(excess_refill);
-    red_new       = s6_data.red;
-    if (s6_data.charge) begin
+    red_new       = s7_data.red;
+    if (s7_data.charge) begin
       if (green) committed_new = BUCKET_W'(committed_green);
       if (yellow) excess_new = BUCKET_W'(excess_yellow);
-      if (!green && !yellow && s6_data.cfg.mark_all_red) red_new = 1'b1;
+      if (!green && !yellow && s7_data.cfg.mark_all_red) red_new = 1'b1;
     end
   end
 
-  assign o_res_valid       = s6_valid_r;
+  assign o_res_valid       = s7_valid_r;
   assign o_res_color       = green ? COLOR_GREEN : (yellow ? COLOR_YELLOW : COLOR_RED);
-  assign o_res_drop_yellow = s6_data.cfg.drop_yellow;
+  assign o_res_drop_yellow = s7_data.cfg.drop_yellow;
 
   // --------------------------------------------------------------------------
   // Write stage
   // --------------------------------------------------------------------------
   always_comb begin
     wr_nxt = '0;
-    if (s6_valid_r) begin
+    if (s7_valid_r) begin
       wr_nxt.valid        = 1'b1;
-      wr_nxt.meter        = s6_r.meter;
+      wr_nxt.meter        = s7_r.meter;
       wr_nxt.en_committed = 1'b1;
       wr_nxt.en_excess    = 1'b1;
       wr_nxt.en_red       = 1'b1;
@@ -468,7 +486,7 @@ module rbt_psfp_meter
       wr_nxt.committed    = committed_new;
       wr_nxt.excess       = excess_new;
       wr_nxt.red          = red_new;
-      wr_nxt.stamp        = s6_r.stamp;
+      wr_nxt.stamp        = s7_r.stamp;
     end else if (ctl_state_r == CTL_SWEEP || ctl_state_r == CTL_FILL) begin
       wr_nxt = fill_r;
     end
@@ -586,7 +604,7 @@ module rbt_psfp_meter
       end
 
       CTL_FILL: begin
-        if (!s6_valid_r) begin
+        if (!s7_valid_r) begin
           rsp_nxt.ready = 1'b1;
           ctl_state_nxt = CTL_DONE;
         end
@@ -636,11 +654,11 @@ module rbt_psfp_meter
       i_req_valid |-> ##(METER_LATENCY) o_res_valid);
   a_write_after_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s6_valid_r |=> wr_r.valid && wr_r.en_stamp);
+      s7_valid_r |=> wr_r.valid && wr_r.en_stamp);
   a_buckets_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s6_valid_r && s6_data.committed <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)})
-      |-> committed_new <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)}));
+      s7_valid_r && s7_data.committed <= BUCKET_W'({s7_data.cfg.cbs, FRAC_W'(0)})
+      |-> committed_new <= BUCKET_W'({s7_data.cfg.cbs, FRAC_W'(0)}));
   a_rsp_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl_rsp.ready |=> !o_ctl_rsp.ready);
 `endif

@@ -9,7 +9,7 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int LATENCY = 7;
+  localparam int LATENCY = 8;
   localparam longint WATCHDOG = 400_000;
   localparam int NUM_COUNT = 5;
   localparam int C_MATCHING = 0;
@@ -30,7 +30,8 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   logic                clk = 1'b0;
   logic                rst_n;
-  longint              cyc;
+  longint cyc;
+  longint run_cycles = 0;
   logic   [TIME_W-1:0] time_ns;
   logic                time_step;
   int                  time_frac;
@@ -53,8 +54,9 @@ module tb_psfp;
   end
 
   always @(posedge clk) begin
-    if (cyc > WATCHDOG) begin
-      $fatal(1, "watchdog: %0d cycles", cyc);
+    run_cycles <= run_cycles + 1;
+    if (run_cycles > WATCHDOG) begin
+      $fatal(1, "watchdog: %0d cycles", run_cycles);
     end
   end
 
@@ -88,61 +90,61 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Reference model state
   // --------------------------------------------------------------------------
-  bit                    f_enable     [NUM_STREAMS];
-  bit                    f_gate_used  [NUM_STREAMS];
-  int                    f_gate       [NUM_STREAMS];
-  bit                    f_meter_used [NUM_STREAMS];
-  int                    f_meter      [NUM_STREAMS];
-  bit                    f_block      [NUM_STREAMS];
-  bit                    f_blocked    [NUM_STREAMS];
-  int                    f_max_sdu    [NUM_STREAMS];
-  int unsigned           f_count      [NUM_STREAMS] [NUM_COUNT];
+  bit                    f_enable         [NUM_STREAMS];
+  bit                    f_gate_used      [NUM_STREAMS];
+  int                    f_gate           [NUM_STREAMS];
+  bit                    f_meter_used     [NUM_STREAMS];
+  int                    f_meter          [NUM_STREAMS];
+  bit                    f_block          [NUM_STREAMS];
+  bit                    f_blocked        [NUM_STREAMS];
+  int                    f_max_sdu        [NUM_STREAMS];
+  int unsigned           f_count          [NUM_STREAMS] [NUM_COUNT];
 
-  longint unsigned       m_cir        [ NUM_METERS];
-  longint unsigned       m_eir        [ NUM_METERS];
-  longint unsigned       m_cbs        [ NUM_METERS];
-  longint unsigned       m_ebs        [ NUM_METERS];
-  bit                    m_coupling   [ NUM_METERS];
-  bit                    m_aware      [ NUM_METERS];
-  bit                    m_drop_yellow[ NUM_METERS];
-  bit                    m_mark_red   [ NUM_METERS];
-  bit                    m_red        [ NUM_METERS];
-  longint unsigned       m_bc         [ NUM_METERS];
-  longint unsigned       m_be         [ NUM_METERS];
-  longint unsigned       m_last       [ NUM_METERS];
+  longint unsigned       m_cir            [ NUM_METERS];
+  longint unsigned       m_eir            [ NUM_METERS];
+  longint unsigned       m_cbs            [ NUM_METERS];
+  longint unsigned       m_ebs            [ NUM_METERS];
+  bit                    m_coupling       [ NUM_METERS];
+  bit                    m_aware          [ NUM_METERS];
+  bit                    m_drop_yellow    [ NUM_METERS];
+  bit                    m_mark_red       [ NUM_METERS];
+  bit                    m_red            [ NUM_METERS];
+  longint unsigned       m_bc             [ NUM_METERS];
+  longint unsigned       m_be             [ NUM_METERS];
+  longint unsigned       m_last           [ NUM_METERS];
 
-  bit                    p_matched    [  NUM_PORTS];
-  bit                    p_dropped    [  NUM_PORTS];
-  bit                    p_ipv_valid  [  NUM_PORTS];
-  logic            [2:0] p_ipv        [  NUM_PORTS];
+  bit                    p_matched        [  NUM_PORTS];
+  bit                    p_dropped        [  NUM_PORTS];
+  bit                    p_ipv_valid      [  NUM_PORTS];
+  logic            [2:0] p_ipv            [  NUM_PORTS];
 
   // stream gate model: open, IPV valid and IPV per gate
-  bit                    g_open       [ NUM_SGATES];
-  bit                    g_ipv_valid  [ NUM_SGATES];
-  logic            [2:0] g_ipv        [ NUM_SGATES];
+  bit                    g_open           [ NUM_SGATES];
+  bit                    g_ipv_valid      [ NUM_SGATES];
+  logic            [2:0] g_ipv            [ NUM_SGATES];
 
   // stream gate lists: index 0 oper, 1 pending
-  bit                    sg_enable  [NUM_SGATES];
-  bit                    sg_running [NUM_SGATES];
-  bit                    sg_pending [NUM_SGATES];
-  longint                sg_change  [NUM_SGATES];
-  longint                sg_base    [NUM_SGATES][2];
-  longint                sg_cycle   [NUM_SGATES][2];
-  int                    sg_len     [NUM_SGATES][2];
-  bit                    sg_e_open  [NUM_SGATES][2][SGATE_LIST_LEN];
-  bit                    sg_e_ipv_v [NUM_SGATES][2][SGATE_LIST_LEN];
-  logic [2:0]            sg_e_ipv   [NUM_SGATES][2][SGATE_LIST_LEN];
-  longint                sg_e_gap   [NUM_SGATES][2][SGATE_LIST_LEN];
+  bit                    sg_enable        [ NUM_SGATES];
+  bit                    sg_running       [ NUM_SGATES];
+  bit                    sg_pending       [ NUM_SGATES];
+  longint                sg_change        [ NUM_SGATES];
+  longint                sg_base          [ NUM_SGATES] [        2];
+  longint                sg_cycle         [ NUM_SGATES] [        2];
+  int                    sg_len           [ NUM_SGATES] [        2];
+  bit                    sg_e_open        [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
+  bit                    sg_e_ipv_v       [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
+  logic            [2:0] sg_e_ipv         [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
+  longint                sg_e_gap         [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
   longint                gate_quiet_until;
-  bit                    sg_admin_open [NUM_SGATES];
-  bit                    sg_admin_ipv_v[NUM_SGATES];
-  logic [2:0]            sg_admin_ipv  [NUM_SGATES];
+  bit                    sg_admin_open    [ NUM_SGATES];
+  bit                    sg_admin_ipv_v   [ NUM_SGATES];
+  logic            [2:0] sg_admin_ipv     [ NUM_SGATES];
   int                    irq_count;
   int                    ipv_count;
 
   int                    errors;
   int                    checked;
-  int                    colors       [          3];
+  int                    colors           [          3];
 
   function automatic void model_reset();
     for (int f = 0; f < NUM_STREAMS; f++) begin
@@ -279,8 +281,15 @@ module tb_psfp;
   // A gate whose state can change within the margin of now is not sampled.
   function automatic bit gate_settled(int g, longint t);
     longint margin = 40;
-    return gate_at(g, t - margin) == gate_at(g, t) && gate_at(g, t + margin) == gate_at(g, t)
-        && t > gate_quiet_until;
+    return gate_at(
+        g, t - margin
+    ) == gate_at(
+        g, t
+    ) && gate_at(
+        g, t + margin
+    ) == gate_at(
+        g, t
+    ) && t > gate_quiet_until;
   endfunction
 
   function automatic void gate_sample(int g, longint t);
@@ -551,8 +560,9 @@ module tb_psfp;
     e.hit = ($urandom_range(0, 9) != 0);
     e.handle = e.hit ? HANDLE_W'(handles[$urandom_range(0, handles.size()-1)]) :
         HANDLE_W'($urandom);
-    if (e.hit && f_enable[e.handle] && f_gate_used[e.handle]
-        && !gate_settled(f_gate[e.handle], longint'(time_ns))) begin
+    if (e.hit && f_enable[e.handle] && f_gate_used[e.handle] && !gate_settled(
+            f_gate[e.handle], longint'(time_ns)
+        )) begin
       e.hit = 1'b0;
     end
     e.mask = NUM_PORTS'($urandom) & ~(NUM_PORTS'(1) << p);
@@ -706,8 +716,8 @@ module tb_psfp;
       1: eir = 64'($urandom);
       default: eir = $urandom_range(1 << 19, 30 << 20);
     endcase
-    set_meter(m, cir, $urandom_range(0, 1) ? $urandom_range(0, 3000) : $urandom_range(0, 200000), eir,
-              $urandom_range(0, 1) ? $urandom_range(0, 3000) : $urandom_range(0, 200000),
+    set_meter(m, cir, $urandom_range(0, 1) ? $urandom_range(0, 3000) : $urandom_range(0, 200000),
+              eir, $urandom_range(0, 1) ? $urandom_range(0, 3000) : $urandom_range(0, 200000),
               $urandom_range(0, 1), $urandom_range(0, 1), $urandom_range(0, 3) == 0, $urandom_range(
               0, 5) == 0);
   endtask
@@ -737,7 +747,7 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   task automatic test_meter_profiles();
     // CIR, CBS, EIR, EBS (2^-20 bytes per cycle, bytes) and flags
-    longint unsigned profile[10][4] = '{
+    longint unsigned profile[11][4] = '{
         '{64'd2_700_000, 64'd3_000, 64'd1_000_000, 64'd6_000},
         '{64'd500_000, 64'd20_000, 64'd500_000, 64'd20_000},
         '{64'd10_000_000, 64'd1_518, 64'd0, 64'd0},
@@ -747,11 +757,12 @@ module tb_psfp;
         '{64'hFFFF_FFFF, 64'd1_600, 64'hFFFF_FFFF, 64'd1_600},
         '{64'd20_000_000, 64'd9_000, 64'd10_000_000, 64'd3_000},
         '{64'd100_000, 64'd2_000, 64'd0, 64'd4_000},
-        '{64'd7_000_000, 64'd16_777_215, 64'd7_000_000, 64'd0}
+        '{64'd7_000_000, 64'd16_777_215, 64'd7_000_000, 64'd0},
+        '{64'd2_000_000, 64'd100, 64'd0, 64'd2_000}
     };
     for (int mode = 0; mode < 8; mode++) begin
       handles.delete();
-      for (int i = 0; i < 10; i++) begin
+      for (int i = 0; i < 11; i++) begin
         set_meter(100 + i, profile[i][0], profile[i][1], profile[i][2], profile[i][3], mode[0],
                   mode[1], mode[2] && i[0], mode == 7 && i < 3);
         set_filter(200 + i, 1, 0, 0, 1, 100 + i, 0, 0);
@@ -871,7 +882,27 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Reset in mid-traffic
   // --------------------------------------------------------------------------
+  // The cycle counter is moved close to the wrap of its low half, so the
+  // elapsed time crosses it.
+  task automatic test_counter_wrap();
+    handles.delete();
+    set_meter(60, 1_500_000, 3_000, 800_000, 3_000, 1, 0, 0, 0);
+    set_filter(700, 1, 0, 0, 1, 60, 0, 0);
+    handles.push_back(700);
+    drain();
+    force u_dut.u_meter.stamp_low_r = 32'hFFFF_E000;
+    cyc = 64'h0000_0000_FFFF_E000;
+    #0.1;
+    release u_dut.u_meter.stamp_low_r;
+    traffic(6000, 40, 1518);
+    finish_frames();
+    check_counters(700);
+  endtask
+
   task automatic test_reset();
+    $display("counter wrap");
+    test_counter_wrap();
+
     logic [31:0] data;
     handles.delete();
     set_meter(40, 1_000_000, 2_000, 1_000_000, 2_000, 0, 0, 0, 0);
@@ -942,12 +973,12 @@ module tb_psfp;
 
   task automatic sg_list(input int g, input sg_entry_t list[$], input longint base,
                          input longint cycle);
-    logic [15:0] at;
-    longint      now;
+    logic   [15:0] at;
+    longint        now;
     at = A_GATE + 16'(g * 256);
     foreach (list[i]) begin
-      wr(at + 16'h40 + 16'(4 * i), {list[i].gap[23:0], 3'h0, list[i].ipv_valid, list[i].ipv,
-                                    list[i].open});
+      wr(at + 16'h40 + 16'(4 * i), {
+         list[i].gap[23:0], 3'h0, list[i].ipv_valid, list[i].ipv, list[i].open});
     end
     wr(at + 16'h04, base[31:0]);
     wr(at + 16'h08, base[63:32]);
@@ -998,18 +1029,23 @@ module tb_psfp;
   endtask
 
   task automatic test_gates();
-    sg_entry_t   list_a[$];
-    sg_entry_t   list_b[$];
-    sg_entry_t   list_c[$];
-    longint      base;
-    longint      now;
-    logic [31:0] data;
-    int          irq_before;
+    sg_entry_t        list_a     [$];
+    sg_entry_t        list_b     [$];
+    sg_entry_t        list_c     [$];
+    longint           base;
+    longint           now;
+    logic      [31:0] data;
+    int               irq_before;
 
     list_a = '{'{1, 1, 3'd5, 3000}, '{0, 0, 3'd0, 2000}, '{1, 0, 3'd0, 2500}, '{1, 1, 3'd2, 2500}};
     list_b = '{'{0, 0, 3'd0, 1500}, '{1, 1, 3'd7, 1500}, '{1, 0, 3'd0, 900}};
-    list_c = '{'{1, 1, 3'd1, 4000}, '{0, 0, 3'd0, 1000}, '{1, 1, 3'd6, 4000}, '{0, 0, 3'd0, 500},
-               '{1, 0, 3'd0, 200}};
+    list_c = '{
+        '{1, 1, 3'd1, 4000},
+        '{0, 0, 3'd0, 1000},
+        '{1, 1, 3'd6, 4000},
+        '{0, 0, 3'd0, 500},
+        '{1, 0, 3'd0, 200}
+    };
 
     handles.delete();
     set_meter(50, 3_000_000, 3_000, 1_000_000, 3_000, 1, 0, 0, 0);
