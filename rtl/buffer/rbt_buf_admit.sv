@@ -63,7 +63,7 @@ module rbt_buf_admit
   localparam int unsigned CU_W = CELL_CNT_W + 1;  // class cell usage
   localparam int unsigned NU_W = NODE_CNT_W + 1;  // class node usage
   localparam int unsigned SUM_W = 16;
-  localparam int unsigned HIST = 3;  // cycles before a charge shows in room_r
+  localparam int unsigned HIST = 4;  // cycles before a charge shows in room_r
 
   // --------------------------------------------------------------------------
   // Stage 1: request the handle lookups
@@ -256,19 +256,11 @@ module rbt_buf_admit
   // --------------------------------------------------------------------------
   // Charges of the last HIST decisions are not yet in room_r, so they are
   // taken off every class. This is conservative and never over-admits.
-  logic [ HIST-1:0][SUM_W-1:0] hist_cells_r;
-  logic [ HIST-1:0][SUM_W-1:0] hist_nodes_r;
-  logic [SUM_W-1:0]            recent_cells;
-  logic [SUM_W-1:0]            recent_nodes;
-
-  always_comb begin
-    recent_cells = '0;
-    recent_nodes = '0;
-    for (int k = 0; k < HIST; k++) begin
-      recent_cells = recent_cells + hist_cells_r[k];
-      recent_nodes = recent_nodes + hist_nodes_r[k];
-    end
-  end
+  // The charges themselves reach the counters one cycle after the decision.
+  logic [       HIST-1:0][    SUM_W-1:0] hist_cells_r;
+  logic [       HIST-1:0][    SUM_W-1:0] hist_nodes_r;
+  logic [      SUM_W-1:0]                recent_cells_r;
+  logic [      SUM_W-1:0]                recent_nodes_r;
 
   logic                                  start3;
   logic                                  end3;
@@ -297,8 +289,8 @@ module rbt_buf_admit
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       need3[c] = (copies3_r[c] != '0);
-      fits3[c] = (cell_room_r[c] >= SUM_W'(MAX_FRAME_CELLS) + recent_cells)
-              && (node_room_r[c] >= SUM_W'(copies3_r[c]) + recent_nodes);
+      fits3[c] = (cell_room_r[c] >= SUM_W'(MAX_FRAME_CELLS) + recent_cells_r)
+              && (node_room_r[c] >= SUM_W'(copies3_r[c]) + recent_nodes_r);
     end
     refused3 = need3 & ~fits3;
 
@@ -318,16 +310,20 @@ module rbt_buf_admit
     charge_nodes3 = '0;
     total_cells3 = '0;
     total_nodes3 = '0;
-    if (admit3) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        charge_nodes3[c] = '0;
-        for (int p = 0; p < NUM_PORTS; p++) begin
-          charge_nodes3[c] = charge_nodes3[c] + COPIES_W'(mask3[p] && (qclass3_r[p] == CLASS_W'(c)));
-        end
-        charge3[c]   = (charge_nodes3[c] != '0);
-        total_cells3 = total_cells3 + (charge3[c] ? SUM_W'(MAX_FRAME_CELLS) : '0);
-        total_nodes3 = total_nodes3 + SUM_W'(charge_nodes3[c]);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        charge_nodes3[c] = charge_nodes3[c] + COPIES_W'(mask3[p] && (qclass3_r[p] == CLASS_W'(c)));
       end
+      charge3[c] = (charge_nodes3[c] != '0);
+      // the history counts every class with copies, refused or not
+      if (admit3) begin
+        total_cells3 = total_cells3 + (need3[c] ? SUM_W'(MAX_FRAME_CELLS) : '0);
+        total_nodes3 = total_nodes3 + SUM_W'(copies3_r[c]);
+      end
+    end
+    if (!admit3) begin
+      charge3       = '0;
+      charge_nodes3 = '0;
     end
 
     cut3 = admit3 && i_cut_en && !recovery3_r && !i_cut_busy[e3_r.port]
@@ -361,19 +357,6 @@ module rbt_buf_admit
     end
   end
 
-`ifdef BUF_DEBUG
-  always @(posedge i_clk)
-    if (start3 && !admit3 && e3_r.drop == DROP_NONE)
-      $display(
-          "%t refuse port %0d refused %b avail %b room0 %0d recent %0d",
-          $time,
-          e3_r.port,
-          refused3,
-          i_first_avail,
-          cell_room_r[e3_r.tclass],
-          recent_cells
-      );
-`endif
   assign o_first_take = admit3;
   assign o_meta_we    = admit3;
   assign o_meta_addr  = i_first_cell;
@@ -387,8 +370,10 @@ module rbt_buf_admit
       rec_cut_r    <= '0;
       rec_frame_r  <= '0;
       rec_mask_r   <= '0;
-      hist_cells_r <= '0;
-      hist_nodes_r <= '0;
+      hist_cells_r   <= '0;
+      hist_nodes_r   <= '0;
+      recent_cells_r <= '0;
+      recent_nodes_r <= '0;
     end else begin
       if (start3) begin
         rec_admit_r[e3_r.port] <= admit3;
@@ -396,22 +381,33 @@ module rbt_buf_admit
         rec_frame_r[e3_r.port] <= i_first_cell;
         rec_mask_r[e3_r.port]  <= admit3 ? mask3 : e3_r.mask;
       end
-      hist_cells_r <= {hist_cells_r[HIST-2:0], total_cells3};
-      hist_nodes_r <= {hist_nodes_r[HIST-2:0], total_nodes3};
+      hist_cells_r   <= {hist_cells_r[HIST-2:0], total_cells3};
+      hist_nodes_r   <= {hist_nodes_r[HIST-2:0], total_nodes3};
+      recent_cells_r <= recent_cells_r + total_cells3 - hist_cells_r[HIST-1];
+      recent_nodes_r <= recent_nodes_r + total_nodes3 - hist_nodes_r[HIST-1];
     end
   end
 
   // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
-  logic v4_r;
-  evt_t e4_r;
+  logic                                 v4_r;
+  evt_t                                 e4_r;
+  logic [NUM_CLASSES-1:0]               charge4_r;
+  logic [NUM_CLASSES-1:0][COPIES_W-1:0] charge_nodes4_r;
+  logic [NUM_CLASSES-1:0]               count_drop4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v4_r <= 1'b0;
+      v4_r            <= 1'b0;
+      charge4_r       <= '0;
+      charge_nodes4_r <= '0;
+      count_drop4_r   <= '0;
     end else begin
-      v4_r <= v3_r;
+      v4_r            <= v3_r;
+      charge4_r       <= charge3;
+      charge_nodes4_r <= charge_nodes3;
+      count_drop4_r   <= count_drop3;
     end
   end
 
@@ -455,11 +451,11 @@ module rbt_buf_admit
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         cells_used_r[c] <= cells_used_r[c]
-                         + (charge3[c] ? CU_W'(MAX_FRAME_CELLS) : '0)
+                         + (charge4_r[c] ? CU_W'(MAX_FRAME_CELLS) : '0)
                          - CU_W'(rel_enq_cells_r[c]) - CU_W'(rel_free_cells_r[c]);
-        nodes_used_r[c] <= nodes_used_r[c] + NU_W'(charge_nodes3[c])
+        nodes_used_r[c] <= nodes_used_r[c] + NU_W'(charge_nodes4_r[c])
                          - NU_W'(rel_enq_nodes_r[c]) - NU_W'(rel_done_r[c]);
-        if (count_drop3[c]) begin
+        if (count_drop4_r[c]) begin
           drops_r[c] <= drops_r[c] + 1'b1;
         end
       end

@@ -126,13 +126,14 @@ module rbt_buf_rd
   assign tail_bytes  = total_bytes - line_start;
   assign credit_ok   = (32'(line_count) + 32'(meta_count)) < LINE_DEPTH;
 
-  // A cut-through copy stays a line behind the writer until the frame has
-  // ended, so the last line is known when it is read. Starting two lines in
-  // gives the lead that keeps the editor fed.
+  // A cut-through copy starts two lines behind the writer, which is the lead
+  // that keeps the editor fed, and never passes it. Its last line waits for
+  // the END verdict so that an abort can still be marked on it.
   always_comb begin
     if (desc_r.cut) begin
       is_last = prog.done && ((line_r + 1'b1) == prog.lines);
-      may_read = ((line_r + 1'b1) < prog.lines) || (prog.done && prog.ended && (line_r < prog.lines));
+      may_read = (line_r < prog.lines) && (!is_last || prog.ended)
+              && ((line_r != '0) || prog.done || (prog.lines >= FRAME_LINES_W'(2)));
       over_sdu = (line_start >= qmax) && (line_r < prog.lines);
     end else begin
       is_last  = ((line_r + 1'b1) == lines_r);

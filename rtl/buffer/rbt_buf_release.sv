@@ -6,7 +6,7 @@ module rbt_buf_release
   import rbt_buf_pkg::*;
 #(
     parameter int unsigned SET_DEPTH  = 8,
-    parameter int unsigned FREE_DEPTH = 8
+    parameter int unsigned FREE_DEPTH = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,

@@ -260,9 +260,12 @@ module rbt_buf_wr
       prog_bytes_r <= '0;
       prog_done_r  <= 1'b0;
     end else begin
-      prog_line_r  <= cut_r && write_line && i_line_grant;
+      prog_line_r <= cut_r && write_line && i_line_grant;
       prog_bytes_r <= stage_bytes_r;
-      prog_done_r  <= cut_r && closing_r && i_close_grant;
+      // The last line marks the frame done, so the reader knows it as last
+      // when it reads it. The close covers a frame whose tail was discarded.
+      prog_done_r  <= cut_r && ((write_line && i_line_grant && stage_last_r)
+                                || (closing_r && i_close_grant));
     end
   end
 

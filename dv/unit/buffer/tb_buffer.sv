@@ -123,6 +123,7 @@ module tb_buffer;
     int           frame_cell;
     int           qclass                                          [NUM_PORTS];
     int           copies_left;
+    int           first_in;
   endclass
 
   frame_c frames  [int];
@@ -189,6 +190,9 @@ module tb_buffer;
   int pace[NUM_PORTS];
   int pace_cnt[NUM_PORTS];
   int dry_events;
+  int dry_cut;
+  int cut_latency_max;
+  int release_batch;
   int frames_out;
   int frames_aborted;
   int cut_frames;
@@ -430,6 +434,9 @@ module tb_buffer;
         if (wr_valid[p] && wr_ready[p]) begin
           frame_c f;
           f = drv_frame[p];
+          if (drv_word[p] == 0) begin
+            f.first_in = cycle;
+          end
           if (drv_word[p] == 1) begin
             evt_q.push_back(frame_event(f, EVT_START));
           end
@@ -595,7 +602,7 @@ module tb_buffer;
           end else if (f.held) begin
             e.held = 1'b1;
             release_q.push_back(e);
-            release_at.push_back(cycle + HOLD_CYCLES);
+            release_at.push_back((release_batch != 0) ? release_batch : cycle + HOLD_CYCLES);
           end
         end
         enq       <= e;
@@ -668,6 +675,15 @@ module tb_buffer;
             ed_busy[ch] = 1'b1;
             ed_desc[ch] = w.desc;
             ed_data[ch].delete();
+            // first-word latency of a cut-through frame from a fast port
+            if (w.desc.length == 0) begin
+              int q;
+              q = (ch % NUM_PORTS) * NUM_CLASSES + w.desc.tclass;
+              if (exp_q[q].size() != 0 && frames[exp_q[q][0]].port < NUM_FAST_PORTS
+                  && cycle - frames[exp_q[q][0]].first_in > cut_latency_max) begin
+                cut_latency_max = cycle - frames[exp_q[q][0]].first_in;
+              end
+            end
           end else if (!ed_busy[ch]) begin
             $error("channel %0d: word outside a frame", ch);
             errors++;
@@ -699,9 +715,9 @@ module tb_buffer;
             if (ch >= 0) begin
               rd_ready[ch] <= 1'b1;
               pace_cnt[p] = pace[p];
-            end else if ((ed_busy[p] && ed_desc[p].length != 0)
-                         || (!ed_busy[p] && ed_busy[p + NUM_PORTS] && ed_desc[p + NUM_PORTS].length != 0)) begin
-              dry_events++;
+            end else if (ed_busy[p] || ed_busy[p+NUM_PORTS]) begin
+              if ((ed_busy[p] ? ed_desc[p].length : ed_desc[p+NUM_PORTS].length) != 0) dry_events++;
+              else dry_cut++;
             end
           end
         end
@@ -856,28 +872,31 @@ module tb_buffer;
   // --------------------------------------------------------------------------
   initial begin
     int rdata;
-    errors         = 0;
-    cycle          = 0;
-    next_id        = 1;
-    frames_out     = 0;
-    frames_aborted = 0;
-    cut_frames     = 0;
-    dry_events     = 0;
-    ready_pct      = 100;
-    rst_n          = 1'b0;
-    wr_valid       = '0;
-    wr_word        = '0;
-    adm_in_valid   = 1'b0;
-    adm_in         = '0;
-    sel_recovery   = 1'b0;
-    sel_admitted   = '0;
-    enq_valid      = 1'b0;
-    enq            = '0;
-    deq_valid      = '0;
-    deq_class      = '0;
-    rd_ready       = '0;
-    chan_idle      = '1;
-    cfg_req        = '0;
+    errors          = 0;
+    cycle           = 0;
+    next_id         = 1;
+    frames_out      = 0;
+    frames_aborted  = 0;
+    cut_frames      = 0;
+    dry_events      = 0;
+    dry_cut         = 0;
+    cut_latency_max = 0;
+    release_batch   = 0;
+    ready_pct       = 100;
+    rst_n           = 1'b0;
+    wr_valid        = '0;
+    wr_word         = '0;
+    adm_in_valid    = 1'b0;
+    adm_in          = '0;
+    sel_recovery    = 1'b0;
+    sel_admitted    = '0;
+    enq_valid       = 1'b0;
+    enq             = '0;
+    deq_valid       = '0;
+    deq_class       = '0;
+    rd_ready        = '0;
+    chan_idle       = '1;
+    cfg_req         = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         express_map[p][c] = (c >= 6);
@@ -1043,6 +1062,46 @@ module tb_buffer;
     drain("cut-through oversize");
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(1518);
     check_idle("cut-through");
+
+    // ---------------- cut-through at line rate ----------------
+    ready_pct = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_gap[p] = (p < NUM_FAST_PORTS) ? 5 : 59;
+      pace[p]     = (p < NUM_FAST_PORTS) ? 5 : 59;
+      pace_cnt[p] = 0;
+    end
+    dry_cut = 0;
+    for (int n = 0; n < 24; n++) begin
+      int src;
+      src = n % 2;
+      port_q[src].push_back(make_frame(src, rand_len(), 7, 8'(1) << (1 - src), 0, 1'b0));
+      while (port_q[src].size() != 0 || drv_frame[src] != null) @(posedge clk);
+      repeat (300) @(posedge clk);
+    end
+    drain("cut-through at line rate");
+    $display("cut-through: worst first-word latency from a fast port %0d cycles, %0d dry words",
+             cut_latency_max, dry_cut);
+    if (dry_cut != 0) begin
+      $error("a cut-through frame ran dry %0d times at line rate", dry_cut);
+      errors++;
+    end
+    check_idle("cut-through at line rate");
+
+    // ---------------- parked frames released in one burst ----------------
+    ready_pct = 90;
+    for (int p = 0; p < NUM_PORTS; p++) port_gap[p] = 0;
+    release_batch = cycle + 3000;
+    for (int n = 0; n < 40; n++) begin
+      frame_c f;
+      int port;
+      port = n % NUM_PORTS;
+      f = make_frame(port, $urandom_range(60, 300), $urandom_range(0, 7), 8'hFF, 7, 1'b1);
+      f.held = 1'b1;
+      port_q[port].push_back(f);
+    end
+    drain("release burst");
+    release_batch = 0;
+    check_idle("release burst");
 
     // ---------------- mixed load with cut-through and backpressure ----------------
     ready_pct = 70;
