@@ -242,7 +242,8 @@ begin
   r := dist(s, rcv.rel);
   if r < 0 then
     assert gave_up[f] "late discard of a number not given up";
-  elsif r = 0 & rcv.held_count = 0 & !rcv.flushing then
+  elsif r = 0 then
+    -- every number below the release point has left already
     deliver(f);
     rcv.rel := add(s, 1);
   else
