@@ -30,8 +30,8 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   logic                clk = 1'b0;
   logic                rst_n;
-  longint cyc;
-  longint run_cycles = 0;
+  longint              cyc;
+  longint              run_cycles = 0;
   logic   [TIME_W-1:0] time_ns;
   logic                time_step;
   int                  time_frac;
@@ -773,6 +773,22 @@ module tb_psfp;
       finish_frames();
       foreach (handles[i]) check_counters(handles[i]);
     end
+
+    // RED_STATE reads back and a written 0 clears it
+    for (int m = 100; m < 103; m++) begin
+      logic [3:0] flags;
+      flags = {m_mark_red[m], m_drop_yellow[m], m_aware[m], m_coupling[m]};
+      if (!m_red[m]) $display("meter %0d not in the red state", m);
+      rd_check(A_METER + 16'(m * 32) + 16'h10, {27'h0, m_red[m], flags}, "METER_CFG");
+      wr(A_METER + 16'(m * 32) + 16'h10, {27'h0, 1'b1, flags});
+      rd_check(A_METER + 16'(m * 32) + 16'h10, {27'h0, m_red[m], flags}, "METER_CFG");
+      wr(A_METER + 16'(m * 32) + 16'h10, {27'h0, 1'b0, flags});
+      m_red[m] = 0;
+      rd_check(A_METER + 16'(m * 32) + 16'h10, {28'h0, flags}, "METER_CFG cleared");
+    end
+    traffic(1000, 40, 1518);
+    finish_frames();
+    foreach (handles[i]) check_counters(handles[i]);
   endtask
 
   // --------------------------------------------------------------------------
@@ -900,9 +916,6 @@ module tb_psfp;
   endtask
 
   task automatic test_reset();
-    $display("counter wrap");
-    test_counter_wrap();
-
     logic [31:0] data;
     handles.delete();
     set_meter(40, 1_000_000, 2_000, 1_000_000, 2_000, 0, 0, 0, 0);
@@ -1172,6 +1185,8 @@ module tb_psfp;
     test_gates();
     $display("reset");
     test_reset();
+    $display("counter wrap");
+    test_counter_wrap();
 
     $display("%0d events checked, colors green %0d yellow %0d red %0d", checked, colors[0],
              colors[1], colors[2]);
