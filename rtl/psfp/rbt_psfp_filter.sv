@@ -418,7 +418,13 @@ module rbt_psfp_filter
 
       CTL_COUNT: begin
         rsp_nxt.ready = 1'b1;
-        rsp_nxt.rdata = count_rd_data[i_ctl_req.sel-SEL_MATCHING];
+        case (i_ctl_req.sel)
+          SEL_MATCHING:     rsp_nxt.rdata = count_rd_data[CNT_MATCHING];
+          SEL_MATCHING + 1: rsp_nxt.rdata = count_rd_data[CNT_PASSING];
+          SEL_MATCHING + 2: rsp_nxt.rdata = count_rd_data[CNT_GATE_DROP];
+          SEL_MATCHING + 3: rsp_nxt.rdata = count_rd_data[CNT_SDU_DROP];
+          default:          rsp_nxt.rdata = count_rd_data[CNT_RED_DROP];
+        endcase
         ctl_state_nxt = CTL_DONE;
       end
 
