@@ -650,12 +650,13 @@ static void test_regs_basic(Env& env) {
   env.run(4);
   check(!env.top_irq(), "o_irq still high after IRQ_STATUS was cleared");
   check((env.read_ok(RBT_IRQ_STATUS) & RBT_IRQ_TABLE) == 0, "IRQ_STATUS.TABLE not cleared by writing one");
+  env.write_ok(RBT_IRQ_ENABLE, RBT_IRQ_ADMIT);
   env.write_ok(RBT_ST_CMD, RBT_ST_CMD_FLIP);
   env.run(2000);
-  check(!env.top_irq(), "o_irq high with IRQ_ENABLE clear for the set bit");
+  check(env.read_ok(RBT_IRQ_STATUS) & RBT_IRQ_TABLE, "IRQ_STATUS.TABLE not set by the second command");
+  check(!env.top_irq(), "o_irq high although IRQ_ENABLE masks the set bit");
+  env.write_ok(RBT_IRQ_STATUS, RBT_IRQ_TABLE);
   env.write_ok(RBT_IRQ_ENABLE, 0);
-  env.run(100);
-  check(!env.top_irq(), "o_irq high with IRQ_ENABLE clear");
   env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
   env.finish();
 }
