@@ -124,6 +124,7 @@ module rbt_sched
   rbt_sched_regs u_regs (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
+      .i_init_done    (o_init_done),
       .i_cfg_req      (i_cfg_req),
       .o_cfg_rsp      (o_cfg_rsp),
       .i_time_ns      (time_ns),

@@ -123,6 +123,7 @@ module rbt_sched_port
   logic [NUM_CLASSES-1:0]                  gates;
   logic [NUM_CLASSES-1:0]                  express;
   logic                                    hold_r;
+  logic                                    hold;
   logic [NUM_CLASSES-1:0][    BYTES_W-1:0] frame_bytes_r;
   logic [NUM_CLASSES-1:0][    BYTES_W-1:0] wire_bytes_r;
   logic [NUM_CLASSES-1:0][      OCC_W-1:0] wire_units_r;
@@ -242,15 +243,21 @@ module rbt_sched_port
     express = PREEMPT_EN ? i_express_map : '1;
   end
 
+  // Hold follows the operation of the entry in the cycle the entry starts.
+  always_comb begin
+    hold = hold_r;
+    if (entry_start && payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
+      hold = 1'b1;
+    end else if (entry_start && payload[PAYLOAD_W-1:NUM_CLASSES] == OP_RELEASE) begin
+      hold = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= 1'b0;
-    end else if (entry_start) begin
-      if (payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
-        hold_r <= 1'b1;
-      end else if (payload[PAYLOAD_W-1:NUM_CLASSES] == OP_RELEASE) begin
-        hold_r <= 1'b0;
-      end
+    end else begin
+      hold_r <= hold;
     end
   end
 
@@ -422,7 +429,7 @@ module rbt_sched_port
   assign o_deq_class    = deq_class;
   assign o_chan_idle    = chan_idle;
   assign o_gate_state   = gates;
-  assign o_mm_hold      = PREEMPT_EN && i_gate_enable && hold_r;
+  assign o_mm_hold      = PREEMPT_EN && i_gate_enable && hold;
   assign o_running      = running;
   assign o_restarting   = restarting;
   assign o_change_valid = pending;

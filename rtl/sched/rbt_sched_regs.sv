@@ -6,6 +6,7 @@ module rbt_sched_regs
 (
     input  logic     i_clk,
     input  logic     i_rst_n,
+    input  logic     i_init_done,
     input  cfg_req_t i_cfg_req,
     output cfg_rsp_t o_cfg_rsp,
 
@@ -254,7 +255,7 @@ module rbt_sched_regs
       // ---- access ---------------------------------------------------------
       case (acc_r)
         ACC_IDLE: begin
-          if (i_cfg_req.valid && !rsp_ready_r) begin
+          if (i_cfg_req.valid && !rsp_ready_r && i_init_done) begin
             rsp_err_r  <= 1'b0;
             rsp_data_r <= '0;
             acc_r      <= ACC_DONE;

@@ -2,8 +2,11 @@
 // tb_sched.sv : scheduler unit testbench with list and wire models
 // ============================================================================
 `timescale 1ns / 1ps
-module tb_sched;
+module tb_sched
   import rbt_pkg::*;
+#(
+    parameter bit PREEMPT_EN = 1'b1
+);
 
   localparam longint CYCLE_FS = 2_083_333;
   localparam int WATCHDOG = 900_000;
@@ -49,7 +52,7 @@ module tb_sched;
   always #1.0417 clk = ~clk;
 
   rbt_sched #(
-      .PREEMPT_EN(1'b1)
+      .PREEMPT_EN(PREEMPT_EN)
   ) dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -224,6 +227,7 @@ module tb_sched;
   // change time.
   list_t        seg_list  [NUM_PORTS] [MAX_SEGS];
   longint       seg_time  [NUM_PORTS] [MAX_SEGS];
+  longint       seg_commit[NUM_PORTS] [MAX_SEGS];
   int           num_segs  [NUM_PORTS];
   logic   [7:0] idle_gates[NUM_PORTS];
   bit           gate_en   [NUM_PORTS];
@@ -286,10 +290,32 @@ module tb_sched;
       l        = seg_list[p][s];
       pos      = modulo(seg_time[p][s+1] - l.base, l.cycle);
       boundary = seg_time[p][s+1] - pos;
-      if (pos != 0 && pos < l.ext && t >= boundary) return l.gates[l.len-1];
+      // The extension needs the change pending before the boundary, and the
+      // approval lands up to a few microseconds after the commit.
+      if (pos != 0 && pos < l.ext && t >= boundary) begin
+        if (boundary >= seg_commit[p][s+1] + 3000) return l.gates[l.len-1];
+        if (boundary >= seg_commit[p][s+1]) return 8'hxx;
+      end
     end
     if (s == 0) return idle_gates[p];
     return seg_list[p][s].gates[entry_at(seg_list[p][s], t)];
+  endfunction
+
+  // Hold follows the last hold or release operation at or before the
+  // current entry, looking back through the cycle.
+  function automatic bit expect_hold(input int p, input longint t, input bit prev);
+    int s;
+    int e;
+    if (!gate_en[p] || !PREEMPT_EN) return 1'b0;
+    s = seg_at(p, t);
+    if (s == 0) return prev;
+    e = entry_at(seg_list[p][s], t);
+    for (int k = 0; k < seg_list[p][s].len; k++) begin
+      automatic int i = (e - k + seg_list[p][s].len) % seg_list[p][s].len;
+      if (seg_list[p][s].op[i] == 2'd1) return 1'b1;
+      if (seg_list[p][s].op[i] == 2'd2) return 1'b0;
+    end
+    return prev;
   endfunction
 
   function automatic longint next_change(input int p, input longint t);
@@ -322,6 +348,7 @@ module tb_sched;
   // Gate edge checker
   // --------------------------------------------------------------------------
   bit gate_check_en[NUM_PORTS];
+  bit hold_check_en[NUM_PORTS];
   int gate_checks;
   logic [7:0] exp_now;
   logic [7:0] exp_late;
@@ -340,6 +367,8 @@ module tb_sched;
               )))) begin
             // step not yet seen, the list restarting after it, or catching up
             // through the edges that passed while it restarted
+          end else if ($isunknown(exp_now) || $isunknown(exp_late)) begin
+            // extension of the cycle before the change cannot be told
           end else if (gate_state[p] !== exp_now && gate_state[p] !== exp_late) begin
             errors++;
             if (errors < 20)
@@ -353,6 +382,16 @@ module tb_sched;
               );
           end
           gate_checks++;
+          if (hold_check_en[p] && cycles - last_step_cycle > 3000) begin
+            if (mm_hold[p] !== expect_hold(
+                    p, raw_hist[1], mm_hold[p]
+                ) && mm_hold[p] !== expect_hold(
+                    p, raw_hist[2], mm_hold[p]
+                )) begin
+              errors++;
+              if (errors < 20) $error("port %0d t=%0d hold %b", p, raw_hist[1], mm_hold[p]);
+            end
+          end
         end
       end
     end
@@ -382,6 +421,7 @@ module tb_sched;
   bit     gap_check_en  [NUM_CHANNELS];
   int     guard_checks;
   int     next_id;
+  bit     valid_d       [  NUM_QUEUES];
   int     order_last    [  NUM_QUEUES];
 
   function automatic longint wire_bytes(input int p, input frame_t f, input int c);
@@ -434,7 +474,7 @@ module tb_sched;
           end
           if (prio_check_en[p]) begin
             for (int h = c + 1; h < NUM_CLASSES; h++) begin
-              if (express_map[p][h] == express_map[p][c] && head[p*NUM_CLASSES+h].valid
+              if (express_map[p][h] == express_map[p][c] && valid_d[p*NUM_CLASSES+h]
                   && gate_state[p][h]) begin
                 errors++;
                 $error("port %0d dequeued class %0d over ready class %0d", p, c, h);
@@ -480,6 +520,8 @@ module tb_sched;
         end
       end
 
+      // head valid in the cycle the dequeue was decided
+      for (int q = 0; q < NUM_QUEUES; q++) valid_d[q] = head[q].valid;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         if (reload[q] > 0) reload[q]--;
         head[q].valid <= (reload[q] == 0) && (queue_m[q].size() > 0)
@@ -575,8 +617,9 @@ module tb_sched;
               admin_m[p].base, t0))
     end
     $display("[%0d] port %0d change at %0d ns, committed at %0d", cycles, p, ct, t0);
-    seg_list[p][num_segs[p]] = admin_m[p];
-    seg_time[p][num_segs[p]] = ct;
+    seg_list[p][num_segs[p]]   = admin_m[p];
+    seg_time[p][num_segs[p]]   = ct;
+    seg_commit[p][num_segs[p]] = t0;
     num_segs[p]++;
     repeat (4) @(posedge clk);
     gate_check_en[p] = checking;
@@ -745,6 +788,18 @@ module tb_sched;
     `CHECK(gaps[0] == 0 && gaps[2] == 0,
            ("wire idle between queued frames: %0d %0d", gaps[0], gaps[2]))
     `CHECK(chan_idle[0] && chan_idle[2], ("channels not idle after traffic"))
+    // higher class frames arriving while lower ones flow
+    for (int i = 0; i < 60; i++) begin
+      push_frame(0, i % 3, 64 + 50 * (i % 5));
+      push_frame(2, i % 3, 64);
+    end
+    for (int i = 0; i < 40; i++) begin
+      wait_ns(97 + 31 * (i % 7));
+      push_frame(0, 6, 64);
+      push_frame(2, 5, 64);
+    end
+    while (queue_m[0*8+0].size() > 0 || queue_m[2*8+0].size() > 0) @(posedge clk);
+    wait_ns(5000);
     prio_check_en[0] = 1'b0;
     prio_check_en[2] = 1'b0;
   endtask
@@ -782,10 +837,24 @@ module tb_sched;
     for (int i = 0; i < 30; i++) begin
       for (int c = 0; c < NUM_CLASSES; c++) push_frame(1, c, 60 + 211 * ((i * 3 + c) % 7));
     end
+    // a pending list is frozen
+    wr(padr(1, 'h808), 32'h1, 1'b1);
+    wr(padr(1, 'h00C), 32'd5000, 1'b1);
+    wr(padr(1, 'h004), 32'd5000, 1'b1);
+    wr(padr(1, 'h000), 32'hFF03, 1'b1);
+    wr(padr(1, 'h000), 32'h0F01, 1'b1);
+    rd_check(padr(1, 'h80C), 32'd2500);
     wait_swap(1);
+    hold_check_en[1] = 1'b1;
     check_summary(1, BANK_OPER, admin_m[1]);
+    rd_check(padr(1, 'h200), 32'd0);
+    rd_check(padr(1, 'hC08), 32'h42);
+    rd_check(padr(1, 'h02C), 32'd4);
+    // cut-through heads are charged at the class limit
+    wr(padr(1, 'h06C), 32'd900);
+    for (int i = 0; i < 6; i++) push_frame(1, 3, 0, 12'd5, 1'b0, 1'b1);
     wait_ns(25_000);
-    `CHECK(mm_hold[1] == 1'b0 || mm_hold[1] == 1'b1, ("hold unknown"))
+    wr(padr(1, 'h06C), 32'd1518);
 
     // base in the past, extension of the oper list 0
     write_list(1, 1234, 10_000, 4000, 3, g2, i2);
@@ -801,6 +870,19 @@ module tb_sched;
     commit_list(1, 1'b0);
     wait_swap(1);
     wait_ns(40_000);
+
+    // the oper cycle before the change is extended when the change falls
+    // less than the extension after a cycle boundary
+    write_list(1, now() + 15_000, 10_000, 3000, 3, g2, i2);
+    commit_list(1, 1'b1);
+    wait_swap(1);
+    wait_ns(12_000);
+    write_list(1,
+               seg_time[1][num_segs[1]-1] + 10_000 * ((now() - seg_time[1][num_segs[1]-1]) / 10_000 + 3) + 1200,
+               12_000, 0, 2, g3, i3);
+    commit_list(1, 1'b1);
+    wait_swap(1);
+    wait_ns(20_000);
 
     // refused change leaves nothing pending
     write_list(1, now() + 5000, 12_000, 0, 2, g3, i3);
@@ -890,6 +972,47 @@ module tb_sched;
     wait_ns(20_000);
   endtask
 
+  // Reset under traffic, then an access in the first cycle after the
+  // initialization sweep.
+  task automatic test_reset();
+    logic [31:0] data;
+    bit          err;
+    $display("[%0d] reset under traffic", cycles);
+    for (int i = 0; i < 20; i++) push_frame(2, 4, 700);
+    wait_ns(3000);
+    @(negedge clk);
+    rst_n = 1'b0;
+    foreach (gate_check_en[p]) gate_check_en[p] = 1'b0;
+    foreach (hold_check_en[p]) hold_check_en[p] = 1'b0;
+    foreach (guard_check_en[p]) guard_check_en[p] = 1'b0;
+    @(posedge clk);
+    repeat (3) begin
+      @(posedge clk);
+      `CHECK(deq_valid == '0 && gate_state == '1 && mm_hold == '0 && !swap_req && !irq_swap,
+             ("outputs active in reset"))
+    end
+    foreach (queue_m[q]) queue_m[q].delete();
+    foreach (done_at[ch]) done_at[ch].delete();
+    foreach (wire_free[ch]) wire_free[ch] = 0;
+    foreach (order_last[q]) order_last[q] = 0;
+    @(negedge clk);
+    cfg_req.valid = 1'b1;
+    cfg_req.write = 1'b0;
+    cfg_req.addr = CFG_ADDR_W'(padr(1, 'h018));
+    rst_n = 1'b1;
+    while (!init_done) begin
+      @(posedge clk);
+      `CHECK(!cfg_rsp.ready, ("register answered during initialization"))
+    end
+    do @(posedge clk); while (!cfg_rsp.ready);
+    `CHECK(cfg_rsp.rdata == 32'hFF00 && !cfg_rsp.err, ("LIST_STATUS after reset %h", cfg_rsp.rdata))
+    @(negedge clk);
+    cfg_req.valid = 1'b0;
+    rd_check(padr(1, 'h02C), 32'd0);
+    rd_check('h800C, 32'd0);
+    `CHECK(chan_idle == '1 && gate_state == '1, ("state after reset"))
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -931,9 +1054,10 @@ module tb_sched;
     test_steps();
     test_cbs();
 
-    `CHECK(swap_reqs >= 8, ("only %0d swap requests", swap_reqs))
+    `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
     `CHECK(irq_pulses == swap_reqs, ("%0d swap interrupts for %0d requests", irq_pulses, swap_reqs))
     `CHECK(guard_checks > 100, ("only %0d guard checks", guard_checks))
+    test_reset();
     $display("cycles %0d, gate checks %0d, guard checks %0d, errors %0d", cycles, gate_checks,
              guard_checks, errors);
     if (errors == 0) $display("TEST PASSED");
