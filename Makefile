@@ -1,0 +1,204 @@
+# ============================================================================
+# Makefile : lint, tests, synthesis and mutants of the bridge
+# ============================================================================
+
+.DEFAULT_GOAL := help
+
+SHELL  := /bin/bash
+ROOT   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+BUILD  := $(ROOT)/build
+JOBS   ?= $(shell nproc)
+PYTHON ?= python3
+
+include $(ROOT)/tools/flow.mk
+-include $(ROOT)/dv/harness/harness.mk
+
+BUILDS := full nofrer nopreempt
+README := $(firstword $(wildcard $(ROOT)/README.rst $(ROOT)/README.md) $(ROOT)/README.rst)
+
+.PHONY: help ci lint elab test synth mutants mutants-draw model clean
+
+help:
+	@echo "make ci                   lint, elab, test and mutants, as CI runs them"
+	@echo "make lint                 Verilator and slang on every build"
+	@echo "make elab                 elaboration check on every build"
+	@echo "make test                 unit and top-level tests"
+	@echo "make synth                full-size synthesis at both corners"
+	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
+	@echo "make mutants-draw UNIT=x  add the mutants of unit x to the table"
+	@echo "make model                model-check the Murphi models"
+
+# Every step runs even after a failure, and the test count closes the output.
+ci:
+	@failed=""; \
+	for step in lint elab test mutants; do \
+	  echo "---- $$step"; \
+	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	done; \
+	echo "---- ci"; \
+	if [ -n "$$failed" ]; then echo "failed steps:$$failed"; else echo "every step passed"; fi; \
+	tail -n 1 $(TEST_DIR)/summary.txt 2>/dev/null || echo "0 passed, 1 failed"; \
+	[ -z "$$failed" ]
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+LINT_DIR       := $(BUILD)/lint
+VERILATOR_LINT := verilator --lint-only -Wall $(ROOT)/lint/waivers.vlt
+SLANG_LINT     := slang -q -Werror $(addprefix -f ,$(wildcard $(ROOT)/lint/slang_waivers.f))
+LINT_LISTS     := $(foreach b,$(BUILDS),rtl/rbt_$(b).f)
+ASAP7_MODELS   := $(wildcard $(ROOT)/dv/macros/*.sv)
+ifneq ($(wildcard $(ROOT)/rtl/rbt_asap7.f),)
+LINT_LISTS     += rtl/rbt_asap7.f
+endif
+
+# The synthesis list must match the shared list but for the two RAM views.
+lint:
+	@mkdir -p $(LINT_DIR); cd $(ROOT); status=0; \
+	if [ -f rtl/rbt_asap7.f ]; then \
+	  sed 's|^common/rbt_ram_|asap7/rbt_ram_|' rtl/rbt_files.f > $(LINT_DIR)/rbt_asap7.expected; \
+	  if grep -v '^-G' rtl/rbt_asap7.f | diff $(LINT_DIR)/rbt_asap7.expected - > $(LINT_DIR)/rbt_asap7.diff; then \
+	    echo "lint rbt_asap7.f: matches rbt_files.f"; \
+	  else \
+	    status=1; echo "lint rbt_asap7.f: differs from rbt_files.f beyond the RAM views"; \
+	    cat $(LINT_DIR)/rbt_asap7.diff; \
+	  fi; \
+	fi; \
+	for list in $(LINT_LISTS); do \
+	  name=$$(basename $$list .f); extra=""; \
+	  [ $$name = rbt_asap7 ] && extra="$(ASAP7_MODELS)"; \
+	  for tool in verilator slang; do \
+	    log=$(LINT_DIR)/$$name.$$tool.log; \
+	    if [ $$tool = verilator ]; then \
+	      $(VERILATOR_LINT) -F $$list $$extra --top-module rbt_top > $$log 2>&1; rc=$$?; \
+	      count=$$(grep -c '^%Warning' $$log); \
+	    else \
+	      $(SLANG_LINT) -F $$list $$extra --top rbt_top > $$log 2>&1; rc=$$?; \
+	      count=$$(grep -c 'error:\|warning:' $$log); \
+	    fi; \
+	    if [ $$rc -ne 0 ]; then \
+	      status=1; echo "lint $$name $$tool: $$count findings, exit $$rc"; \
+	      grep -E '^%(Warning|Error)|(error|warning):' $$log | head -n 200; \
+	    else \
+	      echo "lint $$name $$tool: clean"; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Elaboration
+# ----------------------------------------------------------------------------
+ELAB_DIR := $(BUILD)/elab
+
+elab:
+	@mkdir -p $(ELAB_DIR); cd $(ROOT); status=0; \
+	for build in $(BUILDS); do \
+	  log=$(ELAB_DIR)/rbt_$$build.log; \
+	  if $(ELAB_CMD) --top rbt_top -F rtl/rbt_$$build.f > $$log 2>&1; then \
+	    echo "elab rbt_$$build: clean"; \
+	  else \
+	    status=1; echo "elab rbt_$$build: refused"; cat $$log; \
+	  fi; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Tests
+# ----------------------------------------------------------------------------
+# Every testbench dv/unit/<dir>/tb_<name>.sv runs with its own file list
+# tb_<name>.f, or else the folder list tb.f. Top-level tests come from the
+# testbench include. Results are collected after all have run.
+TEST_DIR     := $(BUILD)/test
+TEST_SEED    ?= 1
+TEST_TIMEOUT ?= 600
+UNIT_TESTS   := $(patsubst $(ROOT)/dv/unit/%.sv,%,$(wildcard $(ROOT)/dv/unit/*/tb_*.sv))
+UNIT_RESULTS := $(foreach t,$(UNIT_TESTS),$(TEST_DIR)/unit/$(t).result)
+TOP_RESULTS  := $(foreach t,$(TOP_TESTS),$(TEST_DIR)/top/$(t).result)
+TEST_ENV     := SIM_UNIT_CMD='$(SIM_UNIT_CMD)' SIM_BUILD_CMD='$(SIM_BUILD_CMD)' \
+                TEST_SEED=$(TEST_SEED) TEST_TIMEOUT=$(TEST_TIMEOUT) MAKE='$(MAKE)'
+
+test:
+	@rm -rf $(TEST_DIR)
+	@$(MAKE) --no-print-directory -j$(JOBS) test-results
+	@set -o pipefail; $(PYTHON) $(ROOT)/dv/test_summary.py $(TEST_DIR) $(README) | tee $(TEST_DIR)/summary.txt
+
+.PHONY: test-results
+test-results: $(UNIT_RESULTS) $(TOP_RESULTS)
+
+$(TEST_DIR)/unit/%.result:
+	@$(TEST_ENV) $(ROOT)/dv/run_test.sh unit $* $@ $(ROOT)
+	@echo "ran $* : $$(cat $@)"
+
+# The top-level models are built once before any of their tests start,
+# because parallel tests would otherwise build the same model together.
+$(TEST_DIR)/top-build.stamp:
+	@mkdir -p $(TEST_DIR)/top
+	@if $(MAKE) --no-print-directory -f $(ROOT)/dv/harness/harness.mk dv-build \
+	    > $(TEST_DIR)/top/build.log 2>&1; then echo ok > $@; else echo failed > $@; fi
+
+$(TEST_DIR)/top/%.result: $(TEST_DIR)/top-build.stamp
+	@if grep -q ok $<; then \
+	  $(TEST_ENV) $(ROOT)/dv/run_test.sh top $* $@ $(ROOT); \
+	else \
+	  cp $(TEST_DIR)/top/build.log $(@:.result=.log); \
+	  echo "build top-level models do not build" > $@; \
+	fi
+	@echo "ran $* : $$(cat $@)"
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# Full size, ASAP7 RVT cells, slow corner for setup and fast corner for hold.
+# Macro Liberty goes last, because the first file sets the time unit.
+SYNTH_DIR     := $(BUILD)/synth
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_DIR     := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB     := $(ASAP7_DIR)/lib/NLDM
+ASAP7_MACROS  := $(sort $(shell grep -ho 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(ROOT)/rtl/asap7/*.sv 2>/dev/null))
+LIB_SLOW      := $(sort $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_*.lib*))
+LIB_FAST      := $(sort $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_FF_*.lib*))
+LIB_MACROS    := $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB)/$(m).lib)
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT) \
+	  $(ROOT)/rtl/rbt_asap7.f $(ROOT)/syn/rbt_top.sdc $(SYNTH_DIR) $(SYNTH_THREADS) \
+	  "$(LIB_SLOW)" "$(LIB_FAST)" "$(LIB_MACROS)" 2>&1 | tee $(SYNTH_DIR)/synth.log
+	@$(PYTHON) $(ROOT)/syn/synth_summary.py $(SYNTH_DIR)
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+MUTANT_ENV := $(TEST_ENV) JOBS=$(JOBS)
+
+mutants:
+	@$(MUTANT_ENV) $(PYTHON) $(ROOT)/dv/mutants/mutate.py run
+
+mutants-draw:
+	@test -n "$(UNIT)" || { echo "name the unit: make mutants-draw UNIT=rbt_x"; exit 2; }
+	@$(PYTHON) $(ROOT)/dv/mutants/mutate.py draw $(UNIT)
+
+# ----------------------------------------------------------------------------
+# Murphi models
+# ----------------------------------------------------------------------------
+MODEL_DIR     := $(BUILD)/model
+MODEL_TIMEOUT ?= 300
+MODELS        := $(wildcard $(ROOT)/dv/model/*.m)
+
+model:
+	@mkdir -p $(MODEL_DIR); status=0; \
+	[ -n "$(MODELS)" ] || { echo "no Murphi models in dv/model"; exit 1; }; \
+	for model in $(MODELS); do \
+	  name=$$(basename $$model .m); \
+	  rumur --output $(MODEL_DIR)/$$name.c $$model && \
+	  cc -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread && \
+	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1; rc=$$?; \
+	  tail -n 5 $(MODEL_DIR)/$$name.log; \
+	  if [ $$rc -eq 0 ]; then echo "model $$name: passed"; \
+	  else echo "model $$name: failed (exit $$rc)"; status=1; fi; \
+	done; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

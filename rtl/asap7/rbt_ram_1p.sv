@@ -1,0 +1,267 @@
+// ============================================================================
+// rbt_ram_1p.sv : one-port RAM, ASAP7 macro view
+// ============================================================================
+module rbt_ram_1p #(
+    parameter int unsigned DEPTH  = 256,
+    parameter int unsigned WIDTH  = 32,
+    parameter int unsigned ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  // --------------------------------------------------------------------------
+  // Macro choice
+  // --------------------------------------------------------------------------
+  localparam int unsigned MACRO_MIN_BITS = 4096;
+  localparam int unsigned NUM_KINDS = 9;
+
+  typedef enum int unsigned {
+    KIND_256X256,
+    KIND_2048X39,
+    KIND_64X256,
+    KIND_128X64,
+    KIND_256X32,
+    KIND_256X34,
+    KIND_64X28,
+    KIND_64X25,
+    KIND_64X21
+  } kind_e;
+
+  // Shape and area (um2, Liberty) of each fakeram7 macro
+  function automatic int unsigned kind_depth(input int unsigned kind);
+    case (kind)
+      KIND_256X256: return 256;
+      KIND_2048X39: return 2048;
+      KIND_128X64:  return 128;
+      KIND_256X32:  return 256;
+      KIND_256X34:  return 256;
+      default:      return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned kind_width(input int unsigned kind);
+    case (kind)
+      KIND_256X256: return 256;
+      KIND_2048X39: return 39;
+      KIND_64X256:  return 256;
+      KIND_128X64:  return 64;
+      KIND_256X32:  return 32;
+      KIND_256X34:  return 34;
+      KIND_64X28:   return 28;
+      KIND_64X25:   return 25;
+      default:      return 21;
+    endcase
+  endfunction
+
+  function automatic longint unsigned kind_area(input int unsigned kind);
+    case (kind)
+      KIND_256X256: return 2751883;
+      KIND_2048X39: return 3353857;
+      KIND_64X256:  return 1517411;
+      KIND_128X64:  return 343985;
+      KIND_256X32:  return 343985;
+      KIND_256X34:  return 365484;
+      KIND_64X28:   return 75247;
+      KIND_64X25:   return 67185;
+      default:      return 56435;
+    endcase
+  endfunction
+
+  function automatic int unsigned tiles(input int unsigned kind);
+    return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
+        ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
+  endfunction
+
+  // Smallest total area wins, and on a tie the smaller number of macros.
+  function automatic int unsigned best_kind();
+    int unsigned     best;
+    longint unsigned best_area;
+    longint unsigned area;
+    best      = 0;
+    best_area = longint'(tiles(0)) * kind_area(0);
+    for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
+      area = longint'(tiles(kind)) * kind_area(kind);
+      if (area < best_area || (area == best_area && tiles(kind) < tiles(best))) begin
+        best      = kind;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned M_DEPTH = kind_depth(KIND);
+  localparam int unsigned M_WIDTH = kind_width(KIND);
+  localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
+  localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
+  localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned LOW_W = (ADDR_W < M_ADDR_W) ? ADDR_W : M_ADDR_W;
+
+  if (DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
+
+    // ------------------------------------------------------------------------
+    // Small array in flip-flops
+    // ------------------------------------------------------------------------
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem[i_addr] <= i_wdata;
+        end else begin
+          o_rdata <= mem[i_addr];
+        end
+      end
+    end
+
+  end else begin : g_macros
+
+    // ------------------------------------------------------------------------
+    // Macro tiles
+    // ------------------------------------------------------------------------
+    logic [    M_ADDR_W-1:0]                   macro_addr;
+    logic [       ROW_W-1:0]                   row;
+    logic [       ROW_W-1:0]                   read_row_r;
+    logic [COLS*M_WIDTH-1:0]                   wdata;
+    // Columns past WIDTH in the last macro are written with zero and never read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [        ROWS-1:0][COLS*M_WIDTH-1:0] rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign macro_addr = M_ADDR_W'(i_addr[LOW_W-1:0]);
+    assign wdata      = (COLS * M_WIDTH)'(i_wdata);
+
+    if (ROWS > 1) begin : g_row
+      assign row = ROW_W'(i_addr[ADDR_W-1:M_ADDR_W]);
+    end else begin : g_one_row
+      assign row = '0;
+    end
+
+    // The row of the last read steers the output, which holds like the macros.
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        read_row_r <= row;
+      end
+    end
+
+    assign o_rdata = rdata[read_row_r][WIDTH-1:0];
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_rows
+      logic enable;
+
+      assign enable = i_en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLS; c++) begin : g_cols
+        case (KIND)
+          KIND_256X256: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_2048X39: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_64X256: begin : g_64x256
+            fakeram7_64x256 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_128X64: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_256X32: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_256X34: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_64X28: begin : g_64x28
+            fakeram7_64x28 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          KIND_64X25: begin : g_64x25
+            fakeram7_64x25 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+          default:
+          begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (i_clk),
+                .ce_in  (enable),
+                .we_in  (i_we),
+                .addr_in(macro_addr),
+                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
+            );
+          end
+        endcase
+      end
+    end
+
+  end
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_addr_range :
+  assert property (@(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH));
+`endif
+
+endmodule
