@@ -20,6 +20,11 @@ psfp/rbt_psfp_filter.sv
 psfp/rbt_psfp_gates.sv
 psfp/rbt_psfp_regs.sv
 psfp/rbt_psfp.sv
+frer/rbt_frer_pkg.sv
+frer/rbt_frer_sel.sv
+frer/rbt_frer_gen.sv
+frer/rbt_frer_timer.sv
+frer/rbt_frer_rcv.sv
 frer/rbt_frer.sv
 buffer/rbt_buf_pkg.sv
 buffer/rbt_buf_arb.sv

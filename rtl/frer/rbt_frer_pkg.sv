@@ -1,0 +1,142 @@
+// ============================================================================
+// rbt_frer_pkg.sv : replication and elimination formats
+// ============================================================================
+package rbt_frer_pkg;
+  import rbt_pkg::*;
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  localparam int unsigned HIST_LEN_W = 6;
+  localparam int unsigned SLOT_W = 6;  // window slot = number mod 64
+  localparam int unsigned NUM_SLOTS = 1 << SLOT_W;
+  localparam int unsigned HELD_CNT_W = 7;
+  localparam int unsigned US_W = 16;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned US_CYCLES = 480;  // core cycles per microsecond
+  localparam int unsigned PRESCALE_W = 9;
+  localparam int unsigned SWEEP_W = HANDLE_W;
+  localparam int unsigned SWEEP_LAST = NUM_STREAMS - 1;
+  localparam int unsigned RCV_REG_W = 4;
+  localparam int unsigned WIN_ADDR_W = FRER_FN_W + SLOT_W;
+  localparam int unsigned NUM_WIN = NUM_FRER_FN * NUM_SLOTS;
+
+  // --------------------------------------------------------------------------
+  // Register map
+  // --------------------------------------------------------------------------
+  localparam logic [15:0] GEN_BASE = 16'h1000;
+  localparam logic [15:0] GEN_END = 16'h1400;
+  localparam logic [15:0] RCV_BASE = 16'h4000;
+  localparam logic [15:0] RCV_END = 16'h8000;
+
+  typedef enum logic [RCV_REG_W-1:0] {
+    RCV_CFG    = 4'd0,
+    RCV_RESET  = 4'd1,
+    RCV_HOLD   = 4'd2,
+    RCV_STATUS = 4'd3,
+    RCV_PASSED = 4'd4,
+    RCV_DISC   = 4'd5,
+    RCV_OOO    = 4'd6,
+    RCV_ROGUE  = 4'd7,
+    RCV_LOST   = 4'd8,
+    RCV_TAGLES = 4'd9,
+    RCV_RESETS = 4'd10
+  } rcv_reg_e;
+
+  localparam logic [HIST_LEN_W-1:0] HIST_MIN = 6'd2;
+  localparam logic [HIST_LEN_W-1:0] HIST_RESET = 6'd2;
+
+  // --------------------------------------------------------------------------
+  // Selection entry, FRER_SEL layout
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                 rcv_used;
+    logic [FRER_FN_W-1:0] rcv_fn;
+    logic                 gen_used;
+    logic [FRER_FN_W-1:0] gen_fn;
+  } sel_t;
+
+  localparam int unsigned SEL_W = $bits(sel_t);
+
+  // --------------------------------------------------------------------------
+  // Pipeline operations
+  // --------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    OP_EVENT   = 2'd0,
+    OP_RELEASE = 2'd1,
+    OP_TIMER   = 2'd2,
+    OP_CFG     = 2'd3
+  } op_e;
+
+  typedef enum logic [1:0] {
+    CFG_NONE = 2'd0,
+    CFG_SEL  = 2'd1,
+    CFG_GEN  = 2'd2,
+    CFG_RCV  = 2'd3
+  } cfg_target_e;
+
+  typedef enum logic [1:0] {
+    VERDICT_NONE    = 2'd0,
+    VERDICT_PASS    = 2'd1,
+    VERDICT_HOLD    = 2'd2,
+    VERDICT_DISCARD = 2'd3
+  } verdict_e;
+
+  // --------------------------------------------------------------------------
+  // Recovery function state, one RAM word per function
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    // configuration
+    logic [HIST_LEN_W-1:0]  hist_len;
+    logic                   in_order;
+    logic [US_W-1:0]        reset_to;
+    logic [US_W-1:0]        hold_to;
+    // vector recovery
+    logic                   take_any;
+    logic [SEQ_W-1:0]       recov;
+    logic [MAX_HISTORY-1:0] hist;           // bit i: number recov - i seen
+    // in-order release
+    logic [SEQ_W-1:0]       rel;            // next number to leave
+    logic [NUM_SLOTS-1:0]   held;           // bit n mod 64: number n parked
+    logic [HELD_CNT_W-1:0]  held_count;
+    logic                   flushing;
+    logic [SEQ_W-1:0]       flush_to;
+    logic                   reset_pending;
+    // timers, microsecond stamps
+    logic [US_W-1:0]        last_us;
+    logic [US_W-1:0]        hold_us;
+    // counters
+    logic [CNT_W-1:0]       passed;
+    logic [CNT_W-1:0]       discarded;
+    logic [CNT_W-1:0]       out_of_ord;
+    logic [CNT_W-1:0]       rogue;
+    logic [CNT_W-1:0]       lost;
+    logic [CNT_W-1:0]       tagless;
+    logic [CNT_W-1:0]       resets;
+  } rcv_state_t;
+
+  localparam int unsigned RCV_STATE_W = $bits(rcv_state_t);
+
+  // --------------------------------------------------------------------------
+  // Timer view of a function, read by the scanner
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic            reset_armed;
+    logic [US_W-1:0] last_us;
+    logic [US_W-1:0] reset_to;
+    logic            hold_armed;
+    logic [US_W-1:0] hold_us;
+    logic [US_W-1:0] hold_to;
+  } timer_t;
+
+  localparam int unsigned TIMER_W = $bits(timer_t);
+
+  function automatic rcv_state_t rcv_state_reset();
+    rcv_state_t st;
+    st          = '0;
+    st.hist_len = HIST_RESET;
+    st.take_any = 1'b1;
+    return st;
+  endfunction
+
+endpackage
