@@ -598,6 +598,9 @@ module tb_ingress;
   // --------------------------------------------------------------------------
   bit stop_drivers = 0;
   bit line_rate = 0;
+  time first_beat[NUM_PORTS][$];
+  int start_latency_max[2];
+  int start_latency_min[2];
   int frames_sent[NUM_PORTS];
 
   task automatic drive_port(int p);
@@ -637,6 +640,7 @@ module tb_ingress;
           rx_tvalid[p] = 1'b0;
           break;
         end
+        if (b == 0) first_beat[p].push_back($time);
         @(negedge clk);
         rx_tvalid[p] = 1'b0;
         rx_tdata[p]  = 'x;
@@ -692,6 +696,8 @@ module tb_ingress;
       end
       if (evt_valid && check_events) begin
         int   p;
+        int   cycles;
+        bit   fast;
         evt_t e;
         evt_t alt;
         bit   either;
@@ -711,6 +717,12 @@ module tb_ingress;
             fail($sformatf("port %0d: event %p, expected %p", p, evt, e));
           end
           if (evt.kind == EVT_START && (evt.mask & express_any(evt.tclass)) != 0) express_seen++;
+          if (evt.kind == EVT_START && first_beat[p].size() > 0) begin
+            cycles = int'(($time - first_beat[p].pop_front()) / (2 * HALF));
+            fast   = (evt.mask & express_any(evt.tclass)) != 0;
+            if (cycles > start_latency_max[fast]) start_latency_max[fast] = cycles;
+            if (cycles < start_latency_min[fast]) start_latency_min[fast] = cycles;
+          end
           checked_events++;
         end
       end
@@ -910,6 +922,10 @@ module tb_ingress;
     flip_cmd();
     wait_table_idle();
     line_rate = 1;
+    express_map = {NUM_PORTS{8'hF0}};
+    start_latency_max = '{0, 0};
+    start_latency_min = '{1000, 1000};
+    for (int p = 0; p < NUM_PORTS; p++) first_beat[p].delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int i = 0; i < 60; i++) begin
         frame_t f = build(
@@ -933,6 +949,9 @@ module tb_ingress;
     end
     wait_drained();
     line_rate = 0;
+    $display("first beat to START at line rate: express %0d to %0d cycles, others %0d to %0d",
+             start_latency_min[1], start_latency_max[1], start_latency_min[0],
+             start_latency_max[0]);
     check_counters();
   endtask
 
