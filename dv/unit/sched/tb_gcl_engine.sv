@@ -189,8 +189,8 @@ module tb_gcl_engine;
     hist[1] = hist[0];
     hist[0] = time_ns;
     if (check_en && !restarting && rst_n && init_done) begin
-      exp1 = expect_at(longint'(hist[2]));
-      exp2 = expect_at(longint'(hist[3]));
+      exp1 = expect_at(longint'(hist[1]));
+      exp2 = expect_at(longint'(hist[2]));
       if (payload !== exp1 && payload !== exp2) begin
         errors++;
         if (errors < 10) $error("t=%0d payload %h expected %h or %h", hist[1], payload, exp1, exp2);
