@@ -191,6 +191,7 @@ module tb_buffer;
   int pace_cnt[NUM_PORTS];
   int dry_events;
   int dry_cut;
+  int overload_drops;
   int cut_latency_max;
   int release_batch;
   int frames_out;
@@ -205,6 +206,7 @@ module tb_buffer;
   int cfg_be[NUM_PORTS];
   bit [7:0] cfg_reserved[NUM_PORTS];
   bit cfg_cut_en;
+  bit allow_drops;  // overload: refusals are accepted
   bit model_limits;  // predict admission from the model
   int m_cells[NUM_CLASSES];
   int m_nodes[NUM_CLASSES];
@@ -528,6 +530,10 @@ module tb_buffer;
               exp_admit = 1'b1;
               exp_mask  = f.mask;
             end
+            if (allow_drops && !f.admitted && adm_out.drop == DROP_NOROOM) begin
+              exp_admit = 1'b0;
+              overload_drops++;
+            end
             if (f.admitted != exp_admit || (exp_admit && adm_out.mask != exp_mask)) begin
               $error("frame %0d: admitted %0d mask %02h, expected %0d mask %02h", id, f.admitted,
                      adm_out.mask, exp_admit, exp_mask);
@@ -761,6 +767,7 @@ module tb_buffer;
     end
     cfg_cut_en   = 1'b1;
     model_limits = 1'b0;
+    allow_drops  = 1'b0;
     serial_mode  = 1'b0;
     serial_wait  = 0;
   endtask
@@ -923,6 +930,36 @@ module tb_buffer;
     cfg_write(R_CELL_RES + 16 * 1, 0);
     cfg_write(R_NODE_RES + 16 * 2, 4097, 1'b1);
 
+    // ---------------- register window ----------------
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_write(R_CELL_SHR + 16 * c, 100 + c);
+      cfg_write(R_NODE_SHR + 16 * c, 200 + c);
+      cfg_write(R_NODE_RES + 16 * c, 300 + c);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_write(R_BE_CLASS + 16 * p, p);
+      cfg_write(R_RESERVED + 16 * p, 'h80 >> p);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_expect(R_CELL_SHR + 16 * c, 100 + c, "CELL_SHARED_MAX readback");
+      cfg_expect(R_NODE_SHR + 16 * c, 200 + c, "NODE_SHARED_MAX readback");
+      cfg_expect(R_NODE_RES + 16 * c, 300 + c, "NODE_RESERVED readback");
+      cfg_write(R_CELL_SHR + 16 * c, NUM_CELLS);
+      cfg_write(R_NODE_SHR + 16 * c, NUM_NODES);
+      cfg_write(R_NODE_RES + 16 * c, 0);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg_expect(R_BE_CLASS + 16 * p, p, "PORT_BE_CLASS readback");
+      cfg_expect(R_RESERVED + 16 * p, 'h80 >> p, "RESERVED_CLASSES readback");
+      cfg_write(R_BE_CLASS + 16 * p, 0);
+      cfg_write(R_RESERVED + 16 * p, 0);
+    end
+    cfg_write('h0108, 1, 1'b1);
+    cfg_write('h030C, 1, 1'b1);
+    cfg_write('h0500, 1, 1'b1);
+    cfg_write(R_DEPTH + 8, 1, 1'b1);
+    cfg_write(R_DROPS, 1, 1'b1);
+
     // ---------------- store-and-forward unicast ----------------
     set_cut(1'b0);
     ready_pct = 0;
@@ -945,6 +982,21 @@ module tb_buffer;
     random_traffic(120, 1'b1);
     drain("multicast");
     check_idle("multicast");
+
+    // ---------------- node and cell recycling ----------------
+    ready_pct = 100;
+    for (int n = 0; n < 800; n++) begin
+      int port;
+      port = n % NUM_PORTS;
+      port_q[port].push_back(make_frame(
+                             port, $urandom_range(60, 200), $urandom_range(0, 7), 8'hFF, 0, 1'b0));
+    end
+    allow_drops    = 1'b1;
+    overload_drops = 0;
+    drain("recycling");
+    allow_drops = 1'b0;
+    $display("recycling: %0d frames refused under overload", overload_drops);
+    check_idle("recycling");
 
     // ---------------- demotion ----------------
     ready_pct = 80;
