@@ -355,10 +355,12 @@ module tb_edit;
   // --------------------------------------------------------------------------
   // Register access
   // --------------------------------------------------------------------------
+  // A request goes out one edge after the call, or with at_once in the
+  // current cycle. Only a call straight after reset may use at_once, because
+  // not every simulator keeps a clear and a new request of one step in order.
   task automatic cfg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata, output bit err);
-    // Callers run just after a clock edge, so the request goes out in the
-    // same cycle, also straight after reset and after the previous answer.
+                            output logic [31:0] rdata, output bit err, input bit at_once = 1'b0);
+    if (!at_once) @(posedge clk);
     cfg_req <= '{valid: 1'b1, write: write, addr: addr, wdata: wdata};
     forever begin
       @(posedge clk);
@@ -381,10 +383,11 @@ module tb_edit;
     end
   endtask
 
-  task automatic cfg_check(input logic [15:0] addr, input logic [31:0] exp_data, input bit exp_err);
+  task automatic cfg_check(input logic [15:0] addr, input logic [31:0] exp_data, input bit exp_err,
+                           input bit at_once = 1'b0);
     logic [31:0] rdata;
     bit          err;
-    cfg_access(1'b0, addr, 32'h0, rdata, err);
+    cfg_access(1'b0, addr, 32'h0, rdata, err, at_once);
     if (err !== exp_err || (!exp_err && rdata !== exp_data)) begin
       $error("read %h: %h err %0b, expected %h err %0b", addr, rdata, err, exp_data, exp_err);
       errors++;
@@ -503,7 +506,7 @@ module tb_edit;
     reset_dut(4);
 
     // access in the first cycle after reset
-    cfg_check(16'h0000, 32'h0001_0001, 1'b0);
+    cfg_check(16'h0000, 32'h0001_0001, 1'b0, 1'b1);
     if (!init_done) begin
       $error("init_done low after reset");
       errors++;
@@ -575,7 +578,7 @@ module tb_edit;
     repeat ($urandom_range(300, 900)) @(posedge clk);
     reset_dut(3);
     clear_model();
-    cfg_check(16'h0000, 32'h0001_0001, 1'b0);
+    cfg_check(16'h0000, 32'h0001_0001, 1'b0, 1'b1);
     check_counters();
     load_frames(FRAMES_PER_CHANNEL / 2);
     drain("after reset");
