@@ -70,6 +70,35 @@ package rbt_psfp_pkg;
   } gate_state_t;
 
   // --------------------------------------------------------------------------
+  // Stream gate lists
+  // --------------------------------------------------------------------------
+  localparam int unsigned SG_SLOT_W = $clog2(SGATE_LIST_LEN);
+  localparam int unsigned SG_LEN_W = $clog2(SGATE_LIST_LEN + 1);
+  localparam int unsigned SG_GAP_W = 24;
+
+  typedef logic [SG_SLOT_W-1:0] sg_slot_t;
+
+  typedef struct packed {
+    gate_state_t         state;
+    logic [SG_GAP_W-1:0] gap;
+  } sg_entry_t;
+
+  typedef struct packed {
+    logic [TIME_W-1:0]     base;
+    logic [INTERVAL_W-1:0] cycle;
+    logic [INTERVAL_W-1:0] ext;
+    logic [SG_LEN_W-1:0]   len;
+  } sg_admin_t;
+
+  typedef enum logic [2:0] {
+    SG_JOB_READ_OPER,
+    SG_JOB_READ_ADMIN,
+    SG_JOB_WRITE_ADMIN,
+    SG_JOB_READ_CTX,
+    SG_JOB_COMMIT
+  } sg_job_e;
+
+  // --------------------------------------------------------------------------
   // Register access inside the unit
   // --------------------------------------------------------------------------
   localparam int unsigned INDEX_W = 10;

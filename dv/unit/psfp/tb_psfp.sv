@@ -1124,19 +1124,32 @@ module tb_psfp;
     foreach (handles[i]) check_counters(handles[i]);
 
     // time steps, forward and back
-    for (int step = 0; step < 2; step++) begin
+    // and back before the list bases, with a change pending on gate 11
+    now = longint'(time_ns);
+    sg_list(11, list_a, now + 5_000_000, 10_000);
+    for (int step = 0; step < 3; step++) begin
       fork
         traffic(8_000, 50, 1518);
         begin
           repeat (2000) @(posedge clk);
           sg_retire(10);
-          time_jump = (step == 0) ? 64'sd1_234_567 : -64'sd345_678;
+          case (step)
+            0: time_jump = 64'sd1_234_567;
+            1: time_jump = -64'sd345_678;
+            default: time_jump = -64'sd1_900_000;
+          endcase
           gate_quiet_until = longint'(time_ns) + time_jump + 4_000;
         end
       join
       finish_frames();
       foreach (handles[i]) check_counters(handles[i]);
     end
+    rd(A_GATE + 16'd11 * 256 + 16'h18, data);
+    if (data[1:0] != 2'b01) begin
+      $error("gate 11 status %h, expected pending and not restarting", data);
+      errors++;
+    end
+    rd_check(A_GATE + 16'd11 * 256 + 16'h20, sg_change[11][31:0], "SG_CHANGE_LO kept");
 
     // disabled gates are open without IPV
     sg_ctrl(10, 0, 0, 0, 0);

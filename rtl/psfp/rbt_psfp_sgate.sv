@@ -1,0 +1,954 @@
+// ============================================================================
+// rbt_psfp_sgate.sv : stream gate lists on one shared sequencer
+// ============================================================================
+module rbt_psfp_sgate
+  import rbt_pkg::*;
+  import rbt_psfp_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TIME_W-1:0] i_time_ns,
+    input logic              i_time_step,
+
+    input  gate_state_t [NUM_SGATES-1:0] i_idle_state,
+    output gate_state_t [NUM_SGATES-1:0] o_state,
+    output logic        [NUM_SGATES-1:0] o_restarting,
+    output logic        [NUM_SGATES-1:0] o_pending,
+    output sg_slot_t    [NUM_SGATES-1:0] o_entry,
+    output logic                         o_swap,
+    output logic                         o_init_done,
+
+    // register jobs, held until done
+    input  logic                       i_job_valid,
+    input  sg_job_e                    i_job_kind,
+    input  logic      [   SGATE_W-1:0] i_job_gate,
+    input  sg_slot_t                   i_job_slot,
+    input  sg_entry_t                  i_job_entry,
+    input  sg_admin_t                  i_job_admin,
+    output logic                       o_job_done,
+    output sg_entry_t                  o_job_entry,
+    output logic      [INTERVAL_W-1:0] o_job_cycle,
+    output logic      [    TIME_W-1:0] o_job_change
+);
+
+  localparam int unsigned HALF_W = TIME_W / 2;
+  localparam int unsigned OFF_W = INTERVAL_W + 1;
+  localparam int unsigned ENTRY_ADDR_W = SGATE_W + SG_SLOT_W;
+
+  typedef enum logic [1:0] {
+    MODE_IDLE,
+    MODE_RUN,
+    MODE_RESTART
+  } mode_e;
+
+  typedef enum logic [1:0] {
+    EDGE_ENTRY,
+    EDGE_CYCLE,
+    EDGE_SWAP,
+    EDGE_NONE
+  } edge_e;
+
+  typedef enum logic [2:0] {
+    JOB_NONE,
+    JOB_NEXT,
+    JOB_RESTART,
+    JOB_COPY,
+    JOB_REG
+  } job_e;
+
+  typedef enum logic [4:0] {
+    SQ_SWEEP,
+    SQ_IDLE,
+    SQ_CTX,
+    SQ_GAP,
+    SQ_END,
+    SQ_CE_LO,
+    SQ_CE_HI,
+    SQ_CH_LO,
+    SQ_CH_HI,
+    SQ_CH_DECIDE,
+    SQ_EE_LO,
+    SQ_EE_HI,
+    SQ_PICK,
+    SQ_PAY,
+    SQ_RS_LO,
+    SQ_RS_HI,
+    SQ_RS_DIV,
+    SQ_RS_POS,
+    SQ_RS_CS_LO,
+    SQ_RS_CS_HI,
+    SQ_WALK_RD,
+    SQ_WALK_ADD,
+    SQ_WALK_CMP,
+    SQ_CM_LO,
+    SQ_CM_HI,
+    SQ_CM_DIV,
+    SQ_CM_BACK_LO,
+    SQ_CM_BACK_HI,
+    SQ_CM_FWD,
+    SQ_CM_PLACE,
+    SQ_COPY,
+    SQ_REG_DATA
+  } seq_e;
+
+  // list context of one gate
+  typedef struct packed {
+    sg_admin_t         oper;
+    sg_admin_t         pend;
+    logic [TIME_W-1:0] change;
+    logic [TIME_W-1:0] start;       // current cycle start
+    logic [OFF_W-1:0]  fin;         // current entry end in the cycle
+    logic [TIME_W-1:0] cycle_end;   // end of the current cycle, or the change
+    logic              cycle_swap;  // the current cycle ends with the change
+  } ctx_t;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  // per gate
+  mode_e       [  NUM_SGATES-1:0]             mode_r;
+  logic        [  NUM_SGATES-1:0]             bank_r;
+  logic        [  NUM_SGATES-1:0]             pending_r;
+  gate_state_t [  NUM_SGATES-1:0]             cur_state_r;
+  sg_slot_t    [  NUM_SGATES-1:0]             cur_slot_r;
+  logic        [  NUM_SGATES-1:0]             nxt_valid_r;
+  logic        [  NUM_SGATES-1:0][TIME_W-1:0] nxt_edge_r;
+  gate_state_t [  NUM_SGATES-1:0]             nxt_state_r;
+  sg_slot_t    [  NUM_SGATES-1:0]             nxt_slot_r;
+  edge_e       [  NUM_SGATES-1:0]             nxt_kind_r;
+  edge_e       [  NUM_SGATES-1:0]             applied_r;
+  logic        [  NUM_SGATES-1:0]             need_r;
+  logic        [  NUM_SGATES-1:0]             restart_r;
+  logic        [  NUM_SGATES-1:0]             copy_r;
+  logic        [  NUM_SGATES-1:0]             fresh_r;
+  logic        [  NUM_SGATES-1:0]             hi_gt_r;
+  logic        [  NUM_SGATES-1:0]             hi_eq_r;
+  logic        [  NUM_SGATES-1:0]             lo_ge_r;
+  logic        [  NUM_SGATES-1:0]             due;
+  logic        [  NUM_SGATES-1:0]             apply;
+
+  // sequencer
+  seq_e                                       seq_r;
+  seq_e                                       seq_nxt;
+  job_e                                       job_r;
+  job_e                                       job_nxt;
+  logic        [     SGATE_W-1:0]             gate_r;
+  logic        [     SGATE_W-1:0]             gate_nxt;
+  edge_e                                      kind_r;
+  edge_e                                      kind_nxt;
+  ctx_t                                       ctx_r;
+  ctx_t                                       ctx_nxt;
+  logic                                       locked;
+  logic        [   SG_SLOT_W-1:0]             slot_r;
+  logic        [   SG_SLOT_W-1:0]             slot_nxt;
+  logic        [       OFF_W-1:0]             fin_r;
+  logic        [       OFF_W-1:0]             fin_nxt;
+  logic        [      TIME_W-1:0]             start_r;
+  logic        [      TIME_W-1:0]             start_nxt;
+  logic        [      TIME_W-1:0]             cend_r;
+  logic        [      TIME_W-1:0]             cend_nxt;
+  logic                                       cswap_r;
+  logic                                       cswap_nxt;
+  logic        [       OFF_W-1:0]             sum_r;
+  logic        [       OFF_W-1:0]             sum_nxt;
+  logic        [       OFF_W-1:0]             acc_r;
+  logic        [       OFF_W-1:0]             acc_nxt;
+  logic        [       OFF_W-1:0]             reach_r;
+  logic        [       OFF_W-1:0]             reach_nxt;
+  logic        [        HALF_W:0]             lo_r;
+  logic        [        HALF_W:0]             lo_nxt;
+  logic        [        HALF_W:0]             alt_r;
+  logic        [        HALF_W:0]             alt_nxt;
+  logic        [      TIME_W-1:0]             snap_r;
+  logic        [      TIME_W-1:0]             snap_nxt;
+  logic        [      TIME_W-1:0]             diff_r;
+  logic        [      TIME_W-1:0]             diff_nxt;
+  logic                                       neg_r;
+  logic                                       neg_nxt;
+  logic        [  INTERVAL_W-1:0]             pos_r;
+  logic        [  INTERVAL_W-1:0]             pos_nxt;
+  logic                                       has_next_r;
+  logic                                       has_next_nxt;
+  logic        [      TIME_W-1:0]             edge_at_r;
+  logic        [      TIME_W-1:0]             edge_at_nxt;
+  gate_state_t                                walk_state_r;
+  gate_state_t                                walk_state_nxt;
+  logic        [     SGATE_W-1:0]             sweep_r;
+  logic                                       init_done_r;
+  logic                                       swap_r;
+
+  // job results
+  logic                                       done;
+  logic                                       set_nxt;
+  logic        [      TIME_W-1:0]             set_edge;
+  edge_e                                      set_kind;
+  sg_slot_t                                   set_slot;
+  logic                                       set_cur;
+  logic                                       set_pending;
+  logic                                       clear_need;
+  logic                                       clear_restart;
+  logic                                       clear_copy;
+
+  // picks
+  logic        [  NUM_SGATES-1:0]             want_restart;
+  logic        [  NUM_SGATES-1:0]             want_next;
+  logic        [  NUM_SGATES-1:0]             want_copy;
+  logic                                       pick_found;
+  logic        [     SGATE_W-1:0]             pick_gate;
+  job_e                                       pick_job;
+
+  // tables
+  logic                                       ctx_en;
+  logic                                       ctx_we;
+  logic        [     SGATE_W-1:0]             ctx_addr;
+  ctx_t                                       ctx_wdata;
+  ctx_t                                       ctx_rdata;
+  logic        [             1:0]             ent_en;
+  logic        [             1:0]             ent_we;
+  logic        [ENTRY_ADDR_W-1:0]             ent_addr       [2];
+  sg_entry_t                                  ent_wdata      [2];
+  sg_entry_t                                  ent_rdata      [2];
+  logic                                       rd_bank_r;
+  logic                                       rd_bank_nxt;
+  sg_entry_t                                  entry;
+
+  // divider
+  logic                                       div_start;
+  logic        [      TIME_W-1:0]             div_dividend;
+  logic        [  INTERVAL_W-1:0]             div_divisor;
+  logic                                       div_done;
+  logic        [  INTERVAL_W-1:0]             div_remainder;
+  // Only the remainder is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                       div_busy;
+  logic        [      TIME_W-1:0]             div_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // --------------------------------------------------------------------------
+  // Edge compare per gate, split over two cycles
+  // --------------------------------------------------------------------------
+  // A gate whose edge was just written waits one cycle for a fresh compare.
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      hi_gt_r[g] <= i_time_ns[TIME_W-1:HALF_W] > nxt_edge_r[g][TIME_W-1:HALF_W];
+      hi_eq_r[g] <= i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W];
+      lo_ge_r[g] <= i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      due[g]   = nxt_valid_r[g] && fresh_r[g] && (hi_gt_r[g] || (hi_eq_r[g] && lo_ge_r[g]));
+      apply[g] = due[g] && !(locked && gate_r == SGATE_W'(g)) && !i_time_step;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Job picks: restarts, then next edges, then copies, then registers
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      want_restart[g] = restart_r[g];
+      want_next[g]    = need_r[g] && !restart_r[g];
+      want_copy[g]    = copy_r[g];
+    end
+    pick_found = 1'b0;
+    pick_gate  = '0;
+    pick_job   = JOB_NONE;
+    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
+      if (want_copy[g]) begin
+        pick_found = 1'b1;
+        pick_gate  = SGATE_W'(g);
+        pick_job   = JOB_COPY;
+      end
+    end
+    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
+      if (want_next[g]) begin
+        pick_found = 1'b1;
+        pick_gate  = SGATE_W'(g);
+        pick_job   = JOB_NEXT;
+      end
+    end
+    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
+      if (want_restart[g]) begin
+        pick_found = 1'b1;
+        pick_gate  = SGATE_W'(g);
+        pick_job   = JOB_RESTART;
+      end
+    end
+    // register jobs wait while the same gate has list work queued
+    if (!pick_found && i_job_valid && !need_r[i_job_gate] && !copy_r[i_job_gate]
+        && !restart_r[i_job_gate]) begin
+      pick_found = 1'b1;
+      pick_gate  = i_job_gate;
+      pick_job   = JOB_REG;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tables
+  // --------------------------------------------------------------------------
+  rbt_ram_1p #(
+      .DEPTH(NUM_SGATES),
+      .WIDTH($bits(ctx_t))
+  ) u_ctx_ram (
+      .i_clk  (i_clk),
+      .i_en   (ctx_en),
+      .i_we   (ctx_we),
+      .i_addr (ctx_addr),
+      .i_wdata(ctx_wdata),
+      .o_rdata(ctx_rdata)
+  );
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    rbt_ram_1p #(
+        .DEPTH(NUM_SGATES * SGATE_LIST_LEN),
+        .WIDTH($bits(sg_entry_t))
+    ) u_entry_ram (
+        .i_clk  (i_clk),
+        .i_en   (ent_en[b]),
+        .i_we   (ent_we[b]),
+        .i_addr (ent_addr[b]),
+        .i_wdata(ent_wdata[b]),
+        .o_rdata(ent_rdata[b])
+    );
+  end
+
+  assign entry = ent_rdata[rd_bank_r];
+
+  rbt_divider #(
+      .DIVIDEND_W(TIME_W),
+      .DIVISOR_W (INTERVAL_W)
+  ) u_divider (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (div_start),
+      .i_dividend (div_dividend),
+      .i_divisor  (div_divisor),
+      .o_busy     (div_busy),
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_remainder(div_remainder)
+  );
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  // Entry reads address a physical bank: the oper bank is bank_r, the admin
+  // bank its complement.
+  function automatic logic [ENTRY_ADDR_W-1:0] slot_addr(input logic [SGATE_W-1:0] gate,
+                                                        input logic [SG_SLOT_W-1:0] slot);
+    return {gate, slot};
+  endfunction
+
+  always_comb begin
+    logic              oper_bank;
+    logic [HALF_W-1:0] hi_diff;
+    ctx_t              loaded;
+
+    seq_nxt        = seq_r;
+    job_nxt        = job_r;
+    gate_nxt       = gate_r;
+    kind_nxt       = kind_r;
+    ctx_nxt        = ctx_r;
+    slot_nxt       = slot_r;
+    fin_nxt        = fin_r;
+    start_nxt      = start_r;
+    cend_nxt       = cend_r;
+    cswap_nxt      = cswap_r;
+    sum_nxt        = sum_r;
+    acc_nxt        = acc_r;
+    reach_nxt      = reach_r;
+    lo_nxt         = lo_r;
+    alt_nxt        = alt_r;
+    snap_nxt       = snap_r;
+    diff_nxt       = diff_r;
+    neg_nxt        = neg_r;
+    pos_nxt        = pos_r;
+    has_next_nxt   = has_next_r;
+    edge_at_nxt    = edge_at_r;
+    walk_state_nxt = walk_state_r;
+    rd_bank_nxt    = rd_bank_r;
+
+    ctx_en         = 1'b0;
+    ctx_we         = 1'b0;
+    ctx_addr       = gate_r;
+    ctx_wdata      = ctx_r;
+    ent_en         = '0;
+    ent_we         = '0;
+    ent_addr[0]    = slot_addr(gate_r, slot_r);
+    ent_addr[1]    = slot_addr(gate_r, slot_r);
+    ent_wdata[0]   = i_job_entry;
+    ent_wdata[1]   = i_job_entry;
+    div_start      = 1'b0;
+    div_dividend   = diff_r;
+    div_divisor    = ctx_r.oper.cycle;
+
+    done           = 1'b0;
+    set_nxt        = 1'b0;
+    set_edge       = cend_r;
+    set_kind       = EDGE_CYCLE;
+    set_slot       = '0;
+    set_cur        = 1'b0;
+    set_pending    = 1'b0;
+    clear_need     = 1'b0;
+    clear_restart  = 1'b0;
+    clear_copy     = 1'b0;
+    locked         = 1'b0;
+
+    oper_bank      = bank_r[gate_r];
+    loaded         = ctx_rdata;
+    hi_diff        = '0;
+
+    case (seq_r)
+      SQ_SWEEP: begin
+        ctx_en       = 1'b1;
+        ctx_we       = 1'b1;
+        ctx_addr     = sweep_r;
+        ctx_wdata    = '0;
+        ent_en       = '1;
+        ent_we       = '1;
+        ent_addr[0]  = {sweep_r, slot_r};
+        ent_addr[1]  = {sweep_r, slot_r};
+        ent_wdata[0] = '0;
+        ent_wdata[1] = '0;
+        slot_nxt     = slot_r + 1'b1;
+        if (slot_r == '1 && sweep_r == '1) begin
+          seq_nxt = SQ_IDLE;
+        end
+      end
+
+      SQ_IDLE: begin
+        if (pick_found) begin
+          job_nxt  = pick_job;
+          gate_nxt = pick_gate;
+          kind_nxt = applied_r[pick_gate];
+          ctx_en   = 1'b1;
+          ctx_addr = pick_gate;
+          seq_nxt  = SQ_CTX;
+          slot_nxt = '0;
+          if (pick_job == JOB_REG) begin
+            slot_nxt = i_job_slot;
+            case (i_job_kind)
+              SG_JOB_READ_OPER: begin
+                ent_en[bank_r[pick_gate]] = 1'b1;
+                ent_addr[bank_r[pick_gate]] = slot_addr(pick_gate, i_job_slot);
+                rd_bank_nxt = bank_r[pick_gate];
+                seq_nxt = SQ_REG_DATA;
+              end
+              SG_JOB_READ_ADMIN: begin
+                ent_en[!bank_r[pick_gate]] = 1'b1;
+                ent_addr[!bank_r[pick_gate]] = slot_addr(pick_gate, i_job_slot);
+                rd_bank_nxt = !bank_r[pick_gate];
+                seq_nxt = SQ_REG_DATA;
+              end
+              SG_JOB_WRITE_ADMIN: begin
+                ent_en[!bank_r[pick_gate]] = 1'b1;
+                ent_we[!bank_r[pick_gate]] = 1'b1;
+                ent_addr[!bank_r[pick_gate]] = slot_addr(pick_gate, i_job_slot);
+                done = 1'b1;
+                seq_nxt = SQ_IDLE;
+              end
+              default: ;
+            endcase
+          end
+          if (pick_job == JOB_COPY) begin
+            seq_nxt = SQ_COPY;
+            ent_en[bank_r[pick_gate]] = 1'b1;
+            ent_addr[bank_r[pick_gate]] = slot_addr(pick_gate, '0);
+          end
+        end
+      end
+
+      // ---- context loaded ---------------------------------------------------
+      SQ_CTX: begin
+        if (job_r == JOB_NEXT && kind_r == EDGE_SWAP) begin
+          loaded.oper = loaded.pend;
+        end
+        ctx_nxt = loaded;
+        case (job_r)
+          JOB_NEXT: begin
+            locked    = 1'b1;
+            slot_nxt  = cur_slot_r[gate_r];
+            start_nxt = (kind_r == EDGE_ENTRY) ? loaded.start : loaded.cycle_end;
+            ent_en[oper_bank] = 1'b1;
+            ent_addr[oper_bank] = slot_addr(gate_r, cur_slot_r[gate_r]);
+            rd_bank_nxt = oper_bank;
+            seq_nxt = SQ_GAP;
+          end
+          JOB_RESTART: begin
+            locked  = 1'b1;
+            seq_nxt = SQ_RS_LO;
+          end
+          default: begin
+            if (i_job_kind == SG_JOB_COMMIT) begin
+              ctx_nxt.pend = i_job_admin;
+              seq_nxt = SQ_CM_LO;
+            end else begin
+              done    = 1'b1;
+              seq_nxt = SQ_IDLE;
+            end
+          end
+        endcase
+      end
+
+      // ---- next edge after an applied one ----------------------------------
+      SQ_GAP: begin
+        locked  = 1'b1;
+        sum_nxt = ((kind_r == EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(entry.gap);
+        seq_nxt = SQ_END;
+      end
+      SQ_END: begin
+        locked  = 1'b1;
+        fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+        if (kind_r == EDGE_ENTRY && !pending_r[gate_r]) begin
+          cend_nxt  = ctx_r.cycle_end;
+          cswap_nxt = ctx_r.cycle_swap;
+          seq_nxt   = SQ_EE_LO;
+        end else begin
+          seq_nxt = SQ_CE_LO;
+        end
+      end
+
+      // cycle end from the cycle start, or the change when it falls in reach
+      SQ_CE_LO: begin
+        locked    = 1'b1;
+        lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
+        reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
+        seq_nxt   = SQ_CE_HI;
+      end
+      SQ_CE_HI: begin
+        locked    = 1'b1;
+        cend_nxt  = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        cswap_nxt = 1'b0;
+        seq_nxt   = pending_r[gate_r] ? SQ_CH_LO : SQ_EE_LO;
+      end
+      SQ_CH_LO: begin
+        locked  = 1'b1;
+        lo_nxt  = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
+        seq_nxt = SQ_CH_HI;
+      end
+      SQ_CH_HI: begin
+        locked = 1'b1;
+        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
+            {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(lo_r[HALF_W]);
+        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+        seq_nxt = SQ_CH_DECIDE;
+      end
+      SQ_CH_DECIDE: begin
+        // The change cuts this cycle short, or extends it when the next
+        // cycle would start less than the extension before the change.
+        locked = 1'b1;
+        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0 && {1'b0, diff_r[HALF_W-1:0]} < reach_r)) begin
+          cend_nxt  = ctx_r.change;
+          cswap_nxt = 1'b1;
+        end
+        seq_nxt = SQ_EE_LO;
+      end
+
+      // entry end as an absolute time
+      SQ_EE_LO: begin
+        locked = 1'b1;
+        has_next_nxt = ({1'b0, slot_r} + 1'b1 < ctx_r.oper.len) && (fin_r < OFF_W'(ctx_r.oper.cycle));
+        lo_nxt = {1'b0, start_r[HALF_W-1:0]} + {1'b0, fin_r[HALF_W-1:0]};
+        seq_nxt = SQ_EE_HI;
+      end
+      SQ_EE_HI: begin
+        locked = 1'b1;
+        edge_at_nxt = {
+          start_r[TIME_W-1:HALF_W] + HALF_W'(fin_r[OFF_W-1:HALF_W]) + HALF_W'(lo_r[HALF_W]),
+          lo_r[HALF_W-1:0]
+        };
+        seq_nxt = SQ_PICK;
+      end
+
+      // the earlier of the entry end and the cycle end
+      SQ_PICK: begin
+        locked = 1'b1;
+        if (has_next_r && (edge_at_r[TIME_W-1:HALF_W] < cend_r[TIME_W-1:HALF_W]
+                           || (edge_at_r[TIME_W-1:HALF_W] == cend_r[TIME_W-1:HALF_W]
+                               && edge_at_r[HALF_W-1:0] < cend_r[HALF_W-1:0]))) begin
+          kind_nxt = EDGE_ENTRY;
+          ent_en[oper_bank] = 1'b1;
+          ent_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
+          rd_bank_nxt = oper_bank;
+        end else begin
+          kind_nxt = cswap_r ? EDGE_SWAP : EDGE_CYCLE;
+          edge_at_nxt = cend_r;
+          ent_en[oper_bank^cswap_r] = 1'b1;
+          ent_addr[oper_bank^cswap_r] = slot_addr(gate_r, '0);
+          rd_bank_nxt = oper_bank ^ cswap_r;
+        end
+        seq_nxt = SQ_PAY;
+      end
+      SQ_PAY: begin
+        locked               = 1'b1;
+        set_nxt              = 1'b1;
+        set_edge             = edge_at_r;
+        set_kind             = kind_r;
+        set_slot             = (kind_r == EDGE_ENTRY) ? slot_r + 1'b1 : '0;
+        ctx_en               = 1'b1;
+        ctx_we               = 1'b1;
+        ctx_wdata            = ctx_r;
+        ctx_wdata.start      = start_r;
+        ctx_wdata.fin        = fin_r;
+        ctx_wdata.cycle_end  = cend_r;
+        ctx_wdata.cycle_swap = cswap_r;
+        clear_need           = (job_r == JOB_NEXT);
+        clear_restart        = (job_r == JOB_RESTART);
+        seq_nxt              = SQ_IDLE;
+      end
+
+      // ---- restart: position in the cycle from the time --------------------
+      SQ_RS_LO: begin
+        locked   = 1'b1;
+        snap_nxt = i_time_ns;
+        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
+        alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+        seq_nxt  = SQ_RS_HI;
+      end
+      SQ_RS_HI: begin
+        locked = 1'b1;
+        {neg_nxt, hi_diff} =
+            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.oper.base[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(lo_r[HALF_W]);
+        diff_nxt = {hi_diff, lo_r[HALF_W-1:0]};
+        if (neg_nxt) begin
+          diff_nxt = {
+            ctx_r.oper.base[TIME_W-1:HALF_W] - snap_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]),
+            alt_r[HALF_W-1:0]
+          };
+        end
+        seq_nxt = SQ_RS_DIV;
+      end
+      SQ_RS_DIV: begin
+        locked = 1'b1;
+        if (!div_busy && !div_done) begin
+          div_start = 1'b1;
+        end
+        if (div_done) begin
+          seq_nxt = SQ_RS_POS;
+        end
+      end
+      SQ_RS_POS: begin
+        locked = 1'b1;
+        pos_nxt = (neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder : div_remainder;
+        seq_nxt = SQ_RS_CS_LO;
+      end
+      SQ_RS_CS_LO: begin
+        locked  = 1'b1;
+        lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
+        seq_nxt = SQ_RS_CS_HI;
+      end
+      SQ_RS_CS_HI: begin
+        locked    = 1'b1;
+        start_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        slot_nxt  = '0;
+        acc_nxt   = '0;
+        seq_nxt   = SQ_WALK_RD;
+      end
+      SQ_WALK_RD: begin
+        locked = 1'b1;
+        ent_en[oper_bank] = 1'b1;
+        ent_addr[oper_bank] = slot_addr(gate_r, slot_r);
+        rd_bank_nxt = oper_bank;
+        seq_nxt = SQ_WALK_ADD;
+      end
+      SQ_WALK_ADD: begin
+        locked         = 1'b1;
+        sum_nxt        = acc_r + OFF_W'(entry.gap);
+        walk_state_nxt = entry.state;
+        seq_nxt        = SQ_WALK_CMP;
+      end
+      SQ_WALK_CMP: begin
+        locked = 1'b1;
+        if (sum_r > OFF_W'(pos_r) || ({1'b0, slot_r} + 1'b1 >= ctx_r.oper.len)
+            || sum_r >= OFF_W'(ctx_r.oper.cycle)) begin
+          fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+          set_cur = 1'b1;
+          seq_nxt = SQ_CE_LO;
+        end else begin
+          acc_nxt  = sum_r;
+          slot_nxt = slot_r + 1'b1;
+          seq_nxt  = SQ_WALK_RD;
+        end
+      end
+
+      // ---- change time: base if ahead, else the next cycle boundary --------
+      SQ_CM_LO: begin
+        snap_nxt = i_time_ns;
+        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.pend.base[HALF_W-1:0]};
+        seq_nxt  = SQ_CM_HI;
+      end
+      SQ_CM_HI: begin
+        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
+            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.pend.base[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(lo_r[HALF_W]);
+        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+        seq_nxt = SQ_CM_DIV;
+      end
+      SQ_CM_DIV: begin
+        div_divisor = ctx_r.pend.cycle;
+        if (neg_r || diff_r == '0) begin
+          ctx_nxt.change = ctx_r.pend.base;
+          seq_nxt = SQ_CM_PLACE;
+        end else begin
+          if (!div_busy && !div_done) begin
+            div_start = 1'b1;
+          end
+          if (div_done) begin
+            seq_nxt = SQ_CM_BACK_LO;
+          end
+        end
+      end
+      SQ_CM_BACK_LO: begin
+        lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
+        pos_nxt = div_remainder;
+        seq_nxt = SQ_CM_BACK_HI;
+      end
+      SQ_CM_BACK_HI: begin
+        ctx_nxt.change = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        lo_nxt = {1'b0, lo_r[HALF_W-1:0]} + {1'b0, ctx_r.pend.cycle};
+        seq_nxt = (pos_r == '0) ? SQ_CM_PLACE : SQ_CM_FWD;
+      end
+      SQ_CM_FWD: begin
+        ctx_nxt.change = {ctx_r.change[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        seq_nxt = SQ_CM_PLACE;
+      end
+      SQ_CM_PLACE: begin
+        // The register write completes here. A running list then places the
+        // change against its current cycle, unless an edge of the gate was
+        // applied meanwhile and its own next-edge job will.
+        done        = 1'b1;
+        set_pending = 1'b1;
+        ctx_en      = 1'b1;
+        ctx_we      = 1'b1;
+        ctx_wdata   = ctx_r;
+        if (mode_r[gate_r] == MODE_IDLE) begin
+          locked               = 1'b1;
+          ctx_wdata.cycle_end  = ctx_r.change;
+          ctx_wdata.cycle_swap = 1'b1;
+          ctx_nxt              = ctx_wdata;
+          cend_nxt             = ctx_r.change;
+          cswap_nxt            = 1'b1;
+          start_nxt            = ctx_r.start;
+          fin_nxt              = ctx_r.fin;
+          has_next_nxt         = 1'b0;
+          job_nxt              = JOB_NEXT;
+          seq_nxt              = SQ_PICK;
+        end else if (mode_r[gate_r] == MODE_RUN && !need_r[gate_r]) begin
+          locked    = 1'b1;
+          start_nxt = ctx_r.start;
+          fin_nxt   = ctx_r.fin;
+          slot_nxt  = cur_slot_r[gate_r];
+          job_nxt   = JOB_NEXT;
+          seq_nxt   = SQ_CE_LO;
+        end else begin
+          seq_nxt = SQ_IDLE;
+        end
+      end
+
+      // ---- copy of the new oper list into the admin bank -------------------
+      SQ_COPY: begin
+        ent_en[!oper_bank] = 1'b1;
+        ent_we[!oper_bank] = 1'b1;
+        ent_addr[!oper_bank] = slot_addr(gate_r, slot_r);
+        ent_wdata[!oper_bank] = ent_rdata[oper_bank];
+        if (slot_r == '1) begin
+          clear_copy = 1'b1;
+          seq_nxt    = SQ_IDLE;
+        end else begin
+          ent_en[oper_bank] = 1'b1;
+          ent_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
+          slot_nxt = slot_r + 1'b1;
+        end
+      end
+
+      SQ_REG_DATA: begin
+        done    = 1'b1;
+        seq_nxt = SQ_IDLE;
+      end
+
+      default: seq_nxt = SQ_IDLE;
+    endcase
+
+    // A time step abandons the job under way. Register jobs are still held
+    // and start again, list work is redone by the restarts.
+    if (i_time_step && seq_r != SQ_SWEEP && seq_r != SQ_IDLE) begin
+      seq_nxt       = SQ_IDLE;
+      done          = 1'b0;
+      set_nxt       = 1'b0;
+      set_cur       = 1'b0;
+      set_pending   = 1'b0;
+      clear_need    = 1'b0;
+      clear_restart = 1'b0;
+      clear_copy    = 1'b0;
+      ctx_we        = 1'b0;
+      ent_we        = '0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Per-gate state
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        mode_r[g]      <= MODE_IDLE;
+        cur_state_r[g] <= '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
+        applied_r[g]   <= EDGE_NONE;
+        nxt_kind_r[g]  <= EDGE_NONE;
+      end
+      bank_r      <= '0;
+      pending_r   <= '0;
+      cur_slot_r  <= '0;
+      nxt_valid_r <= '0;
+      need_r      <= '0;
+      restart_r   <= '0;
+      copy_r      <= '0;
+      fresh_r     <= '0;
+      swap_r      <= 1'b0;
+    end else begin
+      swap_r  <= 1'b0;
+      fresh_r <= nxt_valid_r;
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        // edge reached
+        if (apply[g]) begin
+          cur_state_r[g] <= nxt_state_r[g];
+          cur_slot_r[g]  <= nxt_slot_r[g];
+          applied_r[g]   <= nxt_kind_r[g];
+          nxt_valid_r[g] <= 1'b0;
+          fresh_r[g]     <= 1'b0;
+          need_r[g]      <= 1'b1;
+          if (nxt_kind_r[g] == EDGE_SWAP) begin
+            mode_r[g]    <= MODE_RUN;
+            bank_r[g]    <= !bank_r[g];
+            pending_r[g] <= 1'b0;
+            copy_r[g]    <= 1'b1;
+            swap_r       <= 1'b1;
+          end
+        end
+
+        // time step: running lists restart and keep their state
+        if (i_time_step && mode_r[g] != MODE_IDLE) begin
+          mode_r[g]      <= MODE_RESTART;
+          restart_r[g]   <= 1'b1;
+          need_r[g]      <= 1'b0;
+          nxt_valid_r[g] <= 1'b0;
+          fresh_r[g]     <= 1'b0;
+        end
+      end
+
+      // job results
+      if (set_nxt) begin
+        nxt_valid_r[gate_r] <= 1'b1;
+        nxt_kind_r[gate_r]  <= set_kind;
+        nxt_slot_r[gate_r]  <= set_slot;
+        nxt_state_r[gate_r] <= entry.state;
+        fresh_r[gate_r]     <= 1'b0;
+      end
+      if (set_cur) begin
+        cur_state_r[gate_r] <= walk_state_r;
+        cur_slot_r[gate_r]  <= slot_r;
+        mode_r[gate_r]      <= MODE_RUN;
+      end
+      if (set_pending) pending_r[gate_r] <= 1'b1;
+      if (clear_need) need_r[gate_r] <= 1'b0;
+      if (clear_restart) restart_r[gate_r] <= 1'b0;
+      if (clear_copy) copy_r[gate_r] <= 1'b0;
+    end
+  end
+
+  // Edge times are data, qualified by nxt_valid_r.
+  always_ff @(posedge i_clk) begin
+    if (set_nxt) begin
+      nxt_edge_r[gate_r] <= set_edge;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencer registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_r       <= SQ_SWEEP;
+      job_r       <= JOB_NONE;
+      sweep_r     <= '0;
+      slot_r      <= '0;
+      init_done_r <= 1'b0;
+    end else begin
+      seq_r       <= seq_nxt;
+      job_r       <= job_nxt;
+      slot_r      <= slot_nxt;
+      init_done_r <= init_done_r || (seq_r == SQ_SWEEP && seq_nxt == SQ_IDLE);
+      if (seq_r == SQ_SWEEP && slot_r == '1) begin
+        sweep_r <= sweep_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    gate_r       <= gate_nxt;
+    kind_r       <= kind_nxt;
+    ctx_r        <= ctx_nxt;
+    fin_r        <= fin_nxt;
+    start_r      <= start_nxt;
+    cend_r       <= cend_nxt;
+    cswap_r      <= cswap_nxt;
+    sum_r        <= sum_nxt;
+    acc_r        <= acc_nxt;
+    reach_r      <= reach_nxt;
+    lo_r         <= lo_nxt;
+    alt_r        <= alt_nxt;
+    snap_r       <= snap_nxt;
+    diff_r       <= diff_nxt;
+    neg_r        <= neg_nxt;
+    pos_r        <= pos_nxt;
+    has_next_r   <= has_next_nxt;
+    edge_at_r    <= edge_at_nxt;
+    walk_state_r <= walk_state_nxt;
+    rd_bank_r    <= rd_bank_nxt;
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  always_comb begin
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      o_state[g]      = (mode_r[g] == MODE_IDLE) ? i_idle_state[g] : cur_state_r[g];
+      o_restarting[g] = (mode_r[g] == MODE_RESTART);
+    end
+  end
+
+  assign o_pending    = pending_r;
+  assign o_entry      = cur_slot_r;
+  assign o_swap       = swap_r;
+  assign o_init_done  = init_done_r;
+  assign o_job_done   = done;
+  assign o_job_entry  = entry;
+  assign o_job_cycle  = ctx_rdata.oper.cycle;
+  assign o_job_change = ctx_rdata.change;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_set_one_gate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      set_nxt |-> !nxt_valid_r[gate_r] || seq_r == SQ_PAY);
+  a_apply_not_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked |-> !apply[gate_r]);
+  a_commit_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_r == SQ_CM_PLACE |-> !pending_r[gate_r]);
+  a_job_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
+      |-> i_job_valid);
+  a_swap_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply != '0 |-> 1'b1);
+`endif
+
+endmodule
