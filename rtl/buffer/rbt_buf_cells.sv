@@ -91,17 +91,25 @@ module rbt_buf_cells
   assign o_first_cell  = pf_head;
   assign o_next_cell   = pf_head;
 
+  logic fresh_left;
+  logic refill_dry;
+
+  assign fresh_left = (fresh_r != CELL_CNT_W'(NUM_CELLS));
+
   // --------------------------------------------------------------------------
   // Writer grants
   // --------------------------------------------------------------------------
   // A splice owns the link write port, so writers wait in that cycle. The
-  // last prefetched cell is kept for admission, which cannot wait.
+  // last prefetched cell is kept for admission, which cannot wait, unless no
+  // further cell can arrive. The hold of the writer's frame then covers it.
   logic                 next_found;
   logic [NUM_PORTS-1:0] next_onehot;
   logic [   PORT_W-1:0] next_index;
   logic                 next_ok;
 
-  assign next_ok = (pf_count >= PF_CNT_W'(2)) && !i_first_take && !i_splice_valid;
+  assign refill_dry = !fresh_left && (listed_r == '0) && !pop_wait_r;
+  assign next_ok    = !pf_empty && ((pf_count >= PF_CNT_W'(2)) || refill_dry)
+                    && !i_first_take && !i_splice_valid;
 
   rbt_buf_arb #(
       .N(NUM_PORTS)
@@ -123,10 +131,7 @@ module rbt_buf_cells
   // --------------------------------------------------------------------------
   // Refill and splice
   // --------------------------------------------------------------------------
-  logic fresh_left;
   logic pop_issue;
-
-  assign fresh_left = (fresh_r != CELL_CNT_W'(NUM_CELLS));
 
   always_comb begin
     fresh_nxt    = fresh_r;
