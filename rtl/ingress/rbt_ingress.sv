@@ -35,6 +35,7 @@ module rbt_ingress
     // stream table flip from admission
     input  logic i_flip,
     input  logic i_flip_pending,
+    input  logic i_table_restore,
     output logic o_table_busy,
 
     // register access
@@ -93,7 +94,6 @@ module rbt_ingress
   logic          [KEY_COUNT_W-1:0]                               count_active;
   logic          [KEY_COUNT_W-1:0]                               count_shadow;
   logic                                                          table_init_done;
-  logic                                                          table_restore;
 
   // --------------------------------------------------------------------------
   // Port parsers and frame contexts
@@ -186,7 +186,7 @@ module rbt_ingress
       .o_res_hit     (res_hit),
       .o_res_info    (res_info),
       .i_flip        (i_flip),
-      .i_restore     (table_restore),
+      .i_restore     (i_table_restore),
       .i_flip_pending(i_flip_pending),
       .o_busy        (o_table_busy),
       .o_copying     (copying),
@@ -203,11 +203,10 @@ module rbt_ingress
       .o_count_shadow(count_shadow)
   );
 
-  assign o_init_done   = table_init_done;
+  assign o_init_done = table_init_done;
 
   // Shadow restore after a refused flipping request. Admission raises it once
   // this unit has the port for it.
-  assign table_restore = 1'b0;
 
   // --------------------------------------------------------------------------
   // Event entry arbiter

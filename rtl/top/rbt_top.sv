@@ -7,58 +7,58 @@ module rbt_top
     parameter bit FRER_EN    = 1'b1,
     parameter bit PREEMPT_EN = 1'b1
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-    input  logic [TIME_W-1:0]                    i_time_ns,
+    input logic [TIME_W-1:0] i_time_ns,
 
     // receive
-    input  logic [NUM_PORTS-1:0]                 i_rx_tvalid,
-    output logic [NUM_PORTS-1:0]                 o_rx_tready,
-    input  logic [NUM_PORTS-1:0][AXIS_W-1:0]     i_rx_tdata,
-    input  logic [NUM_PORTS-1:0][KEEP_W-1:0]     i_rx_tkeep,
-    input  logic [NUM_PORTS-1:0]                 i_rx_tlast,
-    input  logic [NUM_PORTS-1:0]                 i_rx_tuser,
+    input  logic [NUM_PORTS-1:0]             i_rx_tvalid,
+    output logic [NUM_PORTS-1:0]             o_rx_tready,
+    input  logic [NUM_PORTS-1:0][AXIS_W-1:0] i_rx_tdata,
+    input  logic [NUM_PORTS-1:0][KEEP_W-1:0] i_rx_tkeep,
+    input  logic [NUM_PORTS-1:0]             i_rx_tlast,
+    input  logic [NUM_PORTS-1:0]             i_rx_tuser,
 
     // express transmit
-    output logic [NUM_PORTS-1:0]                 o_txe_tvalid,
-    input  logic [NUM_PORTS-1:0]                 i_txe_tready,
-    output logic [NUM_PORTS-1:0][AXIS_W-1:0]     o_txe_tdata,
-    output logic [NUM_PORTS-1:0][KEEP_W-1:0]     o_txe_tkeep,
-    output logic [NUM_PORTS-1:0]                 o_txe_tlast,
-    output logic [NUM_PORTS-1:0]                 o_txe_tuser,
+    output logic [NUM_PORTS-1:0]             o_txe_tvalid,
+    input  logic [NUM_PORTS-1:0]             i_txe_tready,
+    output logic [NUM_PORTS-1:0][AXIS_W-1:0] o_txe_tdata,
+    output logic [NUM_PORTS-1:0][KEEP_W-1:0] o_txe_tkeep,
+    output logic [NUM_PORTS-1:0]             o_txe_tlast,
+    output logic [NUM_PORTS-1:0]             o_txe_tuser,
 
     // preemptable transmit
-    output logic [NUM_PORTS-1:0]                 o_txp_tvalid,
-    input  logic [NUM_PORTS-1:0]                 i_txp_tready,
-    output logic [NUM_PORTS-1:0][AXIS_W-1:0]     o_txp_tdata,
-    output logic [NUM_PORTS-1:0][KEEP_W-1:0]     o_txp_tkeep,
-    output logic [NUM_PORTS-1:0]                 o_txp_tlast,
-    output logic [NUM_PORTS-1:0]                 o_txp_tuser,
+    output logic [NUM_PORTS-1:0]             o_txp_tvalid,
+    input  logic [NUM_PORTS-1:0]             i_txp_tready,
+    output logic [NUM_PORTS-1:0][AXIS_W-1:0] o_txp_tdata,
+    output logic [NUM_PORTS-1:0][KEEP_W-1:0] o_txp_tkeep,
+    output logic [NUM_PORTS-1:0]             o_txp_tlast,
+    output logic [NUM_PORTS-1:0]             o_txp_tuser,
 
-    output logic [NUM_PORTS-1:0]                 o_mm_hold,
+    output logic [NUM_PORTS-1:0]                  o_mm_hold,
     output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] o_gate_state,
 
     // AXI4-Lite
-    input  logic                                 i_axil_awvalid,
-    output logic                                 o_axil_awready,
-    input  logic [31:0]                          i_axil_awaddr,
-    input  logic                                 i_axil_wvalid,
-    output logic                                 o_axil_wready,
-    input  logic [31:0]                          i_axil_wdata,
-    input  logic [3:0]                           i_axil_wstrb,
-    output logic                                 o_axil_bvalid,
-    input  logic                                 i_axil_bready,
-    output logic [1:0]                           o_axil_bresp,
-    input  logic                                 i_axil_arvalid,
-    output logic                                 o_axil_arready,
-    input  logic [31:0]                          i_axil_araddr,
-    output logic                                 o_axil_rvalid,
-    input  logic                                 i_axil_rready,
-    output logic [31:0]                          o_axil_rdata,
-    output logic [1:0]                           o_axil_rresp,
+    input  logic        i_axil_awvalid,
+    output logic        o_axil_awready,
+    input  logic [31:0] i_axil_awaddr,
+    input  logic        i_axil_wvalid,
+    output logic        o_axil_wready,
+    input  logic [31:0] i_axil_wdata,
+    input  logic [ 3:0] i_axil_wstrb,
+    output logic        o_axil_bvalid,
+    input  logic        i_axil_bready,
+    output logic [ 1:0] o_axil_bresp,
+    input  logic        i_axil_arvalid,
+    output logic        o_axil_arready,
+    input  logic [31:0] i_axil_araddr,
+    output logic        o_axil_rvalid,
+    input  logic        i_axil_rready,
+    output logic [31:0] o_axil_rdata,
+    output logic [ 1:0] o_axil_rresp,
 
-    output logic                                 o_irq
+    output logic o_irq
 );
 
   // --------------------------------------------------------------------------
@@ -66,73 +66,73 @@ module rbt_top
   // --------------------------------------------------------------------------
   localparam int unsigned NUM_IRQ = 5;
 
-  cfg_req_t  [NUM_UNITS-1:0]                             cfg_req;
-  cfg_rsp_t  [NUM_UNITS-1:0]                             cfg_rsp;
-  logic      [NUM_IRQ-1:0]                               irq_event;
+  cfg_req_t  [   NUM_UNITS-1:0]                             cfg_req;
+  cfg_rsp_t  [   NUM_UNITS-1:0]                             cfg_rsp;
+  logic      [     NUM_IRQ-1:0]                             irq_event;
 
-  logic                                                  init_done;
-  logic                                                  ingress_init_done;
-  logic                                                  psfp_init_done;
-  logic                                                  frer_init_done;
-  logic                                                  buffer_init_done;
-  logic                                                  sched_init_done;
-  logic                                                  edit_init_done;
-  logic                                                  admit_init_done;
+  logic                                                     init_done;
+  logic                                                     ingress_init_done;
+  logic                                                     psfp_init_done;
+  logic                                                     frer_init_done;
+  logic                                                     buffer_init_done;
+  logic                                                     sched_init_done;
+  logic                                                     edit_init_done;
+  logic                                                     admit_init_done;
 
-  logic      [NUM_PORTS-1:0]                             wr_valid;
-  logic      [NUM_PORTS-1:0]                             wr_ready;
-  wr_word_t  [NUM_PORTS-1:0]                             wr_word;
+  logic      [   NUM_PORTS-1:0]                             wr_valid;
+  logic      [   NUM_PORTS-1:0]                             wr_ready;
+  wr_word_t  [   NUM_PORTS-1:0]                             wr_word;
 
-  logic                                                  ingress_evt_valid;
-  evt_t                                                  ingress_evt;
-  logic                                                  psfp_evt_valid;
-  evt_t                                                  psfp_evt;
-  logic                                                  adm_evt_valid;
-  evt_t                                                  adm_evt;
-  logic                                                  enq_evt_valid;
-  evt_t                                                  enq_evt;
+  logic                                                     ingress_evt_valid;
+  evt_t                                                     ingress_evt;
+  logic                                                     psfp_evt_valid;
+  evt_t                                                     psfp_evt;
+  logic                                                     adm_evt_valid;
+  evt_t                                                     adm_evt;
+  logic                                                     enq_evt_valid;
+  evt_t                                                     enq_evt;
 
-  logic                                                  sel_valid;
-  logic      [HANDLE_W-1:0]                              sel_handle;
-  logic                                                  sel_recovery;
-  logic      [NUM_PORTS-1:0]                             sel_admitted;
+  logic                                                     sel_valid;
+  logic      [    HANDLE_W-1:0]                             sel_handle;
+  logic                                                     sel_recovery;
+  logic      [   NUM_PORTS-1:0]                             sel_admitted;
 
-  logic      [TIME_W-1:0]                                time_ns;
-  logic                                                  time_step;
+  logic      [      TIME_W-1:0]                             time_ns;
+  logic                                                     time_step;
 
-  head_t     [NUM_QUEUES-1:0]                            head;
-  logic      [NUM_CHANNELS-1:0]                          deq_valid;
-  logic      [NUM_CHANNELS-1:0][CLASS_W-1:0]             deq_class;
-  logic      [NUM_CHANNELS-1:0]                          rd_busy;
-  logic      [NUM_CHANNELS-1:0]                          chan_idle;
-  logic      [NUM_CHANNELS-1:0]                          tx_done;
+  head_t     [  NUM_QUEUES-1:0]                             head;
+  logic      [NUM_CHANNELS-1:0]                             deq_valid;
+  logic      [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
+  logic      [NUM_CHANNELS-1:0]                             rd_busy;
+  logic      [NUM_CHANNELS-1:0]                             chan_idle;
+  logic      [NUM_CHANNELS-1:0]                             tx_done;
 
-  logic      [NUM_CHANNELS-1:0]                          rd_valid;
-  logic      [NUM_CHANNELS-1:0]                          rd_ready;
-  rd_word_t  [NUM_CHANNELS-1:0]                          rd_word;
+  logic      [NUM_CHANNELS-1:0]                             rd_valid;
+  logic      [NUM_CHANNELS-1:0]                             rd_ready;
+  rd_word_t  [NUM_CHANNELS-1:0]                             rd_word;
 
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            shaped_map;
-  logic      [NUM_PORTS-1:0]                             untag_en;
-  logic      [NUM_PORTS-1:0][VID_W-1:0]                  untag_vid;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            shaped_map;
+  logic      [   NUM_PORTS-1:0]                             untag_en;
+  logic      [   NUM_PORTS-1:0][      VID_W-1:0]            untag_vid;
 
-  logic                                                  flip;
-  logic                                                  flip_pending;
-  logic                                                  table_busy;
-  logic                                                  table_restore;
-  logic      [NUM_PORTS-1:0][NUM_CLASSES-1:0]            reserved_classes;
-  logic      [NUM_PORTS-1:0][CLASS_W-1:0]                be_class;
-  logic                                                  sum_req;
-  logic      [PORT_W-1:0]                                sum_port;
-  bank_e                                                 sum_bank;
-  list_sum_t [NUM_CLASSES-1:0]                           sum;
-  logic                                                  swap_req;
-  logic      [PORT_W-1:0]                                swap_port;
-  logic                                                  swap_ack;
-  logic      [PORT_W-1:0]                                swap_ack_port;
-  logic                                                  swap_ok;
-  logic      [NUM_PORTS-1:0]                             port_reserved;
+  logic                                                     flip;
+  logic                                                     flip_pending;
+  logic                                                     table_busy;
+  logic                                                     table_restore;
+  logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            reserved_classes;
+  logic      [   NUM_PORTS-1:0][    CLASS_W-1:0]            be_class;
+  logic                                                     sum_req;
+  logic      [      PORT_W-1:0]                             sum_port;
+  bank_e                                                    sum_bank;
+  list_sum_t [ NUM_CLASSES-1:0]                             sum;
+  logic                                                     swap_req;
+  logic      [      PORT_W-1:0]                             swap_port;
+  logic                                                     swap_ack;
+  logic      [      PORT_W-1:0]                             swap_ack_port;
+  logic                                                     swap_ok;
+  logic      [   NUM_PORTS-1:0]                             port_reserved;
 
   assign init_done = ingress_init_done & psfp_init_done & frer_init_done & buffer_init_done
                    & sched_init_done & edit_init_done & admit_init_done;
@@ -159,6 +159,7 @@ module rbt_top
       .i_express_map  (express_map),
       .i_flip         (flip),
       .i_flip_pending (flip_pending),
+      .i_table_restore(table_restore),
       .o_table_busy   (table_busy),
       .i_cfg_req      (cfg_req[UNIT_INGRESS]),
       .o_cfg_rsp      (cfg_rsp[UNIT_INGRESS]),
@@ -169,18 +170,18 @@ module rbt_top
   // Filtering and policing
   // --------------------------------------------------------------------------
   rbt_psfp u_psfp (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_time_ns   (time_ns),
-      .i_time_step (time_step),
-      .i_evt_valid (ingress_evt_valid),
-      .i_evt       (ingress_evt),
-      .o_evt_valid (psfp_evt_valid),
-      .o_evt       (psfp_evt),
-      .o_init_done (psfp_init_done),
-      .i_cfg_req   (cfg_req[UNIT_PSFP]),
-      .o_cfg_rsp   (cfg_rsp[UNIT_PSFP]),
-      .o_irq_gate  (irq_event[1])
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_time_ns  (time_ns),
+      .i_time_step(time_step),
+      .i_evt_valid(ingress_evt_valid),
+      .i_evt      (ingress_evt),
+      .o_evt_valid(psfp_evt_valid),
+      .o_evt      (psfp_evt),
+      .o_init_done(psfp_init_done),
+      .i_cfg_req  (cfg_req[UNIT_PSFP]),
+      .o_cfg_rsp  (cfg_rsp[UNIT_PSFP]),
+      .o_irq_gate (irq_event[1])
   );
 
   // --------------------------------------------------------------------------
@@ -188,208 +189,208 @@ module rbt_top
   // --------------------------------------------------------------------------
   if (FRER_EN) begin : g_frer
     rbt_frer u_frer (
-        .i_clk          (i_clk),
-        .i_rst_n        (i_rst_n),
-        .i_evt_valid    (adm_evt_valid),
-        .i_evt          (adm_evt),
-        .o_evt_valid    (enq_evt_valid),
-        .o_evt          (enq_evt),
-        .i_sel_valid    (sel_valid),
-        .i_sel_handle   (sel_handle),
-        .o_sel_recovery (sel_recovery),
-        .o_init_done    (frer_init_done),
-        .i_cfg_req      (cfg_req[UNIT_FRER]),
-        .o_cfg_rsp      (cfg_rsp[UNIT_FRER]),
-        .o_irq_frer     (irq_event[2])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_evt_valid   (adm_evt_valid),
+        .i_evt         (adm_evt),
+        .o_evt_valid   (enq_evt_valid),
+        .o_evt         (enq_evt),
+        .i_sel_valid   (sel_valid),
+        .i_sel_handle  (sel_handle),
+        .o_sel_recovery(sel_recovery),
+        .o_init_done   (frer_init_done),
+        .i_cfg_req     (cfg_req[UNIT_FRER]),
+        .o_cfg_rsp     (cfg_rsp[UNIT_FRER]),
+        .o_irq_frer    (irq_event[2])
     );
   end else begin : g_no_frer
-    assign enq_evt_valid        = adm_evt_valid;
-    assign enq_evt              = adm_evt;
-    assign sel_recovery         = 1'b0;
-    assign frer_init_done       = 1'b1;
-    assign irq_event[2]         = 1'b0;
-    assign cfg_rsp[UNIT_FRER]   = '{ready: cfg_req[UNIT_FRER].valid, err: 1'b1, rdata: '0};
+    assign enq_evt_valid      = adm_evt_valid;
+    assign enq_evt            = adm_evt;
+    assign sel_recovery       = 1'b0;
+    assign frer_init_done     = 1'b1;
+    assign irq_event[2]       = 1'b0;
+    assign cfg_rsp[UNIT_FRER] = '{ready: cfg_req[UNIT_FRER].valid, err: 1'b1, rdata: '0};
   end
 
   // --------------------------------------------------------------------------
   // Buffer
   // --------------------------------------------------------------------------
   rbt_buffer u_buffer (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_wr_valid      (wr_valid),
-      .o_wr_ready      (wr_ready),
-      .i_wr_word       (wr_word),
-      .i_adm_evt_valid (psfp_evt_valid),
-      .i_adm_evt       (psfp_evt),
-      .o_adm_evt_valid (adm_evt_valid),
-      .o_adm_evt       (adm_evt),
-      .o_sel_valid     (sel_valid),
-      .o_sel_handle    (sel_handle),
-      .i_sel_recovery  (sel_recovery),
-      .i_sel_admitted  (sel_admitted),
-      .i_enq_evt_valid (enq_evt_valid),
-      .i_enq_evt       (enq_evt),
-      .i_express_map   (express_map),
-      .i_chan_idle     (chan_idle),
-      .i_qmax_sdu      (qmax_sdu),
-      .o_head          (head),
-      .i_deq_valid     (deq_valid),
-      .i_deq_class     (deq_class),
-      .o_rd_busy       (rd_busy),
-      .o_rd_valid      (rd_valid),
-      .i_rd_ready      (rd_ready),
-      .o_rd_word       (rd_word),
-      .o_init_done     (buffer_init_done),
-      .i_cfg_req       (cfg_req[UNIT_BUFFER]),
-      .o_cfg_rsp       (cfg_rsp[UNIT_BUFFER])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_valid     (wr_valid),
+      .o_wr_ready     (wr_ready),
+      .i_wr_word      (wr_word),
+      .i_adm_evt_valid(psfp_evt_valid),
+      .i_adm_evt      (psfp_evt),
+      .o_adm_evt_valid(adm_evt_valid),
+      .o_adm_evt      (adm_evt),
+      .o_sel_valid    (sel_valid),
+      .o_sel_handle   (sel_handle),
+      .i_sel_recovery (sel_recovery),
+      .i_sel_admitted (sel_admitted),
+      .i_enq_evt_valid(enq_evt_valid),
+      .i_enq_evt      (enq_evt),
+      .i_express_map  (express_map),
+      .i_chan_idle    (chan_idle),
+      .i_qmax_sdu     (qmax_sdu),
+      .o_head         (head),
+      .i_deq_valid    (deq_valid),
+      .i_deq_class    (deq_class),
+      .o_rd_busy      (rd_busy),
+      .o_rd_valid     (rd_valid),
+      .i_rd_ready     (rd_ready),
+      .o_rd_word      (rd_word),
+      .o_init_done    (buffer_init_done),
+      .i_cfg_req      (cfg_req[UNIT_BUFFER]),
+      .o_cfg_rsp      (cfg_rsp[UNIT_BUFFER])
   );
 
   // --------------------------------------------------------------------------
   // Scheduler
   // --------------------------------------------------------------------------
   rbt_sched #(
-      .PREEMPT_EN (PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_sched (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_time_ns       (i_time_ns),
-      .o_time_ns       (time_ns),
-      .o_time_step     (time_step),
-      .i_head          (head),
-      .o_deq_valid     (deq_valid),
-      .o_deq_class     (deq_class),
-      .i_rd_busy       (rd_busy),
-      .i_tx_done       (tx_done),
-      .o_chan_idle     (chan_idle),
-      .o_express_map   (express_map),
-      .o_qmax_sdu      (qmax_sdu),
-      .o_shaped_map    (shaped_map),
-      .i_untag_en      (untag_en),
-      .i_untag_vid     (untag_vid),
-      .o_mm_hold       (o_mm_hold),
-      .o_gate_state    (o_gate_state),
-      .i_sum_req       (sum_req),
-      .i_sum_port      (sum_port),
-      .i_sum_bank      (sum_bank),
-      .o_sum           (sum),
-      .o_swap_req      (swap_req),
-      .o_swap_port     (swap_port),
-      .i_swap_ack      (swap_ack),
-      .i_swap_ack_port (swap_ack_port),
-      .i_swap_ok       (swap_ok),
-      .i_port_reserved (port_reserved),
-      .o_init_done     (sched_init_done),
-      .i_cfg_req       (cfg_req[UNIT_SCHED]),
-      .o_cfg_rsp       (cfg_rsp[UNIT_SCHED]),
-      .o_irq_swap      (irq_event[3])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .o_time_ns      (time_ns),
+      .o_time_step    (time_step),
+      .i_head         (head),
+      .o_deq_valid    (deq_valid),
+      .o_deq_class    (deq_class),
+      .i_rd_busy      (rd_busy),
+      .i_tx_done      (tx_done),
+      .o_chan_idle    (chan_idle),
+      .o_express_map  (express_map),
+      .o_qmax_sdu     (qmax_sdu),
+      .o_shaped_map   (shaped_map),
+      .i_untag_en     (untag_en),
+      .i_untag_vid    (untag_vid),
+      .o_mm_hold      (o_mm_hold),
+      .o_gate_state   (o_gate_state),
+      .i_sum_req      (sum_req),
+      .i_sum_port     (sum_port),
+      .i_sum_bank     (sum_bank),
+      .o_sum          (sum),
+      .o_swap_req     (swap_req),
+      .o_swap_port    (swap_port),
+      .i_swap_ack     (swap_ack),
+      .i_swap_ack_port(swap_ack_port),
+      .i_swap_ok      (swap_ok),
+      .i_port_reserved(port_reserved),
+      .o_init_done    (sched_init_done),
+      .i_cfg_req      (cfg_req[UNIT_SCHED]),
+      .o_cfg_rsp      (cfg_rsp[UNIT_SCHED]),
+      .o_irq_swap     (irq_event[3])
   );
 
   // --------------------------------------------------------------------------
   // Editor
   // --------------------------------------------------------------------------
   rbt_edit #(
-      .PREEMPT_EN (PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_edit (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rd_valid   (rd_valid),
-      .o_rd_ready   (rd_ready),
-      .i_rd_word    (rd_word),
-      .o_txe_tvalid (o_txe_tvalid),
-      .i_txe_tready (i_txe_tready),
-      .o_txe_tdata  (o_txe_tdata),
-      .o_txe_tkeep  (o_txe_tkeep),
-      .o_txe_tlast  (o_txe_tlast),
-      .o_txe_tuser  (o_txe_tuser),
-      .o_txp_tvalid (o_txp_tvalid),
-      .i_txp_tready (i_txp_tready),
-      .o_txp_tdata  (o_txp_tdata),
-      .o_txp_tkeep  (o_txp_tkeep),
-      .o_txp_tlast  (o_txp_tlast),
-      .o_txp_tuser  (o_txp_tuser),
-      .o_tx_done    (tx_done),
-      .o_untag_en   (untag_en),
-      .o_untag_vid  (untag_vid),
-      .o_init_done  (edit_init_done),
-      .i_cfg_req    (cfg_req[UNIT_EDIT]),
-      .o_cfg_rsp    (cfg_rsp[UNIT_EDIT])
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_valid  (rd_valid),
+      .o_rd_ready  (rd_ready),
+      .i_rd_word   (rd_word),
+      .o_txe_tvalid(o_txe_tvalid),
+      .i_txe_tready(i_txe_tready),
+      .o_txe_tdata (o_txe_tdata),
+      .o_txe_tkeep (o_txe_tkeep),
+      .o_txe_tlast (o_txe_tlast),
+      .o_txe_tuser (o_txe_tuser),
+      .o_txp_tvalid(o_txp_tvalid),
+      .i_txp_tready(i_txp_tready),
+      .o_txp_tdata (o_txp_tdata),
+      .o_txp_tkeep (o_txp_tkeep),
+      .o_txp_tlast (o_txp_tlast),
+      .o_txp_tuser (o_txp_tuser),
+      .o_tx_done   (tx_done),
+      .o_untag_en  (untag_en),
+      .o_untag_vid (untag_vid),
+      .o_init_done (edit_init_done),
+      .i_cfg_req   (cfg_req[UNIT_EDIT]),
+      .o_cfg_rsp   (cfg_rsp[UNIT_EDIT])
   );
 
   // --------------------------------------------------------------------------
   // Admission
   // --------------------------------------------------------------------------
   rbt_admit #(
-      .PREEMPT_EN (PREEMPT_EN)
+      .PREEMPT_EN(PREEMPT_EN)
   ) u_admit (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_sel_valid     (sel_valid),
-      .i_sel_handle    (sel_handle),
-      .o_sel_admitted  (sel_admitted),
-      .o_flip          (flip),
-      .o_flip_pending  (flip_pending),
-      .o_table_restore (table_restore),
-      .i_table_busy    (table_busy),
-      .o_sum_req       (sum_req),
-      .o_sum_port      (sum_port),
-      .o_sum_bank      (sum_bank),
-      .i_sum           (sum),
-      .i_swap_req      (swap_req),
-      .i_swap_port     (swap_port),
-      .o_swap_ack      (swap_ack),
-      .o_swap_ack_port (swap_ack_port),
-      .o_swap_ok       (swap_ok),
-      .o_port_reserved (port_reserved),
-      .i_express_map   (express_map),
-      .i_qmax_sdu      (qmax_sdu),
-      .i_shaped_map    (shaped_map),
-      .i_reserved_classes (reserved_classes),
-      .i_be_class      (be_class),
-      .o_init_done     (admit_init_done),
-      .i_cfg_req       (cfg_req[UNIT_ADMIT]),
-      .o_cfg_rsp       (cfg_rsp[UNIT_ADMIT]),
-      .o_irq_admit     (irq_event[4])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sel_valid       (sel_valid),
+      .i_sel_handle      (sel_handle),
+      .o_sel_admitted    (sel_admitted),
+      .o_flip            (flip),
+      .o_flip_pending    (flip_pending),
+      .o_table_restore   (table_restore),
+      .i_table_busy      (table_busy),
+      .o_sum_req         (sum_req),
+      .o_sum_port        (sum_port),
+      .o_sum_bank        (sum_bank),
+      .i_sum             (sum),
+      .i_swap_req        (swap_req),
+      .i_swap_port       (swap_port),
+      .o_swap_ack        (swap_ack),
+      .o_swap_ack_port   (swap_ack_port),
+      .o_swap_ok         (swap_ok),
+      .o_port_reserved   (port_reserved),
+      .i_express_map     (express_map),
+      .i_qmax_sdu        (qmax_sdu),
+      .i_shaped_map      (shaped_map),
+      .i_reserved_classes(reserved_classes),
+      .i_be_class        (be_class),
+      .o_init_done       (admit_init_done),
+      .i_cfg_req         (cfg_req[UNIT_ADMIT]),
+      .o_cfg_rsp         (cfg_rsp[UNIT_ADMIT]),
+      .o_irq_admit       (irq_event[4])
   );
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
   rbt_regs #(
-      .FRER_EN    (FRER_EN),
-      .PREEMPT_EN (PREEMPT_EN),
-      .NUM_IRQ    (NUM_IRQ)
+      .FRER_EN   (FRER_EN),
+      .PREEMPT_EN(PREEMPT_EN),
+      .NUM_IRQ   (NUM_IRQ)
   ) u_regs (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_axil_awvalid (i_axil_awvalid),
-      .o_axil_awready (o_axil_awready),
-      .i_axil_awaddr  (i_axil_awaddr),
-      .i_axil_wvalid  (i_axil_wvalid),
-      .o_axil_wready  (o_axil_wready),
-      .i_axil_wdata   (i_axil_wdata),
-      .i_axil_wstrb   (i_axil_wstrb),
-      .o_axil_bvalid  (o_axil_bvalid),
-      .i_axil_bready  (i_axil_bready),
-      .o_axil_bresp   (o_axil_bresp),
-      .i_axil_arvalid (i_axil_arvalid),
-      .o_axil_arready (o_axil_arready),
-      .i_axil_araddr  (i_axil_araddr),
-      .o_axil_rvalid  (o_axil_rvalid),
-      .i_axil_rready  (i_axil_rready),
-      .o_axil_rdata   (o_axil_rdata),
-      .o_axil_rresp   (o_axil_rresp),
-      .o_cfg_req      (cfg_req),
-      .i_cfg_rsp      (cfg_rsp),
-      .i_init_done    (init_done),
-      .i_irq_event    (irq_event),
-      .o_irq          (o_irq)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_axil_awvalid(i_axil_awvalid),
+      .o_axil_awready(o_axil_awready),
+      .i_axil_awaddr (i_axil_awaddr),
+      .i_axil_wvalid (i_axil_wvalid),
+      .o_axil_wready (o_axil_wready),
+      .i_axil_wdata  (i_axil_wdata),
+      .i_axil_wstrb  (i_axil_wstrb),
+      .o_axil_bvalid (o_axil_bvalid),
+      .i_axil_bready (i_axil_bready),
+      .o_axil_bresp  (o_axil_bresp),
+      .i_axil_arvalid(i_axil_arvalid),
+      .o_axil_arready(o_axil_arready),
+      .i_axil_araddr (i_axil_araddr),
+      .o_axil_rvalid (o_axil_rvalid),
+      .i_axil_rready (i_axil_rready),
+      .o_axil_rdata  (o_axil_rdata),
+      .o_axil_rresp  (o_axil_rresp),
+      .o_cfg_req     (cfg_req),
+      .i_cfg_rsp     (cfg_rsp),
+      .i_init_done   (init_done),
+      .i_irq_event   (irq_event),
+      .o_irq         (o_irq)
   );
 
   assign cfg_rsp[UNIT_GLOBAL] = '0;
 
   // Demotion settings until the buffer exports them
-  assign reserved_classes = '0;
-  assign be_class         = '0;
+  assign reserved_classes     = '0;
+  assign be_class             = '0;
 
 endmodule

@@ -63,6 +63,7 @@ module tb_ingress;
   logic     [NUM_PORTS-1:0][NUM_CLASSES-1:0] express_map;
   logic                                      flip;
   logic                                      flip_pending;
+  logic                                      table_restore;
   logic                                      table_busy;
   cfg_req_t                                  cfg_req;
   cfg_rsp_t                                  cfg_rsp;
@@ -89,6 +90,7 @@ module tb_ingress;
       .i_express_map (express_map),
       .i_flip        (flip),
       .i_flip_pending(flip_pending),
+      .i_table_restore(table_restore),
       .o_table_busy  (table_busy),
       .i_cfg_req     (cfg_req),
       .o_cfg_rsp     (cfg_rsp),
@@ -1202,8 +1204,6 @@ module tb_ingress;
   endtask
 
   // A refused flipping request restores the shadow bank from the active bank.
-  // The restore request is forced on the internal net, because the unit port
-  // from admission is not yet in place.
   task automatic test_restore();
     key_t kept = make_key(0, 48'h0200_0000_0100, 12'd12);
     key_t staged = make_key(0, 48'h0200_0000_0101, 12'd12);
@@ -1215,9 +1215,9 @@ module tb_ingress;
     delete_key(kept);
     check_count();
     while (table_busy) @(negedge clk);
-    force u_dut.table_restore = 1'b1;
+    table_restore = 1'b1;
     @(negedge clk);
-    release u_dut.table_restore;
+    table_restore = 1'b0;
     model_restore();
     if (!table_busy) fail("o_table_busy low during the restore copy");
     read_key(staged, 0);
@@ -1266,6 +1266,7 @@ module tb_ingress;
     wr_ready     = '1;
     express_map  = '0;
     flip         = 1'b0;
+    table_restore = 1'b0;
     flip_pending = 1'b0;
     cfg_req      = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
