@@ -111,6 +111,9 @@ as received, without FCS.
                    contiguous from bit 0, or zero on the last beat
    ==============  ==========================================================
 
+A frame with several errors is counted once, under the first of malformed,
+FCS, runt and oversize.
+
 3.2 Transmit
 ------------
 
@@ -489,14 +492,18 @@ written with its first byte on the wire in bits 47:40.
                                      [26:16] keys in the shadow bank
    ======  ===========  ====  =====  ==============================================
 
-A CMD write completes (its write response returns) when the command is done.
+A CMD write completes (its write response returns) when the command is done,
+and a FLIP completes as soon as the banks are swapped. From then COUNT shows
+the shadow count equal to the active count.
 INSERT writes KEY and ENTRY into the shadow bank, replacing the entry of an
 existing key. DELETE removes the key from the shadow bank. READ_SHADOW and
 READ_ACTIVE look the key up and load ENTRY, or set NOT_FOUND and leave ENTRY
 unchanged. FLIP swaps the banks and starts the copy. A command written while
 the copy runs waits for it. INSERT, DELETE and FLIP written while an
 admission request with the flip flag is queued or committing answer SLVERR
-with result REFUSED. Any other CMD value answers SLVERR.
+with result REFUSED. Any other CMD value answers SLVERR. FULL and NOT_FOUND
+answer OKAY. The TABLE interrupt event is raised by every command with a
+valid CMD value, refused ones included.
 
 6.4 PSFP
 --------
