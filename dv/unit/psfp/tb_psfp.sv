@@ -130,6 +130,7 @@ module tb_psfp;
   longint                sg_change        [ NUM_SGATES];
   longint                sg_base          [ NUM_SGATES] [        2];
   longint                sg_cycle         [ NUM_SGATES] [        2];
+  longint                sg_ext           [ NUM_SGATES] [        2];
   int                    sg_len           [ NUM_SGATES] [        2];
   bit                    sg_e_open        [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
   bit                    sg_e_ipv_v       [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
@@ -275,6 +276,17 @@ module tb_psfp;
     else if (sg_running[g]) l = 0;
     else return {sg_admin_open[g], sg_admin_ipv_v[g], sg_admin_ipv[g], 5'h1E};
     i = gate_entry(g, l, t);
+
+    // A cycle that would end less than the oper extension before the
+    // change runs on to the change, holding its last state.
+    if (l == 0 && sg_pending[g]) begin
+      longint start;
+      start = t - ((t - sg_base[g][0]) % sg_cycle[g][0]);
+      if (t < sg_base[g][0] && (t - sg_base[g][0]) % sg_cycle[g][0] != 0) begin
+        start -= sg_cycle[g][0];
+      end
+      if (sg_change[g] < start + sg_ext[g][0]) i = gate_entry(g, 0, start - 1);
+    end
     return {sg_e_open[g][l][i], sg_e_ipv_v[g][l][i], sg_e_ipv[g][l][i], 1'(l), 4'(i)};
   endfunction
 
@@ -972,6 +984,7 @@ module tb_psfp;
     if (sg_pending[g] && longint'(time_ns) > sg_change[g]) begin
       sg_base[g][0]  = sg_base[g][1];
       sg_cycle[g][0] = sg_cycle[g][1];
+      sg_ext[g][0]   = sg_ext[g][1];
       sg_len[g][0]   = sg_len[g][1];
       for (int i = 0; i < SGATE_LIST_LEN; i++) begin
         sg_e_open[g][0][i]  = sg_e_open[g][1][i];
@@ -985,7 +998,7 @@ module tb_psfp;
   endfunction
 
   task automatic sg_list(input int g, input sg_entry_t list[$], input longint base,
-                         input longint cycle);
+                         input longint cycle, input longint ext = 0);
     logic   [15:0] at;
     longint        now;
     at = A_GATE + 16'(g * 256);
@@ -996,13 +1009,14 @@ module tb_psfp;
     wr(at + 16'h04, base[31:0]);
     wr(at + 16'h08, base[63:32]);
     wr(at + 16'h0C, 32'(cycle));
-    wr(at + 16'h10, 32'h0);
+    wr(at + 16'h10, 32'(ext));
     wr(at + 16'h14, 32'(list.size()));
     sg_retire(g);
     now = longint'(time_ns);
     wr(at, {25'h0, sg_admin_ipv_v[g], sg_admin_ipv[g], sg_admin_open[g], 1'b1, sg_enable[g]});
     sg_base[g][1]  = base;
     sg_cycle[g][1] = cycle;
+    sg_ext[g][1]   = ext;
     sg_len[g][1]   = list.size();
     foreach (list[i]) begin
       sg_e_open[g][1][i]  = list[i].open;
@@ -1162,6 +1176,77 @@ module tb_psfp;
              ipv_count);
   endtask
 
+  // change times off the cycle boundary: an extended and a shortened cycle
+  task automatic test_gate_changes();
+    sg_entry_t list_d[$];
+    sg_entry_t list_e[$];
+    longint    base;
+    longint    start;
+
+    list_d = '{'{1, 1, 3'd3, 3000}, '{0, 0, 3'd0, 3000}, '{1, 0, 3'd0, 4000}};
+    list_e = '{'{1, 1, 3'd1, 2000}, '{1, 1, 3'd6, 3000}};
+    set_filter(610, 1, 1, 20, 0, 0, 0, 0);
+    set_filter(611, 1, 1, 21, 0, 0, 0, 0);
+    handles = '{610, 611, 602};
+    sg_ctrl(20, 1, 1, 0, 0);
+    sg_ctrl(21, 1, 1, 0, 0);
+    base = longint'(time_ns) + 5_000;
+    sg_list(20, list_d, base, 10_000, 4_000);
+    sg_list(21, list_d, base, 10_000, 4_000);
+    traffic(3000, 50, 1518);
+    sg_retire(20);
+    sg_retire(21);
+
+    start = base + ((longint'(time_ns) - base) / 10_000 + 4) * 10_000;
+    sg_list(20, list_e, start + 2_500, 5_000);
+    sg_list(21, list_e, start + 6_000, 5_000);
+    traffic(12_000, 50, 1518);
+    finish_frames();
+    foreach (handles[i]) check_counters(handles[i]);
+  endtask
+
+  // every gate runs a list of its own, then all restart after a step
+  task automatic test_many_gates();
+    sg_entry_t list[$];
+    longint    cycle;
+    longint    now;
+    handles.delete();
+    now = longint'(time_ns);
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      if (sg_pending[g]) continue;
+      list.delete();
+      cycle = 0;
+      for (int i = 0; i < $urandom_range(1, 16); i++) begin
+        list.push_back('{$urandom_range(0, 3) != 0, $urandom_range(0, 1), 3'($urandom),
+                       $urandom_range(2_500, 8_000)});
+        cycle += list[i].gap;
+      end
+      cycle += $urandom_range(
+          0, 1
+      ) ? -longint'($urandom_range(
+          0, 2_000
+      )) : $urandom_range(
+          0, 2_000
+      );
+      set_filter(800 + g, 1, 1, g, 0, 0, 0, 0);
+      handles.push_back(800 + g);
+      sg_ctrl(g, 1, $urandom_range(0, 1), 0, 0);
+      sg_list(g, list, now + longint'($urandom_range(0, 40_000)) - 20_000, cycle);
+    end
+    traffic(20_000, 50, 1518);
+    fork
+      traffic(20_000, 50, 1518);
+      begin
+        repeat (3000) @(posedge clk);
+        for (int g = 0; g < NUM_SGATES; g++) sg_retire(g);
+        time_jump = 64'sd10_000_000;
+        gate_quiet_until = longint'(time_ns) + time_jump + 25_000;
+      end
+    join
+    finish_frames();
+    foreach (handles[i]) check_counters(handles[i]);
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1196,6 +1281,10 @@ module tb_psfp;
     test_gate_registers();
     $display("gates");
     test_gates();
+    $display("gate changes");
+    test_gate_changes();
+    $display("many gates");
+    test_many_gates();
     $display("reset");
     test_reset();
     $display("counter wrap");
