@@ -5,7 +5,7 @@ module rbt_buf_queue
   import rbt_pkg::*;
   import rbt_buf_pkg::*;
 #(
-    parameter int unsigned JOB_DEPTH = 64
+    parameter int unsigned JOB_DEPTH = 60
 ) (
     input logic i_clk,
     input logic i_rst_n,
