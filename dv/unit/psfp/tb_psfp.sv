@@ -936,17 +936,19 @@ module tb_psfp;
     fork
       traffic(100_000, 80, 1518);
     join_none
-    idle(333);
+    repeat (333) @(posedge clk);
     disable fork;
     do_reset(3);
     if (out_valid) begin
       $error("event out in the cycle after reset");
       errors++;
     end
-    wait_init();
 
-    // first cycle after initialization
-    rd_check(A_FILTER + 16'd500 * 32, 32'h0, "FILTER_CFG after reset");
+    // a read waiting from reset is served in the first cycle after initialization
+    fork
+      wait_init();
+      rd_check(A_FILTER + 16'd500 * 32, 32'h0, "FILTER_CFG after reset");
+    join
     rd_check(A_FILTER + 16'd500 * 32 + 8, 32'h0, "MATCHING after reset");
     rd_check(A_METER + 16'd40 * 32, 32'h0, "CIR after reset");
     rd(16'hA004, data, 1);
