@@ -171,7 +171,9 @@ module tb_edit;
     else if (pick < 80) len = $urandom_range(73, 300);
     else len = $urandom_range(301, MAX_STORED_LEN);
     f.abort = ($urandom_range(0, 9) == 0);
-    if (f.abort && $urandom_range(0, 3) == 0) len = $urandom_range(14, 49);
+    if (f.abort && $urandom_range(0, 3) == 0) begin
+      len = $urandom_range(0, 1) ? $urandom_range(14, 16) : $urandom_range(17, 49);
+    end
     for (int i = 0; i < len; i++) f.stored.push_back(8'($urandom));
     f.cut            = ($urandom_range(0, 3) == 0);
     f.desc           = '0;
@@ -609,11 +611,10 @@ module tb_edit;
   // Counters are preset close to a carry, since real traffic would need
   // minutes to reach one.
   task automatic force_counter_carry();
-    longint value;
-    longint base_frames;
-    longint base_octets;
-    base_frames = exp_frames[0];
-    base_octets = exp_octets[0];
+    longint        value;
+    logic   [31:0] low;
+    bit            err;
+    longint        release_cycle;
     @(negedge clk);
     force dut.g_stats[0].u_frames.low_r = 32'hFFFF_FFFF;
     force dut.g_stats[0].u_octets.low_r = 32'hFFFF_FFF0;
@@ -635,7 +636,29 @@ module tb_edit;
       $error("octet counter carry: %h, expected %h", value, exp_octets[0]);
       errors++;
     end
-    exp_frames[0] = value[63:32] == 1 ? exp_frames[0] : base_frames;
+
+    // A low word read waits while its carry is in flight. The carry is held
+    // for seven rising edges, from the force to the first edge after release.
+    @(negedge clk);
+    force dut.g_stats[0].u_frames.carry_r = 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        cfg_access(1'b0, 16'h0008, 32'h0, low, err);
+      end
+      begin
+        repeat (6) @(negedge clk);
+        release dut.g_stats[0].u_frames.carry_r;
+        release_cycle = cycle;
+      end
+    join
+    if (cycle <= release_cycle || err || low != exp_frames[0][31:0]) begin
+      $error("TX_FRAMES_LO read during a carry: %h err %0b at cycle %0d, carry until %0d", low,
+             err, cycle, release_cycle);
+      errors++;
+    end
+    exp_frames[0] += 64'h7_0000_0000;
+    cfg_check(16'h000C, 32'(exp_frames[0] >> 32), 1'b0);
   endtask
 
 endmodule
