@@ -190,8 +190,10 @@ begin
     rcv.take_any := false;
     rcv.recov := s;
     recov_frame := f;
-    clear_history();
-    rcv.hist[0] := true;
+    -- numbers below the first one taken count as seen
+    for i : hist_t do
+      rcv.hist[i] := true;
+    end;
     rcv.rel := add(s, 1);
     -- earlier numbers still on the slower path are given up
     for g : frame_t do
@@ -239,10 +241,18 @@ begin
     return;
   end;
 
-  r := dist(s, rcv.rel);
+  -- while a flush runs, the numbers below its target are given up already
+  if rcv.flushing then
+    r := dist(s, rcv.flush_to);
+  else
+    r := dist(s, rcv.rel);
+  end;
   if r < 0 then
+    if rcv.flushing & dist(s, rcv.rel) >= 0 then
+      gave_up[f] := true;
+    end;
     assert gave_up[f] "late discard of a number not given up";
-  elsif r = 0 then
+  elsif r = 0 & !rcv.flushing then
     -- every number below the release point has left already
     deliver(f);
     rcv.rel := add(s, 1);
@@ -251,7 +261,7 @@ begin
     rcv.held[s % WINDOW].valid := true;
     rcv.held[s % WINDOW].frame := f;
     rcv.held_count := rcv.held_count + 1;
-    if r >= HISTORY then
+    if dist(s, rcv.rel) >= HISTORY then
       start_flush(add(s, SEQ_SPACE - HISTORY + 1));
     end;
   end;

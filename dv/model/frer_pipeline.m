@@ -138,8 +138,7 @@ begin
     if st.take_any then
       st.take_any := false;
       st.recov := s;
-      for i : hist_t do st.hist[i] := false; end;
-      st.hist[0] := true;
+      for i : hist_t do st.hist[i] := true; end;
       st.rel := add(s, 1);
       res.emit := true;
       res.frame := f;
@@ -172,20 +171,32 @@ begin
       st.flush_to := add(top, 1);
     end;
     if pass then
-      r := dist(s, st.rel);
-      if r = 0 then
+      if st.flushing then
+        r := dist(s, st.flush_to);
+      else
+        r := dist(s, st.rel);
+      end;
+      if r = 0 & !st.flushing then
         st.rel := add(s, 1);
         res.emit := true;
         res.frame := f;
-      elsif r > 0 & !st.held[s % WINDOW] then
+      elsif r >= 0 & !st.held[s % WINDOW] then
         st.held[s % WINDOW] := true;
         st.held_count := st.held_count + 1;
         res.hold := true;
         res.hold_slot := s % WINDOW;
         res.frame := f;
-        if r >= HISTORY then
+        if dist(s, st.rel) >= HISTORY then
           start_flush(st, add(s, SEQ_SPACE - HISTORY + 1));
         end;
+      end;
+    end;
+
+    -- a frame that reaches the flush target ends the flush
+    if st.flushing & !st.reset_pending then
+      if dist(st.flush_to, st.rel) <= 0 then
+        st.flushing := false;
+        undefine st.flush_to;
       end;
     end;
 

@@ -1,0 +1,239 @@
+..
+   ============================================================================
+   frer.rst : replication and elimination, design and protocol models
+   ============================================================================
+
+########################################
+Rebab-TSN Replication and Elimination
+########################################
+
+1 Design
+========
+
+rbt_frer sits in the event pipeline between buffer admission and the
+enqueue stage. It takes at most one event per cycle, never applies
+backpressure, and delivers every event exactly four cycles after it arrived.
+Held frames leave later as EVT_RELEASE events, which use output cycles that
+carry no incoming event.
+
+Every piece of work passes the same pipeline as one operation. An incoming
+event always takes the entry slot. In a cycle without an event, the slot
+goes to a register access, then to a timeout found by the scanner, then to
+a release. The operations of one function are therefore applied in pipeline
+order, and a release can never overtake an event of its function.
+
+The stages are listed below.
+
+.. table:: Pipeline stages
+
+   =====  ===================================================================
+   Stage  Work
+   =====  ===================================================================
+   0      entry choice, FRER_SEL read by handle
+   1      selection known, recovery state read by function
+   2      bypass, vector recovery, in-order decision, window write or read,
+          generation counter read
+   3      state and timer view written back, generation number taken,
+          release queue updated, output event built
+   4      output register, register answer
+   =====  ===================================================================
+
+The state of a function is one word of the state RAM: configuration,
+TakeAny, the highest number passed, the 32-bit history, the release point,
+a 64-bit map of held numbers, the flush target, the timer stamps and the
+seven counters. The RAM cannot show the writes of the two operations ahead
+of a read, so stage 2 takes the state from stage 3 or stage 4 when the
+function matches. The generation counters have the same structure with one
+forwarding register, because their read and write are one stage apart.
+
+Held frame identifiers are parked in a window RAM of 64 slots per function,
+indexed by the number modulo 64. A held range never spans more than
+2 x 32 - 1 numbers, so a slot is free whenever it is written. A frame whose
+slot is still taken is discarded, which the event budget rules out.
+
+Releases are driven by a queue of function numbers. A function enters the
+queue when an operation leaves it with release work (a held frame at the
+release point, or a flush), and a pending bit keeps it there at most once.
+A release operation re-queues its function while work remains, so one
+release of a function is in flight at a time.
+
+A scanner reads a timer view of one function per cycle and raises a request
+when a reset or hold timeout has expired. The request is checked again
+against the current state in stage 2, so a stale view does no harm. A
+timeout fires once the microsecond count since the stamp exceeds the
+setting, between the setting and the setting plus 2 us later.
+
+2 Recovery Rules
+================
+
+Recovery follows the vector algorithm of IEEE 802.1CB-2017, clause 7.4.3.4.
+The rules below were decided where the interface specification leaves a
+choice.
+
+.. table:: Decisions
+
+   ==  ======================================================================
+   #   Rule
+   ==  ======================================================================
+   1   The frame taken by TakeAny marks every number of the history below
+       it as seen. Late copies of older numbers are discarded as duplicates
+       and are not counted as lost.
+   2   A frame without an R-TAG counts as TAGLESS only. It passes at once,
+       touches no state and does not restart the reset timer.
+   3   PASSED counts frames that pass or are held. A frame passed by the
+       vector algorithm but behind the release point counts as DISCARDED.
+   4   Without IN_ORDER, LOST counts numbers that leave the history unseen.
+       With IN_ORDER, LOST counts numbers that the release stage gives up.
+   5   The reset timer runs only while TakeAny is clear and restarts on every
+       passed or held frame. A reset fires once per silence. RESETS counts
+       timeouts and writes of RCV_CFG, and only timeouts raise the interrupt.
+   6   A passed frame more than the history length ahead of the release
+       point makes the release stage give up the numbers that would fall out
+       of the history.
+   7   A hold timeout gives up every missing number up to the highest one
+       passed. The hold timer starts when the first frame is held and again
+       when a flush ends with frames still held. HOLD_TIMEOUT 0 means no
+       hold timeout.
+   8   While a flush runs, a frame below its target is discarded, because
+       its number has been given up. A frame at or above the target is held
+       and leaves behind the flushed frames.
+   9   A reset of a function that holds frames waits until they have left.
+       A frame that passes the old state in that time withdraws the reset,
+       because the stream has resumed with its numbering.
+   10  A handle with both functions numbers frames at their end in arrival
+       order, so held frames may leave with generated numbers out of order.
+   ==  ======================================================================
+
+3 Protocol Models
+=================
+
+Two Murphi models in dv/model cover the protocol. make model compiles them
+with rumur and runs them.
+
+3.1 Message Model
+-----------------
+
+frer_messages.m has a talker that sends ten frames with numbers modulo 8,
+so the numbers wrap. Each frame is copied onto two paths of depth two, and
+a copy may be dropped at the talker. One copy may be duplicated in a run.
+The paths keep their own order and are interleaved freely, which delays one
+against the other. The listener runs vector recovery with a history of 3,
+TakeAny, the release stage with its flush, a hold timeout and a reset
+timeout, the last two as events that may happen at any time.
+
+The model checks that no frame is delivered twice, that frames leave in
+order, that a discarded frame was delivered, held or given up, and that at
+the end of a run every frame that arrived was delivered or given up.
+Deadlock detection is on, and a complete run starts over.
+
+The model assumes what a deployment must ensure. The skew between the paths
+stays within the history length minus one frames. The talker never runs
+half the number space ahead of the last number passed. The reset timeout
+fires only while no frame is in flight, so it must exceed the path skew.
+With ANY_RESET set true the model shows why (counterexample 3 below).
+
+3.2 Pipeline Model
+------------------
+
+frer_pipeline.m models the pipeline cycle by cycle with two functions, a
+history of 2, a window of 4 slots, numbers modulo 8 and four operations per
+run. It holds the state RAM with its read-before-write behavior, the window
+RAM, stages B to E, the two forwarding registers, the release queue and the
+pending bits. A reference state per function applies each operation in
+order. The model checks that the bypassed state equals the reference state
+in stage C, that every released frame equals the reference one, that the
+release queue never overflows, that a function with release work is
+pending or in flight, and that a drained pipeline leaves no work behind.
+Removing the stage E forwarding makes it fail at once.
+
+3.3 What the Models Leave Out
+-----------------------------
+
+Neither model has counters, tagless frames, generation or register reads.
+The message model runs the release stage one number per step, while the
+design skips a run of missing numbers in one operation. The pipeline model
+checks that the design matches its own sequential algorithm, not that the
+algorithm is right, which the message model and the unit testbench cover.
+Sizes are cut so that each model runs within five minutes on two threads of
+a loaded machine.
+
+.. table:: Model runs
+
+   =================  =========  =============
+   Model              States     Time, 2 threads
+   =================  =========  =============
+   frer_messages.m    16.4 M     160 s
+   frer_pipeline.m    0.95 M     15 s
+   =================  =========  =============
+
+4 Counterexamples
+=================
+
+Each counterexample found by the models changed a rule and became a case
+of the unit testbench.
+
+.. table:: Counterexamples
+
+   =  ==========================================  ===========================  ======================
+   #  Case                                        Change                       Unit test
+   =  ==========================================  ===========================  ======================
+   1  TakeAny takes 2, then the slower path       rule 1, and with IN_ORDER    test_take_any
+      delivers 1, which leaves after 2            the frame is discarded
+   2  A reset waits for held frames, frame 5      rule 9                       test_reset_with_held
+      passes and is held, the reset then
+      completes and TakeAny takes the second
+      copy of 5
+   3  The reset timeout fires while the second    none: RESET_TIMEOUT must     test_short_reset
+      copy of a frame is in flight, and TakeAny   exceed the path skew
+      delivers it again
+   4  A number lost on both paths leaves later    rule 7, and with both        test_hold_timeout
+      frames held with nothing to release them    timeouts 0 they wait for a
+                                                  frame beyond the history
+   5  HISTORY or more numbers lost on both        rogue as in 802.1CB, the     test_rogue
+      paths make every later frame rogue          reset timeout recovers
+   =  ==========================================  ===========================  ======================
+
+5 Unit Testbench
+================
+
+tb_frer in dv/unit/frer has its own reference recovery function written
+from 802.1CB and the rules above. The reference releases at once, so only
+the order of deliveries per function is compared, and tagless frames may
+leave anywhere among them. Output fields are compared exactly at the fixed
+latency. Counters are read back through the registers.
+
+.. table:: Unit tests
+
+   ======================  ===================================================
+   Test                    Content
+   ======================  ===================================================
+   test_registers          reset values, SLVERR cases, FRER_SEL, GEN_SEQ
+   test_sel_lookup         o_sel_recovery one cycle after i_sel_valid
+   test_pass_through       random events without functions
+   test_generation         numbering at the end and at the start of a cut
+                           frame, wrap past 65,535, back-to-back events
+   test_take_any           counterexample 1, with and without IN_ORDER
+   test_reset_timeout      timer, interrupt, TakeAny after the timeout
+   test_short_reset        counterexample 3
+   test_hold_timeout       held frames released in order, LOST, late frame
+   test_reset_with_held    counterexample 2
+   test_rogue              counterexample 5
+   test_back_to_back       one function on every cycle
+   test_random             four functions on two paths with drops,
+                           duplicates, skew and tagless frames, across a
+                           wrap, histories 2, 8, 16 and 32
+   ======================  ===================================================
+
+6 Known Limits
+==============
+
+Stage 2 holds the whole update of a function in one cycle: a 16-bit
+distance, the history shift, a 64-bit rotate and priority encoder and the
+counter adds. It is not expected to meet 480 MHz at the slow corner. The
+fix is to split it into a stage that computes the candidates against the
+RAM word and both forwarded words in parallel, and a short select stage.
+
+A frame that arrives while a reset or overflow flush of its function is
+still releasing frames is judged against the state of the flush (rules 8
+and 9), which differs from a reset that completes at once. A flush takes
+about five cycles per held frame.
