@@ -388,8 +388,9 @@ change keeps its change time.
 
 Every register is 32 bits wide at a word-aligned address. Bits 19:16 of the
 address select a window, one per unit. Writes must have all four strobes set.
-The following cases answer SLVERR and change nothing: an address outside
-every register, a write to a read-only register, a write with partial
+The following cases answer SLVERR, return read data 0 and change nothing: an
+address outside every register (including an unaligned address, a set bit
+among 31:20 and windows 8 to 15), a write to a read-only register, a write with partial
 strobes, a write to a frozen register and the cases named with each
 register. A read of a write-only register returns 0. Reserved bits read 0
 and are ignored on writes.
@@ -443,7 +444,8 @@ An IRQ_STATUS bit is set by its event: TABLE when a stream table command
 completes, SGATE when a stream gate list change happens, FRER when a
 recovery function resets by timeout, SWAP when a port list change happens or
 is refused, ADMIT when an admission result is written. o_irq is high while
-any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+any bit is set in both IRQ_STATUS and IRQ_ENABLE. An event in the same cycle
+as a write that clears its bit leaves the bit set.
 
 6.3 Ingress
 -----------
@@ -716,7 +718,9 @@ Port p registers start at 0x0000 + p x 0x40.
    0x18    TX_ABORTS       RO    0         frames ended with tuser
    ======  ==============  ====  ========  ==========================================
 
-Transmit counters cover both channels of the port.
+Transmit counters cover both channels of the port. TX_OCTETS counts the
+bytes sent, tags and padding included and FCS excluded. An aborted frame
+counts only in TX_ABORTS.
 
 6.9 Admission
 -------------
