@@ -203,10 +203,10 @@ module tb_frer;
     if (rst_n && irq) irq_count <= irq_count + 1;
   end
 
-  task automatic fail(string text);
+  function automatic void fail(string text);
     errors++;
     $error("%s", text);
-  endtask
+  endfunction
 
   // --------------------------------------------------------------------------
   // Stimulus model: handles, functions, references
@@ -859,8 +859,8 @@ module tb_frer;
   initial begin
     int seed;
     logic [31:0] rdata;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    // the simulator seed applies unless a plusarg names another
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     rst_n = 1'b0;
     idle(5);
     @(posedge clk);
