@@ -271,12 +271,12 @@ module tb_gcl_engine;
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
-    logic   [PAYLOAD_W-1:0] p1[] = '{8'h01, 8'h02, 8'h04};
-    longint                 i1[] = '{300, 500, 120};
-    logic   [PAYLOAD_W-1:0] p2[] = '{8'h10, 8'h20, 8'h40, 8'h80};
-    longint                 i2[] = '{250, 250, 250, 250};
-    logic   [PAYLOAD_W-1:0] p3[] = '{8'h03, 8'h0C};
-    longint                 i3[] = '{700, 900};
+    static logic   [PAYLOAD_W-1:0] p1[] = '{8'h01, 8'h02, 8'h04};
+    static longint                 i1[] = '{300, 500, 120};
+    static logic   [PAYLOAD_W-1:0] p2[] = '{8'h10, 8'h20, 8'h40, 8'h80};
+    static longint                 i2[] = '{250, 250, 250, 250};
+    static logic   [PAYLOAD_W-1:0] p3[] = '{8'h03, 8'h0C};
+    static longint                 i3[] = '{700, 900};
 
     time_fs      = 64'd1_000_000_000;
     time_ns      = 1000;

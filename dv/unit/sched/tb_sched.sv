@@ -100,7 +100,9 @@ module tb_sched
   longint unsigned time_fs;
   longint          step_to_ns;
   bit              step_req;
-  longint          raw_hist        [4];
+  longint          raw_hist        [           4];
+  longint          wire_free       [NUM_CHANNELS];
+  longint          done_at         [NUM_CHANNELS] [$];
   int              steps_driven;
   int              step_pulses;
   int              last_step_cycle;
@@ -411,8 +413,6 @@ module tb_sched
   frame_t queue_m       [  NUM_QUEUES] [          $];
   int     reload        [  NUM_QUEUES];
   int     busy_cnt      [NUM_CHANNELS];
-  longint wire_free     [NUM_CHANNELS];
-  longint done_at       [NUM_CHANNELS] [          $];
   bit     guard_check_en[   NUM_PORTS];
   bit     prio_check_en [   NUM_PORTS];
   int     deq_count     [   NUM_PORTS] [NUM_CLASSES];
