@@ -46,60 +46,27 @@ module rbt_frer_rcv
     input logic [FRER_FN_W-1:0] i_clear_fn
 );
 
-  rcv_state_t                   ram_data;
-  rcv_state_t                   cur;
-  rcv_state_t                   nxt;
-  verdict_e                     verdict;
-  logic                         irq;
-  logic       [           31:0] cfg_rdata;
-  logic                         cfg_err;
+  rcv_state_t                  ram_data;
+  rcv_state_t                  cur;
+  rcv_state_t                  nxt;
+  logic                        release_now;
 
   // stage 3 and 4 copies for the bypass
-  logic                         valid3_r;
-  logic       [  FRER_FN_W-1:0] fn3_r;
-  rcv_state_t                   st3_r;
-  logic                         release3_r;
-  logic                         rel_valid3_r;
-  logic                         valid4_r;
-  logic       [  FRER_FN_W-1:0] fn4_r;
-  rcv_state_t                   st4_r;
+  logic                        valid3_r;
+  logic       [ FRER_FN_W-1:0] fn3_r;
+  rcv_state_t                  st3_r;
+  logic                        release3_r;
+  logic                        rel_valid3_r;
+  logic                        valid4_r;
+  logic       [ FRER_FN_W-1:0] fn4_r;
+  rcv_state_t                  st4_r;
 
   // window
-  logic                         win_wr_en;
-  logic       [ WIN_ADDR_W-1:0] win_wr_addr;
-  logic                         win_rd_en;
-  logic       [ WIN_ADDR_W-1:0] win_rd_addr;
-  logic       [     CELL_W-1:0] win_rd_data;
-
-  // recovery arithmetic
-  logic       [      SEQ_W-1:0] delta;
-  logic                         delta_neg;
-  logic       [      SEQ_W-1:0] delta_mag;
-  logic       [      SEQ_W-1:0] hist_len16;
-  logic                         rogue;
-  logic       [MAX_HISTORY-1:0] hist_mask;
-  logic       [MAX_HISTORY-1:0] keep_mask;
-  logic       [MAX_HISTORY-1:0] out_bits;
-  logic       [      SEQ_W-1:0] to_rel;
-  logic       [      SEQ_W-1:0] to_base;
-  logic                         ordered;
-  logic                         vector_pass;
-  logic       [      SEQ_W-1:0] top;
-  logic       [     SLOT_W-1:0] seq_slot;
-  logic       [  NUM_SLOTS-1:0] rotated;
-  logic       [       SLOT_W:0] first_held;
-  logic       [      SEQ_W-1:0] target;
-  logic       [      SEQ_W-1:0] limit;
-  logic       [     SLOT_W-1:0] rel_slot;
-  logic                         release_now;
-  logic       [      SEQ_W-1:0] reset_elapsed;
-  logic       [      SEQ_W-1:0] hold_elapsed;
-  logic                         reset_due;
-  logic                         hold_due;
-  logic       [ HIST_LEN_W-1:0] new_len;
-  logic       [      SEQ_W-1:0] overflow_to;
-  logic       [      SEQ_W-1:0] beyond_flush;
-  logic       [      SEQ_W-1:0] flush_left;
+  logic                        win_wr_en;
+  logic       [WIN_ADDR_W-1:0] win_wr_addr;
+  logic                        win_rd_en;
+  logic       [WIN_ADDR_W-1:0] win_rd_addr;
+  logic       [    CELL_W-1:0] win_rd_data;
 
   // --------------------------------------------------------------------------
   // State RAM
@@ -134,48 +101,6 @@ module rbt_frer_rcv
   );
 
   // --------------------------------------------------------------------------
-  // Helpers
-  // --------------------------------------------------------------------------
-  function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
-    logic [5:0] n;
-    n = '0;
-    for (int i = 0; i < MAX_HISTORY; i++) begin
-      n = n + 6'(bits[i]);
-    end
-    return n;
-  endfunction
-
-  // index of the first set bit, NUM_SLOTS when none
-  function automatic logic [SLOT_W:0] first_set(input logic [NUM_SLOTS-1:0] bits);
-    logic [SLOT_W:0] k;
-    k = (SLOT_W + 1)'(NUM_SLOTS);
-    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        k = (SLOT_W + 1)'(i);
-      end
-    end
-    return k;
-  endfunction
-
-  function automatic logic [NUM_SLOTS-1:0] rotate_right(input logic [NUM_SLOTS-1:0] bits,
-                                                        input logic [SLOT_W-1:0] amount);
-    logic [NUM_SLOTS-1:0] result;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      result[i] = bits[SLOT_W'(i)+amount];
-    end
-    return result;
-  endfunction
-
-  // low n bits set, n from 0 to 32
-  function automatic logic [MAX_HISTORY-1:0] low_mask(input logic [HIST_LEN_W-1:0] n);
-    logic [MAX_HISTORY-1:0] mask;
-    for (int i = 0; i < MAX_HISTORY; i++) begin
-      mask[i] = (HIST_LEN_W'(i) < n);
-    end
-    return mask;
-  endfunction
-
-  // --------------------------------------------------------------------------
   // Bypass
   // --------------------------------------------------------------------------
   // The RAM cannot show the writes of the two operations ahead: one is being
@@ -191,252 +116,31 @@ module rbt_frer_rcv
   end
 
   // --------------------------------------------------------------------------
-  // Arithmetic on the current state
-  // --------------------------------------------------------------------------
-  always_comb begin
-    hist_len16 = SEQ_W'(cur.hist_len);
-    delta = i_seq - cur.recov;
-    delta_neg = delta[SEQ_W-1];
-    delta_mag = delta_neg ? (~delta + 1'b1) : delta;
-    rogue = (delta_mag >= hist_len16);
-    hist_mask = low_mask(cur.hist_len);
-    keep_mask = low_mask(cur.hist_len - HIST_LEN_W'(delta_mag));
-    out_bits = cur.hist & hist_mask & ~keep_mask;
-    ordered = cur.in_order || (cur.held_count != '0) || cur.flushing || cur.reset_pending;
-    seq_slot = i_seq[SLOT_W-1:0];
-    rel_slot = cur.rel[SLOT_W-1:0];
-    rotated = rotate_right(cur.held, rel_slot);
-    first_held = first_set(rotated);
-    target = cur.reset_pending ? (cur.recov + 1'b1) : cur.flush_to;
-    limit = cur.flushing ? (target - cur.rel) : '0;
-    reset_elapsed = i_now_us - cur.last_us;
-    hold_elapsed = i_now_us - cur.hold_us;
-    reset_due     = !cur.take_any && !cur.reset_pending && (cur.reset_to != '0) &&
-                    (reset_elapsed > cur.reset_to);
-    hold_due      = !cur.take_any && (cur.held_count != '0) && !cur.flushing &&
-                    !cur.reset_pending && (cur.hold_to != '0) && (hold_elapsed > cur.hold_to);
-    new_len = i_cfg_wdata[HIST_LEN_W-1:0];
-    overflow_to = i_seq - hist_len16 + 1'b1;
-    beyond_flush = overflow_to - cur.flush_to;
-  end
-
-  // --------------------------------------------------------------------------
   // Operation
   // --------------------------------------------------------------------------
-  always_comb begin
-    nxt         = cur;
-    verdict     = VERDICT_NONE;
-    irq         = 1'b0;
-    cfg_rdata   = '0;
-    cfg_err     = 1'b0;
-    win_wr_en   = 1'b0;
-    win_wr_addr = {i_fn, seq_slot};
-    win_rd_en   = 1'b0;
-    win_rd_addr = {i_fn, rel_slot + first_held[SLOT_W-1:0]};
-    vector_pass = 1'b0;
-    release_now = 1'b0;
-    top         = cur.recov;
-    to_rel      = i_seq - cur.rel;
-    to_base     = '0;
-    flush_left  = '0;
+  rbt_frer_step u_step (
+      .i_op_valid   (i_op_valid),
+      .i_op         (i_op),
+      .i_fn         (i_fn),
+      .i_rtag       (i_rtag),
+      .i_seq        (i_seq),
+      .i_cfg_write  (i_cfg_write),
+      .i_cfg_reg    (i_cfg_reg),
+      .i_cfg_wdata  (i_cfg_wdata),
+      .i_now_us     (i_now_us),
+      .i_state      (cur),
+      .o_state      (nxt),
+      .o_verdict    (o_verdict),
+      .o_cfg_rdata  (o_cfg_rdata),
+      .o_cfg_err    (o_cfg_err),
+      .o_irq        (o_irq),
+      .o_release    (release_now),
+      .o_win_wr_en  (win_wr_en),
+      .o_win_wr_addr(win_wr_addr),
+      .o_win_rd_en  (win_rd_en),
+      .o_win_rd_addr(win_rd_addr)
+  );
 
-    unique case (i_op)
-      // ------------------------------------------------------------------
-      // Frame at its end
-      // ------------------------------------------------------------------
-      OP_EVENT: begin
-        if (!i_rtag) begin
-          verdict     = VERDICT_PASS;
-          nxt.tagless = cur.tagless + 1'b1;
-        end else if (cur.take_any) begin
-          // numbers below the first one taken count as seen
-          verdict      = VERDICT_PASS;
-          nxt.take_any = 1'b0;
-          nxt.recov    = i_seq;
-          nxt.hist     = hist_mask;
-          nxt.rel      = i_seq + 1'b1;
-          nxt.passed   = cur.passed + 1'b1;
-          nxt.last_us  = i_now_us;
-        end else if (rogue) begin
-          verdict   = VERDICT_DISCARD;
-          nxt.rogue = cur.rogue + 1'b1;
-        end else if (delta_neg || (delta == '0)) begin
-          if (cur.hist[delta_mag[4:0]]) begin
-            verdict       = VERDICT_DISCARD;
-            nxt.discarded = cur.discarded + 1'b1;
-          end else begin
-            vector_pass              = 1'b1;
-            nxt.hist[delta_mag[4:0]] = 1'b1;
-            nxt.out_of_ord           = cur.out_of_ord + 1'b1;
-          end
-        end else begin
-          vector_pass = 1'b1;
-          nxt.hist    = ((cur.hist << delta[4:0]) | MAX_HISTORY'(1)) & hist_mask;
-          nxt.recov   = i_seq;
-          if (!ordered) begin
-            nxt.lost = cur.lost + CNT_W'(delta[5:0]) - CNT_W'(popcount(out_bits));
-          end
-        end
-
-        // a frame that passes the old state withdraws a waiting reset
-        if (vector_pass && cur.reset_pending) begin
-          nxt.reset_pending = 1'b0;
-          nxt.flush_to      = top + 1'b1;
-        end
-
-        to_base = i_seq - (cur.flushing ? nxt.flush_to : cur.rel);
-        if (vector_pass) begin
-          nxt.last_us = i_now_us;
-          if (!ordered) begin
-            verdict    = VERDICT_PASS;
-            nxt.passed = cur.passed + 1'b1;
-            nxt.rel    = nxt.recov + 1'b1;
-          end else if ((to_base == '0) && !cur.flushing) begin
-            verdict    = VERDICT_PASS;
-            nxt.passed = cur.passed + 1'b1;
-            nxt.rel    = i_seq + 1'b1;
-          end else if (to_base[SEQ_W-1] || cur.held[seq_slot]) begin
-            // numbers below a running flush target are given up already
-            // behind the release point, or its slot is still taken
-            verdict       = VERDICT_DISCARD;
-            nxt.discarded = cur.discarded + 1'b1;
-          end else begin
-            verdict            = VERDICT_HOLD;
-            win_wr_en          = 1'b1;
-            nxt.passed         = cur.passed + 1'b1;
-            nxt.held[seq_slot] = 1'b1;
-            nxt.held_count     = cur.held_count + 1'b1;
-            if (cur.held_count == '0) begin
-              nxt.hold_us = i_now_us;
-            end
-            // too far ahead: give up the oldest numbers
-            if ((to_rel >= hist_len16) && !nxt.reset_pending) begin
-              if (!cur.flushing || !beyond_flush[SEQ_W-1]) begin
-                nxt.flush_to = overflow_to;
-              end
-              nxt.flushing = 1'b1;
-            end
-          end
-        end
-
-        // a frame that reaches the flush target ends the flush
-        flush_left = nxt.flush_to - nxt.rel;
-        if (nxt.flushing && !nxt.reset_pending && ((flush_left == '0) || flush_left[SEQ_W-1])) begin
-          nxt.flushing = 1'b0;
-          if (nxt.held_count != '0) begin
-            nxt.hold_us = i_now_us;
-          end
-        end
-      end
-
-      // ------------------------------------------------------------------
-      // Release one held frame, or give up missing numbers
-      // ------------------------------------------------------------------
-      OP_RELEASE: begin
-        if (!cur.take_any) begin
-          if (first_held == '0 || (cur.flushing && (SEQ_W'(first_held) < limit))) begin
-            release_now                               = 1'b1;
-            win_rd_en                                 = 1'b1;
-            nxt.held[rel_slot+first_held[SLOT_W-1:0]] = 1'b0;
-            nxt.held_count                            = cur.held_count - 1'b1;
-            nxt.lost                                  = cur.lost + CNT_W'(first_held);
-            nxt.rel                                   = cur.rel + SEQ_W'(first_held) + 1'b1;
-          end else if (cur.flushing) begin
-            nxt.lost = cur.lost + CNT_W'(limit);
-            nxt.rel  = target;
-          end
-          if (cur.flushing && (nxt.rel == target)) begin
-            nxt.flushing = 1'b0;
-            if (cur.reset_pending) begin
-              nxt.reset_pending = 1'b0;
-              nxt.take_any      = 1'b1;
-              nxt.hist          = '0;
-            end else if (nxt.held_count != '0) begin
-              nxt.hold_us = i_now_us;
-            end
-          end
-        end
-      end
-
-      // ------------------------------------------------------------------
-      // Timeouts found by the scanner, checked again here
-      // ------------------------------------------------------------------
-      OP_TIMER: begin
-        if (reset_due) begin
-          irq        = 1'b1;
-          nxt.resets = cur.resets + 1'b1;
-          if ((cur.held_count == '0) && !cur.flushing) begin
-            nxt.take_any = 1'b1;
-            nxt.hist     = '0;
-          end else begin
-            nxt.reset_pending = 1'b1;
-            nxt.flushing      = 1'b1;
-          end
-        end else if (hold_due) begin
-          nxt.flushing = 1'b1;
-          nxt.flush_to = cur.recov + 1'b1;
-        end
-      end
-
-      // ------------------------------------------------------------------
-      // Register access
-      // ------------------------------------------------------------------
-      OP_CFG: begin
-        unique case (i_cfg_reg)
-          RCV_CFG:    cfg_rdata = {23'd0, cur.in_order, 2'd0, cur.hist_len};
-          RCV_RESET:  cfg_rdata = {16'd0, cur.reset_to};
-          RCV_HOLD:   cfg_rdata = {16'd0, cur.hold_to};
-          RCV_STATUS: cfg_rdata = {2'd0, cur.held_count[5:0], 7'd0, cur.take_any, cur.recov};
-          RCV_PASSED: cfg_rdata = cur.passed;
-          RCV_DISC:   cfg_rdata = cur.discarded;
-          RCV_OOO:    cfg_rdata = cur.out_of_ord;
-          RCV_ROGUE:  cfg_rdata = cur.rogue;
-          RCV_LOST:   cfg_rdata = cur.lost;
-          RCV_TAGLES: cfg_rdata = cur.tagless;
-          RCV_RESETS: cfg_rdata = cur.resets;
-          default:    cfg_err = 1'b1;
-        endcase
-        if (i_cfg_write) begin
-          unique case (i_cfg_reg)
-            RCV_CFG: begin
-              if ((new_len < HIST_MIN) || (32'(new_len) > MAX_HISTORY)) begin
-                cfg_err = 1'b1;
-              end else begin
-                nxt.hist_len = new_len;
-                nxt.in_order = i_cfg_wdata[8];
-                nxt.resets   = cur.resets + 1'b1;
-                if ((cur.held_count == '0) && !cur.flushing) begin
-                  nxt.take_any      = 1'b1;
-                  nxt.reset_pending = 1'b0;
-                  nxt.hist          = '0;
-                end else begin
-                  nxt.reset_pending = 1'b1;
-                  nxt.flushing      = 1'b1;
-                end
-              end
-            end
-            RCV_RESET: nxt.reset_to = i_cfg_wdata[US_W-1:0];
-            RCV_HOLD:  nxt.hold_to = i_cfg_wdata[US_W-1:0];
-            default:   cfg_err = 1'b1;
-          endcase
-        end
-      end
-
-      default: ;
-    endcase
-
-    if (!i_op_valid) begin
-      verdict   = VERDICT_NONE;
-      irq       = 1'b0;
-      win_wr_en = 1'b0;
-      win_rd_en = 1'b0;
-    end
-  end
-
-  assign o_verdict   = verdict;
-  assign o_cfg_rdata = cfg_rdata;
-  assign o_cfg_err   = cfg_err;
-  assign o_irq       = irq;
 
   // --------------------------------------------------------------------------
   // Write-back stages
