@@ -134,7 +134,9 @@ module rbt_buf_rd
       is_last = prog.done && ((line_r + 1'b1) == prog.lines);
       may_read = (line_r < prog.lines) && (!is_last || prog.ended)
               && ((line_r != '0) || prog.done || (prog.lines >= FRAME_LINES_W'(2)));
-      over_sdu = (line_start >= qmax) && (line_r < prog.lines);
+      // a line that would pass QMAX_SDU is not sent unless it ends the frame
+      over_sdu = (line_r < prog.lines) && ((line_start + LEN_W'(LINE_BYTES)) > qmax)
+              && !(is_last && (prog.bytes <= qmax));
     end else begin
       is_last  = ((line_r + 1'b1) == lines_r);
       may_read = 1'b1;

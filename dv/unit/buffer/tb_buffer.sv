@@ -392,6 +392,16 @@ module tb_buffer;
       errors++;
     end
     if (abort) n = (n > WORD_BYTES) ? n - WORD_BYTES : 0;
+    // a copy cut at its class limit sends at most QMAX_SDU bytes, short of it
+    // by less than one 32-byte line
+    if (abort && f.end_drop == DROP_NONE) begin
+      int limit;
+      limit = int'(qmax_sdu[port][f.qclass[port]]);
+      if (n > limit || n + 32 <= limit) begin
+        $error("frame %0d: %0d bytes sent before the abort, limit %0d", id, n, limit);
+        errors++;
+      end
+    end
     if (n > f.len) n = f.len;
     for (int i = 0; i < n; i++) begin
       if (ed_data[ch][i] != f.data[i]) begin
@@ -911,6 +921,7 @@ module tb_buffer;
       end
     end
     model_clear();
+    recovery_tab[5] = 1'b1;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -1095,6 +1106,11 @@ module tb_buffer;
       dst = (n % 3 == 0) ? $urandom_range(2, 7) : 1 - src;
       f   = make_frame(src, rand_len(), 7, 8'(1) << dst, 0, 1'b0);
       if (n % 7 == 3) f.end_drop = DROP_SDU;
+      // a stream with a recovery function is never cut through
+      if (n % 8 == 5) begin
+        f.hit    = 1'b1;
+        f.handle = 5;
+      end
       port_q[src].push_back(f);
       while (port_q[src].size() != 0 || drv_frame[src] != null) @(posedge clk);
       repeat ($urandom_range(50, 400)) @(posedge clk);
@@ -1105,13 +1121,22 @@ module tb_buffer;
       errors++;
     end
     // oversize for the class limit: the copy ends with abort
-    for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(300);
-    for (int n = 0; n < 6; n++) begin
-      port_q[0].push_back(make_frame(0, 800 + 100 * n, 7, 8'h08, 0, 1'b0));
+    for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(320);
+    for (int n = 0; n < 8; n++) begin
+      int lengths[8] = '{319, 320, 321, 352, 353, 800, 1000, 1518};
+      port_q[0].push_back(make_frame(0, lengths[n], 7, 8'h08, 0, 1'b0));
       while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
       repeat (600) @(posedge clk);
     end
     drain("cut-through oversize");
+    for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(300);
+    for (int n = 0; n < 4; n++) begin
+      int lengths[4] = '{288, 300, 301, 330};
+      port_q[1].push_back(make_frame(1, lengths[n], 7, 8'h08, 0, 1'b0));
+      while (port_q[1].size() != 0 || drv_frame[1] != null) @(posedge clk);
+      repeat (600) @(posedge clk);
+    end
+    drain("cut-through oversize, unaligned limit");
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(1518);
     check_idle("cut-through");
 
