@@ -539,9 +539,10 @@ module rbt_psfp_sgate
       end
       SQ_CH_DECIDE: begin
         // The change cuts this cycle short, or extends it when the next
-        // cycle would start less than the extension before the change.
+        // cycle would start no more than the extension before the change. A
+        // change at the cycle end swaps there without starting a new cycle.
         locked = 1'b1;
-        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0 && {1'b0, diff_r[HALF_W-1:0]} < reach_r)) begin
+        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0 && {1'b0, diff_r[HALF_W-1:0]} <= reach_r)) begin
           cend_nxt  = ctx_r.change;
           cswap_nxt = 1'b1;
         end
@@ -935,9 +936,20 @@ module rbt_psfp_sgate
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_set_one_gate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      set_nxt |-> !nxt_valid_r[gate_r] || seq_r == SQ_PAY);
+  logic [NUM_SGATES-1:0] swap_due;
+  logic [NUM_SGATES-1:0] idle_edge;
+
+  always_comb begin
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      swap_due[g]  = apply[g] && nxt_kind_r[g] == EDGE_SWAP;
+      idle_edge[g] = nxt_valid_r[g] && mode_r[g] == MODE_IDLE;
+    end
+  end
+
+  a_swap_when_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (swap_due & ~pending_r) == '0);
+  a_idle_edge_is_swap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_edge & ~pending_r) == '0);
   a_apply_not_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) locked |-> !apply[gate_r]);
   a_commit_free :
@@ -947,8 +959,10 @@ module rbt_psfp_sgate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
       |-> i_job_valid);
-  a_swap_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) apply != '0 |-> 1'b1);
+  a_one_job_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {set_nxt, clear_copy, seq_r == SQ_REG_DATA}
+  ));
 `endif
 
 endmodule

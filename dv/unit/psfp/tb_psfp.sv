@@ -285,14 +285,14 @@ module tb_psfp;
       if (t < sg_base[g][0] && (t - sg_base[g][0]) % sg_cycle[g][0] != 0) begin
         start -= sg_cycle[g][0];
       end
-      if (sg_change[g] < start + sg_ext[g][0]) i = gate_entry(g, 0, start - 1);
+      if (sg_change[g] <= start + sg_ext[g][0]) i = gate_entry(g, 0, start - 1);
     end
     return {sg_e_open[g][l][i], sg_e_ipv_v[g][l][i], sg_e_ipv[g][l][i], 1'(l), 4'(i)};
   endfunction
 
   // A gate whose state can change within the margin of now is not sampled.
   function automatic bit gate_settled(int g, longint t);
-    longint margin = 40;
+    longint margin = 8;
     return gate_at(
         g, t - margin
     ) == gate_at(
