@@ -253,8 +253,7 @@ module rbt_frer
     w3_nxt = w2_r;
     if (s2_r.op == OP_CFG) begin
       if (s2_r.cfg_target == CFG_RCV) begin
-        w3_nxt.rdata = rcv_rdata;
-        w3_nxt.err   = rcv_err;
+        w3_nxt.err = rcv_err;
       end else if (s2_r.cfg_target == CFG_SEL) begin
         w3_nxt.err = w2_r.err;
       end
@@ -451,8 +450,12 @@ module rbt_frer
       if (s3_r.valid && (s3_r.op == OP_CFG)) begin
         rsp_r.ready <= 1'b1;
         rsp_r.err   <= w3_r.err;
-        rsp_r.rdata <= (s3_r.cfg_target == CFG_GEN) ? {16'd0, gen_value} : w3_r.rdata;
-        cfg_busy_r  <= 1'b0;
+        unique case (s3_r.cfg_target)
+          CFG_GEN: rsp_r.rdata <= {16'd0, gen_value};
+          CFG_RCV: rsp_r.rdata <= rcv_rdata;
+          default: rsp_r.rdata <= w3_r.rdata;
+        endcase
+        cfg_busy_r <= 1'b0;
       end
     end
   end

@@ -105,17 +105,39 @@ package rbt_frer_pkg;
     // timers, microsecond stamps
     logic [US_W-1:0]        last_us;
     logic [US_W-1:0]        hold_us;
-    // counters
-    logic [CNT_W-1:0]       passed;
-    logic [CNT_W-1:0]       discarded;
-    logic [CNT_W-1:0]       out_of_ord;
-    logic [CNT_W-1:0]       rogue;
-    logic [CNT_W-1:0]       lost;
-    logic [CNT_W-1:0]       tagless;
-    logic [CNT_W-1:0]       resets;
   } rcv_state_t;
 
   localparam int unsigned RCV_STATE_W = $bits(rcv_state_t);
+
+  // --------------------------------------------------------------------------
+  // Counters of a function, kept apart so that their adders stay out of the
+  // state update loop
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic [CNT_W-1:0] passed;
+    logic [CNT_W-1:0] discarded;
+    logic [CNT_W-1:0] out_of_ord;
+    logic [CNT_W-1:0] rogue;
+    logic [CNT_W-1:0] lost;
+    logic [CNT_W-1:0] tagless;
+    logic [CNT_W-1:0] resets;
+  } rcv_count_t;
+
+  localparam int unsigned RCV_COUNT_W = $bits(rcv_count_t);
+
+  // Counter changes of one operation. LOST grows by lost_fixed plus
+  // lost_shift less the ones in lost_seen.
+  typedef struct packed {
+    logic                   passed;
+    logic                   discarded;
+    logic                   out_of_ord;
+    logic                   rogue;
+    logic                   tagless;
+    logic                   resets;
+    logic [SEQ_W-1:0]       lost_fixed;
+    logic [5:0]             lost_shift;
+    logic [MAX_HISTORY-1:0] lost_seen;
+  } rcv_inc_t;
 
   // --------------------------------------------------------------------------
   // Timer view of a function, read by the scanner

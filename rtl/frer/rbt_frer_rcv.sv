@@ -12,7 +12,7 @@ module rbt_frer_rcv
     input logic                 i_rd_en,
     input logic [FRER_FN_W-1:0] i_rd_fn,
 
-    // operation, answered in the same cycle
+    // operation, answered in the same cycle but for read data
     input  logic                     i_op_valid,
     input  op_e                      i_op,
     input  logic     [FRER_FN_W-1:0] i_fn,
@@ -50,6 +50,12 @@ module rbt_frer_rcv
   rcv_state_t                  cur;
   rcv_state_t                  nxt;
   logic                        release_now;
+  rcv_inc_t                    inc;
+  rcv_inc_t                    inc3_r;
+  logic       [          31:0] cfg_rdata;
+  logic       [          31:0] cfg_rdata3_r;
+  logic       [ RCV_REG_W-1:0] cfg_reg3_r;
+  rcv_count_t                  count;
 
   // stage 3 and 4 copies for the bypass
   logic                        valid3_r;
@@ -131,16 +137,46 @@ module rbt_frer_rcv
       .i_state      (cur),
       .o_state      (nxt),
       .o_verdict    (o_verdict),
-      .o_cfg_rdata  (o_cfg_rdata),
+      .o_cfg_rdata  (cfg_rdata),
       .o_cfg_err    (o_cfg_err),
       .o_irq        (o_irq),
       .o_release    (release_now),
+      .o_inc        (inc),
       .o_win_wr_en  (win_wr_en),
       .o_win_wr_addr(win_wr_addr),
       .o_win_rd_en  (win_rd_en),
       .o_win_rd_addr(win_rd_addr)
   );
 
+  // --------------------------------------------------------------------------
+  // Counters
+  // --------------------------------------------------------------------------
+  rbt_frer_count u_count (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rd_en    (i_op_valid),
+      .i_rd_fn    (i_fn),
+      .i_upd_valid(valid3_r),
+      .i_upd_fn   (fn3_r),
+      .i_inc      (inc3_r),
+      .o_value    (count),
+      .i_clear    (i_clear),
+      .i_clear_fn (i_clear_fn)
+  );
+
+  // register reads answer one cycle after the operation
+  always_comb begin
+    unique case (cfg_reg3_r)
+      RCV_PASSED: o_cfg_rdata = count.passed;
+      RCV_DISC:   o_cfg_rdata = count.discarded;
+      RCV_OOO:    o_cfg_rdata = count.out_of_ord;
+      RCV_ROGUE:  o_cfg_rdata = count.rogue;
+      RCV_LOST:   o_cfg_rdata = count.lost;
+      RCV_TAGLES: o_cfg_rdata = count.tagless;
+      RCV_RESETS: o_cfg_rdata = count.resets;
+      default:    o_cfg_rdata = cfg_rdata3_r;
+    endcase
+  end
 
   // --------------------------------------------------------------------------
   // Write-back stages
@@ -155,6 +191,9 @@ module rbt_frer_rcv
       valid4_r     <= 1'b0;
       fn4_r        <= '0;
       st4_r        <= '0;
+      inc3_r       <= '0;
+      cfg_rdata3_r <= '0;
+      cfg_reg3_r   <= '0;
     end else begin
       valid3_r     <= i_op_valid;
       fn3_r        <= i_fn;
@@ -164,6 +203,9 @@ module rbt_frer_rcv
       valid4_r     <= valid3_r;
       fn4_r        <= fn3_r;
       st4_r        <= st3_r;
+      inc3_r       <= inc;
+      cfg_rdata3_r <= cfg_rdata;
+      cfg_reg3_r   <= i_cfg_reg;
     end
   end
 

@@ -21,6 +21,7 @@ module rbt_frer_step
     output logic                       o_cfg_err,
     output logic                       o_irq,
     output logic                       o_release,
+    output rcv_inc_t                   o_inc,
 
     // window
     output logic                  o_win_wr_en,
@@ -31,6 +32,7 @@ module rbt_frer_step
 
   rcv_state_t                   cur;
   rcv_state_t                   nxt;
+  rcv_inc_t                     inc;
   logic                         win_wr_en;
   logic       [ WIN_ADDR_W-1:0] win_wr_addr;
   logic                         win_rd_en;
@@ -73,14 +75,6 @@ module rbt_frer_step
   // --------------------------------------------------------------------------
   // Helpers
   // --------------------------------------------------------------------------
-  function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
-    logic [5:0] n;
-    n = '0;
-    for (int i = 0; i < MAX_HISTORY; i++) begin
-      n = n + 6'(bits[i]);
-    end
-    return n;
-  endfunction
 
   // index of the first set bit, NUM_SLOTS when none
   function automatic logic [SLOT_W:0] first_set(input logic [NUM_SLOTS-1:0] bits);
@@ -147,6 +141,7 @@ module rbt_frer_step
   // --------------------------------------------------------------------------
   always_comb begin
     nxt         = cur;
+    inc         = '0;
     verdict     = VERDICT_NONE;
     irq         = 1'b0;
     cfg_rdata   = '0;
@@ -169,7 +164,7 @@ module rbt_frer_step
       OP_EVENT: begin
         if (!i_rtag) begin
           verdict     = VERDICT_PASS;
-          nxt.tagless = cur.tagless + 1'b1;
+          inc.tagless = 1'b1;
         end else if (cur.take_any) begin
           // numbers below the first one taken count as seen
           verdict      = VERDICT_PASS;
@@ -177,26 +172,27 @@ module rbt_frer_step
           nxt.recov    = i_seq;
           nxt.hist     = hist_mask;
           nxt.rel      = i_seq + 1'b1;
-          nxt.passed   = cur.passed + 1'b1;
+          inc.passed   = 1'b1;
           nxt.last_us  = i_now_us;
         end else if (rogue) begin
           verdict   = VERDICT_DISCARD;
-          nxt.rogue = cur.rogue + 1'b1;
+          inc.rogue = 1'b1;
         end else if (delta_neg || (delta == '0)) begin
           if (cur.hist[delta_mag[4:0]]) begin
             verdict       = VERDICT_DISCARD;
-            nxt.discarded = cur.discarded + 1'b1;
+            inc.discarded = 1'b1;
           end else begin
             vector_pass              = 1'b1;
             nxt.hist[delta_mag[4:0]] = 1'b1;
-            nxt.out_of_ord           = cur.out_of_ord + 1'b1;
+            inc.out_of_ord           = 1'b1;
           end
         end else begin
           vector_pass = 1'b1;
           nxt.hist    = ((cur.hist << delta[4:0]) | MAX_HISTORY'(1)) & hist_mask;
           nxt.recov   = i_seq;
           if (!ordered) begin
-            nxt.lost = cur.lost + CNT_W'(delta[5:0]) - CNT_W'(popcount(out_bits));
+            inc.lost_shift = delta[5:0];
+            inc.lost_seen  = out_bits;
           end
         end
 
@@ -211,21 +207,21 @@ module rbt_frer_step
           nxt.last_us = i_now_us;
           if (!ordered) begin
             verdict    = VERDICT_PASS;
-            nxt.passed = cur.passed + 1'b1;
+            inc.passed = 1'b1;
             nxt.rel    = nxt.recov + 1'b1;
           end else if ((to_base == '0) && !cur.flushing) begin
             verdict    = VERDICT_PASS;
-            nxt.passed = cur.passed + 1'b1;
+            inc.passed = 1'b1;
             nxt.rel    = i_seq + 1'b1;
           end else if (to_base[SEQ_W-1] || cur.held[seq_slot]) begin
             // numbers below a running flush target are given up already
             // behind the release point, or its slot is still taken
             verdict       = VERDICT_DISCARD;
-            nxt.discarded = cur.discarded + 1'b1;
+            inc.discarded = 1'b1;
           end else begin
             verdict            = VERDICT_HOLD;
             win_wr_en          = 1'b1;
-            nxt.passed         = cur.passed + 1'b1;
+            inc.passed         = 1'b1;
             nxt.held[seq_slot] = 1'b1;
             nxt.held_count     = cur.held_count + 1'b1;
             if (cur.held_count == '0) begin
@@ -261,11 +257,11 @@ module rbt_frer_step
             win_rd_en                                 = 1'b1;
             nxt.held[rel_slot+first_held[SLOT_W-1:0]] = 1'b0;
             nxt.held_count                            = cur.held_count - 1'b1;
-            nxt.lost                                  = cur.lost + CNT_W'(first_held);
+            inc.lost_fixed                            = SEQ_W'(first_held);
             nxt.rel                                   = cur.rel + SEQ_W'(first_held) + 1'b1;
           end else if (cur.flushing) begin
-            nxt.lost = cur.lost + CNT_W'(limit);
-            nxt.rel  = target;
+            inc.lost_fixed = limit;
+            nxt.rel = target;
           end
           if (cur.flushing && (nxt.rel == target)) begin
             nxt.flushing = 1'b0;
@@ -286,7 +282,7 @@ module rbt_frer_step
       OP_TIMER: begin
         if (reset_due) begin
           irq        = 1'b1;
-          nxt.resets = cur.resets + 1'b1;
+          inc.resets = 1'b1;
           if ((cur.held_count == '0) && !cur.flushing) begin
             nxt.take_any = 1'b1;
             nxt.hist     = '0;
@@ -305,18 +301,12 @@ module rbt_frer_step
       // ------------------------------------------------------------------
       OP_CFG: begin
         unique case (i_cfg_reg)
-          RCV_CFG:    cfg_rdata = {23'd0, cur.in_order, 2'd0, cur.hist_len};
-          RCV_RESET:  cfg_rdata = {16'd0, cur.reset_to};
-          RCV_HOLD:   cfg_rdata = {16'd0, cur.hold_to};
+          RCV_CFG: cfg_rdata = {23'd0, cur.in_order, 2'd0, cur.hist_len};
+          RCV_RESET: cfg_rdata = {16'd0, cur.reset_to};
+          RCV_HOLD: cfg_rdata = {16'd0, cur.hold_to};
           RCV_STATUS: cfg_rdata = {2'd0, cur.held_count[5:0], 7'd0, cur.take_any, cur.recov};
-          RCV_PASSED: cfg_rdata = cur.passed;
-          RCV_DISC:   cfg_rdata = cur.discarded;
-          RCV_OOO:    cfg_rdata = cur.out_of_ord;
-          RCV_ROGUE:  cfg_rdata = cur.rogue;
-          RCV_LOST:   cfg_rdata = cur.lost;
-          RCV_TAGLES: cfg_rdata = cur.tagless;
-          RCV_RESETS: cfg_rdata = cur.resets;
-          default:    cfg_err = 1'b1;
+          RCV_PASSED, RCV_DISC, RCV_OOO, RCV_ROGUE, RCV_LOST, RCV_TAGLES, RCV_RESETS: ;
+          default: cfg_err = 1'b1;
         endcase
         if (i_cfg_write) begin
           unique case (i_cfg_reg)
@@ -326,7 +316,7 @@ module rbt_frer_step
               end else begin
                 nxt.hist_len = new_len;
                 nxt.in_order = i_cfg_wdata[8];
-                nxt.resets   = cur.resets + 1'b1;
+                inc.resets   = 1'b1;
                 if ((cur.held_count == '0) && !cur.flushing) begin
                   nxt.take_any      = 1'b1;
                   nxt.reset_pending = 1'b0;
@@ -348,6 +338,7 @@ module rbt_frer_step
     endcase
 
     if (!i_op_valid) begin
+      inc       = '0;
       verdict   = VERDICT_NONE;
       irq       = 1'b0;
       win_wr_en = 1'b0;
@@ -360,6 +351,7 @@ module rbt_frer_step
   assign o_cfg_err     = cfg_err;
   assign o_irq         = irq;
   assign o_release     = release_now;
+  assign o_inc         = inc;
   assign cur           = i_state;
   assign o_state       = nxt;
   assign o_win_wr_en   = win_wr_en;

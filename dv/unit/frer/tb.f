@@ -7,6 +7,7 @@ rtl/frer/rbt_frer_sel.sv
 rtl/frer/rbt_frer_gen.sv
 rtl/frer/rbt_frer_timer.sv
 rtl/frer/rbt_frer_step.sv
+rtl/frer/rbt_frer_count.sv
 rtl/frer/rbt_frer_rcv.sv
 rtl/frer/rbt_frer.sv
 dv/unit/frer/tb_frer.sv
