@@ -90,6 +90,19 @@ package rbt_psfp_pkg;
     logic [SG_LEN_W-1:0]   len;
   } sg_admin_t;
 
+  typedef enum logic [1:0] {
+    SG_IDLE,    // no oper list, the admin state holds
+    SG_RUN,
+    SG_RESTART  // finding the position after a time step
+  } sg_mode_e;
+
+  typedef enum logic [1:0] {
+    SG_EDGE_ENTRY,
+    SG_EDGE_CYCLE,
+    SG_EDGE_SWAP,
+    SG_EDGE_NONE
+  } sg_edge_e;
+
   typedef enum logic [2:0] {
     SG_JOB_READ_OPER,
     SG_JOB_READ_ADMIN,

@@ -36,19 +36,6 @@ module rbt_psfp_sgate
   localparam int unsigned OFF_W = INTERVAL_W + 1;
   localparam int unsigned ENTRY_ADDR_W = SGATE_W + SG_SLOT_W;
 
-  typedef enum logic [1:0] {
-    MODE_IDLE,
-    MODE_RUN,
-    MODE_RESTART
-  } mode_e;
-
-  typedef enum logic [1:0] {
-    EDGE_ENTRY,
-    EDGE_CYCLE,
-    EDGE_SWAP,
-    EDGE_NONE
-  } edge_e;
-
   typedef enum logic [2:0] {
     JOB_NONE,
     JOB_NEXT,
@@ -107,151 +94,155 @@ module rbt_psfp_sgate
   // Declarations
   // --------------------------------------------------------------------------
   // per gate
-  mode_e       [  NUM_SGATES-1:0]             mode_r;
-  logic        [  NUM_SGATES-1:0]             bank_r;
-  logic        [  NUM_SGATES-1:0]             pending_r;
-  gate_state_t [  NUM_SGATES-1:0]             cur_state_r;
-  sg_slot_t    [  NUM_SGATES-1:0]             cur_slot_r;
-  logic        [  NUM_SGATES-1:0]             nxt_valid_r;
-  logic        [  NUM_SGATES-1:0][TIME_W-1:0] nxt_edge_r;
-  gate_state_t [  NUM_SGATES-1:0]             nxt_state_r;
-  sg_slot_t    [  NUM_SGATES-1:0]             nxt_slot_r;
-  edge_e       [  NUM_SGATES-1:0]             nxt_kind_r;
-  edge_e       [  NUM_SGATES-1:0]             applied_r;
-  logic        [  NUM_SGATES-1:0]             need_r;
-  logic        [  NUM_SGATES-1:0]             restart_r;
-  logic        [  NUM_SGATES-1:0]             copy_r;
-  logic        [  NUM_SGATES-1:0]             fresh_r;
-  logic        [  NUM_SGATES-1:0]             hi_gt_r;
-  logic        [  NUM_SGATES-1:0]             hi_eq_r;
-  logic        [  NUM_SGATES-1:0]             lo_ge_r;
-  logic        [  NUM_SGATES-1:0]             due;
-  logic        [  NUM_SGATES-1:0]             apply;
+  sg_mode_e    [  NUM_SGATES-1:0] gate_mode;
+  logic        [  NUM_SGATES-1:0] gate_bank;
+  logic        [  NUM_SGATES-1:0] gate_pending;
+  gate_state_t [  NUM_SGATES-1:0] gate_state;
+  sg_slot_t    [  NUM_SGATES-1:0] gate_slot;
+  sg_edge_e    [  NUM_SGATES-1:0] gate_applied;
+  logic        [  NUM_SGATES-1:0] gate_need;
+  logic        [  NUM_SGATES-1:0] gate_restart;
+  logic        [  NUM_SGATES-1:0] gate_copy;
 
   // sequencer
-  seq_e                                       seq_r;
-  seq_e                                       seq_nxt;
-  job_e                                       job_r;
-  job_e                                       job_nxt;
-  logic        [     SGATE_W-1:0]             gate_r;
-  logic        [     SGATE_W-1:0]             gate_nxt;
-  edge_e                                      kind_r;
-  edge_e                                      kind_nxt;
-  ctx_t                                       ctx_r;
-  ctx_t                                       ctx_nxt;
-  logic                                       locked;
-  logic        [   SG_SLOT_W-1:0]             slot_r;
-  logic        [   SG_SLOT_W-1:0]             slot_nxt;
-  logic        [       OFF_W-1:0]             fin_r;
-  logic        [       OFF_W-1:0]             fin_nxt;
-  logic        [      TIME_W-1:0]             start_r;
-  logic        [      TIME_W-1:0]             start_nxt;
-  logic        [      TIME_W-1:0]             cend_r;
-  logic        [      TIME_W-1:0]             cend_nxt;
-  logic                                       cswap_r;
-  logic                                       cswap_nxt;
-  logic        [       OFF_W-1:0]             sum_r;
-  logic        [       OFF_W-1:0]             sum_nxt;
-  logic        [       OFF_W-1:0]             acc_r;
-  logic        [       OFF_W-1:0]             acc_nxt;
-  logic        [       OFF_W-1:0]             reach_r;
-  logic        [       OFF_W-1:0]             reach_nxt;
-  logic        [        HALF_W:0]             lo_r;
-  logic        [        HALF_W:0]             lo_nxt;
-  logic        [        HALF_W:0]             alt_r;
-  logic        [        HALF_W:0]             alt_nxt;
-  logic        [      TIME_W-1:0]             snap_r;
-  logic        [      TIME_W-1:0]             snap_nxt;
-  logic        [      TIME_W-1:0]             diff_r;
-  logic        [      TIME_W-1:0]             diff_nxt;
-  logic                                       neg_r;
-  logic                                       neg_nxt;
-  logic        [  INTERVAL_W-1:0]             pos_r;
-  logic        [  INTERVAL_W-1:0]             pos_nxt;
-  logic                                       has_next_r;
-  logic                                       has_next_nxt;
-  logic        [      TIME_W-1:0]             edge_at_r;
-  logic        [      TIME_W-1:0]             edge_at_nxt;
-  gate_state_t                                walk_state_r;
-  gate_state_t                                walk_state_nxt;
-  logic        [     SGATE_W-1:0]             sweep_r;
-  logic                                       init_done_r;
-  logic                                       swap_r;
+  seq_e                           seq_r;
+  seq_e                           seq_nxt;
+  job_e                           job_r;
+  job_e                           job_nxt;
+  logic        [     SGATE_W-1:0] gate_r;
+  logic        [     SGATE_W-1:0] gate_nxt;
+  sg_edge_e                       kind_r;
+  sg_edge_e                       kind_nxt;
+  ctx_t                           ctx_r;
+  ctx_t                           ctx_nxt;
+  logic                           locked;
+  logic        [   SG_SLOT_W-1:0] slot_r;
+  logic        [   SG_SLOT_W-1:0] slot_nxt;
+  logic        [       OFF_W-1:0] fin_r;
+  logic        [       OFF_W-1:0] fin_nxt;
+  logic        [      TIME_W-1:0] start_r;
+  logic        [      TIME_W-1:0] start_nxt;
+  logic        [      TIME_W-1:0] cend_r;
+  logic        [      TIME_W-1:0] cend_nxt;
+  logic                           cswap_r;
+  logic                           cswap_nxt;
+  logic        [       OFF_W-1:0] sum_r;
+  logic        [       OFF_W-1:0] sum_nxt;
+  logic        [       OFF_W-1:0] acc_r;
+  logic        [       OFF_W-1:0] acc_nxt;
+  logic        [       OFF_W-1:0] reach_r;
+  logic        [       OFF_W-1:0] reach_nxt;
+  logic        [        HALF_W:0] lo_r;
+  logic        [        HALF_W:0] lo_nxt;
+  logic        [        HALF_W:0] alt_r;
+  logic        [        HALF_W:0] alt_nxt;
+  logic        [      TIME_W-1:0] snap_r;
+  logic        [      TIME_W-1:0] snap_nxt;
+  logic        [      TIME_W-1:0] diff_r;
+  logic        [      TIME_W-1:0] diff_nxt;
+  logic                           neg_r;
+  logic                           neg_nxt;
+  logic        [  INTERVAL_W-1:0] pos_r;
+  logic        [  INTERVAL_W-1:0] pos_nxt;
+  logic                           has_next_r;
+  logic                           has_next_nxt;
+  logic        [      TIME_W-1:0] edge_at_r;
+  logic        [      TIME_W-1:0] edge_at_nxt;
+  gate_state_t                    walk_state_r;
+  gate_state_t                    walk_state_nxt;
+  logic        [     SGATE_W-1:0] sweep_r;
+  logic                           init_done_r;
+  logic                           gate_swap;
 
   // job results
-  logic                                       done;
-  logic                                       set_nxt;
-  logic        [      TIME_W-1:0]             set_edge;
-  edge_e                                      set_kind;
-  sg_slot_t                                   set_slot;
-  logic                                       set_cur;
-  logic                                       set_pending;
-  logic                                       clear_need;
-  logic                                       clear_restart;
-  logic                                       clear_copy;
+  logic                           done;
+  logic                           set_nxt;
+  logic        [      TIME_W-1:0] set_edge;
+  sg_edge_e                       set_kind;
+  sg_slot_t                       set_slot;
+  logic                           set_cur;
+  logic                           set_pending;
+  logic                           clear_need;
+  logic                           clear_restart;
+  logic                           clear_copy;
 
   // picks
-  logic        [  NUM_SGATES-1:0]             want_restart;
-  logic        [  NUM_SGATES-1:0]             want_next;
-  logic        [  NUM_SGATES-1:0]             want_copy;
-  logic                                       pick_found;
-  logic        [     SGATE_W-1:0]             pick_gate;
-  job_e                                       pick_job;
+  logic        [  NUM_SGATES-1:0] want_restart;
+  logic        [  NUM_SGATES-1:0] want_next;
+  logic        [  NUM_SGATES-1:0] want_copy;
+  logic                           pick_found;
+  logic        [     SGATE_W-1:0] pick_gate;
+  job_e                           pick_job;
 
   // tables
-  logic                                       ctx_en;
-  logic                                       ctx_we;
-  logic        [     SGATE_W-1:0]             ctx_addr;
-  ctx_t                                       ctx_wdata;
-  ctx_t                                       ctx_rdata;
-  logic        [             1:0]             ent_en;
-  logic        [             1:0]             ent_we;
-  logic        [ENTRY_ADDR_W-1:0]             ent_addr       [2];
-  sg_entry_t                                  ent_wdata      [2];
-  sg_entry_t                                  ent_rdata      [2];
-  logic                                       rd_bank_r;
-  logic                                       rd_bank_nxt;
-  sg_entry_t                                  entry;
+  logic                           ctx_en;
+  logic                           ctx_we;
+  logic        [     SGATE_W-1:0] ctx_addr;
+  ctx_t                           ctx_wdata;
+  ctx_t                           ctx_rdata;
+  logic        [             1:0] ent_en;
+  logic        [             1:0] ent_we;
+  logic        [ENTRY_ADDR_W-1:0] ent_addr       [2];
+  sg_entry_t                      ent_wdata      [2];
+  sg_entry_t                      ent_rdata      [2];
+  logic                           rd_bank_r;
+  logic                           rd_bank_nxt;
+  sg_entry_t                      entry;
 
   // divider
-  logic                                       div_start;
-  logic        [      TIME_W-1:0]             div_dividend;
-  logic        [  INTERVAL_W-1:0]             div_divisor;
-  logic                                       div_done;
-  logic        [  INTERVAL_W-1:0]             div_remainder;
+  logic                           div_start;
+  logic        [      TIME_W-1:0] div_dividend;
+  logic        [  INTERVAL_W-1:0] div_divisor;
+  logic                           div_done;
+  logic        [  INTERVAL_W-1:0] div_remainder;
   // Only the remainder is used.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                       div_busy;
-  logic        [      TIME_W-1:0]             div_quotient;
+  logic                           div_busy;
+  logic        [      TIME_W-1:0] div_quotient;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
-  // Edge compare per gate, split over two cycles
+  // Gate edges and states
   // --------------------------------------------------------------------------
-  // A gate whose edge was just written waits one cycle for a fresh compare.
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      hi_gt_r[g] <= i_time_ns[TIME_W-1:HALF_W] > nxt_edge_r[g][TIME_W-1:HALF_W];
-      hi_eq_r[g] <= i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W];
-      lo_ge_r[g] <= i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      due[g]   = nxt_valid_r[g] && fresh_r[g] && (hi_gt_r[g] || (hi_eq_r[g] && lo_ge_r[g]));
-      apply[g] = due[g] && !(locked && gate_r == SGATE_W'(g)) && !i_time_step;
-    end
-  end
+  rbt_psfp_sgate_edge u_edge (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_time_ns      (i_time_ns),
+      .i_time_step    (i_time_step),
+      .i_locked       (locked),
+      .i_gate         (gate_r),
+      .i_set_next     (set_nxt),
+      .i_next_edge    (set_edge),
+      .i_next_kind    (set_kind),
+      .i_next_slot    (set_slot),
+      .i_next_state   (entry.state),
+      .i_set_current  (set_cur),
+      .i_current_state(walk_state_r),
+      .i_current_slot (slot_r),
+      .i_set_pending  (set_pending),
+      .i_clear_need   (clear_need),
+      .i_clear_restart(clear_restart),
+      .i_clear_copy   (clear_copy),
+      .o_mode         (gate_mode),
+      .o_bank         (gate_bank),
+      .o_pending      (gate_pending),
+      .o_state        (gate_state),
+      .o_slot         (gate_slot),
+      .o_applied      (gate_applied),
+      .o_need         (gate_need),
+      .o_restart      (gate_restart),
+      .o_copy         (gate_copy),
+      .o_swap         (gate_swap)
+  );
 
   // --------------------------------------------------------------------------
   // Job picks: restarts, then next edges, then copies, then registers
   // --------------------------------------------------------------------------
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
-      want_restart[g] = restart_r[g];
-      want_next[g]    = need_r[g] && !restart_r[g];
-      want_copy[g]    = copy_r[g];
+      want_restart[g] = gate_restart[g];
+      want_next[g]    = gate_need[g] && !gate_restart[g];
+      want_copy[g]    = gate_copy[g];
     end
     pick_found = 1'b0;
     pick_gate  = '0;
@@ -278,8 +269,8 @@ module rbt_psfp_sgate
       end
     end
     // register jobs wait while the same gate has list work queued
-    if (!pick_found && i_job_valid && !need_r[i_job_gate] && !copy_r[i_job_gate]
-        && !restart_r[i_job_gate]) begin
+    if (!pick_found && i_job_valid && !gate_need[i_job_gate] && !gate_copy[i_job_gate]
+        && !gate_restart[i_job_gate]) begin
       pick_found = 1'b1;
       pick_gate  = i_job_gate;
       pick_job   = JOB_REG;
@@ -335,7 +326,7 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   // Sequencer
   // --------------------------------------------------------------------------
-  // Entry reads address a physical bank: the oper bank is bank_r, the admin
+  // Entry reads address a physical bank: the oper bank is gate_bank, the admin
   // bank its complement.
   function automatic logic [ENTRY_ADDR_W-1:0] slot_addr(input logic [SGATE_W-1:0] gate,
                                                         input logic [SG_SLOT_W-1:0] slot);
@@ -388,7 +379,7 @@ module rbt_psfp_sgate
     done           = 1'b0;
     set_nxt        = 1'b0;
     set_edge       = cend_r;
-    set_kind       = EDGE_CYCLE;
+    set_kind       = SG_EDGE_CYCLE;
     set_slot       = '0;
     set_cur        = 1'b0;
     set_pending    = 1'b0;
@@ -397,7 +388,7 @@ module rbt_psfp_sgate
     clear_copy     = 1'b0;
     locked         = 1'b0;
 
-    oper_bank      = bank_r[gate_r];
+    oper_bank      = gate_bank[gate_r];
     loaded         = ctx_rdata;
     hi_diff        = '0;
 
@@ -423,7 +414,7 @@ module rbt_psfp_sgate
         if (pick_found) begin
           job_nxt  = pick_job;
           gate_nxt = pick_gate;
-          kind_nxt = applied_r[pick_gate];
+          kind_nxt = gate_applied[pick_gate];
           ctx_en   = 1'b1;
           ctx_addr = pick_gate;
           seq_nxt  = SQ_CTX;
@@ -432,21 +423,21 @@ module rbt_psfp_sgate
             slot_nxt = i_job_slot;
             case (i_job_kind)
               SG_JOB_READ_OPER: begin
-                ent_en[bank_r[pick_gate]] = 1'b1;
-                ent_addr[bank_r[pick_gate]] = slot_addr(pick_gate, i_job_slot);
-                rd_bank_nxt = bank_r[pick_gate];
+                ent_en[gate_bank[pick_gate]] = 1'b1;
+                ent_addr[gate_bank[pick_gate]] = slot_addr(pick_gate, i_job_slot);
+                rd_bank_nxt = gate_bank[pick_gate];
                 seq_nxt = SQ_REG_DATA;
               end
               SG_JOB_READ_ADMIN: begin
-                ent_en[!bank_r[pick_gate]] = 1'b1;
-                ent_addr[!bank_r[pick_gate]] = slot_addr(pick_gate, i_job_slot);
-                rd_bank_nxt = !bank_r[pick_gate];
+                ent_en[!gate_bank[pick_gate]] = 1'b1;
+                ent_addr[!gate_bank[pick_gate]] = slot_addr(pick_gate, i_job_slot);
+                rd_bank_nxt = !gate_bank[pick_gate];
                 seq_nxt = SQ_REG_DATA;
               end
               SG_JOB_WRITE_ADMIN: begin
-                ent_en[!bank_r[pick_gate]] = 1'b1;
-                ent_we[!bank_r[pick_gate]] = 1'b1;
-                ent_addr[!bank_r[pick_gate]] = slot_addr(pick_gate, i_job_slot);
+                ent_en[!gate_bank[pick_gate]] = 1'b1;
+                ent_we[!gate_bank[pick_gate]] = 1'b1;
+                ent_addr[!gate_bank[pick_gate]] = slot_addr(pick_gate, i_job_slot);
                 done = 1'b1;
                 seq_nxt = SQ_IDLE;
               end
@@ -455,25 +446,25 @@ module rbt_psfp_sgate
           end
           if (pick_job == JOB_COPY) begin
             seq_nxt = SQ_COPY;
-            ent_en[bank_r[pick_gate]] = 1'b1;
-            ent_addr[bank_r[pick_gate]] = slot_addr(pick_gate, '0);
+            ent_en[gate_bank[pick_gate]] = 1'b1;
+            ent_addr[gate_bank[pick_gate]] = slot_addr(pick_gate, '0);
           end
         end
       end
 
       // ---- context loaded ---------------------------------------------------
       SQ_CTX: begin
-        if (job_r == JOB_NEXT && kind_r == EDGE_SWAP) begin
+        if (job_r == JOB_NEXT && kind_r == SG_EDGE_SWAP) begin
           loaded.oper = loaded.pend;
         end
         ctx_nxt = loaded;
         case (job_r)
           JOB_NEXT: begin
             locked    = 1'b1;
-            slot_nxt  = cur_slot_r[gate_r];
-            start_nxt = (kind_r == EDGE_ENTRY) ? loaded.start : loaded.cycle_end;
+            slot_nxt  = gate_slot[gate_r];
+            start_nxt = (kind_r == SG_EDGE_ENTRY) ? loaded.start : loaded.cycle_end;
             ent_en[oper_bank] = 1'b1;
-            ent_addr[oper_bank] = slot_addr(gate_r, cur_slot_r[gate_r]);
+            ent_addr[oper_bank] = slot_addr(gate_r, gate_slot[gate_r]);
             rd_bank_nxt = oper_bank;
             seq_nxt = SQ_GAP;
           end
@@ -496,13 +487,13 @@ module rbt_psfp_sgate
       // ---- next edge after an applied one ----------------------------------
       SQ_GAP: begin
         locked  = 1'b1;
-        sum_nxt = ((kind_r == EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(entry.gap);
+        sum_nxt = ((kind_r == SG_EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(entry.gap);
         seq_nxt = SQ_END;
       end
       SQ_END: begin
         locked  = 1'b1;
         fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
-        if (kind_r == EDGE_ENTRY && !pending_r[gate_r]) begin
+        if (kind_r == SG_EDGE_ENTRY && !gate_pending[gate_r]) begin
           cend_nxt  = ctx_r.cycle_end;
           cswap_nxt = ctx_r.cycle_swap;
           seq_nxt   = SQ_EE_LO;
@@ -522,7 +513,7 @@ module rbt_psfp_sgate
         locked    = 1'b1;
         cend_nxt  = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         cswap_nxt = 1'b0;
-        seq_nxt   = pending_r[gate_r] ? SQ_CH_LO : SQ_EE_LO;
+        seq_nxt   = gate_pending[gate_r] ? SQ_CH_LO : SQ_EE_LO;
       end
       SQ_CH_LO: begin
         locked  = 1'b1;
@@ -571,12 +562,12 @@ module rbt_psfp_sgate
         if (has_next_r && (edge_at_r[TIME_W-1:HALF_W] < cend_r[TIME_W-1:HALF_W]
                            || (edge_at_r[TIME_W-1:HALF_W] == cend_r[TIME_W-1:HALF_W]
                                && edge_at_r[HALF_W-1:0] < cend_r[HALF_W-1:0]))) begin
-          kind_nxt = EDGE_ENTRY;
+          kind_nxt = SG_EDGE_ENTRY;
           ent_en[oper_bank] = 1'b1;
           ent_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
           rd_bank_nxt = oper_bank;
         end else begin
-          kind_nxt = cswap_r ? EDGE_SWAP : EDGE_CYCLE;
+          kind_nxt = cswap_r ? SG_EDGE_SWAP : SG_EDGE_CYCLE;
           edge_at_nxt = cend_r;
           ent_en[oper_bank^cswap_r] = 1'b1;
           ent_addr[oper_bank^cswap_r] = slot_addr(gate_r, '0);
@@ -589,7 +580,7 @@ module rbt_psfp_sgate
         set_nxt              = 1'b1;
         set_edge             = edge_at_r;
         set_kind             = kind_r;
-        set_slot             = (kind_r == EDGE_ENTRY) ? slot_r + 1'b1 : '0;
+        set_slot             = (kind_r == SG_EDGE_ENTRY) ? slot_r + 1'b1 : '0;
         ctx_en               = 1'b1;
         ctx_we               = 1'b1;
         ctx_wdata            = ctx_r;
@@ -727,7 +718,7 @@ module rbt_psfp_sgate
         ctx_en      = 1'b1;
         ctx_we      = 1'b1;
         ctx_wdata   = ctx_r;
-        if (mode_r[gate_r] == MODE_IDLE) begin
+        if (gate_mode[gate_r] == SG_IDLE) begin
           locked               = 1'b1;
           ctx_wdata.cycle_end  = ctx_r.change;
           ctx_wdata.cycle_swap = 1'b1;
@@ -739,11 +730,11 @@ module rbt_psfp_sgate
           has_next_nxt         = 1'b0;
           job_nxt              = JOB_NEXT;
           seq_nxt              = SQ_PICK;
-        end else if (mode_r[gate_r] == MODE_RUN && !need_r[gate_r]) begin
+        end else if (gate_mode[gate_r] == SG_RUN && !gate_need[gate_r]) begin
           locked    = 1'b1;
           start_nxt = ctx_r.start;
           fin_nxt   = ctx_r.fin;
-          slot_nxt  = cur_slot_r[gate_r];
+          slot_nxt  = gate_slot[gate_r];
           job_nxt   = JOB_NEXT;
           seq_nxt   = SQ_CE_LO;
         end else begin
@@ -788,84 +779,6 @@ module rbt_psfp_sgate
       clear_copy    = 1'b0;
       ctx_we        = 1'b0;
       ent_we        = '0;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Per-gate state
-  // --------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int g = 0; g < NUM_SGATES; g++) begin
-        mode_r[g]      <= MODE_IDLE;
-        cur_state_r[g] <= '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
-        applied_r[g]   <= EDGE_NONE;
-        nxt_kind_r[g]  <= EDGE_NONE;
-      end
-      bank_r      <= '0;
-      pending_r   <= '0;
-      cur_slot_r  <= '0;
-      nxt_valid_r <= '0;
-      need_r      <= '0;
-      restart_r   <= '0;
-      copy_r      <= '0;
-      fresh_r     <= '0;
-      swap_r      <= 1'b0;
-    end else begin
-      swap_r  <= 1'b0;
-      fresh_r <= nxt_valid_r;
-      for (int g = 0; g < NUM_SGATES; g++) begin
-        // edge reached
-        if (apply[g]) begin
-          cur_state_r[g] <= nxt_state_r[g];
-          cur_slot_r[g]  <= nxt_slot_r[g];
-          applied_r[g]   <= nxt_kind_r[g];
-          nxt_valid_r[g] <= 1'b0;
-          fresh_r[g]     <= 1'b0;
-          need_r[g]      <= 1'b1;
-          if (nxt_kind_r[g] == EDGE_SWAP) begin
-            mode_r[g]    <= MODE_RUN;
-            bank_r[g]    <= !bank_r[g];
-            pending_r[g] <= 1'b0;
-            copy_r[g]    <= 1'b1;
-            swap_r       <= 1'b1;
-          end
-        end
-
-        // time step: running lists restart and keep their state
-        if (i_time_step && mode_r[g] != MODE_IDLE) begin
-          mode_r[g]      <= MODE_RESTART;
-          restart_r[g]   <= 1'b1;
-          need_r[g]      <= 1'b0;
-          nxt_valid_r[g] <= 1'b0;
-          fresh_r[g]     <= 1'b0;
-        end
-      end
-
-      // job results
-      if (set_nxt) begin
-        nxt_valid_r[gate_r] <= 1'b1;
-        nxt_kind_r[gate_r]  <= set_kind;
-        nxt_slot_r[gate_r]  <= set_slot;
-        nxt_state_r[gate_r] <= entry.state;
-        fresh_r[gate_r]     <= 1'b0;
-      end
-      if (set_cur) begin
-        cur_state_r[gate_r] <= walk_state_r;
-        cur_slot_r[gate_r]  <= slot_r;
-        mode_r[gate_r]      <= MODE_RUN;
-      end
-      if (set_pending) pending_r[gate_r] <= 1'b1;
-      if (clear_need) need_r[gate_r] <= 1'b0;
-      if (clear_restart) restart_r[gate_r] <= 1'b0;
-      if (clear_copy) copy_r[gate_r] <= 1'b0;
-    end
-  end
-
-  // Edge times are data, qualified by nxt_valid_r.
-  always_ff @(posedge i_clk) begin
-    if (set_nxt) begin
-      nxt_edge_r[gate_r] <= set_edge;
     end
   end
 
@@ -918,14 +831,14 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
-      o_state[g]      = (mode_r[g] == MODE_IDLE) ? i_idle_state[g] : cur_state_r[g];
-      o_restarting[g] = (mode_r[g] == MODE_RESTART);
+      o_state[g]      = (gate_mode[g] == SG_IDLE) ? i_idle_state[g] : gate_state[g];
+      o_restarting[g] = (gate_mode[g] == SG_RESTART);
     end
   end
 
-  assign o_pending    = pending_r;
-  assign o_entry      = cur_slot_r;
-  assign o_swap       = swap_r;
+  assign o_pending    = gate_pending;
+  assign o_entry      = gate_slot;
+  assign o_swap       = gate_swap;
   assign o_init_done  = init_done_r;
   assign o_job_done   = done;
   assign o_job_entry  = entry;
@@ -936,25 +849,9 @@ module rbt_psfp_sgate
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [NUM_SGATES-1:0] swap_due;
-  logic [NUM_SGATES-1:0] idle_edge;
-
-  always_comb begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      swap_due[g]  = apply[g] && nxt_kind_r[g] == EDGE_SWAP;
-      idle_edge[g] = nxt_valid_r[g] && mode_r[g] == MODE_IDLE;
-    end
-  end
-
-  a_swap_when_pending :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (swap_due & ~pending_r) == '0);
-  a_idle_edge_is_swap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_edge & ~pending_r) == '0);
-  a_apply_not_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) locked |-> !apply[gate_r]);
   a_commit_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      seq_r == SQ_CM_PLACE |-> !pending_r[gate_r]);
+      seq_r == SQ_CM_PLACE |-> !gate_pending[gate_r]);
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
