@@ -889,6 +889,7 @@ module tb_buffer;
   // --------------------------------------------------------------------------
   initial begin
     int rdata;
+    int drops_before;
     errors          = 0;
     cycle           = 0;
     next_id         = 1;
@@ -998,9 +999,12 @@ module tb_buffer;
     ready_pct = 100;
     for (int n = 0; n < 800; n++) begin
       int port;
+      frame_c f;
       port = n % NUM_PORTS;
-      port_q[port].push_back(make_frame(
-                             port, $urandom_range(60, 200), $urandom_range(0, 7), 8'hFF, 0, 1'b0));
+      f = make_frame(port, $urandom_range(60, 200), $urandom_range(0, 7), 8'hFF, 0, 1'b0);
+      if (n % 5 == 2) f.end_drop = DROP_RX_ERR;
+      if (n % 7 == 4) f.frer_drop = 1'b1;
+      port_q[port].push_back(f);
     end
     allow_drops    = 1'b1;
     overload_drops = 0;
@@ -1008,6 +1012,67 @@ module tb_buffer;
     allow_drops = 1'b0;
     $display("recycling: %0d frames refused under overload", overload_drops);
     check_idle("recycling");
+
+    // ---------------- node flood ----------------
+    // Small broadcast frames use up the nodes long before the cells, and the
+    // reserved nodes of class 7 still take two frames afterwards, which puts
+    // every one of the 4,096 nodes in a queue.
+    model_limits = 1'b1;
+    serial_mode  = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b0;
+    cfg_node_res[7] = 8;
+    cfg_write(R_NODE_RES + 16 * 7, 8);
+    for (int n = 0; n < 600; n++) begin
+      port_q[0].push_back(make_frame(0, 60, 0, 8'hFE, 0, 1'b0));
+    end
+    port_q[0].push_back(make_frame(0, 1518, 7, 8'hFE, 0, 1'b0));
+    port_q[0].push_back(make_frame(0, 1518, 7, 8'h02, 0, 1'b0));
+    while (port_q[0].size() != 0 || drv_frame[0] != null || evt_q.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_expect(R_NODES_USED + 16 * c, m_nodes[c], $sformatf("NODES_USED[%0d] in the flood", c));
+    end
+    cfg_expect(R_FREE_NODES, 0, "FREE_NODES in the flood");
+    if (m_drops[0] == 0 || m_drops[7] != 0) begin
+      $error("node flood: best-effort drops %0d, class 7 drops %0d", m_drops[0], m_drops[7]);
+      errors++;
+    end
+    serial_mode  = 1'b0;
+    model_limits = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("node flood");
+    cfg_node_res[7] = 0;
+    cfg_write(R_NODE_RES + 16 * 7, 0);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      m_cells[c] = 0;
+      m_nodes[c] = 0;
+      m_drops[c] = 0;
+    end
+    check_idle("node flood");
+
+    // ---------------- cell flood ----------------
+    cfg_read(R_DROPS, drops_before);
+    model_limits = 1'b1;
+    serial_mode  = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b0;
+    for (int n = 0; n < 175; n++) begin
+      port_q[1].push_back(make_frame(1, 1518, 0, 8'h04, 0, 1'b0));
+    end
+    while (port_q[1].size() != 0 || drv_frame[1] != null || evt_q.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    cfg_expect(R_CELLS_USED, m_cells[0], "CELLS_USED[0] in the flood");
+    cfg_expect(R_FREE_CELLS, NUM_CELLS - m_cells[0], "FREE_CELLS in the flood");
+    cfg_expect(R_DROPS, drops_before + m_drops[0], "CLASS_DROPS[0] in the flood");
+    serial_mode  = 1'b0;
+    model_limits = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("cell flood");
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      m_cells[c] = 0;
+      m_nodes[c] = 0;
+      m_drops[c] = 0;
+    end
+    check_idle("cell flood");
 
     // ---------------- demotion ----------------
     ready_pct = 80;
