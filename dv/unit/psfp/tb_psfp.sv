@@ -1249,6 +1249,40 @@ module tb_psfp;
     foreach (handles[i]) check_counters(handles[i]);
   endtask
 
+  // counter reads wait for the datapath and never go backwards
+  task automatic test_reads_under_traffic();
+    logic [31:0] data;
+    logic [31:0] last;
+    handles.delete();
+    set_meter(70, 2_000_000, 3_000, 1_000_000, 3_000, 0, 0, 0, 0);
+    set_filter(900, 1, 0, 0, 1, 70, 0, 0);
+    set_filter(901, 1, 0, 0, 0, 0, 0, 1200);
+    handles = '{900, 901};
+    last = 0;
+    fork
+      traffic(4000, 70, 1518);
+      begin
+        for (int i = 0; i < 60; i++) begin
+          rd(A_FILTER + 16'd900 * 32 + 8, data);
+          if (data < last) begin
+            $error("MATCHING went back from %0d to %0d", last, data);
+            errors++;
+          end
+          last = data;
+          rd(A_METER + 16'd70 * 32 + 16'h04, data);
+          wr(A_FILTER + 16'd901 * 32 + 4, 32'd1200);
+        end
+      end
+    join
+    finish_frames();
+    check_counters(900);
+    check_counters(901);
+    if (last == 0 || last > f_count[900][C_MATCHING]) begin
+      $error("MATCHING read %0d under traffic, %0d at the end", last, f_count[900][C_MATCHING]);
+      errors++;
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1277,6 +1311,8 @@ module tb_psfp;
     test_meter_profiles();
     $display("random filters");
     test_random_filters(3);
+    $display("reads under traffic");
+    test_reads_under_traffic();
     $display("meter change");
     test_meter_change();
     $display("gate registers");
