@@ -61,7 +61,7 @@ var
   window     : array [fn_t] of array [slot_t] of frame_t;
   ref        : array [fn_t] of state_s;
   ref_window : array [fn_t] of array [slot_t] of frame_t;
-  sb, sc, sd, se : stage_s;
+  sb, sr, sc, sd, se, sf : stage_s;  -- sr holds the registered RAM word
   pending    : array [fn_t] of boolean;
   fifo       : array [0..FUNCTIONS-1] of fn_t;
   fifo_count : 0..FUNCTIONS;
@@ -290,19 +290,22 @@ end;
 -- One clock cycle: the new operation enters stage B
 -- ----------------------------------------------------------------------------
 procedure clock(enter : boolean; op : op_e; fn : fn_t; s : seq_t);
-var nb, nc, nd, ne : stage_s; cur : state_s; ref_res : result_s; rd : state_s;
+var nb, nr, nc, nd, ne, nf : stage_s; cur : state_s; ref_res : result_s;
 begin
-  -- stage E leaves, stage D becomes E
+  -- stage F leaves, the others move on
+  nf := se;
   ne := sd;
 
   -- stage D: window read data arrives, state is written back
   nd := sc;
   if sc.valid then
-    -- bypass: the two younger writes that the RAM read could not see
+    -- bypass: the three writes that the registered RAM word cannot show
     if sd.valid & sd.fn = sc.fn then
       cur := sd.st;
     elsif se.valid & se.fn = sc.fn then
       cur := se.st;
+    elsif sf.valid & sf.fn = sc.fn then
+      cur := sf.st;
     else
       cur := sc.ram;
     end;
@@ -353,10 +356,12 @@ begin
     window[sc.fn][nd.res.hold_slot] := sc.frame;
   end;
 
-  -- stage B reads the RAM before this cycle's write lands
-  nc := sb;
+  -- stage B reads the RAM before this cycle's write lands, and the word is
+  -- registered in stage R
+  nc := sr;
+  nr := sb;
   if sb.valid then
-    nc.ram := ram[sb.fn];
+    nr.ram := ram[sb.fn];
   end;
   if sd.valid then
     ram[sd.fn] := sd.st;
@@ -385,9 +390,11 @@ begin
   end;
 
   sb := nb;
+  sr := nr;
   sc := nc;
   sd := nd;
   se := ne;
+  sf := nf;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -418,7 +425,7 @@ ruleset fn : fn_t; reset : boolean do
 end;
 
 rule "idle cycle"
-  sb.valid | sc.valid | sd.valid | se.valid | fifo_count > 0
+  sb.valid | sr.valid | sc.valid | sd.valid | se.valid | sf.valid | fifo_count > 0
 ==>
 begin
   clock(false, OP_EVENT, 0, 0);
@@ -426,7 +433,7 @@ end;
 
 -- a drained pipeline leaves no release work behind
 rule "run complete"
-  !(sb.valid | sc.valid | sd.valid | se.valid | fifo_count > 0)
+  !(sb.valid | sr.valid | sc.valid | sd.valid | se.valid | sf.valid | fifo_count > 0)
 ==>
 begin
   for f : fn_t do
@@ -465,9 +472,11 @@ begin
   undefine window;
   undefine ref_window;
   idle(sb);
+  idle(sr);
   idle(sc);
   idle(sd);
   idle(se);
+  idle(sf);
   undefine fifo;
   fifo_count := 0;
   ops_left := OPS;

@@ -50,6 +50,8 @@ module rbt_frer
   // The last stage reads only part of the operation record.
   // verilator lint_off UNUSEDSIGNAL
   stage_t                                   s1_r;
+  stage_t                                   sr_r;
+  work_t                                    wr_r;
   stage_t                                   s2_r;
   stage_t                                   s3_r;
   work_t                                    w2_r;
@@ -412,6 +414,8 @@ module rbt_frer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_r            <= '0;
+      sr_r            <= '0;
+      wr_r            <= '0;
       s2_r            <= '0;
       s3_r            <= '0;
       w2_r            <= '0;
@@ -427,9 +431,11 @@ module rbt_frer
       cut_seq_r       <= '0;
     end else begin
       s1_r        <= s0;
-      s2_r        <= s2_nxt;
+      sr_r        <= s2_nxt;
+      wr_r        <= w2_nxt;
+      s2_r        <= sr_r;
       s3_r        <= s2_r;
-      w2_r        <= w2_nxt;
+      w2_r        <= wr_r;
       w3_r        <= w3_nxt;
       verdict3_r  <= verdict;
       gen_take3_r <= w2_r.gen_act && (verdict != VERDICT_DISCARD);

@@ -8,7 +8,7 @@ module rbt_frer_rcv
     input logic i_clk,
     input logic i_rst_n,
 
-    // state read, one cycle ahead of the operation
+    // state read, two cycles ahead of the operation
     input logic                 i_rd_en,
     input logic [FRER_FN_W-1:0] i_rd_fn,
 
@@ -47,6 +47,11 @@ module rbt_frer_rcv
 );
 
   rcv_state_t                  ram_data;
+  rcv_state_t                  ram_q_r;
+  logic       [ FRER_FN_W-1:0] rd_fn_q_r;
+  logic                        match3_r;
+  logic                        match4_r;
+  logic                        match5_r;
   rcv_state_t                  cur;
   rcv_state_t                  nxt;
   logic                        release_now;
@@ -57,7 +62,7 @@ module rbt_frer_rcv
   logic       [ RCV_REG_W-1:0] cfg_reg3_r;
   rcv_count_t                  count;
 
-  // stage 3 and 4 copies for the bypass
+  // write-back stage and two later copies for the bypass
   logic                        valid3_r;
   logic       [ FRER_FN_W-1:0] fn3_r;
   rcv_state_t                  st3_r;
@@ -66,6 +71,7 @@ module rbt_frer_rcv
   logic                        valid4_r;
   logic       [ FRER_FN_W-1:0] fn4_r;
   rcv_state_t                  st4_r;
+  rcv_state_t                  st5_r;
 
   // window
   logic                        win_wr_en;
@@ -109,15 +115,35 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   // Bypass
   // --------------------------------------------------------------------------
-  // The RAM cannot show the writes of the two operations ahead: one is being
-  // written now and the other was written on the edge of this read.
-  always_comb begin
-    if (valid3_r && (fn3_r == i_fn)) begin
-      cur = st3_r;
-    end else if (valid4_r && (fn4_r == i_fn)) begin
-      cur = st4_r;
+  // The RAM word is registered before use. It cannot show the writes of the
+  // three operations ahead: one is written now, one was written on the edge
+  // that registered the word and one on the edge of the read itself. The
+  // matches are found one cycle early, so the select comes from flip-flops.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ram_q_r   <= '0;
+      rd_fn_q_r <= '0;
+      match3_r  <= 1'b0;
+      match4_r  <= 1'b0;
+      match5_r  <= 1'b0;
     end else begin
-      cur = ram_data;
+      ram_q_r   <= ram_data;
+      rd_fn_q_r <= i_rd_fn;
+      match3_r  <= i_op_valid && (i_fn == rd_fn_q_r);
+      match4_r  <= valid3_r && (fn3_r == rd_fn_q_r);
+      match5_r  <= valid4_r && (fn4_r == rd_fn_q_r);
+    end
+  end
+
+  always_comb begin
+    if (match3_r) begin
+      cur = st3_r;
+    end else if (match4_r) begin
+      cur = st4_r;
+    end else if (match5_r) begin
+      cur = st5_r;
+    end else begin
+      cur = ram_q_r;
     end
   end
 
@@ -191,6 +217,7 @@ module rbt_frer_rcv
       valid4_r     <= 1'b0;
       fn4_r        <= '0;
       st4_r        <= '0;
+      st5_r        <= '0;
       inc3_r       <= '0;
       cfg_rdata3_r <= '0;
       cfg_reg3_r   <= '0;
@@ -203,6 +230,7 @@ module rbt_frer_rcv
       valid4_r     <= valid3_r;
       fn4_r        <= fn3_r;
       st4_r        <= st3_r;
+      st5_r        <= st4_r;
       inc3_r       <= inc;
       cfg_rdata3_r <= cfg_rdata;
       cfg_reg3_r   <= i_cfg_reg;

@@ -138,7 +138,7 @@ module tb_frer;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int LATENCY = 4;
+  localparam int LATENCY = 5;
   localparam longint WATCHDOG = 3_000_000;
   localparam int US = 480;
 
@@ -787,6 +787,38 @@ module tb_frer;
     check_counters(15);
   endtask
 
+  // Frames that meet a running flush: below its target they are given up,
+  // at the target they wait behind the flushed frames.
+  task automatic test_flush_race();
+    evt_t burst[$];
+    set_sel(81, 0, 0, 1, 41);
+    set_rcv(41, 4, 1, 0, 0);
+    burst = {
+      frame_end(81, 1, 1),
+      frame_end(81, 1, 3),
+      frame_end(81, 1, 4),
+      frame_end(81, 1, 9),
+      frame_end(81, 1, 5),
+      frame_end(81, 1, 6),
+      frame_end(81, 1, 8),
+      frame_end(81, 1, 7),
+      frame_end(81, 1, 10)
+    };
+    send_burst(burst);
+    idle(100);
+    check_counters(41);
+    // clearing IN_ORDER resets the function and lets held frames leave first
+    send(frame_end(81, 1, 12));
+    send(frame_end(81, 1, 14));
+    idle(20);
+    expect_reg(rcv_addr(41, R_STATUS), 32'h0200_000E, "two frames held");
+    set_rcv(41, 4, 0, 0, 0);
+    send(frame_end(81, 1, 13));
+    send(frame_end(81, 1, 15));
+    idle(20);
+    check_counters(41);
+  endtask
+
   // Two paths with drops, duplicates and skew, several functions at once,
   // with back-to-back events and a wrap past 65,535.
   task automatic test_random(int rounds);
@@ -890,6 +922,7 @@ module tb_frer;
     test_reset_with_held();
     test_rogue();
     test_back_to_back();
+    test_flush_race();
     test_random(3);
     idle(50);
 
