@@ -99,17 +99,18 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   // Window of held frame identifiers
   // --------------------------------------------------------------------------
-  rbt_ram_1r1w #(
+  // One port is enough, because an operation either parks a frame or
+  // releases one.
+  rbt_ram_1p #(
       .DEPTH(NUM_WIN),
       .WIDTH(CELL_W)
   ) u_window (
-      .i_clk    (i_clk),
-      .i_wr_en  (win_wr_en),
-      .i_wr_addr(win_wr_addr),
-      .i_wr_data(i_frame),
-      .i_rd_en  (win_rd_en),
-      .i_rd_addr(win_rd_addr),
-      .o_rd_data(win_rd_data)
+      .i_clk  (i_clk),
+      .i_en   (win_wr_en | win_rd_en),
+      .i_we   (win_wr_en),
+      .i_addr (win_wr_en ? win_wr_addr : win_rd_addr),
+      .i_wdata(i_frame),
+      .o_rdata(win_rd_data)
   );
 
   // --------------------------------------------------------------------------
@@ -258,6 +259,8 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   // Invariants
   // --------------------------------------------------------------------------
+  a_window_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(win_wr_en && win_rd_en));
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && valid3_r));
   a_held_range :

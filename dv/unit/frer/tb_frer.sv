@@ -424,6 +424,13 @@ module tb_frer;
     end
   endfunction
 
+  function automatic bit frame_held(int fr);
+    foreach (rcv_ref[fn]) begin
+      foreach (rcv_ref[fn].held[n]) if (rcv_ref[fn].held[n] == fr) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic evt_t frame_end(int handle, bit rtag, int seq);
     evt_t e = '0;
     e.kind   = EVT_END;
@@ -436,7 +443,9 @@ module tb_frer;
     e.rtag   = rtag;
     e.seq_in = 16'(seq);
     e.length = 11'd200;
-    e.frame  = CELL_W'(next_frame);
+    // a frame identifier is a buffer cell, never reused while its frame is held
+    while (frame_held(next_frame)) next_frame = (next_frame + 1) % NUM_CELLS;
+    e.frame    = CELL_W'(next_frame);
     next_frame = (next_frame + 1) % NUM_CELLS;
     return e;
   endfunction
@@ -835,7 +844,7 @@ module tb_frer;
     set_gen(30, 65000);
     for (int round = 0; round < rounds; round++) begin
       for (int s = 0; s < 4; s++) begin
-        two_paths(handles[s], (65500 + round * 300 + s * 7) & 16'hFFFF, 150, 10 + s * 5, 5, skew[s],
+        two_paths(handles[s], (65500 + round * 150 + s * 7) & 16'hFFFF, 150, 10 + s * 5, 5, skew[s],
                   (s == 1) ? 3 : 0, streams[s]);
       end
       while (streams[0].size() + streams[1].size() + streams[2].size() + streams[3].size() != 0) begin
