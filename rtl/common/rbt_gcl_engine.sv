@@ -189,6 +189,7 @@ module rbt_gcl_engine
   logic  [     OFF_W-1:0] sum_r;
   logic  [     OFF_W-1:0] sum_nxt;
   logic  [    TIME_W-1:0] cs_r;
+  logic  [    HALF_W-1:0] cs_hi_inc_r;
   logic  [    TIME_W-1:0] cs_nxt;
   logic                   entry_start_r;
   logic                   entry_start_nxt;
@@ -629,9 +630,10 @@ module rbt_gcl_engine
           su_nxt    = SU_ADD_HI;
         end
         SU_ADD_HI: begin
+          // The end offset never passes the cycle time, so the high half
+          // takes only the carry.
           ent_edge_nxt = {
-            cs_r[TIME_W-1:HALF_W] + HALF_W'(end_off_r[OFF_W-1:HALF_W]) + HALF_W'(su_lo_r[HALF_W]),
-            su_lo_r[HALF_W-1:0]
+            su_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], su_lo_r[HALF_W-1:0]
           };
           ent_vld_nxt = has_next_r && (end_off_r < OFF_W'(oper_cycle_r));
           su_nxt = SU_IDLE;
@@ -646,7 +648,9 @@ module rbt_gcl_engine
           ce_nxt    = CE_ADD_HI;
         end
         CE_ADD_HI: begin
-          cyc_norm_nxt = {cs_r[TIME_W-1:HALF_W] + HALF_W'(ce_lo_r[HALF_W]), ce_lo_r[HALF_W-1:0]};
+          cyc_norm_nxt = {
+            ce_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], ce_lo_r[HALF_W-1:0]
+          };
           if (pending_r) begin
             ce_nxt = CE_SUB_LO;
           end else begin
@@ -946,6 +950,7 @@ module rbt_gcl_engine
     end_off_r     <= end_off_nxt;
     sum_r         <= sum_nxt;
     cs_r          <= cs_nxt;
+    cs_hi_inc_r   <= cs_r[TIME_W-1:HALF_W] + 1'b1;
     ent_edge_r    <= ent_edge_nxt;
     cyc_edge_r    <= cyc_edge_nxt;
     cyc_norm_r    <= cyc_norm_nxt;
@@ -1018,6 +1023,12 @@ module rbt_gcl_engine
                                       mode_r == MODE_RUN |-> NUM_W'(idx_r) < oper_len_r);
   a_swap_needs_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cyc_vld_r && cyc_swap_r |-> pending_r);
+  a_end_in_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    su_r == SU_ADD_LO |-> end_off_r <= OFF_W'(oper_cycle_r));
+  a_walk_in_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     su_r == SU_SUM |-> start_off_r <= OFF_W'(oper_cycle_r));
 `endif
 
 endmodule
