@@ -1,0 +1,923 @@
+// ============================================================================
+// test_admission.cpp : admission tests at the top level
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <cstdio>
+#include <deque>
+#include <set>
+#include <vector>
+
+#include "admit_model.h"
+#include "rbt_regs.h"
+#include "tb_env.h"
+
+namespace tb {
+
+void test_admission_random(Env& env);
+void test_admission_directed(Env& env);
+
+namespace {
+
+constexpr uint64_t ACCESS_LIMIT = 200000;
+constexpr uint64_t RESULT_LIMIT = 20000;
+constexpr uint64_t SWAP_LEAD_NS  = 10000;
+constexpr uint64_t SWAP_GUARD_NS = 5000;
+
+std::string describe(const AdmitRequest& request) {
+  const char* kinds[] = {"add", "remove", "list change"};
+  if (request.kind == AdmitKind::list) return format("list change on port %d", request.port);
+  const Reservation& params = request.params;
+  return format("%s handle %d port %d class %d max_frame %u fpi %u acc_lat %u budget %u%s",
+                kinds[int(request.kind)], request.handle, request.port, params.cls, params.max_frame, params.fpi,
+                params.acc_lat, params.budget, request.flip ? " flip" : "");
+}
+
+std::string describe_status(uint32_t status) {
+  return format("valid %u accepted %u reason %s kind %u id %u", RBT_AD_RES_VALID(status),
+                RBT_AD_RES_ACCEPTED(status), reason_name(RBT_AD_RES_REASON(status)).c_str(),
+                RBT_AD_RES_KIND(status), RBT_AD_RES_ID(status));
+}
+
+// ----------------------------------------------------------------------------
+// Register driver and model side by side
+// ----------------------------------------------------------------------------
+// Writes go around the bridge model of the harness, which models neither gate
+// lists, shapers nor admission and refuses those writes.
+class AdmitBench {
+ public:
+  explicit AdmitBench(Env& environment) : env(environment), model(environment.preempt_en) {}
+
+  Env&        env;
+  AdmitModel  model;
+  bool        soft = false;
+  std::vector<std::string> errors;
+  std::array<uint64_t, 9> reasons{};
+  uint64_t    decisions = 0;
+
+  void fail(const std::string& reason) {
+    if (!soft) throw Failure(reason);
+    if (errors.size() < 20) std::printf("mismatch: %s\n", reason.c_str());
+    errors.push_back(reason);
+  }
+
+  // registers
+  int write(uint32_t address, uint32_t data) {
+    env.start_write(address, data);
+    env.run_until([&] { return env.axil.write_done; }, ACCESS_LIMIT, format("write to 0x%05x", address).c_str());
+    return env.axil.write_resp;
+  }
+
+  void write_ok(uint32_t address, uint32_t data) {
+    int resp = write(address, data);
+    if (resp != RESP_OKAY) throw Failure(format("write of 0x%08x to 0x%05x answered %d", data, address, resp));
+  }
+
+  void write_refused(uint32_t address, uint32_t data, const char* what) {
+    int resp = write(address, data);
+    if (resp != RESP_SLVERR) fail(format("%s: write of 0x%08x to 0x%05x answered %d, expected SLVERR", what, data,
+                                         address, resp));
+  }
+
+  uint32_t read(uint32_t address) { return env.read_ok(address); }
+
+  // settings
+  void set_qmax_sdu(int port, int cls, uint32_t bytes) {
+    write_ok(RBT_SCH_QMAX_SDU(port, cls), bytes);
+    model.set_qmax_sdu(port, cls, bytes);
+  }
+  void set_express_map(int port, uint8_t map) {
+    write_ok(RBT_SCH_EXPRESS_MAP(port), map);
+    model.set_express_map(port, map);
+  }
+  void set_residue(int port, uint32_t bytes) {
+    write_ok(RBT_AD_RESIDUE(port), bytes);
+    model.set_residue(port, bytes);
+  }
+  void set_classes(int port, uint8_t reserved, int best_effort) {
+    write_ok(RBT_BUF_RESERVED_CLASSES(port), reserved);
+    write_ok(RBT_BUF_PORT_BE_CLASS(port), static_cast<uint32_t>(best_effort));
+    model.set_reserved_classes(port, reserved);
+    model.set_be_class(port, best_effort);
+    uint32_t classes = read(RBT_BUF_RESERVED_CLASSES(port)) & 0xFFu;
+    uint32_t lowest  = read(RBT_BUF_PORT_BE_CLASS(port)) & 7u;
+    if (classes != reserved || lowest != uint32_t(best_effort))
+      fail(format("port %d RESERVED_CLASSES 0x%02x PORT_BE_CLASS %u read back as 0x%02x %u", port, reserved,
+                  best_effort, classes, lowest));
+  }
+  void set_shaper(int port, int shaper, int cls, bool enable) {
+    // 100 Mb/s idle slope, the rest of the line rate as send slope
+    uint32_t idle = 853;
+    uint32_t send = (fast_port(port) ? 85333u : 8533u) - idle;
+    write_ok(RBT_SCH_CBS_IDLE(port, shaper), idle);
+    write_ok(RBT_SCH_CBS_SEND(port, shaper), send);
+    write_ok(RBT_SCH_CBS_HI(port, shaper), 0x00100000u);
+    write_ok(RBT_SCH_CBS_LO(port, shaper), 0xFFF00000u);
+    write_ok(RBT_SCH_CBS_CFG(port, shaper), uint32_t(cls & 7) | (enable ? 1u << 8 : 0u));
+    model.set_shaper(port, shaper, cls, enable);
+  }
+
+  // gate lists
+  void program_list(int port, const GateList& list) {
+    write_ok(RBT_SCH_ADMIN_BASE_LO(port), static_cast<uint32_t>(list.base));
+    write_ok(RBT_SCH_ADMIN_BASE_HI(port), static_cast<uint32_t>(list.base >> 32));
+    write_ok(RBT_SCH_ADMIN_CYCLE(port), list.cycle);
+    write_ok(RBT_SCH_ADMIN_CYCLE_EXT(port), list.cycle_ext);
+    write_ok(RBT_SCH_ADMIN_LEN(port), static_cast<uint32_t>(list.entries.size()));
+    for (size_t i = 0; i < list.entries.size(); i++) {
+      const GateEntry& entry = list.entries[i];
+      write_ok(RBT_SCH_ADMIN_ENTRY(port, i), RBT_SCH_ENTRY_CTRL(entry.gates, entry.op));
+      write_ok(RBT_SCH_ADMIN_ENTRY(port, i) + 4, entry.interval);
+    }
+    model.set_admin_list(port, list);
+  }
+
+  void request_change(int port) {
+    AdmitRequest request;
+    request.kind = AdmitKind::list;
+    request.port = port;
+    write_ok(RBT_SCH_PORT_CTRL(port), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
+    model.set_gate_enable(port, true);
+    expect(request);
+  }
+
+  // requests
+  // The request registers keep their values, so only changed ones are
+  // written. They read 0 after reset.
+  void write_request(int index, uint32_t value) {
+    if (request_regs[index] == value) return;
+    write_ok(RBT_AD_REQ_HANDLE + 4u * static_cast<uint32_t>(index), value);
+    request_regs[index] = value;
+  }
+
+  int push_resp(const AdmitRequest& request) {
+    write_request(0, static_cast<uint32_t>(request.handle));
+    write_request(1, RBT_AD_REQ_CTRL_VAL(request.port, request.params.cls, request.kind == AdmitKind::remove,
+                                         request.flip));
+    if (request.kind == AdmitKind::add) {
+      write_request(2, request.params.max_frame);
+      write_request(3, request.params.fpi);
+      write_request(4, request.params.acc_lat);
+      write_request(5, request.params.budget);
+    }
+    return write(RBT_AD_REQ_PUSH, 1);
+  }
+
+  void push(const AdmitRequest& request) {
+    int resp = push_resp(request);
+    if (resp != RESP_OKAY) throw Failure(format("REQ_PUSH answered %d for %s", resp, describe(request).c_str()));
+    expect(request);
+  }
+
+  void expect(const AdmitRequest& request) {
+    AdmitResult result = model.decide(request, env.time.ns());
+    pending_results.push_back({request, result});
+    last_accepted[request.port] = result.accepted;
+    if (request.kind == AdmitKind::list) {
+      for (int c = 0; c < NUM_CLASSES; c++) touched.insert({request.port, c});
+    } else {
+      touched.insert({request.port, request.params.cls});
+      touched_handles.insert(request.handle);
+    }
+  }
+
+  uint32_t wait_result() {
+    uint32_t status = 0;
+    uint64_t start  = env.cycle;
+    while (!RBT_AD_RES_VALID(status = read(RBT_AD_RES_STATUS)))
+      if (env.cycle - start > RESULT_LIMIT) throw Failure("no admission result within 20,000 cycles");
+    return status;
+  }
+
+  // Returns false when the decision itself differs, after which the model
+  // and the design no longer hold the same reservations.
+  bool collect_one() {
+    if (pending_results.empty()) throw Failure("testbench: no result expected");
+    auto [request, want] = pending_results.front();
+    pending_results.pop_front();
+
+    uint32_t status = wait_result();
+    uint32_t oper   = read(RBT_AD_RES_BOUND_OPER);
+    uint32_t admin  = read(RBT_AD_RES_BOUND_ADMIN);
+    write_ok(RBT_AD_RES_POP, 1);
+    decisions++;
+    reasons[std::min(want.reason, 8)]++;
+
+    bool same_decision = RBT_AD_RES_ACCEPTED(status) == uint32_t(want.accepted);
+    if ((status & 0x7FFFFFu) != want.status_image())
+      fail(format("%s: RES_STATUS %s, expected %s (Interface Specification, section 7.4)",
+                  describe(request).c_str(), describe_status(status).c_str(),
+                  describe_status(want.status_image()).c_str()));
+    if (want.has_bounds && oper != bound_image(want.bound_oper))
+      fail(format("%s: RES_BOUND_OPER %u, expected %u (section 7.2)", describe(request).c_str(), oper,
+                  bound_image(want.bound_oper)));
+    if (want.has_bounds && want.has_pending && admin != bound_image(want.bound_admin))
+      fail(format("%s: RES_BOUND_ADMIN %u, expected %u (section 7.3)", describe(request).c_str(), admin,
+                  bound_image(want.bound_admin)));
+
+    if (request.kind == AdmitKind::list) {
+      uint32_t list_status = read(RBT_SCH_LIST_STATUS(request.port));
+      bool     pending     = list_status & RBT_SCH_STATUS_PENDING;
+      bool     refused     = list_status & RBT_SCH_STATUS_REFUSED;
+      if (pending != model.pending(request.port) || refused != !want.accepted)
+        fail(format("port %d LIST_STATUS 0x%08x after a list change %s, expected pending %d refused %d "
+                    "(section 7.5)",
+                    request.port, list_status, want.accepted ? "accepted" : "refused",
+                    model.pending(request.port), !want.accepted));
+      if (want.accepted) check_summary(request.port, true);
+    }
+    return same_decision;
+  }
+
+  bool collect_all() {
+    bool same = true;
+    while (!pending_results.empty()) same = collect_one() && same;
+    return same;
+  }
+
+  // BOUND is compared as of the last decision on the port, refused ones
+  // included. Mismatches after a refusal are counted apart, because that
+  // reading of the specification is the one most open to doubt.
+  void check_state(bool every_class = false) {
+    if (every_class) {
+      std::set<int> ports;
+      for (const auto& item : touched) ports.insert(item.first);
+      for (int port : ports)
+        for (int c = 0; c < NUM_CLASSES; c++) touched.insert({port, c});
+    }
+    for (const auto& [port, c] : touched) {
+      uint32_t bound    = read(RBT_AD_BOUND(port, c));
+      uint32_t headroom = read(RBT_AD_HEADROOM(port, c));
+      if (model.bound_known(port) && bound != model.bound_register(port, c)) {
+        if (!last_accepted[port]) bound_after_refusal++;
+        fail(format("BOUND[%d][%d] reads %u, expected %u after %s decision (section 7.3)", port, c, bound,
+                    model.bound_register(port, c), last_accepted[port] ? "an accepted" : "a refused"));
+      }
+      if (headroom != model.headroom_register(port, c))
+        fail(format("HEADROOM[%d][%d] reads %u, expected %u (section 7.4)", port, c, headroom,
+                    model.headroom_register(port, c)));
+    }
+    for (int handle : touched_handles) {
+      uint32_t ports = read(RBT_AD_ADMITTED(handle)) & 0xFFu;
+      if (ports != model.admitted(handle))
+        fail(format("ADMITTED[%d] reads 0x%02x, expected 0x%02x (section 7.4)", handle, ports,
+                    model.admitted(handle)));
+    }
+    touched.clear();
+    touched_handles.clear();
+  }
+
+  // The analyzer summaries belong to the scheduler. They are compared so that
+  // a bound mismatch can be told from a summary mismatch.
+  void check_summary(int port, bool admin) {
+    const ListSummary& want = admin ? model.pending_summary(port) : model.oper_summary(port);
+    for (int c = 0; c < NUM_CLASSES; c++) {
+      uint32_t base = admin ? RBT_SCH_ADMIN_SUM(port, c) : RBT_SCH_OPER_SUM(port, c);
+      uint32_t seen[4] = {read(base + RBT_SCH_SUM_CLOSED_MAX), read(base + RBT_SCH_SUM_OPEN_MIN),
+                          read(base + RBT_SCH_SUM_LEAD_CLOSED), read(base + RBT_SCH_SUM_TRAIL_CLOSED)};
+      uint32_t need[4] = {want.closed_max[c], want.open_min[c], want.lead_closed[c], want.trail_closed[c]};
+      if (!std::equal(seen, seen + 4, need))
+        fail(format("port %d %s summary class %d reads %u %u %u %u, expected %u %u %u %u (CLOSED_MAX OPEN_MIN "
+                    "LEAD_CLOSED TRAIL_CLOSED, section 5.4)",
+                    port, admin ? "ADMIN_SUM" : "OPER_SUM", c, seen[0], seen[1], seen[2], seen[3], need[0], need[1],
+                    need[2], need[3]));
+    }
+  }
+
+  // Waits for a pending change to take effect and moves it to oper.
+  void wait_swap(int port) {
+    uint64_t change = model.change_time(port);
+    uint64_t start  = env.cycle;
+    while (env.time.ns() < change + 100 || (read(RBT_SCH_LIST_STATUS(port)) & RBT_SCH_STATUS_PENDING)) {
+      env.run(64);
+      if (env.cycle - start > 4000000)
+        throw Failure(format("port %d list change due at %llu ns never took effect", port,
+                             (unsigned long long)change));
+    }
+    model.swap(port);
+    uint32_t cycle = read(RBT_SCH_OPER_CYCLE(port));
+    if (cycle != model.oper_list(port).cycle)
+      fail(format("port %d OPER_CYCLE %u after the change, expected %u", port, cycle, model.oper_list(port).cycle));
+    check_summary(port, false);
+  }
+
+  void drain_results() {
+    for (int i = 0; i < 16 && RBT_AD_RES_VALID(read(RBT_AD_RES_STATUS)); i++) write_ok(RBT_AD_RES_POP, 1);
+    pending_results.clear();
+  }
+
+  std::deque<std::pair<AdmitRequest, AdmitResult>> pending_results;
+  std::set<std::pair<int, int>> touched;
+  std::set<int>                 touched_handles;
+  std::array<bool, NUM_PORTS>   last_accepted{};
+  std::array<uint32_t, 6>       request_regs{};
+  uint64_t                      bound_after_refusal = 0;
+};
+
+GateList random_list(std::mt19937_64& rng, int port, uint32_t cycle, uint64_t base) {
+  GateList list;
+  list.cycle     = cycle;
+  list.base      = base;
+  list.cycle_ext = static_cast<uint32_t>(rng() % (cycle / 4 + 1));
+  for (;;) {
+    list.entries.clear();
+    int      count = 2 + static_cast<int>(rng() % 7);
+    uint64_t total = cycle + (rng() % 3 == 0 ? cycle / 5 : 0) - (rng() % 3 == 0 ? cycle / 5 : 0);
+    uint64_t used  = 0;
+    for (int i = 0; i < count; i++) {
+      GateEntry entry;
+      entry.gates = static_cast<uint8_t>(rng());
+      entry.gates |= static_cast<uint8_t>(rng());
+      if (rng() % 4 == 0) entry.gates = 0xFF;
+      entry.op = static_cast<uint8_t>(rng() % 5 == 0 ? 1 + rng() % 2 : 0);
+      uint64_t left  = total > used ? total - used : 1;
+      entry.interval = static_cast<uint32_t>(i == count - 1 ? left : 1 + rng() % std::max<uint64_t>(left / 2, 1));
+      used += entry.interval;
+      list.entries.push_back(entry);
+    }
+
+    // A class that never opens has no defined summary, so such lists are drawn again.
+    ListSummary summary = summarize(list);
+    bool        usable  = true;
+    for (int c = 0; c < NUM_CLASSES; c++) usable = usable && summary.open_min[c] != 0;
+    if (usable) return list;
+  }
+  (void)port;
+}
+
+uint32_t pick_cycle(std::mt19937_64& rng, int port) {
+  static const uint32_t fast[] = {20000, 40000, 50000};
+  static const uint32_t slow[] = {100000, 200000, 250000};
+  return fast_port(port) ? fast[rng() % 3] : slow[rng() % 3];
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// admission_random
+// ----------------------------------------------------------------------------
+void test_admission_random(Env& env) {
+  constexpr int REQUESTS = 10000;
+
+  env.reset();
+  AdmitBench bench(env);
+  bench.soft = true;
+  auto& rng  = env.rng;
+
+  // port settings
+  std::array<bool, NUM_PORTS>    gated{};
+  std::array<uint32_t, NUM_PORTS> cycle{};
+  for (int p = 0; p < NUM_PORTS; p++) {
+    gated[p] = p == 0 || p == 3 || (p != 1 && p != 2 && rng() % 2);
+    if (rng() % 2) {
+      for (int c = 0; c < NUM_CLASSES; c++) bench.set_qmax_sdu(p, c, 64 + static_cast<uint32_t>(rng() % 1455));
+    }
+    uint8_t map = 0xFF;
+    if (rng() % 3) map = static_cast<uint8_t>(0xFFu << (1 + rng() % 6));
+    if (rng() % 5 == 0) map = static_cast<uint8_t>(rng());
+    bench.set_express_map(p, map);
+    if (rng() % 2) bench.set_residue(p, 60 + static_cast<uint32_t>(rng() % 300));
+
+    int     lowest   = 2 + static_cast<int>(rng() % 5);
+    uint8_t reserved = static_cast<uint8_t>(0xFFu << lowest);
+    if (rng() % 3 == 0) reserved &= static_cast<uint8_t>(~(1u << (lowest + 1 + rng() % (7 - lowest))));
+    reserved |= static_cast<uint8_t>(1u << lowest);
+    bench.set_classes(p, reserved, static_cast<int>(rng() % lowest));
+    if (rng() % 10 < 3) bench.set_shaper(p, 0, static_cast<int>(rng() % 7), true);
+  }
+
+  // first lists
+  uint64_t now = env.time.ns();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (!gated[p]) continue;
+    cycle[p] = pick_cycle(rng, p);
+    bench.program_list(p, random_list(rng, p, cycle[p], now + SWAP_LEAD_NS));
+    bench.request_change(p);
+  }
+  bench.collect_all();
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (gated[p]) bench.wait_swap(p);
+  bench.check_state();
+
+  // requests
+  int      requests  = 0;
+  int      next_new  = 0;
+  uint64_t probes    = 0;
+  uint64_t swaps     = 0;
+  uint64_t batches   = 0;
+  uint64_t sweeps    = 0;
+
+  while (requests < REQUESTS) {
+    // let a change that is nearly due take effect first
+    now = env.time.ns();
+    for (int p = 0; p < NUM_PORTS; p++) {
+      if (!bench.model.pending(p) || bench.model.change_time(p) > now + SWAP_GUARD_NS) continue;
+      bench.wait_swap(p);
+      swaps++;
+      now = env.time.ns();
+    }
+
+    int port = static_cast<int>(rng() % NUM_PORTS);
+    int roll = static_cast<int>(rng() % 100);
+
+    // list change
+    if (roll < 3 && gated[port] && !bench.model.pending(port)) {
+      uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
+      uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 50000;
+      bench.program_list(port, random_list(rng, port, new_cycle, base));
+      bench.request_change(port);
+      requests++;
+      if (!bench.collect_all()) break;
+      bench.check_state();
+      continue;
+    }
+
+    // locked settings
+    if (roll < 4) {
+      probes++;
+      int which = static_cast<int>(rng() % 5);
+      if (bench.model.locked(port)) {
+        switch (which) {
+          case 0: bench.write_refused(RBT_SCH_QMAX_SDU(port, rng() % 8), 700, "QMAX_SDU while reserved"); break;
+          case 1: bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x0F, "EXPRESS_MAP while reserved"); break;
+          case 2: bench.write_refused(RBT_AD_RESIDUE(port), 200, "RESIDUE while reserved"); break;
+          case 3: bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved"); break;
+          default:
+            bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved");
+            break;
+        }
+      } else {
+        switch (which) {
+          case 0: bench.set_qmax_sdu(port, static_cast<int>(rng() % 8), 64 + static_cast<uint32_t>(rng() % 1455)); break;
+          case 1: bench.set_express_map(port, static_cast<uint8_t>(0xFFu << (rng() % 7))); break;
+          case 2: bench.set_residue(port, 60 + static_cast<uint32_t>(rng() % 300)); break;
+          default: {
+            int lowest = 2 + static_cast<int>(rng() % 5);
+            bench.set_classes(port, static_cast<uint8_t>(0xFFu << lowest), static_cast<int>(rng() % lowest));
+            break;
+          }
+        }
+      }
+      continue;
+    }
+
+    // one to four requests, queued back to back
+    int count = rng() % 10 < 3 ? 2 + static_cast<int>(rng() % 3) : 1;
+    if (count > 1) batches++;
+    for (int i = 0; i < count && requests < REQUESTS; i++) {
+      if (i) port = static_cast<int>(rng() % NUM_PORTS);
+      AdmitRequest request;
+      request.port = port;
+      const auto& held = bench.model.reservations(port);
+
+      if (rng() % 100 < 27) {
+        request.kind = AdmitKind::remove;
+        if (!held.empty() && rng() % 10) {
+          auto item          = std::next(held.begin(), static_cast<long>(rng() % held.size()));
+          request.handle     = item->first;
+          request.params.cls = item->second.cls;
+        } else {
+          request.handle     = static_cast<int>(rng() % 1024);
+          request.params.cls = static_cast<int>(rng() % 8);
+        }
+      } else {
+        request.kind  = AdmitKind::add;
+        request.flip  = rng() % 8 == 0;
+        int choice    = static_cast<int>(rng() % 100);
+        int other     = -1;
+        for (int tries = 0; tries < 8 && other < 0; tries++) {
+          int q = static_cast<int>(rng() % NUM_PORTS);
+          if (q != port && !bench.model.reservations(q).empty()) {
+            auto item = std::next(bench.model.reservations(q).begin(),
+                                  static_cast<long>(rng() % bench.model.reservations(q).size()));
+            if (!held.count(item->first)) other = item->first;
+          }
+        }
+
+        if (choice < 25 && other >= 0) {
+          // second port of a handle
+          request.handle = other;
+          request.params = *bench.model.params_of(other);
+          if (rng() % 10 == 0) request.params.budget += 1 + static_cast<uint32_t>(rng() % 1000);
+        } else if (choice < 30 && !held.empty()) {
+          auto item      = std::next(held.begin(), static_cast<long>(rng() % held.size()));
+          request.handle = item->first;
+          request.params = item->second;
+        } else {
+          do request.handle = next_new++ % 1024;
+          while (bench.model.has_any(request.handle));
+
+          Reservation& params = request.params;
+          params.cls          = static_cast<int>(rng() % 8);
+          for (int tries = 0; tries < 16 && rng() % 5 && !((bench.model.reserved_classes(port) >> params.cls) & 1); tries++)
+            params.cls = static_cast<int>(rng() % 8);
+          params.max_frame = rng() % 20 == 0 ? 20 + static_cast<uint32_t>(rng() % 40)
+                                             : 64 + static_cast<uint32_t>(rng() % 1459);
+          params.fpi       = rng() % 50 == 0 ? 0 : 1 + static_cast<uint32_t>(rng() % 4);
+          if (rng() % 50 == 0) params.fpi = 5 + static_cast<uint32_t>(rng() % 60);
+          params.acc_lat = static_cast<uint32_t>(rng() % 2000000);
+
+          // Budgets are spread around the bound the request would get, so
+          // that roughly one in four misses its own budget.
+          uint64_t extra = uint64_t(params.fpi) * bench.model.wire(port, params.max_frame);
+          uint64_t bound = bench.model.bounds(port, params.cls, extra).larger();
+          if (bound == INFINITE_BOUND || bound > 200000000) bound = 200000000;
+          params.budget = static_cast<uint32_t>(params.acc_lat + bound * (70 + rng() % 180) / 100);
+        }
+      }
+      bench.push(request);
+      requests++;
+    }
+    if (!bench.collect_all()) break;
+    bench.check_state(++sweeps % 20 == 0);
+  }
+
+  bench.check_state(true);
+  env.figure("admission_requests", requests, "requests");
+  env.figure("admission_swaps", static_cast<double>(swaps), "changes");
+  env.figure("admission_batches", static_cast<double>(batches), "batches");
+  env.figure("admission_lock_probes", static_cast<double>(probes), "writes");
+  env.figure("admission_bound_after_refusal", static_cast<double>(bench.bound_after_refusal), "mismatches");
+  for (int reason = 0; reason <= 8; reason++)
+    env.figure("admission_reason_" + reason_name(reason), static_cast<double>(bench.reasons[reason]), "results");
+  env.figure("cycles", static_cast<double>(env.cycle), "cycles");
+
+  if (requests < REQUESTS)
+    throw Failure(format("decision differs from the model after %d requests (%zu mismatches, first: %s)", requests,
+                         bench.errors.size(), bench.errors.empty() ? "" : bench.errors.front().c_str()));
+  if (!bench.errors.empty())
+    throw Failure(format("%zu mismatches against the model, first: %s", bench.errors.size(),
+                         bench.errors.front().c_str()));
+}
+
+
+// ----------------------------------------------------------------------------
+// admission_directed
+// ----------------------------------------------------------------------------
+namespace {
+
+AdmitRequest add_request(int handle, int port, int cls, uint32_t max_frame, uint32_t fpi, uint32_t acc_lat,
+                         uint32_t budget, bool flip = false) {
+  AdmitRequest request;
+  request.kind             = AdmitKind::add;
+  request.handle           = handle;
+  request.port             = port;
+  request.flip             = flip;
+  request.params.cls       = cls;
+  request.params.max_frame = max_frame;
+  request.params.fpi       = fpi;
+  request.params.acc_lat   = acc_lat;
+  request.params.budget    = budget;
+  return request;
+}
+
+AdmitRequest remove_request(int handle, int port, int cls) {
+  AdmitRequest request;
+  request.kind       = AdmitKind::remove;
+  request.handle     = handle;
+  request.port       = port;
+  request.params.cls = cls;
+  return request;
+}
+
+void check(bool condition, const std::string& reason) {
+  if (!condition) throw Failure(reason);
+}
+
+// Hand-worked values guard the model itself.
+void check_model(uint64_t model_value, uint64_t hand_value, const char* what) {
+  check(model_value == hand_value, format("model: %s is %llu, worked by hand %llu", what,
+                                          (unsigned long long)model_value, (unsigned long long)hand_value));
+}
+
+uint32_t queued(AdmitBench& bench) { return RBT_AD_RES_QUEUED(bench.read(RBT_AD_RES_STATUS)); }
+
+// Leaves eight results in the result FIFO, so that later requests wait in
+// the request queue.
+void fill_results(AdmitBench& bench, int port, int first_handle) {
+  for (int i = 0; i < 8; i++) {
+    bench.push(remove_request(first_handle + i, port, 7));
+    bench.env.run(200);
+  }
+  check(queued(bench) == 0, "eight removals still queued after 1,600 cycles");
+}
+
+// stream table
+struct TableKey {
+  uint64_t mac;
+  uint16_t vid;
+};
+
+int table_command(AdmitBench& bench, const TableKey& key, uint32_t command, uint32_t entry = 0) {
+  bench.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(key.mac));
+  bench.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(key.mac >> 32, key.vid, RBT_ST_KIND_DA));
+  if (command == RBT_ST_CMD_INSERT) bench.write_ok(RBT_ST_ENTRY, entry);
+  return bench.write(RBT_ST_CMD, command);
+}
+
+uint32_t table_result(AdmitBench& bench) { return RBT_ST_RESULT(bench.read(RBT_ST_CMD_STATUS)); }
+
+void wait_copy(AdmitBench& bench) {
+  uint64_t start = bench.env.cycle;
+  while (bench.read(RBT_ST_CMD_STATUS) & RBT_ST_STATUS_BUSY)
+    check(bench.env.cycle - start < 100000, "stream table copy never finished");
+}
+
+void expect_lookup(AdmitBench& bench, const TableKey& key, uint32_t command, bool found, int handle,
+                   const char* what) {
+  int resp = table_command(bench, key, command);
+  check(resp == RESP_OKAY, format("%s: lookup answered %d", what, resp));
+  uint32_t result = table_result(bench);
+  check(result == (found ? RBT_ST_OK : RBT_ST_NOT_FOUND),
+        format("%s: result %u, expected %s", what, result, found ? "OK" : "NOT_FOUND"));
+  if (found) {
+    uint32_t entry = bench.read(RBT_ST_ENTRY) & 0x3FFu;
+    check(entry == uint32_t(handle), format("%s: handle %u, expected %d", what, entry, handle));
+  }
+}
+
+GateList two_entry_list(uint64_t base, uint32_t cycle, uint8_t first_gates, uint32_t first, uint8_t second_gates,
+                        uint32_t second) {
+  GateList list;
+  list.base  = base;
+  list.cycle = cycle;
+  list.entries.push_back({first_gates, 0, first});
+  list.entries.push_back({second_gates, 0, second});
+  return list;
+}
+
+void start_list(AdmitBench& bench, int port, const GateList& list) {
+  bench.program_list(port, list);
+  bench.request_change(port);
+  bench.collect_all();
+  bench.wait_swap(port);
+}
+
+// ----------------------------------------------------------------------------
+// Cases
+// ----------------------------------------------------------------------------
+// R3: shadow writes refused while a flipping request waits, flip on accept,
+// restore on refusal, then an unrelated flip
+void case_flip_flag(AdmitBench& bench) {
+  const TableKey first  = {0x02000000AA01ull, 10};
+  const TableKey second = {0x02000000AA02ull, 10};
+  bench.set_classes(2, 0x80, 0);
+
+  fill_results(bench, 2, 900);
+  check(table_command(bench, first, RBT_ST_CMD_INSERT, RBT_ST_ENTRY_VAL(10, 0x04)) == RESP_OKAY,
+        "INSERT with no request queued answered SLVERR");
+  expect_lookup(bench, first, RBT_ST_CMD_READ_ACTIVE, false, 0, "staged key before the flip");
+
+  bench.push(add_request(10, 2, 7, 200, 1, 0, 10000000, true));
+  bench.env.run(200);
+  check(queued(bench) == 1, format("RES_STATUS shows %u requests queued behind a full result FIFO, expected 1",
+                                   queued(bench)));
+
+  int resp = table_command(bench, second, RBT_ST_CMD_INSERT, RBT_ST_ENTRY_VAL(11, 0x04));
+  check(resp == RESP_SLVERR, "INSERT while a flipping request is queued answered OKAY (section 6.3)");
+  check(table_result(bench) == RBT_ST_REFUSED,
+        format("CMD_STATUS result %u after a refused INSERT, expected REFUSED", table_result(bench)));
+  check(table_command(bench, first, RBT_ST_CMD_DELETE) == RESP_SLVERR,
+        "DELETE while a flipping request is queued answered OKAY (section 6.3)");
+  check(bench.write(RBT_ST_CMD, RBT_ST_CMD_FLIP) == RESP_SLVERR,
+        "FLIP while a flipping request is queued answered OKAY (section 6.3)");
+  expect_lookup(bench, first, RBT_ST_CMD_READ_SHADOW, true, 10, "READ_SHADOW while a flip is queued");
+
+  bench.collect_all();
+  wait_copy(bench);
+  expect_lookup(bench, first, RBT_ST_CMD_READ_ACTIVE, true, 10, "staged key after the accepted flip");
+  expect_lookup(bench, second, RBT_ST_CMD_READ_SHADOW, false, 0, "refused INSERT left no key");
+
+  // refused flip restores the shadow bank
+  check(table_command(bench, second, RBT_ST_CMD_INSERT, RBT_ST_ENTRY_VAL(11, 0x04)) == RESP_OKAY,
+        "INSERT after the flip answered SLVERR");
+  bench.push(add_request(11, 2, 7, 200, 1, 0, 1000, true));
+  bench.collect_all();
+  wait_copy(bench);
+  expect_lookup(bench, second, RBT_ST_CMD_READ_SHADOW, false, 0, "key of a refused flip after restore (section 7.6)");
+  expect_lookup(bench, first, RBT_ST_CMD_READ_SHADOW, true, 10, "key of the accepted flip after restore");
+  expect_lookup(bench, second, RBT_ST_CMD_READ_ACTIVE, false, 0, "key of a refused flip in the active bank");
+
+  check(bench.write(RBT_ST_CMD, RBT_ST_CMD_FLIP) == RESP_OKAY, "FLIP with nothing queued answered SLVERR");
+  wait_copy(bench);
+  expect_lookup(bench, second, RBT_ST_CMD_READ_ACTIVE, false, 0, "key of a refused flip after a later FLIP");
+  expect_lookup(bench, first, RBT_ST_CMD_READ_ACTIVE, true, 10, "key of the accepted flip after a later FLIP");
+  bench.check_state(true);
+}
+
+// R4: a swap whose junction closes the class for a whole cycle
+void case_junction(AdmitBench& bench) {
+  const int port = 6;
+  bench.set_classes(port, 0x80, 0);
+  start_list(bench, port, two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 1000000, 0xFF, 500000, 0x7F, 500000));
+
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 5400400, "oper bound of R4");
+  bench.push(add_request(20, port, 7, 200, 1, 0, 6000000));
+  bench.collect_all();
+
+  bench.program_list(port, two_entry_list(bench.env.time.ns() + 5000000, 1000000, 0x7F, 500000, 0xFF, 500000));
+  bench.request_change(port);
+  bench.collect_all();
+  check(!bench.model.pending(port), "model: R4 swap accepted");
+
+  bench.program_list(port, two_entry_list(bench.env.time.ns() + 5000000, 1000000, 0xFF, 500000, 0x7F, 500000));
+  bench.request_change(port);
+  bench.collect_all();
+  BoundParts parts = bench.model.bounds(port, 7, 0);
+  check_model(parts.junction, 5418320, "junction bound of the repeated list");
+  bench.push(add_request(21, port, 7, 100, 1, 0, 6000000));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+// R7: Block of an express class is the residue plus lower express frames
+void case_express_residue(AdmitBench& bench) {
+  const int port = 3;
+  bench.set_express_map(port, 0xC0);
+  bench.set_classes(port, 0xC0, 0);
+  uint64_t hand = bench.env.preempt_en ? 165440 : 152080;
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, hand, "class 7 bound of R7");
+  bench.push(add_request(30, port, 7, 200, 1, 0, 10000000));
+  bench.push(add_request(31, port, 6, 1000, 2, 0, 10000000));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+// R8: shaped classes and the settings locked by a reservation
+void case_shaped(AdmitBench& bench) {
+  const int port = 4;
+  bench.set_classes(port, 0xF0, 1);
+  bench.set_shaper(port, 0, 5, true);
+  bench.push(add_request(40, port, 5, 300, 1, 0, 10000000));
+  bench.push(add_request(41, port, 4, 300, 1, 0, 10000000));
+  bench.push(add_request(42, port, 1, 300, 1, 0, 10000000));
+  bench.push(add_request(43, port, 6, 300, 0, 0, 10000000));
+  bench.collect_all();
+  bench.push(add_request(44, port, 3, 300, 1, 0, 10000000));
+  bench.push(add_request(45, port, 6, 300, 1, 0, 10000000));
+  bench.collect_all();
+  check(bench.model.locked(port), "model: R8 class 6 refused");
+
+  bench.write_refused(RBT_SCH_CBS_CFG(port, 0), 0, "CBS0_CFG while reserved (section 6.7)");
+  bench.write_refused(RBT_SCH_CBS_IDLE(port, 0), 100, "CBS0_IDLE while reserved (section 6.7)");
+  bench.write_refused(RBT_SCH_CBS_CFG(port, 1), 7u | 1u << 8, "CBS1_CFG while reserved (section 6.7)");
+  bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x80, "EXPRESS_MAP while reserved (section 6.7)");
+  bench.write_refused(RBT_SCH_QMAX_SDU(port, 2), 500, "QMAX_SDU while reserved (section 6.7)");
+  bench.write_refused(RBT_AD_RESIDUE(port), 300, "RESIDUE while reserved (section 6.9)");
+  bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved (section 6.6)");
+  bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved (section 6.6)");
+  check((bench.read(RBT_SCH_CBS_CFG(port, 0)) & 0x107u) == (5u | 1u << 8), "CBS0_CFG changed by a refused write");
+  check(bench.read(RBT_SCH_QMAX_SDU(port, 2)) == 1518, "QMAX_SDU changed by a refused write");
+  check(bench.read(RBT_BUF_RESERVED_CLASSES(port)) == 0xF0, "RESERVED_CLASSES changed by a refused write");
+
+  bench.push(remove_request(45, port, 6));
+  bench.collect_all();
+  check(bench.write(RBT_SCH_CBS_CFG(port, 0), 0) == RESP_OKAY, "CBS0_CFG refused after the last removal");
+  bench.model.set_shaper(port, 0, 5, false);
+  bench.push(add_request(46, port, 5, 300, 1, 0, 10000000));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+// R11: another cycle time is refused, the same cycle time accepted
+void case_cycle(AdmitBench& bench) {
+  const int port = 5;
+  bench.set_classes(port, 0x80, 0);
+  start_list(bench, port, two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 250000, 0xFF, 200000, 0x7F, 50000));
+  bench.push(add_request(50, port, 7, 200, 1, 0, 5000000));
+  bench.collect_all();
+
+  bench.program_list(port, two_entry_list(bench.env.time.ns() + 5000000, 1000000, 0xFF, 970000, 0x7F, 30000));
+  bench.request_change(port);
+  bench.collect_all();
+  bench.program_list(port, two_entry_list(bench.env.time.ns() + 5000000, 250000, 0xFF, 220000, 0x7F, 30000));
+  bench.request_change(port);
+  bench.collect_all();
+  check_model(bench.model.bounds(port, 7, 0).junction, 918320, "junction bound of R11");
+  bench.push(add_request(51, port, 7, 500, 1, 0, 5000000));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+// S5: the closed run adds a guard band and a second Block
+void case_second_block(AdmitBench& bench) {
+  const int port = 7;
+  bench.set_classes(port, 0x80, 0);
+  start_list(bench, port, two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 100000, 0x7F, 30000, 0xFF, 70000));
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 700400, "bound of S5");
+  bench.push(add_request(60, port, 7, 200, 1, 0, 10000000));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+// Requests on one port queued back to back, each checked after the other
+void case_same_port(AdmitBench& bench) {
+  const int port = 1;
+  bench.set_classes(port, 0x80, 0);
+  check_model(bench.model.bounds(port, 7, 10 * bench.model.wire(port, 1500)).oper, 144336, "bound of the first");
+
+  bench.push(add_request(70, port, 7, 1500, 10, 0, 1000000));
+  bench.push(add_request(71, port, 7, 100, 1, 0, 100000));
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 100)).oper, 145328, "bound of the second");
+  bench.collect_all();
+
+  bench.push(remove_request(70, port, 7));
+  bench.push(add_request(72, port, 7, 1500, 10, 0, 144836));
+  bench.push(add_request(73, port, 7, 100, 1, 0, 10000000));
+  bench.collect_all();
+  check(!bench.model.admitted(73), "model: second request of the pair accepted");
+  bench.check_state(true);
+}
+
+// Request queue full, result FIFO order and the interrupt
+void case_queue_full(AdmitBench& bench) {
+  const int port = 0;
+  bench.set_classes(port, 0xC0, 1);
+  bench.write_ok(RBT_IRQ_STATUS, 0x1F);
+  bench.write_ok(RBT_IRQ_ENABLE, RBT_IRQ_ADMIT);
+  fill_results(bench, port, 100);
+  uint32_t irq = bench.read(RBT_IRQ_STATUS);
+  check(irq & RBT_IRQ_ADMIT, format("IRQ_STATUS 0x%02x after results, ADMIT not set", irq));
+  check(bench.env.top_irq(), "o_irq low with ADMIT set and enabled");
+
+  bench.push(add_request(200, port, 7, 300, 1, 0, 10000000));
+  bench.push(add_request(201, port, 3, 300, 1, 0, 10000000));
+  bench.push(add_request(202, port, 6, 300, 1, 0, 10));
+  bench.push(add_request(200, port, 7, 300, 1, 0, 10000000));
+  bench.env.run(200);
+  check(queued(bench) == 4, format("RES_STATUS shows %u requests queued, expected 4", queued(bench)));
+  int resp = bench.push_resp(add_request(203, port, 6, 300, 1, 0, 10000000));
+  check(resp == RESP_SLVERR, "fifth queued request answered OKAY (section 6.9)");
+
+  bench.collect_all();
+  uint32_t status = bench.read(RBT_AD_RES_STATUS);
+  check(!RBT_AD_RES_VALID(status), format("a result is left after the last one: %s", describe_status(status).c_str()));
+  check(bench.read(RBT_AD_ADMITTED(203)) == 0, "the refused fifth request was admitted");
+  bench.write_ok(RBT_IRQ_STATUS, RBT_IRQ_ADMIT);
+  check(!(bench.read(RBT_IRQ_STATUS) & RBT_IRQ_ADMIT), "IRQ_STATUS ADMIT not cleared by a write of one");
+  bench.check_state(true);
+}
+
+// Least headroom rescan on removal
+void case_rescan(AdmitBench& bench) {
+  const int port = 2;
+  bench.set_classes(port, 0xC0, 0);
+  bench.push(add_request(80, port, 7, 200, 1, 100000, 2100000));
+  bench.push(add_request(81, port, 7, 200, 1, 0, 1000000));
+  bench.push(add_request(82, port, 6, 200, 1, 0, 3000000));
+  bench.collect_all();
+  bench.check_state(true);
+  bench.push(remove_request(81, port, 7));
+  bench.collect_all();
+  bench.check_state(true);
+  bench.push(remove_request(80, port, 7));
+  bench.push(remove_request(80, port, 7));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+// A finite bound past 32 bits
+void case_saturation(AdmitBench& bench) {
+  const int port = 4;
+  bench.set_classes(port, 0x80, 0);
+  bench.push(add_request(90, port, 7, 1522, 65535, 0, 0xF0000000u));
+  bench.collect_all();
+  bench.check_state(true);
+}
+
+}  // namespace
+
+void test_admission_directed(Env& env) {
+  struct Case {
+    const char* name;
+    void (*run)(AdmitBench&);
+  };
+  static const Case cases[] = {
+      {"flip_flag", case_flip_flag},           {"junction", case_junction},
+      {"express_residue", case_express_residue}, {"shaped", case_shaped},
+      {"cycle_change", case_cycle},            {"second_block", case_second_block},
+      {"same_port_commit", case_same_port},    {"queue_full_order", case_queue_full},
+      {"headroom_rescan", case_rescan},        {"saturation", case_saturation},
+  };
+
+  std::vector<std::string> failed;
+  for (const Case& item : cases) {
+    env.reset();
+    AdmitBench bench(env);
+    try {
+      item.run(bench);
+      std::printf("case %-18s passed\n", item.name);
+    } catch (const Failure& failure) {
+      std::printf("case %-18s FAILED: %s\n", item.name, failure.what());
+      failed.push_back(item.name);
+    }
+    std::fflush(stdout);
+  }
+  if (!failed.empty()) {
+    std::string names;
+    for (const auto& name : failed) names += " " + name;
+    throw Failure(format("%zu of %zu cases failed:%s", failed.size(), std::size(cases), names.c_str()));
+  }
+}
+
+}  // namespace tb
