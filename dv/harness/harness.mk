@@ -31,7 +31,8 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
                    $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2)
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
-                     tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp)
+                     tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
+                     test_admission.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -44,7 +45,8 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # Tests
 # ----------------------------------------------------------------------------
 TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
-             tx_backpressure reset_midtraffic regs_basic builds cut_through_latency
+             tx_backpressure reset_midtraffic regs_basic builds cut_through_latency \
+             admission_random admission_directed
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
