@@ -149,23 +149,37 @@ $(TEST_DIR)/top/%.result: $(TEST_DIR)/top-build.stamp
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
-# Full size, ASAP7 RVT cells, slow corner for setup and fast corner for hold.
+# Full size on ASAP7 RVT cells. Setup is timed at the slow corner during
+# synthesis and hold at the fast corner afterwards, both with ideal clocks.
 # Macro Liberty goes last, because the first file sets the time unit.
 SYNTH_DIR     := $(BUILD)/synth
 FLOW_HOME     ?= /opt/orfs/flow
 ASAP7_DIR     := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB     := $(ASAP7_DIR)/lib/NLDM
-ASAP7_MACROS  := $(sort $(shell grep -ho 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(ROOT)/rtl/asap7/*.sv 2>/dev/null))
-LIB_SLOW      := $(sort $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_SS_*.lib*))
-LIB_FAST      := $(sort $(wildcard $(ASAP7_LIB)/asap7sc7p5t_*_RVT_FF_*.lib*))
+ASAP7_CELLS   := AO_RVT_%_nldm_211120.lib.gz OA_RVT_%_nldm_211120.lib.gz \
+                 INVBUF_RVT_%_nldm_220122.lib.gz SIMPLE_RVT_%_nldm_211120.lib.gz \
+                 SEQ_RVT_%_nldm_220123.lib
+ASAP7_MACROS  := $(sort $(shell grep -ho 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(ROOT)/rtl/asap7/*.sv))
+LIB_SLOW      := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,SS,$(ASAP7_CELLS)))
+LIB_FAST      := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_,$(subst %,FF,$(ASAP7_CELLS)))
 LIB_MACROS    := $(foreach m,$(ASAP7_MACROS),$(ASAP7_LIB)/$(m).lib)
+SYNTH_LEFS    := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                 $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                 $(foreach m,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(m).lef)
+DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+STA           ?= sta
+# Raises the size of flip-flop arrays that synthesis accepts, for trials only.
+SYNTH_MEMORY_LIMIT ?=
 
 synth:
-	@mkdir -p $(SYNTH_DIR)
-	TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT) \
-	  $(ROOT)/rtl/rbt_asap7.f $(ROOT)/syn/rbt_top.sdc $(SYNTH_DIR) $(SYNTH_THREADS) \
-	  "$(LIB_SLOW)" "$(LIB_FAST)" "$(LIB_MACROS)" 2>&1 | tee $(SYNTH_DIR)/synth.log
-	@$(PYTHON) $(ROOT)/syn/synth_summary.py $(SYNTH_DIR)
+	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
+	set -o pipefail; $(SYNTH_RUN) -list $(ROOT)/rtl/rbt_asap7.f -sdc $(ROOT)/syn/rbt_top.sdc \
+	  -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) -libs "$(LIB_SLOW) $(LIB_MACROS)" \
+	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" \
+	  $(if $(SYNTH_MEMORY_LIMIT),-memory_limit $(SYNTH_MEMORY_LIMIT)) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	HOLD_LIBS="$(LIB_FAST) $(LIB_MACROS)" NETLIST=$(SYNTH_DIR)/rbt_top.v SDC=$(ROOT)/syn/rbt_top.sdc \
+	  OUT=$(SYNTH_DIR) $(STA) -no_init -no_splash -exit $(ROOT)/syn/sta_hold.tcl > $(SYNTH_DIR)/sta.log 2>&1
+	@echo "---- synthesis at 480 MHz"; cat $(SYNTH_DIR)/summary.txt
 
 # ----------------------------------------------------------------------------
 # Mutants

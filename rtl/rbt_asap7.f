@@ -19,9 +19,15 @@ psfp/rbt_psfp_mul.sv
 psfp/rbt_psfp_meter.sv
 psfp/rbt_psfp_count.sv
 psfp/rbt_psfp_filter.sv
+psfp/rbt_psfp_sgate.sv
 psfp/rbt_psfp_gates.sv
 psfp/rbt_psfp_regs.sv
 psfp/rbt_psfp.sv
+frer/rbt_frer_pkg.sv
+frer/rbt_frer_sel.sv
+frer/rbt_frer_gen.sv
+frer/rbt_frer_timer.sv
+frer/rbt_frer_rcv.sv
 frer/rbt_frer.sv
 buffer/rbt_buf_pkg.sv
 buffer/rbt_buf_arb.sv

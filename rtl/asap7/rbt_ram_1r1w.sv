@@ -27,7 +27,7 @@ module rbt_ram_1r1w #(
     KIND_32X46
   } kind_e;
 
-  // Shape and area (um2, Liberty) of each fakeregfile macro
+  // Shape and area (um2 times 1000, Liberty) of each fakeregfile macro
   function automatic int unsigned kind_depth(input int unsigned kind);
     case (kind)
       KIND_128X64: return 128;
@@ -51,21 +51,24 @@ module rbt_ram_1r1w #(
     endcase
   endfunction
 
+  // Every macro also costs its halo and pin access, so at equal area the
+  // fewer and larger macros win.
+  localparam longint unsigned MACRO_OVERHEAD = 50000;
+
   function automatic int unsigned tiles(input int unsigned kind);
     return ((DEPTH + kind_depth(kind) - 1) / kind_depth(kind)) *
         ((WIDTH + kind_width(kind) - 1) / kind_width(kind));
   endfunction
 
-  // Smallest total area wins, and on a tie the smaller number of macros.
   function automatic int unsigned best_kind();
     int unsigned     best;
     longint unsigned best_area;
     longint unsigned area;
     best      = 0;
-    best_area = longint'(tiles(0)) * kind_area(0);
+    best_area = longint'(tiles(0)) * (kind_area(0) + MACRO_OVERHEAD);
     for (int unsigned kind = 1; kind < NUM_KINDS; kind++) begin
-      area = longint'(tiles(kind)) * kind_area(kind);
-      if (area < best_area || (area == best_area && tiles(kind) < tiles(best))) begin
+      area = longint'(tiles(kind)) * (kind_area(kind) + MACRO_OVERHEAD);
+      if (area < best_area) begin
         best      = kind;
         best_area = area;
       end
