@@ -32,6 +32,8 @@ ELAB_CMD      ?= gatesyn lint --rules chip --no-latches
 SYNTH_TOOL    ?= gatesyn
 SYNTH_SCRIPT  ?= $(RBT_TOOLS_DIR)/synth.tcl
 SYNTH_THREADS ?= $(shell nproc)
+# Takes -list, -sdc, -out, -threads, -libs, -lefs and -dont_use.
+SYNTH_RUN     ?= TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT)
 
 # ----------------------------------------------------------------------------
 # Layout and equivalence
