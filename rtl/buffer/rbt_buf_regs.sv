@@ -216,7 +216,7 @@ module rbt_buf_regs
     end
   end
 
-  assign o_cfg_rsp = '{ready: (state_r == ST_RESP), err: err_r, rdata: rdata_r};
+  assign o_cfg_rsp = '{ready: (state_r == ST_RESP) && i_rst_n, err: err_r, rdata: rdata_r};
 
   // --------------------------------------------------------------------------
   // Assertions

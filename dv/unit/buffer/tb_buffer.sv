@@ -12,7 +12,6 @@ module tb_buffer;
   localparam int WATCHDOG = 400000;
   localparam int EVT_LATENCY = 2;  // admission output to enqueue input
   localparam int HOLD_CYCLES = 300;  // parked frames wait this long
-  localparam int BUF_BASE = 0;  // window offsets only
 
   localparam int R_CELL_RES = 'h0000;
   localparam int R_CELL_SHR = 'h0004;
@@ -180,8 +179,6 @@ module tb_buffer;
   bit serial_mode;  // one frame at a time, for exact limits
   int serial_wait;
   bit deq_block[NUM_CHANNELS];
-  bit sel_pend;
-  int sel_pend_handle;
   bit [7:0] admitted_ports[int];
   bit recovery_tab[int];
   bit ed_busy[NUM_CHANNELS];
@@ -358,9 +355,6 @@ module tb_buffer;
       end
     end
     f.copies_left = $countones(f.out_mask);
-`ifdef BUF_DEBUG
-    $display("DEBUG %0d enqueue %0d mask %b", cycle, f.id, f.out_mask);
-`endif
   endtask
 
   task automatic check_frame(int ch);
@@ -420,9 +414,6 @@ module tb_buffer;
       $error("frame %0d left on the wrong channel %0d", id, ch);
       errors++;
     end
-`ifdef BUF_DEBUG
-    $display("DEBUG %0d out %0d ch %0d", cycle, id, ch);
-`endif
     frames_out++;
     if (abort) frames_aborted++;
     f.copies_left--;
@@ -439,7 +430,6 @@ module tb_buffer;
       adm_in_valid <= 1'b0;
       enq_valid    <= 1'b0;
       deq_valid    <= '0;
-      sel_pend     <= 1'b0;
     end else begin
       // ---------------- ingress words and events ----------------
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -825,23 +815,6 @@ module tb_buffer;
       end
     end
     repeat (100) @(posedge clk);
-`ifdef BUF_DEBUG
-    $display("DEBUG jobs empty %0d open %0d left %b pf_empty %0d fresh %0d", dut.u_queue.job_empty,
-             dut.u_queue.job_open_r, dut.u_queue.job_left, dut.u_queue.pf_empty,
-             dut.u_queue.fresh_r);
-    $display("DEBUG rd busy %b", rd_busy);
-    for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (dut.u_queue.count_r[q] != 0)
-        $display(
-            "DEBUG queue %0d count %0d head valid %0d frame %0d reload %0d",
-            q,
-            dut.u_queue.count_r[q],
-            dut.u_queue.head_valid_r[q],
-            dut.u_queue.head_r[q].frame,
-            dut.u_queue.reload_r[q]
-        );
-    end
-`endif
   endtask
 
   task automatic check_idle(string name);
