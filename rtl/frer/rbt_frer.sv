@@ -65,8 +65,12 @@ module rbt_frer
   logic                                     gen_take3_r;
   logic                                     out_valid_r;
   evt_t                                     out_evt_r;
+  logic                                     ev4_valid_r;
+  evt_t                                     ev4_r;
   evt_t                                     out_evt;
   logic                                     out_valid;
+  evt_t                                     last_evt;
+  logic                                     last_valid;
   cfg_rsp_t                                 rsp_r;
   logic                                     cfg_busy_r;
   logic                                     irq_r;
@@ -349,11 +353,20 @@ module rbt_frer
           end
         end
       end
-    end else if (rel_valid) begin
-      out_valid     = 1'b1;
-      out_evt       = '0;
-      out_evt.kind  = EVT_RELEASE;
-      out_evt.frame = rel_frame;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 4: a released frame takes a slot that no event holds
+  // --------------------------------------------------------------------------
+  always_comb begin
+    last_valid = ev4_valid_r;
+    last_evt   = ev4_r;
+    if (!ev4_valid_r && rel_valid) begin
+      last_valid     = 1'b1;
+      last_evt       = '0;
+      last_evt.kind  = EVT_RELEASE;
+      last_evt.frame = rel_frame;
     end
   end
 
@@ -424,6 +437,8 @@ module rbt_frer
       gen_take3_r     <= 1'b0;
       out_valid_r     <= 1'b0;
       out_evt_r       <= '0;
+      ev4_valid_r     <= 1'b0;
+      ev4_r           <= '0;
       rsp_r           <= '0;
       cfg_busy_r      <= 1'b0;
       irq_r           <= 1'b0;
@@ -439,8 +454,10 @@ module rbt_frer
       w3_r        <= w3_nxt;
       verdict3_r  <= verdict;
       gen_take3_r <= w2_r.gen_act && (verdict != VERDICT_DISCARD);
-      out_valid_r <= out_valid;
-      out_evt_r   <= out_evt;
+      ev4_valid_r <= out_valid;
+      ev4_r       <= out_evt;
+      out_valid_r <= last_valid;
+      out_evt_r   <= last_evt;
       irq_r       <= rcv_irq;
 
       if (s3_r.valid && (s3_r.op == OP_EVENT) && s3_r.evt.cut && (s3_r.evt.kind == EVT_START)) begin
@@ -480,10 +497,11 @@ module rbt_frer
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
   a_release_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_r.valid && (s3_r.op == OP_EVENT) |-> !rel_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev4_valid_r |-> !rel_valid);
   a_release_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid |-> (s3_r.op == OP_RELEASE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid |-> $past(
+      s3_r.valid && (s3_r.op == OP_RELEASE)
+  ));
   a_no_release_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_evt_valid |-> (i_evt.kind != EVT_RELEASE));

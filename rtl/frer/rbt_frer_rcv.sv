@@ -28,7 +28,7 @@ module rbt_frer_rcv
     output logic                     o_cfg_err,
     output logic                     o_irq,
 
-    // one cycle later: released frame and pending release work
+    // one cycle later: pending release work; two cycles later: released frame
     output logic                 o_rel_valid,
     output logic [   CELL_W-1:0] o_rel_frame,
     output logic                 o_done_valid,
@@ -68,6 +68,11 @@ module rbt_frer_rcv
   rcv_state_t                  st3_r;
   logic                        release3_r;
   logic                        rel_valid3_r;
+  logic                        rel_valid4_r;
+  logic                        win_en_r;
+  logic                        win_we_r;
+  logic       [WIN_ADDR_W-1:0] win_addr_r;
+  logic       [    CELL_W-1:0] win_frame_r;
   logic                        valid4_r;
   logic       [ FRER_FN_W-1:0] fn4_r;
   rcv_state_t                  st4_r;
@@ -100,16 +105,17 @@ module rbt_frer_rcv
   // Window of held frame identifiers
   // --------------------------------------------------------------------------
   // One port is enough, because an operation either parks a frame or
-  // releases one.
+  // releases one. The access is registered, so the slot address never meets
+  // the RAM pins in the cycle that computes it.
   rbt_ram_1p #(
       .DEPTH(NUM_WIN),
       .WIDTH(CELL_W)
   ) u_window (
       .i_clk  (i_clk),
-      .i_en   (win_wr_en | win_rd_en),
-      .i_we   (win_wr_en),
-      .i_addr (win_wr_en ? win_wr_addr : win_rd_addr),
-      .i_wdata(i_frame),
+      .i_en   (win_en_r),
+      .i_we   (win_we_r),
+      .i_addr (win_addr_r),
+      .i_wdata(win_frame_r),
       .o_rdata(win_rd_data)
   );
 
@@ -215,6 +221,11 @@ module rbt_frer_rcv
       st3_r        <= '0;
       release3_r   <= 1'b0;
       rel_valid3_r <= 1'b0;
+      rel_valid4_r <= 1'b0;
+      win_en_r     <= 1'b0;
+      win_we_r     <= 1'b0;
+      win_addr_r   <= '0;
+      win_frame_r  <= '0;
       valid4_r     <= 1'b0;
       fn4_r        <= '0;
       st4_r        <= '0;
@@ -228,6 +239,11 @@ module rbt_frer_rcv
       st3_r        <= nxt;
       release3_r   <= i_op_valid && (i_op == OP_RELEASE);
       rel_valid3_r <= i_op_valid && release_now;
+      rel_valid4_r <= rel_valid3_r;
+      win_en_r     <= win_wr_en | win_rd_en;
+      win_we_r     <= win_wr_en;
+      win_addr_r   <= win_wr_en ? win_wr_addr : win_rd_addr;
+      win_frame_r  <= i_frame;
       valid4_r     <= valid3_r;
       fn4_r        <= fn3_r;
       st4_r        <= st3_r;
@@ -238,7 +254,7 @@ module rbt_frer_rcv
     end
   end
 
-  assign o_rel_valid = rel_valid3_r;
+  assign o_rel_valid = rel_valid4_r;
   assign o_rel_frame = win_rd_data;
   assign o_done_valid = valid3_r;
   assign o_done_fn = fn3_r;

@@ -138,7 +138,7 @@ module tb_frer;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int LATENCY = 5;
+  localparam int LATENCY = 6;
   localparam longint WATCHDOG = 3_000_000;
   localparam int US = 480;
 
