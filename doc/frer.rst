@@ -12,7 +12,7 @@ Rebab-TSN Replication and Elimination
 
 rbt_frer sits in the event pipeline between buffer admission and the
 enqueue stage. It takes at most one event per cycle, never applies
-backpressure, and delivers every event exactly four cycles after it arrived.
+backpressure, and delivers every event exactly six cycles after it arrived.
 Held frames leave later as EVT_RELEASE events, which use output cycles that
 carry no incoming event.
 
@@ -31,23 +31,32 @@ The stages are listed below.
    =====  ===================================================================
    0      entry choice, FRER_SEL read by handle
    1      selection known, recovery state read by function
-   2      bypass, vector recovery, in-order decision, window write or read,
-          generation counter read
-   3      state and timer view written back, generation number taken,
-          release queue updated, output event built
-   4      output register, register answer
+   2      state word registered, bypass matches found
+   3      bypass, vector recovery, in-order decision, generation and counter
+          reads
+   4      state and timer view written back, counters updated, generation
+          number taken, release queue updated, window access, event built
+   5      released frame read from the window, output register
    =====  ===================================================================
 
 The state of a function is one word of the state RAM: configuration,
 TakeAny, the highest number passed, the 32-bit history, the release point,
-a 64-bit map of held numbers, the flush target, the timer stamps and the
-seven counters. The RAM cannot show the writes of the two operations ahead
-of a read, so stage 2 takes the state from stage 3 or stage 4 when the
-function matches. The generation counters have the same structure with one
-forwarding register, because their read and write are one stage apart.
+a 64-bit map of held numbers, the flush target and the timer stamps. The
+word is registered before use, so the update in stage 3 starts from
+flip-flops. The registered word cannot show the writes of the three
+operations ahead of it, so stage 3 takes the state from stage 4, 5 or 6
+when the function matches. The matches are compared in stage 2, so the
+select also comes from flip-flops. The seven counters of a function live in
+a RAM of their own and are updated in stage 4 from increments that stage 3
+computes, which keeps their adders out of the update loop. The counters and
+the generation counters each have one forwarding register, because their
+read and write are one stage apart.
 
-Held frame identifiers are parked in a window RAM of 64 slots per function,
-indexed by the number modulo 64. A held range never spans more than
+Held frame identifiers are parked in a one-port window RAM of 64 slots per
+function, indexed by the number modulo 64. An operation either parks a frame
+or releases one, so one port is enough. The access is registered in stage 4,
+because the slot address comes late in stage 3 and the window spans many
+macros. A held range never spans more than
 2 x 32 - 1 numbers, so a slot is free whenever it is written. A frame whose
 slot is still taken is discarded, which the event budget rules out.
 
@@ -137,14 +146,18 @@ With ANY_RESET set true the model shows why (counterexample 3 below).
 
 frer_pipeline.m models the pipeline cycle by cycle with two functions, a
 history of 2, a window of 4 slots, numbers modulo 8 and four operations per
-run. It holds the state RAM with its read-before-write behavior, the window
-RAM, stages B to E, the two forwarding registers, the release queue and the
+run. It holds the state RAM with its read-before-write behavior, the
+registered state word, the window RAM, the stages from the read to the last
+forwarding copy, the three forwarding registers, the release queue and the
 pending bits. A reference state per function applies each operation in
 order. The model checks that the bypassed state equals the reference state
-in stage C, that every released frame equals the reference one, that the
-release queue never overflows, that a function with release work is
-pending or in flight, and that a drained pipeline leaves no work behind.
-Removing the stage E forwarding makes it fail at once.
+in the update stage, that every released frame equals the reference one,
+that the release queue never overflows, that a function with release work
+is pending or in flight, and that a drained pipeline leaves no work behind.
+Removing the oldest forwarding register makes it fail at once, and so does
+the unit testbench. The model reads and writes the window one stage earlier
+than the design does. Both accesses moved together, so their order is the
+same.
 
 3.3 What the Models Leave Out
 -----------------------------

@@ -60,4 +60,15 @@ module rbt_frer_sel
 
   assign o_sel_recovery = sel_recovery_r;
 
+`ifndef SYNTHESIS
+  a_lookup_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sel_valid |-> !$isunknown(
+      i_sel_handle
+  ));
+  a_answer_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(i_sel_valid) |-> !sel_recovery_r);
+  a_write_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> !$isunknown(i_wr_handle));
+`endif
+
 endmodule

@@ -687,8 +687,10 @@ module tb_frer;
   // Counterexample: after TakeAny a lower number from the slower path must
   // not leave after the first frame taken.
   task automatic test_take_any();
+    int irq_before = irq_count;
     set_sel(60, 0, 0, 1, 10);
     set_rcv(10, 4, 1, 0, 0);
+    if (irq_count != irq_before) fail("a write of RCV_CFG raised the interrupt");
     send(frame_end(60, 1, 502));
     send(frame_end(60, 1, 501));
     send(frame_end(60, 1, 503));
