@@ -232,21 +232,40 @@ latency. Counters are read back through the registers.
    test_reset_with_held    counterexample 2
    test_rogue              counterexample 5
    test_back_to_back       one function on every cycle
+   test_flush_race         frames meeting a running flush (rule 8), and
+                           clearing IN_ORDER with frames held
    test_random             four functions on two paths with drops,
                            duplicates, skew and tagless frames, across a
                            wrap, histories 2, 8, 16 and 32
+   reset in traffic        reset with events in flight, then a register
+                           access as soon as initialization ends
    ======================  ===================================================
+
+The testbench passes on seeds 1 to 9 under the simulator and builds and
+passes under Verilator. Removing the oldest forwarding register of the
+state bypass makes it fail.
 
 6 Known Limits
 ==============
 
-Stage 2 holds the whole update of a function in one cycle: a 16-bit
-distance, the history shift, a 64-bit rotate and priority encoder and the
-counter adds. It is not expected to meet 480 MHz at the slow corner. The
-fix is to split it into a stage that computes the candidates against the
-RAM word and both forwarded words in parallel, and a short select stage.
+A synthesis trial, run by hand, of rbt_frer alone with the ASAP7 RAM views, RVT cells at
+the slow corner and 30% of the period outside on every port gave about
+40,800 cells, 9,800 of them registers. The longest register path is the
+state update of stage 3 (from the bypass select to the state register),
+which the estimate of the layout meets with about 50 ps to spare. The only
+failing paths in the netlist are the window enables and addresses, each one
+net to the 64 window macros, which synthesis leaves unbuffered. The layout
+has not been run.
+
+The window takes 64 macros of 256 x 32 bits for 11-bit entries, because the
+one-port wrapper picks its macro by area. A wider macro would save most of
+them.
+
+The pipeline adds six cycles to the event path. The cut-through estimate of
+the Architecture document allows six cycles for the whole event pipeline,
+so that estimate grows by about the latency of this unit.
 
 A frame that arrives while a reset or overflow flush of its function is
 still releasing frames is judged against the state of the flush (rules 8
 and 9), which differs from a reset that completes at once. A flush takes
-about five cycles per held frame.
+about six cycles per held frame.
