@@ -20,6 +20,7 @@ module rbt_psfp_gates
     CTL_SWEEP,
     CTL_IDLE,
     CTL_PARAM,
+    CTL_CHECK,
     CTL_COMMIT,
     CTL_JOB,
     CTL_DONE
@@ -48,6 +49,7 @@ module rbt_psfp_gates
   logic        [   SGATE_W-1:0] gate;
   logic                         frozen;
   logic                         bad_list;
+  logic                         bad_list_r;
   logic                         job_valid;
   sg_job_e                      job_kind;
   sg_entry_t                    job_entry;
@@ -200,9 +202,9 @@ module rbt_psfp_gates
                 if (frozen) begin
                   rsp_nxt.err = 1'b1;
                 end else begin
-                  admin_en      = 1'b1;
+                  admin_en = 1'b1;
                   rsp_nxt.ready = 1'b0;
-                  ctl_state_nxt = CTL_COMMIT;
+                  ctl_state_nxt = CTL_CHECK;
                 end
               end
             end
@@ -269,9 +271,13 @@ module rbt_psfp_gates
         end
       end
 
+      CTL_CHECK: begin
+        ctl_state_nxt = CTL_COMMIT;
+      end
+
       // the write answers once the change time is known
       CTL_COMMIT: begin
-        if (bad_list) begin
+        if (bad_list_r) begin
           rsp_nxt       = '{ready: 1'b1, err: 1'b1, rdata: '0};
           ctl_state_nxt = CTL_DONE;
         end else begin
@@ -314,6 +320,11 @@ module rbt_psfp_gates
     endcase
   end
 
+  // The list check is registered to keep the admin RAM out of the job pick.
+  always_ff @(posedge i_clk) begin
+    bad_list_r <= bad_list;
+  end
+
   // SG_CTRL fields change on every accepted write to it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -353,7 +364,7 @@ module rbt_psfp_gates
       job_done |-> ctl_state_r == CTL_JOB || ctl_state_r == CTL_COMMIT);
   a_commit_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid && job_kind == SG_JOB_COMMIT |-> !bad_list);
+      job_valid && job_kind == SG_JOB_COMMIT |-> !bad_list_r);
   a_rsp_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl_rsp.ready |=> !o_ctl_rsp.ready);
 `endif

@@ -76,10 +76,23 @@ module rbt_psfp_meter
     token_t coupled_offset;
     token_t coupled_bias;
     token_t coupled_yellow_bias;
-    token_t coupled_yellow_offset;
+
     token_t excess_less_len;
     logic   yellow_when_full;
   } prep_t;
+
+  // frame and burst sizes, summed ahead of the products
+  typedef struct packed {
+    token_t committed_full;
+    token_t excess_full;
+    token_t length;
+    token_t coupled_full;
+    token_t coupled_length;
+    token_t committed_less_len;
+    token_t excess_less_len;
+    logic   green_when_full;
+    logic   yellow_when_full;
+  } sizes_t;
 
   // --------------------------------------------------------------------------
   // Free-running cycle counter
@@ -151,6 +164,8 @@ module rbt_psfp_meter
   logic                       s2_found_r;
   logic       [  STAMP_W-1:0] s2_prev_r;
   prep_t                      prep_r;
+  sizes_t                     sizes_r;
+  logic                       patch_hit_r;
 
   logic       [ELAPSED_W-1:0] elapsed;
   logic       [ REFILL_W-1:0] add_committed;
@@ -359,44 +374,56 @@ module rbt_psfp_meter
   end
 
   // --------------------------------------------------------------------------
-  // Stage 6: thresholds for the bucket loop
+  // Stages 5 and 6: sizes, then thresholds for the bucket loop
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     token_t cf;
     token_t ef;
     token_t lf;
+    cf = token_t'({s5_r.cfg.cbs, FRAC_W'(0)});
+    ef = token_t'({s5_r.cfg.ebs, FRAC_W'(0)});
+    lf = token_t'({s5_r.length, FRAC_W'(0)});
+    sizes_r.committed_full     <= cf;
+    sizes_r.excess_full        <= ef;
+    sizes_r.length             <= lf;
+    sizes_r.coupled_full       <= cf + ef + token_t'(1);
+    sizes_r.coupled_length     <= cf + lf;
+    sizes_r.committed_less_len <= cf - lf;
+    sizes_r.excess_less_len    <= ef - lf;
+    sizes_r.green_when_full    <= (lf <= cf);
+    sizes_r.yellow_when_full   <= (lf <= ef);
+  end
+
+  always_ff @(posedge i_clk) begin
     token_t ac;
     token_t ae;
-    cf = token_t'({s6_r.cfg.cbs, FRAC_W'(0)});
-    ef = token_t'({s6_r.cfg.ebs, FRAC_W'(0)});
-    lf = token_t'({s6_r.length, FRAC_W'(0)});
     ac = token_t'(add_committed);
     ae = token_t'(add_excess);
-    prep_r.committed_full        <= cf;
-    prep_r.excess_full           <= ef;
-    prep_r.add_committed         <= ac;
-    prep_r.add_excess            <= ae;
-    prep_r.over_limit            <= cf - ac;
-    prep_r.green_limit           <= lf - ac;
-    prep_r.green_offset          <= ac - lf;
-    prep_r.committed_less_len    <= cf - lf;
-    prep_r.green_when_full       <= (lf <= cf);
-    prep_r.excess_limit          <= ef - ae;
-    prep_r.yellow_limit          <= lf - ae;
-    prep_r.yellow_offset         <= ae - lf;
-    prep_r.coupled_offset        <= ac + ae - cf;
-    prep_r.coupled_bias          <= ac + ae - ef - cf - token_t'(1);
-    prep_r.coupled_yellow_bias   <= ac + ae - lf - cf;
-    prep_r.coupled_yellow_offset <= ac + ae - cf - lf;
-    prep_r.excess_less_len       <= ef - lf;
-    prep_r.yellow_when_full      <= (lf <= ef);
+    prep_r.committed_full      <= sizes_r.committed_full;
+    prep_r.excess_full         <= sizes_r.excess_full;
+    prep_r.add_committed       <= ac;
+    prep_r.add_excess          <= ae;
+    prep_r.over_limit          <= sizes_r.committed_full - ac;
+    prep_r.green_limit         <= sizes_r.length - ac;
+    prep_r.green_offset        <= ac - sizes_r.length;
+    prep_r.committed_less_len  <= sizes_r.committed_less_len;
+    prep_r.green_when_full     <= sizes_r.green_when_full;
+    prep_r.excess_limit        <= sizes_r.excess_full - ae;
+    prep_r.yellow_limit        <= sizes_r.length - ae;
+    prep_r.yellow_offset       <= ae - sizes_r.length;
+    prep_r.coupled_offset      <= ac + ae - sizes_r.committed_full;
+    prep_r.coupled_bias        <= ac + ae - sizes_r.coupled_full;
+    prep_r.coupled_yellow_bias <= ac + ae - sizes_r.coupled_length;
+    prep_r.excess_less_len     <= sizes_r.excess_less_len;
+    prep_r.yellow_when_full    <= sizes_r.yellow_when_full;
   end
 
   // --------------------------------------------------------------------------
   // Stage 7: bucket loop
   // --------------------------------------------------------------------------
   // Every sum is taken against a threshold prepared in stage 6, so the loop
-  // from the write stage back to here holds one carry chain. The loop values
+  // from the write stage back to here holds one carry chain. The forwarding
+  // select is decided a stage early for the same reason. The loop values
   // stay within the bucket width, so their top bits go unused.
   /* verilator lint_off UNUSEDSIGNAL */
   stage_t                s7_data;
@@ -423,7 +450,12 @@ module rbt_psfp_meter
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    s7_data          = patch(s7_r, wr_r);
+    s7_data = s7_r;
+    if (patch_hit_r) begin
+      if (wr_r.en_committed) s7_data.committed = wr_r.committed;
+      if (wr_r.en_excess) s7_data.excess = wr_r.excess;
+      if (wr_r.en_red) s7_data.red = wr_r.red;
+    end
     bucket_c         = token_t'(s7_data.committed);
     bucket_e         = token_t'(s7_data.excess);
 
@@ -445,7 +477,7 @@ module rbt_psfp_meter
       yellow_fits = sat_b ? prep_r.yellow_when_full : !coupled_fit[TOKEN_W-1];
       excess_refill = sat_b ? prep_r.excess_full : bucket_c + bucket_e + prep_r.coupled_offset;
       excess_yellow = sat_b ? prep_r.excess_less_len
-                            : bucket_c + bucket_e + prep_r.coupled_yellow_offset;
+                            : bucket_c + bucket_e + prep_r.coupled_yellow_bias;
     end else begin
       yellow_fits   = sat_a ? prep_r.yellow_when_full : (bucket_e >= prep_r.yellow_limit);
       excess_refill = sat_a ? prep_r.excess_full : bucket_e + prep_r.add_excess;
@@ -501,6 +533,7 @@ module rbt_psfp_meter
       wr_last_r.valid <= wr_r.valid;
     end
     wr_r[$bits(state_wr_t)-2:0]      <= wr_nxt[$bits(state_wr_t)-2:0];
+    patch_hit_r                      <= wr_nxt.valid && (wr_nxt.meter == s6_r.meter);
     wr_last_r[$bits(state_wr_t)-2:0] <= wr_r[$bits(state_wr_t)-2:0];
   end
 

@@ -44,9 +44,10 @@ module rbt_psfp_sgate
     JOB_REG
   } job_e;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     SQ_SWEEP,
     SQ_IDLE,
+    SQ_START,
     SQ_CTX,
     SQ_GAP,
     SQ_END,
@@ -103,6 +104,9 @@ module rbt_psfp_sgate
   logic        [  NUM_SGATES-1:0] gate_need;
   logic        [  NUM_SGATES-1:0] gate_restart;
   logic        [  NUM_SGATES-1:0] gate_copy;
+
+  logic        [      TIME_W-1:0] time_r;
+  logic                           step_r;
 
   // sequencer
   seq_e                           seq_r;
@@ -202,13 +206,26 @@ module rbt_psfp_sgate
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
+  // Sampled time
+  // --------------------------------------------------------------------------
+  // Time is registered once here, because it fans out to every gate compare.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= 1'b0;
+    end else begin
+      step_r <= i_time_step;
+    end
+    time_r <= i_time_ns;
+  end
+
+  // --------------------------------------------------------------------------
   // Gate edges and states
   // --------------------------------------------------------------------------
   rbt_psfp_sgate_edge u_edge (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_time_ns      (i_time_ns),
-      .i_time_step    (i_time_step),
+      .i_time_ns      (time_r),
+      .i_time_step    (step_r),
       .i_locked       (locked),
       .i_gate         (gate_r),
       .i_set_next     (set_nxt),
@@ -415,40 +432,43 @@ module rbt_psfp_sgate
           job_nxt  = pick_job;
           gate_nxt = pick_gate;
           kind_nxt = gate_applied[pick_gate];
-          ctx_en   = 1'b1;
-          ctx_addr = pick_gate;
-          seq_nxt  = SQ_CTX;
-          slot_nxt = '0;
-          if (pick_job == JOB_REG) begin
-            slot_nxt = i_job_slot;
-            case (i_job_kind)
-              SG_JOB_READ_OPER: begin
-                ent_en[gate_bank[pick_gate]] = 1'b1;
-                ent_addr[gate_bank[pick_gate]] = slot_addr(pick_gate, i_job_slot);
-                rd_bank_nxt = gate_bank[pick_gate];
-                seq_nxt = SQ_REG_DATA;
-              end
-              SG_JOB_READ_ADMIN: begin
-                ent_en[!gate_bank[pick_gate]] = 1'b1;
-                ent_addr[!gate_bank[pick_gate]] = slot_addr(pick_gate, i_job_slot);
-                rd_bank_nxt = !gate_bank[pick_gate];
-                seq_nxt = SQ_REG_DATA;
-              end
-              SG_JOB_WRITE_ADMIN: begin
-                ent_en[!gate_bank[pick_gate]] = 1'b1;
-                ent_we[!gate_bank[pick_gate]] = 1'b1;
-                ent_addr[!gate_bank[pick_gate]] = slot_addr(pick_gate, i_job_slot);
-                done = 1'b1;
-                seq_nxt = SQ_IDLE;
-              end
-              default: ;
-            endcase
-          end
-          if (pick_job == JOB_COPY) begin
-            seq_nxt = SQ_COPY;
-            ent_en[gate_bank[pick_gate]] = 1'b1;
-            ent_addr[gate_bank[pick_gate]] = slot_addr(pick_gate, '0);
-          end
+          seq_nxt  = SQ_START;
+        end
+      end
+
+      SQ_START: begin
+        ctx_en   = 1'b1;
+        seq_nxt  = SQ_CTX;
+        slot_nxt = '0;
+        if (job_r == JOB_REG) begin
+          slot_nxt = i_job_slot;
+          case (i_job_kind)
+            SG_JOB_READ_OPER: begin
+              ent_en[oper_bank] = 1'b1;
+              ent_addr[oper_bank] = slot_addr(gate_r, i_job_slot);
+              rd_bank_nxt = oper_bank;
+              seq_nxt = SQ_REG_DATA;
+            end
+            SG_JOB_READ_ADMIN: begin
+              ent_en[!oper_bank] = 1'b1;
+              ent_addr[!oper_bank] = slot_addr(gate_r, i_job_slot);
+              rd_bank_nxt = !oper_bank;
+              seq_nxt = SQ_REG_DATA;
+            end
+            SG_JOB_WRITE_ADMIN: begin
+              ent_en[!oper_bank] = 1'b1;
+              ent_we[!oper_bank] = 1'b1;
+              ent_addr[!oper_bank] = slot_addr(gate_r, i_job_slot);
+              done = 1'b1;
+              seq_nxt = SQ_IDLE;
+            end
+            default: ;
+          endcase
+        end
+        if (job_r == JOB_COPY) begin
+          seq_nxt = SQ_COPY;
+          ent_en[oper_bank] = 1'b1;
+          ent_addr[oper_bank] = slot_addr(gate_r, '0);
         end
       end
 
@@ -596,9 +616,9 @@ module rbt_psfp_sgate
       // ---- restart: position in the cycle from the time --------------------
       SQ_RS_LO: begin
         locked   = 1'b1;
-        snap_nxt = i_time_ns;
-        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
-        alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+        snap_nxt = time_r;
+        lo_nxt   = {1'b0, time_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
+        alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, time_r[HALF_W-1:0]};
         seq_nxt  = SQ_RS_HI;
       end
       SQ_RS_HI: begin
@@ -670,8 +690,8 @@ module rbt_psfp_sgate
 
       // ---- change time: base if ahead, else the next cycle boundary --------
       SQ_CM_LO: begin
-        snap_nxt = i_time_ns;
-        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.pend.base[HALF_W-1:0]};
+        snap_nxt = time_r;
+        lo_nxt   = {1'b0, time_r[HALF_W-1:0]} - {1'b0, ctx_r.pend.base[HALF_W-1:0]};
         seq_nxt  = SQ_CM_HI;
       end
       SQ_CM_HI: begin
@@ -768,7 +788,7 @@ module rbt_psfp_sgate
 
     // A time step abandons the job under way. Register jobs are still held
     // and start again, list work is redone by the restarts.
-    if (i_time_step && seq_r != SQ_SWEEP && seq_r != SQ_IDLE) begin
+    if (step_r && seq_r != SQ_SWEEP && seq_r != SQ_IDLE) begin
       seq_nxt       = SQ_IDLE;
       done          = 1'b0;
       set_nxt       = 1'b0;
@@ -854,7 +874,7 @@ module rbt_psfp_sgate
       seq_r == SQ_CM_PLACE |-> !gate_pending[gate_r]);
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
+      job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !step_r
       |-> i_job_valid);
   a_one_job_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
