@@ -1054,6 +1054,12 @@ module tb_psfp;
     wr(A_GATE + 16'd10 * 256 + 16'h48, 32'h1234_561F);
     rd_check(A_GATE + 16'd10 * 256 + 16'h48, 32'h1234_561F, "SG_ADMIN");
     wr(A_GATE + 16'd10 * 256 + 16'h10, 32'd77);
+    wr(A_GATE + 16'd10 * 256 + 16'h20, 32'h0, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h1C, 32'h0, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h04, 32'hCAFE_F00D);
+    wr(A_GATE + 16'd10 * 256 + 16'h08, 32'h0000_1234);
+    rd_check(A_GATE + 16'd10 * 256 + 16'h04, 32'hCAFE_F00D, "SG_BASE_LO");
+    rd_check(A_GATE + 16'd10 * 256 + 16'h08, 32'h0000_1234, "SG_BASE_HI");
     rd_check(A_GATE + 16'd10 * 256 + 16'h10, 32'd77, "SG_CYCLE_EXT");
   endtask
 
