@@ -5,7 +5,7 @@ module rbt_buf_queue
   import rbt_pkg::*;
   import rbt_buf_pkg::*;
 #(
-    parameter int unsigned JOB_DEPTH = 60
+    parameter int unsigned JOB_DEPTH = 64
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,6 +32,8 @@ module rbt_buf_queue
 );
 
   localparam int unsigned JOB_BITS = $bits(job_t);
+  localparam int unsigned JOB_LO_W = JOB_BITS / 2;
+  localparam int unsigned JOB_HI_W = JOB_BITS - JOB_LO_W;
   localparam int unsigned NODE_BITS = $bits(node_t);
   localparam int unsigned PREFETCH = 4;
   localparam int unsigned PF_CNT_W = 3;
@@ -143,19 +145,36 @@ module rbt_buf_queue
   node_t                 copy_data;
 
   // Fill counts and flags not needed here are left open.
+  // The jobs sit in two FIFOs side by side, each under the size at which
+  // synthesis wants a RAM macro.
   // verilator lint_off PINCONNECTEMPTY
   rbt_fifo #(
       .DEPTH(JOB_DEPTH),
-      .WIDTH(JOB_BITS)
-  ) u_jobs (
+      .WIDTH(JOB_LO_W)
+  ) u_jobs_lo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_job_valid),
-      .i_data (i_job),
+      .i_data (i_job[JOB_LO_W-1:0]),
       .o_full (o_job_full),
       .i_pop  (job_pop),
-      .o_data (job_bits),
+      .o_data (job_bits[JOB_LO_W-1:0]),
       .o_empty(job_empty),
+      .o_count()
+  );
+
+  rbt_fifo #(
+      .DEPTH(JOB_DEPTH),
+      .WIDTH(JOB_HI_W)
+  ) u_jobs_hi (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_job_valid),
+      .i_data (i_job[JOB_BITS-1:JOB_LO_W]),
+      .o_full (),
+      .i_pop  (job_pop),
+      .o_data (job_bits[JOB_BITS-1:JOB_LO_W]),
+      .o_empty(),
       .o_count()
   );
   // verilator lint_on PINCONNECTEMPTY
