@@ -309,6 +309,17 @@ module rbt_gcl_engine
   logic                   next_exists;
   logic                   at_last;
 
+  // Carries come from prefix ANDs, which keeps the increment of the high half
+  // shallow.
+  function automatic logic [HALF_W-1:0] increment(input logic [HALF_W-1:0] value);
+    logic [HALF_W-1:0] carry;
+    carry[0] = 1'b1;
+    for (int i = 1; i < HALF_W; i++) begin
+      carry[i] = &(value | ~((HALF_W'(1) << i) - 1'b1));
+    end
+    return value ^ carry;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
@@ -950,7 +961,7 @@ module rbt_gcl_engine
     end_off_r     <= end_off_nxt;
     sum_r         <= sum_nxt;
     cs_r          <= cs_nxt;
-    cs_hi_inc_r   <= cs_r[TIME_W-1:HALF_W] + 1'b1;
+    cs_hi_inc_r   <= increment(cs_r[TIME_W-1:HALF_W]);
     ent_edge_r    <= ent_edge_nxt;
     cyc_edge_r    <= cyc_edge_nxt;
     cyc_norm_r    <= cyc_norm_nxt;

@@ -86,6 +86,7 @@ module rbt_sched_regs
 
   typedef enum logic [2:0] {
     ACC_IDLE,
+    ACC_DECODE,
     ACC_ENTRY_READ,
     ACC_ENTRY_WRITE,
     ACC_CHANGE,
@@ -95,57 +96,58 @@ module rbt_sched_regs
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  logic  [ NUM_PORTS-1:0]                               gate_enable_r;
-  logic  [ NUM_PORTS-1:0][NUM_CLASSES-1:0]              admin_gates_r;
-  logic  [ NUM_PORTS-1:0][     TIME_W-1:0]              admin_base_r;
-  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]              admin_cycle_r;
-  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]              admin_ext_r;
-  logic  [ NUM_PORTS-1:0][            7:0]              admin_len_r;
-  logic  [ NUM_PORTS-1:0][NUM_CLASSES-1:0]              express_map_r;
-  logic  [ NUM_PORTS-1:0][NUM_CLASSES-1:0][  LEN_W-1:0] qmax_r;
-  logic  [ NUM_PORTS-1:0][            1:0]              cbs_enable_r;
-  logic  [ NUM_PORTS-1:0][            1:0][CLASS_W-1:0] cbs_class_r;
-  logic  [ NUM_PORTS-1:0][            1:0][       31:0] cbs_idle_r;
-  logic  [ NUM_PORTS-1:0][            1:0][       31:0] cbs_send_r;
-  logic  [ NUM_PORTS-1:0][            1:0][       31:0] cbs_hi_r;
-  logic  [ NUM_PORTS-1:0][            1:0][       31:0] cbs_lo_r;
-  logic  [          31:0]                               thresh_r;
-  logic  [          31:0]                               time_hi_r;
-  chg_e  [ NUM_PORTS-1:0]                               chg_r;
-  logic  [ NUM_PORTS-1:0]                               refused_r;
-  logic  [ NUM_PORTS-1:0]                               analyze_r;
-  logic  [ NUM_PORTS-1:0]                               commit_r;
-  logic                                                 swap_req_r;
-  logic  [    PORT_W-1:0]                               swap_port_r;
-  logic                                                 irq_r;
+  logic     [ NUM_PORTS-1:0]                               gate_enable_r;
+  logic     [ NUM_PORTS-1:0][NUM_CLASSES-1:0]              admin_gates_r;
+  logic     [ NUM_PORTS-1:0][     TIME_W-1:0]              admin_base_r;
+  logic     [ NUM_PORTS-1:0][ INTERVAL_W-1:0]              admin_cycle_r;
+  logic     [ NUM_PORTS-1:0][ INTERVAL_W-1:0]              admin_ext_r;
+  logic     [ NUM_PORTS-1:0][            7:0]              admin_len_r;
+  logic     [ NUM_PORTS-1:0][NUM_CLASSES-1:0]              express_map_r;
+  logic     [ NUM_PORTS-1:0][NUM_CLASSES-1:0][  LEN_W-1:0] qmax_r;
+  logic     [ NUM_PORTS-1:0][            1:0]              cbs_enable_r;
+  logic     [ NUM_PORTS-1:0][            1:0][CLASS_W-1:0] cbs_class_r;
+  logic     [ NUM_PORTS-1:0][            1:0][       31:0] cbs_idle_r;
+  logic     [ NUM_PORTS-1:0][            1:0][       31:0] cbs_send_r;
+  logic     [ NUM_PORTS-1:0][            1:0][       31:0] cbs_hi_r;
+  logic     [ NUM_PORTS-1:0][            1:0][       31:0] cbs_lo_r;
+  logic     [          31:0]                               thresh_r;
+  logic     [          31:0]                               time_hi_r;
+  chg_e     [ NUM_PORTS-1:0]                               chg_r;
+  logic     [ NUM_PORTS-1:0]                               refused_r;
+  logic     [ NUM_PORTS-1:0]                               analyze_r;
+  logic     [ NUM_PORTS-1:0]                               commit_r;
+  logic                                                    swap_req_r;
+  logic     [    PORT_W-1:0]                               swap_port_r;
+  logic                                                    irq_r;
 
-  acc_e                                                 acc_r;
-  logic                                                 rsp_ready_r;
-  logic                                                 rsp_err_r;
-  logic  [          31:0]                               rsp_data_r;
-  logic  [ NUM_PORTS-1:0]                               mem_req_r;
-  logic                                                 mem_write_r;
-  bank_e                                                mem_bank_r;
+  acc_e                                                    acc_r;
+  cfg_req_t                                                req_r;
+  logic                                                    rsp_ready_r;
+  logic                                                    rsp_err_r;
+  logic     [          31:0]                               rsp_data_r;
+  logic     [ NUM_PORTS-1:0]                               mem_req_r;
+  logic                                                    mem_write_r;
+  bank_e                                                   mem_bank_r;
 
   // --------------------------------------------------------------------------
   // Decode
   // --------------------------------------------------------------------------
-  logic                                                 is_global;
-  logic  [    PORT_W-1:0]                               port;
-  logic  [          11:0]                               offset;
-  logic                                                 in_entries;
-  bank_e                                                entry_bank;
-  logic  [LIST_IDX_W-1:0]                               entry_idx;
-  logic                                                 entry_hi;
-  logic                                                 frozen;
-  logic  [   CLASS_W-1:0]                               sum_class;
-  logic  [           1:0]                               sum_field;
-  logic                                                 cbs_unit;
-  logic  [           2:0]                               cbs_field;
+  logic                                                    is_global;
+  logic     [    PORT_W-1:0]                               port;
+  logic     [          11:0]                               offset;
+  logic                                                    in_entries;
+  bank_e                                                   entry_bank;
+  logic     [LIST_IDX_W-1:0]                               entry_idx;
+  logic                                                    entry_hi;
+  logic                                                    frozen;
+  logic     [   CLASS_W-1:0]                               sum_class;
+  logic     [           1:0]                               sum_field;
+  logic                                                    cbs_unit;
+  logic     [           2:0]                               cbs_field;
 
-  assign is_global  = i_cfg_req.addr[15];
-  assign port       = i_cfg_req.addr[14:12];
-  assign offset     = i_cfg_req.addr[11:0];
+  assign is_global  = req_r.addr[15];
+  assign port       = req_r.addr[14:12];
+  assign offset     = req_r.addr[11:0];
   assign in_entries = offset[11];
   assign entry_bank = offset[10] ? BANK_OPER : BANK_ADMIN;
   assign entry_idx  = offset[9:3];
@@ -179,6 +181,7 @@ module rbt_sched_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       acc_r         <= ACC_IDLE;
+      req_r         <= '0;
       rsp_ready_r   <= 1'b0;
       rsp_err_r     <= 1'b0;
       rsp_data_r    <= '0;
@@ -256,209 +259,213 @@ module rbt_sched_regs
       case (acc_r)
         ACC_IDLE: begin
           if (i_cfg_req.valid && !rsp_ready_r && i_init_done) begin
-            rsp_err_r  <= 1'b0;
-            rsp_data_r <= '0;
-            acc_r      <= ACC_DONE;
-            if (is_global) begin
-              case ({
-                port, offset
-              })
-                15'h0000: begin
-                  if (i_cfg_req.write) thresh_r <= i_cfg_req.wdata;
-                  rsp_data_r <= thresh_r;
-                end
-                15'h0004: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= i_time_ns[31:0];
-                  if (!i_cfg_req.write) time_hi_r <= i_time_ns[63:32];
-                end
-                15'h0008: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= time_hi_r;
-                end
-                15'h000C: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= i_step_count;
-                end
-                default: rsp_err_r <= 1'b1;
-              endcase
-            end else if (in_entries) begin
-              if (i_cfg_req.write && (entry_bank == BANK_OPER || frozen)) begin
-                rsp_err_r <= 1'b1;
-              end else if (!i_copying[port]) begin
-                mem_req_r[port] <= 1'b1;
-                mem_write_r     <= 1'b0;
-                mem_bank_r      <= entry_bank;
-                acc_r           <= ACC_ENTRY_READ;
-              end else begin
-                acc_r <= ACC_IDLE;
+            req_r <= i_cfg_req;
+            acc_r <= ACC_DECODE;
+          end
+        end
+
+        ACC_DECODE: begin
+          rsp_err_r  <= 1'b0;
+          rsp_data_r <= '0;
+          acc_r      <= ACC_DONE;
+          if (is_global) begin
+            case ({
+              port, offset
+            })
+              15'h0000: begin
+                if (req_r.write) thresh_r <= req_r.wdata;
+                rsp_data_r <= thresh_r;
               end
+              15'h0004: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_time_ns[31:0];
+                if (!req_r.write) time_hi_r <= i_time_ns[63:32];
+              end
+              15'h0008: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= time_hi_r;
+              end
+              15'h000C: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_step_count;
+              end
+              default: rsp_err_r <= 1'b1;
+            endcase
+          end else if (in_entries) begin
+            if (req_r.write && (entry_bank == BANK_OPER || frozen)) begin
+              rsp_err_r <= 1'b1;
+            end else if (!i_copying[port]) begin
+              mem_req_r[port] <= 1'b1;
+              mem_write_r     <= 1'b0;
+              mem_bank_r      <= entry_bank;
+              acc_r           <= ACC_ENTRY_READ;
             end else begin
-              casez (offset)
-                12'h000: begin
-                  rsp_data_r <= {16'd0, admin_gates_r[port], 7'd0, gate_enable_r[port]};
-                  if (i_cfg_req.write) begin
-                    if (frozen && (i_cfg_req.wdata[1]
-                                   || i_cfg_req.wdata[15:8] != admin_gates_r[port])) begin
-                      rsp_err_r <= 1'b1;
-                    end else if (i_cfg_req.wdata[1]) begin
-                      acc_r <= ACC_CHANGE;
-                    end else begin
-                      gate_enable_r[port] <= i_cfg_req.wdata[0];
-                      admin_gates_r[port] <= i_cfg_req.wdata[15:8];
-                    end
-                  end
-                end
-                12'h004: begin
-                  rsp_data_r <= admin_base_r[port][31:0];
-                  if (i_cfg_req.write) begin
-                    if (frozen) rsp_err_r <= 1'b1;
-                    else admin_base_r[port][31:0] <= i_cfg_req.wdata;
-                  end
-                end
-                12'h008: begin
-                  rsp_data_r <= admin_base_r[port][63:32];
-                  if (i_cfg_req.write) begin
-                    if (frozen) rsp_err_r <= 1'b1;
-                    else admin_base_r[port][63:32] <= i_cfg_req.wdata;
-                  end
-                end
-                12'h00C: begin
-                  rsp_data_r <= admin_cycle_r[port];
-                  if (i_cfg_req.write) begin
-                    if (frozen) rsp_err_r <= 1'b1;
-                    else admin_cycle_r[port] <= i_cfg_req.wdata;
-                  end
-                end
-                12'h010: begin
-                  rsp_data_r <= admin_ext_r[port];
-                  if (i_cfg_req.write) begin
-                    if (frozen) rsp_err_r <= 1'b1;
-                    else admin_ext_r[port] <= i_cfg_req.wdata;
-                  end
-                end
-                12'h014: begin
-                  rsp_data_r <= {24'd0, admin_len_r[port]};
-                  if (i_cfg_req.write) begin
-                    if (frozen) rsp_err_r <= 1'b1;
-                    else admin_len_r[port] <= i_cfg_req.wdata[7:0];
-                  end
-                end
-                12'h018: begin
-                  rsp_err_r <= i_cfg_req.write;
-                  rsp_data_r <= {
-                    7'd0,
-                    i_running[port],
-                    1'b0,
-                    i_entry_idx[port],
-                    i_gate_state[port],
-                    5'd0,
-                    refused_r[port],
-                    i_restarting[port],
-                    frozen
-                  };
-                end
-                12'h01C: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= i_oper_cycle[port];
-                end
-                12'h020: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= i_oper_ext[port];
-                end
-                12'h024: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= i_oper_base[port][31:0];
-                end
-                12'h028: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= i_oper_base[port][63:32];
-                end
-                12'h02C: begin
-                  rsp_err_r  <= i_cfg_req.write;
-                  rsp_data_r <= 32'(i_oper_len[port]);
-                end
-                12'h030: begin
-                  rsp_err_r <= i_cfg_req.write;
-                  rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][31:0] : '0;
-                end
-                12'h034: begin
-                  rsp_err_r <= i_cfg_req.write;
-                  rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][63:32] : '0;
-                end
-                12'h040: begin
-                  rsp_data_r <= {24'd0, express_map_r[port]};
-                  if (i_cfg_req.write) express_map_r[port] <= i_cfg_req.wdata[7:0];
-                end
-                12'b0000_011?_??00: begin
-                  rsp_data_r <= 32'(qmax_r[port][offset[4:2]]);
-                  if (i_cfg_req.write) qmax_r[port][offset[4:2]] <= i_cfg_req.wdata[LEN_W-1:0];
-                end
-                12'b0000_10??_??00: begin
-                  case (cbs_field)
-                    3'd0:
-                    rsp_data_r <= {
-                      23'd0, cbs_enable_r[port][cbs_unit], 5'd0, cbs_class_r[port][cbs_unit]
-                    };
-                    3'd1: rsp_data_r <= cbs_idle_r[port][cbs_unit];
-                    3'd2: rsp_data_r <= cbs_send_r[port][cbs_unit];
-                    3'd3: rsp_data_r <= cbs_hi_r[port][cbs_unit];
-                    3'd4: rsp_data_r <= cbs_lo_r[port][cbs_unit];
-                    default: rsp_err_r <= 1'b1;
-                  endcase
-                  if (i_cfg_req.write && cbs_field <= 3'd4) begin
-                    if (i_port_reserved[port]) begin
-                      rsp_err_r <= 1'b1;
-                    end else begin
-                      case (cbs_field)
-                        3'd0: begin
-                          cbs_enable_r[port][cbs_unit] <= i_cfg_req.wdata[8];
-                          cbs_class_r[port][cbs_unit]  <= i_cfg_req.wdata[2:0];
-                        end
-                        3'd1: cbs_idle_r[port][cbs_unit] <= i_cfg_req.wdata;
-                        3'd2: cbs_send_r[port][cbs_unit] <= i_cfg_req.wdata;
-                        3'd3: cbs_hi_r[port][cbs_unit] <= i_cfg_req.wdata;
-                        default: cbs_lo_r[port][cbs_unit] <= i_cfg_req.wdata;
-                      endcase
-                    end
-                  end
-                end
-                12'b0001_0???_??00: begin
-                  rsp_err_r <= i_cfg_req.write;
-                  rsp_data_r <= sum_value(
-                      port,
-                      BANK_OPER,
-                      sum_class,
-                      sum_field,
-                      i_closed_max,
-                      i_open_min,
-                      i_lead_closed,
-                      i_trail_closed
-                  );
-                end
-                12'b0010_0???_??00: begin
-                  rsp_err_r <= i_cfg_req.write;
-                  rsp_data_r <= o_admin_valid[port] ? sum_value(
-                      port,
-                      BANK_ADMIN,
-                      sum_class,
-                      sum_field,
-                      i_closed_max,
-                      i_open_min,
-                      i_lead_closed,
-                      i_trail_closed
-                  ) : '0;
-                end
-                default: rsp_err_r <= 1'b1;
-              endcase
+              acc_r <= ACC_DECODE;
             end
+          end else begin
+            casez (offset)
+              12'h000: begin
+                rsp_data_r <= {16'd0, admin_gates_r[port], 7'd0, gate_enable_r[port]};
+                if (req_r.write) begin
+                  if (frozen && (req_r.wdata[1] || req_r.wdata[15:8] != admin_gates_r[port])) begin
+                    rsp_err_r <= 1'b1;
+                  end else if (req_r.wdata[1]) begin
+                    acc_r <= ACC_CHANGE;
+                  end else begin
+                    gate_enable_r[port] <= req_r.wdata[0];
+                    admin_gates_r[port] <= req_r.wdata[15:8];
+                  end
+                end
+              end
+              12'h004: begin
+                rsp_data_r <= admin_base_r[port][31:0];
+                if (req_r.write) begin
+                  if (frozen) rsp_err_r <= 1'b1;
+                  else admin_base_r[port][31:0] <= req_r.wdata;
+                end
+              end
+              12'h008: begin
+                rsp_data_r <= admin_base_r[port][63:32];
+                if (req_r.write) begin
+                  if (frozen) rsp_err_r <= 1'b1;
+                  else admin_base_r[port][63:32] <= req_r.wdata;
+                end
+              end
+              12'h00C: begin
+                rsp_data_r <= admin_cycle_r[port];
+                if (req_r.write) begin
+                  if (frozen) rsp_err_r <= 1'b1;
+                  else admin_cycle_r[port] <= req_r.wdata;
+                end
+              end
+              12'h010: begin
+                rsp_data_r <= admin_ext_r[port];
+                if (req_r.write) begin
+                  if (frozen) rsp_err_r <= 1'b1;
+                  else admin_ext_r[port] <= req_r.wdata;
+                end
+              end
+              12'h014: begin
+                rsp_data_r <= {24'd0, admin_len_r[port]};
+                if (req_r.write) begin
+                  if (frozen) rsp_err_r <= 1'b1;
+                  else admin_len_r[port] <= req_r.wdata[7:0];
+                end
+              end
+              12'h018: begin
+                rsp_err_r <= req_r.write;
+                rsp_data_r <= {
+                  7'd0,
+                  i_running[port],
+                  1'b0,
+                  i_entry_idx[port],
+                  i_gate_state[port],
+                  5'd0,
+                  refused_r[port],
+                  i_restarting[port],
+                  frozen
+                };
+              end
+              12'h01C: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_oper_cycle[port];
+              end
+              12'h020: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_oper_ext[port];
+              end
+              12'h024: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_oper_base[port][31:0];
+              end
+              12'h028: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_oper_base[port][63:32];
+              end
+              12'h02C: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= 32'(i_oper_len[port]);
+              end
+              12'h030: begin
+                rsp_err_r <= req_r.write;
+                rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][31:0] : '0;
+              end
+              12'h034: begin
+                rsp_err_r <= req_r.write;
+                rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][63:32] : '0;
+              end
+              12'h040: begin
+                rsp_data_r <= {24'd0, express_map_r[port]};
+                if (req_r.write) express_map_r[port] <= req_r.wdata[7:0];
+              end
+              12'b0000_011?_??00: begin
+                rsp_data_r <= 32'(qmax_r[port][offset[4:2]]);
+                if (req_r.write) qmax_r[port][offset[4:2]] <= req_r.wdata[LEN_W-1:0];
+              end
+              12'b0000_10??_??00: begin
+                case (cbs_field)
+                  3'd0:
+                  rsp_data_r <= {
+                    23'd0, cbs_enable_r[port][cbs_unit], 5'd0, cbs_class_r[port][cbs_unit]
+                  };
+                  3'd1: rsp_data_r <= cbs_idle_r[port][cbs_unit];
+                  3'd2: rsp_data_r <= cbs_send_r[port][cbs_unit];
+                  3'd3: rsp_data_r <= cbs_hi_r[port][cbs_unit];
+                  3'd4: rsp_data_r <= cbs_lo_r[port][cbs_unit];
+                  default: rsp_err_r <= 1'b1;
+                endcase
+                if (req_r.write && cbs_field <= 3'd4) begin
+                  if (i_port_reserved[port]) begin
+                    rsp_err_r <= 1'b1;
+                  end else begin
+                    case (cbs_field)
+                      3'd0: begin
+                        cbs_enable_r[port][cbs_unit] <= req_r.wdata[8];
+                        cbs_class_r[port][cbs_unit]  <= req_r.wdata[2:0];
+                      end
+                      3'd1: cbs_idle_r[port][cbs_unit] <= req_r.wdata;
+                      3'd2: cbs_send_r[port][cbs_unit] <= req_r.wdata;
+                      3'd3: cbs_hi_r[port][cbs_unit] <= req_r.wdata;
+                      default: cbs_lo_r[port][cbs_unit] <= req_r.wdata;
+                    endcase
+                  end
+                end
+              end
+              12'b0001_0???_??00: begin
+                rsp_err_r <= req_r.write;
+                rsp_data_r <= sum_value(
+                    port,
+                    BANK_OPER,
+                    sum_class,
+                    sum_field,
+                    i_closed_max,
+                    i_open_min,
+                    i_lead_closed,
+                    i_trail_closed
+                );
+              end
+              12'b0010_0???_??00: begin
+                rsp_err_r <= req_r.write;
+                rsp_data_r <= o_admin_valid[port] ? sum_value(
+                    port,
+                    BANK_ADMIN,
+                    sum_class,
+                    sum_field,
+                    i_closed_max,
+                    i_open_min,
+                    i_lead_closed,
+                    i_trail_closed
+                ) : '0;
+              end
+              default: rsp_err_r <= 1'b1;
+            endcase
           end
         end
 
         ACC_ENTRY_READ: begin
           if (i_mem_ready[port]) begin
             mem_req_r <= '0;
-            if (!i_cfg_req.write) begin
+            if (!req_r.write) begin
               rsp_data_r <= entry_hi ? i_mem_rinterval[port] : 32'(i_mem_rpayload[port]);
               acc_r      <= ACC_DONE;
             end else begin
@@ -485,8 +492,8 @@ module rbt_sched_regs
             rsp_err_r <= 1'b1;
             acc_r     <= ACC_DONE;
           end else if (!i_copying[port]) begin
-            gate_enable_r[port] <= i_cfg_req.wdata[0];
-            admin_gates_r[port] <= i_cfg_req.wdata[15:8];
+            gate_enable_r[port] <= req_r.wdata[0];
+            admin_gates_r[port] <= req_r.wdata[15:8];
             refused_r[port]     <= 1'b0;
             chg_r[port]         <= CHG_ANALYZE;
             analyze_r[port]     <= 1'b1;
@@ -518,8 +525,8 @@ module rbt_sched_regs
     end
   end
 
-  assign merged_payload  = entry_hi ? read_payload_r : i_cfg_req.wdata[9:0];
-  assign merged_interval = entry_hi ? i_cfg_req.wdata : read_interval_r;
+  assign merged_payload  = entry_hi ? read_payload_r : req_r.wdata[9:0];
+  assign merged_interval = entry_hi ? req_r.wdata : read_interval_r;
 
   assign o_cfg_rsp.ready = rsp_ready_r;
   assign o_cfg_rsp.err   = rsp_err_r;
@@ -573,6 +580,9 @@ module rbt_sched_regs
   a_ack_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                    i_swap_ack |-> chg_r[i_swap_ack_port] == CHG_WAIT);
+  a_decode_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    acc_r == ACC_DECODE |-> req_r.valid && i_cfg_req.valid);
 `endif
 
 endmodule
