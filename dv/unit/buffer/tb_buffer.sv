@@ -9,9 +9,11 @@ module tb_buffer;
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
-  localparam int WATCHDOG = 400000;
+  localparam int WATCHDOG = 600000;
   localparam int EVT_LATENCY = 2;  // admission output to enqueue input
   localparam int HOLD_CYCLES = 300;  // parked frames wait this long
+  localparam int EDGE_LENGTHS[8] = '{319, 320, 321, 352, 353, 800, 1000, 1518};
+  localparam int UNALIGNED_LENGTHS[4] = '{288, 300, 301, 330};
 
   localparam int R_CELL_RES = 'h0000;
   localparam int R_CELL_SHR = 'h0004;
@@ -962,6 +964,32 @@ module tb_buffer;
     end
     for (int p = 0; p < NUM_PORTS; p++) port_gap[p] = 0;
 
+    // ---------------- multicast at line rate ----------------
+    ready_pct = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_gap[p] = (p < NUM_FAST_PORTS) ? 5 : 25;
+      pace[p]     = (p < NUM_FAST_PORTS) ? 5 : 25;
+      pace_cnt[p] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) express_map[p][c] = (c >= 4);
+    end
+    dry_events     = 0;
+    allow_drops    = 1'b1;
+    overload_drops = 0;
+    random_traffic(80, 1'b1);
+    drain("multicast at line rate");
+    allow_drops = 1'b0;
+    if (dry_events != 0) begin
+      $error("the editor found no word inside a stored frame %0d times", dry_events);
+      errors++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) express_map[p][c] = (c >= 6);
+      port_gap[p] = 0;
+    end
+    check_idle("multicast at line rate");
+
     // ---------------- multicast with backpressure ----------------
     ready_pct = 60;
     random_traffic(120, 1'b1);
@@ -1161,16 +1189,14 @@ module tb_buffer;
     // oversize for the class limit: the copy ends with abort
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(320);
     for (int n = 0; n < 8; n++) begin
-      int lengths[8] = '{319, 320, 321, 352, 353, 800, 1000, 1518};
-      port_q[0].push_back(make_frame(0, lengths[n], 7, 8'h08, 0, 1'b0));
+      port_q[0].push_back(make_frame(0, EDGE_LENGTHS[n], 7, 8'h08, 0, 1'b0));
       while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
       repeat (600) @(posedge clk);
     end
     drain("cut-through oversize");
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(300);
     for (int n = 0; n < 4; n++) begin
-      int lengths[4] = '{288, 300, 301, 330};
-      port_q[1].push_back(make_frame(1, lengths[n], 7, 8'h08, 0, 1'b0));
+      port_q[1].push_back(make_frame(1, UNALIGNED_LENGTHS[n], 7, 8'h08, 0, 1'b0));
       while (port_q[1].size() != 0 || drv_frame[1] != null) @(posedge clk);
       repeat (600) @(posedge clk);
     end
