@@ -359,6 +359,12 @@ AdmitResult AdmitModel::decide_list(const AdmitRequest& request, uint64_t now_ns
   return result;
 }
 
+void AdmitModel::force(int port, int handle, const Reservation* params) {
+  if (params) reservations_[port][handle] = *params;
+  else reservations_[port].erase(handle);
+  snapshot(port);
+}
+
 void AdmitModel::swap(int port) {
   oper_[port]         = pending_list_[port];
   oper_summary_[port] = pending_summary_[port];

@@ -126,6 +126,9 @@ class AdmitModel {
   AdmitResult decide(const AdmitRequest& request, uint64_t now_ns);
   BoundParts  bounds(int port, int cls, uint64_t extra_burst) const;
 
+  // follow the design after a differing decision
+  void force(int port, int handle, const Reservation* params);
+
   // registers
   uint32_t bound_register(int port, int cls) const { return bound_reg_[port][cls]; }
   bool     bound_known(int port) const { return bound_known_[port]; }

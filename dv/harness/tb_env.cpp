@@ -5,6 +5,7 @@
 
 #include <cstdarg>
 #include <cstdio>
+#include <string>
 
 #include "Vrbt_top.h"
 #include "rbt_regs.h"
@@ -365,6 +366,10 @@ void Env::on_rx_frame(int port, const Frame& frame) {
   if (on_rx_hook) on_rx_hook(port, frame);
   Prediction prediction = model.predict(port, frame);
   bool       bad        = prediction.error != RxError::none;
+  if (options.trace)
+    std::printf("rx port %d id %u %zu bytes error %s mask 0x%02x cycles %llu-%llu\n", port, frame.id,
+                frame.bytes.size(), rx_error_name(prediction.error), prediction.mask,
+                (unsigned long long)frame.first_cycle, (unsigned long long)frame.last_cycle);
   for (const Copy& copy : prediction.copies) {
     Expected expected;
     expected.id        = frame.id;
@@ -385,6 +390,14 @@ void Env::on_rx_frame(int port, const Frame& frame) {
 
 void Env::on_tx_frame(const TxCollected& collected) {
   if (pcap_tx_[collected.port]) pcap_tx_[collected.port]->write(time.ns(), collected.frame.bytes);
+  if (options.trace) {
+    uint32_t id = 0;
+    bool     known = find_id(collected.frame.bytes, id);
+    std::printf("tx port %d %s id %s %zu bytes%s cycles %llu-%llu\n", collected.port,
+                collected.express ? "express" : "preemptable", known ? std::to_string(id).c_str() : "none",
+                collected.frame.bytes.size(), collected.frame.fcs_error ? " tuser" : "",
+                (unsigned long long)collected.frame.first_cycle, (unsigned long long)collected.frame.last_cycle);
+  }
   scoreboard.observe(collected.port, collected.express, collected.frame);
 }
 

@@ -33,6 +33,7 @@ struct Options {
   uint64_t    seed       = 1;
   uint64_t    max_cycles = 0;
   bool        pcap       = true;
+  bool        trace      = false;
 };
 
 // ----------------------------------------------------------------------------

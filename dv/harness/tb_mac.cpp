@@ -112,7 +112,7 @@ void TxMac::setup(int port, bool preempt_en, uint64_t seed) {
 void TxMac::drive(uint64_t now, bool hold, bool& ready_express, bool& ready_preempt) {
   ready_express = false;
   ready_preempt = false;
-  if (stopped || now < wire_) return;
+  if (stopped || (paced && now < wire_)) return;
   if (backpressure_percent && static_cast<int>(rng_() % 100) < backpressure_percent) return;
 
   // The merge model never preempts. An idle wire goes to express first.

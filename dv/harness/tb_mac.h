@@ -77,6 +77,7 @@ class TxMac {
 
   int  backpressure_percent = 0;
   bool stopped              = false;
+  bool paced                = true;
   uint64_t frames_cut       = 0;
 
  private:

@@ -28,6 +28,7 @@ int main(int argc, char** argv) {
   if (const char* value = plusarg(argc, argv, "cases")) options.cases_dir = value;
   if (const char* value = plusarg(argc, argv, "variant")) options.variant = value;
   if (plusarg(argc, argv, "nopcap")) options.pcap = false;
+  if (plusarg(argc, argv, "trace")) options.trace = true;
 
   const TestInfo* selected = nullptr;
   for (const TestInfo& info : test_list())

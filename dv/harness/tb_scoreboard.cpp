@@ -37,8 +37,10 @@ void Scoreboard::observe(int port, bool express, const Frame& frame) {
   const char* channel = express ? "express" : "preemptable";
   uint32_t    id      = 0;
   if (!find_id(frame.bytes, id))
-    throw Failure(format("port %d %s: unexpected frame of %zu bytes without a test id (%s...)", port, channel,
-                         frame.bytes.size(), hex_bytes(frame.bytes, 0, 24).c_str()));
+    throw Failure(format("port %d %s: unexpected frame of %zu bytes%s without a test id, cycles %llu-%llu (%s...)",
+                         port, channel, frame.bytes.size(), frame.fcs_error ? " with tuser" : "",
+                         (unsigned long long)frame.first_cycle, (unsigned long long)frame.last_cycle,
+                         hex_bytes(frame.bytes, 0, 24).c_str()));
 
   CopyKey key{id, port};
   auto    found = expected_.find(key);

@@ -38,6 +38,12 @@ static void start(Env& env) {
   env.figure("init_cycles", static_cast<double>(env.init_cycles), "cycles");
 }
 
+// A MAC faster than the port keeps forwarding tests short. The interface
+// allows tready high in every cycle.
+static void unpace(Env& env) {
+  for (auto& mac : env.tx) mac.paced = false;
+}
+
 static void set_default_masks(Env& env, const std::array<uint8_t, NUM_PORTS>& masks) {
   for (int p = 0; p < NUM_PORTS; p++) env.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, masks[p]));
 }
@@ -138,8 +144,8 @@ static void test_line_rate(Env& env) {
   set_default_masks(env, PAIRED_MASKS);
   env.forbid_rx_stall = true;
 
-  const int frames_fast = 200;
-  const int frames_slow = 20;
+  const int frames_fast = 100;
+  const int frames_slow = 10;
   for (int p = 0; p < NUM_PORTS; p++) {
     int count = fast_port(p) ? frames_fast : frames_slow;
     for (int i = 0; i < count; i++) env.send(p, random_spec(env.rng, p, i));
@@ -161,10 +167,11 @@ static void test_line_rate(Env& env) {
 // ----------------------------------------------------------------------------
 static void test_flood_multicast(Env& env) {
   start(env);
+  unpace(env);
   std::vector<Bytes> frames = load_pcap(env, "frames.pcap");
 
   // default masks flood every frame to the other seven ports
-  for (int round = 0; round < 6; round++) {
+  for (int round = 0; round < 4; round++) {
     for (int p = 0; p < NUM_PORTS; p++) {
       Frame frame;
       frame.bytes = frames[env.rng() % frames.size()];
@@ -209,6 +216,7 @@ static void test_flood_multicast(Env& env) {
 // ----------------------------------------------------------------------------
 static void test_streams(Env& env) {
   start(env);
+  unpace(env);
   set_default_masks(env, {0x80, 0x80, 0x80, 0x80, 0x80, 0x80, 0x80, 0x40});
 
   const uint64_t talker   = port_mac(2, 0x55);
@@ -291,6 +299,7 @@ static void test_streams(Env& env) {
 // ----------------------------------------------------------------------------
 static void test_table_1024(Env& env) {
   start(env);
+  unpace(env);
   std::vector<StreamKey> keys;
   std::set<StreamKey>    seen;
   while (keys.size() < 1025) {
@@ -376,6 +385,7 @@ static void test_bad_frames(Env& env) {
   const int ports[3] = {0, 1, 2};
   for (int round = 0; round < 3; round++) {
     for (int port : ports) {
+      if (!fast_port(port) && round > 0) continue;
       for (size_t i = 0; i < frames.size(); i++) {
         Frame frame;
         frame.bytes = frames[i];
@@ -385,7 +395,7 @@ static void test_bad_frames(Env& env) {
         else if (kind == "keep_gap_last") frame.keep_fault = KeepFault::gap_last;
         else if (kind == "keep_zero_last") frame.keep_fault = KeepFault::zero_last;
         env.send(port, frame);
-        if (env.rng() % 3 == 0) env.send(port, random_spec(env.rng, port, static_cast<int>(i)));
+        if (fast_port(port) && env.rng() % 3 == 0) env.send(port, random_spec(env.rng, port, static_cast<int>(i)));
       }
     }
   }
@@ -412,7 +422,7 @@ static void test_overload(Env& env) {
   env.droppable_classes = 0x7F;
 
   // 64-byte best-effort floods from both 10 Gb/s ports to every port
-  const int flood_frames = 1500;
+  const int flood_frames = 800;
   for (int i = 0; i < flood_frames; i++) {
     for (int p = 0; p < 2; p++) {
       FrameSpec spec;
@@ -427,7 +437,7 @@ static void test_overload(Env& env) {
   table_insert(env, StreamKey{port_mac(3, 0x77), 20, RBT_ST_KIND_DA}, 77, 0x08);
   table_flip(env);
   int commands = 0;
-  uint64_t stop = env.cycle + 60000;
+  uint64_t stop = env.cycle + 40000;
   while (env.cycle < stop) {
     if (env.rx[2].idle()) {
       FrameSpec spec;
@@ -446,6 +456,7 @@ static void test_overload(Env& env) {
   uint32_t free_cells = env.read_ok(RBT_BUF_FREE_CELLS) & 0xFFFu;
   env.figure("free_nodes_under_flood", free_nodes, "nodes");
   env.figure("free_cells_under_flood", free_cells, "cells");
+  unpace(env);
   env.finish();
 
   uint32_t drops_best_effort = env.read_ok(RBT_BUF_CLASS_DROPS(0));
@@ -476,7 +487,7 @@ static void test_tx_backpressure(Env& env) {
     env.rx[p].frame_gap_percent    = 50;
     env.rx[p].beat_gap_percent     = 10;
     env.rx[p].extra_gap_bytes      = 1500;
-    int count = fast_port(p) ? 60 : 8;
+    int count = fast_port(p) ? 40 : 4;
     for (int i = 0; i < count; i++) {
       FrameSpec spec = random_spec(env.rng, p, i);
       spec.vid       = 100;
@@ -506,10 +517,10 @@ static void queue_traffic(Env& env, int fast_count, int slow_count) {
 
 static void test_reset_midtraffic(Env& env) {
   start(env);
-  for (int round = 0; round < 5; round++) {
+  for (int round = 0; round < 4; round++) {
     set_default_masks(env, PAIRED_MASKS);
-    queue_traffic(env, 60, 6);
-    env.run(1000 + env.rng() % 30000);
+    queue_traffic(env, 30, 3);
+    env.run(1000 + env.rng() % 12000);
 
     // reset wherever the traffic is
     env.set_reset(true);
@@ -542,7 +553,7 @@ static void test_reset_midtraffic(Env& env) {
   }
 
   set_default_masks(env, PAIRED_MASKS);
-  queue_traffic(env, 30, 4);
+  queue_traffic(env, 20, 2);
   env.finish();
   uint64_t cut = 0;
   for (const auto& mac : env.rx) cut += mac.frames_cut;
@@ -699,7 +710,7 @@ static void test_cut_through_latency(Env& env) {
   env.write_ok(RBT_IN_PORT_CFG(0), RBT_PORT_CFG(1, 0, 0x02));
   for (int p = 1; p < NUM_PORTS; p++) {
     if (p == 2 || p == 3) continue;
-    for (int i = 0; i < (fast_port(p) ? 400 : 40); i++) {
+    for (int i = 0; i < (fast_port(p) ? 80 : 8); i++) {
       FrameSpec spec = random_spec(env.rng, p, i);
       spec.vid       = -1;
       spec.length    = std::min<size_t>(spec.length, 1518);

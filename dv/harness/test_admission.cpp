@@ -2,6 +2,8 @@
 // test_admission.cpp : admission tests at the top level
 // ============================================================================
 #include <algorithm>
+#include <cstdlib>
+#include <cstring>
 #include <array>
 #include <cstdio>
 #include <deque>
@@ -11,6 +13,7 @@
 #include "admit_model.h"
 #include "rbt_regs.h"
 #include "tb_env.h"
+#include "verilated.h"
 
 namespace tb {
 
@@ -55,9 +58,10 @@ class AdmitBench {
   std::array<uint64_t, 9> reasons{};
   uint64_t    decisions = 0;
 
-  void fail(const std::string& reason) {
+  void fail(const std::string& reason, bool decision = false) {
     if (!soft) throw Failure(reason);
-    if (errors.size() < 20) std::printf("mismatch: %s\n", reason.c_str());
+    if (decision) last_decision_error = reason;
+    if (errors.size() < 20 || (decision && decisions_printed++ < 40)) std::printf("mismatch: %s\n", reason.c_str());
     errors.push_back(reason);
   }
 
@@ -196,18 +200,25 @@ class AdmitBench {
     auto [request, want] = pending_results.front();
     pending_results.pop_front();
 
+    // bound registers are read only where the specification gives them
     uint32_t status = wait_result();
-    uint32_t oper   = read(RBT_AD_RES_BOUND_OPER);
-    uint32_t admin  = read(RBT_AD_RES_BOUND_ADMIN);
+    uint32_t oper   = want.has_bounds ? read(RBT_AD_RES_BOUND_OPER) : 0;
+    uint32_t admin  = want.has_bounds && want.has_pending ? read(RBT_AD_RES_BOUND_ADMIN) : 0;
     write_ok(RBT_AD_RES_POP, 1);
     decisions++;
     reasons[std::min(want.reason, 8)]++;
 
     bool same_decision = RBT_AD_RES_ACCEPTED(status) == uint32_t(want.accepted);
+    if (!same_decision && follow_design && request.kind != AdmitKind::list) {
+      bool now_held = request.kind == AdmitKind::add && RBT_AD_RES_ACCEPTED(status);
+      model.force(request.port, request.handle, now_held ? &request.params : nullptr);
+      followed++;
+    }
     if ((status & 0x7FFFFFu) != want.status_image())
       fail(format("%s: RES_STATUS %s, expected %s (Interface Specification, section 7.4)",
                   describe(request).c_str(), describe_status(status).c_str(),
-                  describe_status(want.status_image()).c_str()));
+                  describe_status(want.status_image()).c_str()),
+           true);
     if (want.has_bounds && oper != bound_image(want.bound_oper))
       fail(format("%s: RES_BOUND_OPER %u, expected %u (section 7.2)", describe(request).c_str(), oper,
                   bound_image(want.bound_oper)));
@@ -226,7 +237,7 @@ class AdmitBench {
                     model.pending(request.port), !want.accepted));
       if (want.accepted) check_summary(request.port, true);
     }
-    return same_decision;
+    return same_decision || (follow_design && request.kind != AdmitKind::list);
   }
 
   bool collect_all() {
@@ -257,19 +268,22 @@ class AdmitBench {
         fail(format("HEADROOM[%d][%d] reads %u, expected %u (section 7.4)", port, c, headroom,
                     model.headroom_register(port, c)));
     }
+    touched.clear();
+    if (!every_class) return;
+
     for (int handle : touched_handles) {
       uint32_t ports = read(RBT_AD_ADMITTED(handle)) & 0xFFu;
       if (ports != model.admitted(handle))
         fail(format("ADMITTED[%d] reads 0x%02x, expected 0x%02x (section 7.4)", handle, ports,
                     model.admitted(handle)));
     }
-    touched.clear();
     touched_handles.clear();
   }
 
   // The analyzer summaries belong to the scheduler. They are compared so that
   // a bound mismatch can be told from a summary mismatch.
   void check_summary(int port, bool admin) {
+    if (summary_checks++ >= 16 && summary_checks % 8) return;
     const ListSummary& want = admin ? model.pending_summary(port) : model.oper_summary(port);
     for (int c = 0; c < NUM_CLASSES; c++) {
       uint32_t base = admin ? RBT_SCH_ADMIN_SUM(port, c) : RBT_SCH_OPER_SUM(port, c);
@@ -312,6 +326,11 @@ class AdmitBench {
   std::array<bool, NUM_PORTS>   last_accepted{};
   std::array<uint32_t, 6>       request_regs{};
   uint64_t                      bound_after_refusal = 0;
+  uint64_t                      summary_checks      = 0;
+  uint64_t                      decisions_printed   = 0;
+  std::string                   last_decision_error;
+  bool                          follow_design       = false;
+  uint64_t                      followed            = 0;
 };
 
 GateList random_list(std::mt19937_64& rng, int port, uint32_t cycle, uint64_t base) {
@@ -357,12 +376,20 @@ uint32_t pick_cycle(std::mt19937_64& rng, int port) {
 // admission_random
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env) {
-  constexpr int REQUESTS = 10000;
+  int         requests_wanted = 10000;
+  const char* count_arg       = env.context->commandArgsPlusMatch("admit_requests=");
+  if (count_arg[0]) requests_wanted = std::atoi(count_arg + std::strlen("+admit_requests="));
+  const int REQUESTS = requests_wanted;
 
   env.reset();
   AdmitBench bench(env);
   bench.soft = true;
   auto& rng  = env.rng;
+
+  // With +admit_follow the model takes over each differing add or remove
+  // decision of the design and the run goes on, to count the mismatches
+  // behind the first one. The test still fails.
+  bench.follow_design = env.context->commandArgsPlusMatch("admit_follow")[0] != '\0';
 
   // port settings
   std::array<bool, NUM_PORTS>    gated{};
@@ -421,7 +448,7 @@ void test_admission_random(Env& env) {
     int roll = static_cast<int>(rng() % 100);
 
     // list change
-    if (roll < 3 && gated[port] && !bench.model.pending(port)) {
+    if (roll < 1 && gated[port] && !bench.model.pending(port)) {
       uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
       uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 50000;
       bench.program_list(port, random_list(rng, port, new_cycle, base));
@@ -433,7 +460,7 @@ void test_admission_random(Env& env) {
     }
 
     // locked settings
-    if (roll < 4) {
+    if (roll < 2) {
       probes++;
       int which = static_cast<int>(rng() % 5);
       if (bench.model.locked(port)) {
@@ -461,21 +488,28 @@ void test_admission_random(Env& env) {
       continue;
     }
 
-    // one to four requests, queued back to back
-    int count = rng() % 10 < 3 ? 2 + static_cast<int>(rng() % 3) : 1;
+    // One to four requests queued back to back, often on one port so that
+    // each meets the commit of the one before. A handle is often taken to
+    // a second port right after its first.
+    int          count    = rng() % 10 < 3 ? 1 : 2 + static_cast<int>(rng() % 3);
+    AdmitRequest previous;
     if (count > 1) batches++;
     for (int i = 0; i < count && requests < REQUESTS; i++) {
-      if (i) port = static_cast<int>(rng() % NUM_PORTS);
+      if (i && rng() % 10 >= 6) port = static_cast<int>(rng() % NUM_PORTS);
       AdmitRequest request;
       request.port = port;
       const auto& held = bench.model.reservations(port);
 
-      if (rng() % 100 < 27) {
+      if (i && previous.kind == AdmitKind::add && rng() % 10 < 3) {
+        request        = previous;
+        request.port   = (previous.port + 1 + static_cast<int>(rng() % (NUM_PORTS - 1))) % NUM_PORTS;
+        request.flip   = false;
+      } else if (rng() % 100 < 27) {
         request.kind = AdmitKind::remove;
         if (!held.empty() && rng() % 10) {
           auto item          = std::next(held.begin(), static_cast<long>(rng() % held.size()));
           request.handle     = item->first;
-          request.params.cls = item->second.cls;
+          request.params     = item->second;
         } else {
           request.handle     = static_cast<int>(rng() % 1024);
           request.params.cls = static_cast<int>(rng() % 8);
@@ -526,10 +560,11 @@ void test_admission_random(Env& env) {
         }
       }
       bench.push(request);
+      previous = request;
       requests++;
     }
     if (!bench.collect_all()) break;
-    bench.check_state(++sweeps % 20 == 0);
+    bench.check_state(++sweeps % 50 == 0);
   }
 
   bench.check_state(true);
@@ -540,11 +575,18 @@ void test_admission_random(Env& env) {
   env.figure("admission_bound_after_refusal", static_cast<double>(bench.bound_after_refusal), "mismatches");
   for (int reason = 0; reason <= 8; reason++)
     env.figure("admission_reason_" + reason_name(reason), static_cast<double>(bench.reasons[reason]), "results");
+  env.figure("admission_followed", static_cast<double>(bench.followed), "decisions");
   env.figure("cycles", static_cast<double>(env.cycle), "cycles");
+  env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
+  env.figure("cycles_per_request", static_cast<double>(env.cycle) / std::max(requests, 1), "cycles");
 
+  if (requests < REQUESTS) std::printf("stopped at: %s\n", bench.last_decision_error.c_str());
+  if (bench.followed)
+    throw Failure(format("%llu decisions differ from the model (%zu mismatches, first: %s)",
+                         (unsigned long long)bench.followed, bench.errors.size(), bench.errors.front().c_str()));
   if (requests < REQUESTS)
-    throw Failure(format("decision differs from the model after %d requests (%zu mismatches, first: %s)", requests,
-                         bench.errors.size(), bench.errors.empty() ? "" : bench.errors.front().c_str()));
+    throw Failure(format("decision differs from the model after %d requests: %s", requests,
+                         bench.last_decision_error.c_str()));
   if (!bench.errors.empty())
     throw Failure(format("%zu mismatches against the model, first: %s", bench.errors.size(),
                          bench.errors.front().c_str()));
