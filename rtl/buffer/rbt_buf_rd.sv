@@ -55,6 +55,7 @@ module rbt_buf_rd
 );
 
   localparam int unsigned LINE_DEPTH = 4;
+  localparam int unsigned START_LINES = 3;
   localparam int unsigned LCNT_W = 3;
   localparam int unsigned META_W = 1 + 1 + 1 + WBYTES_W + 1;
   localparam int unsigned EDESC_W = $bits(edit_desc_t);
@@ -367,15 +368,23 @@ module rbt_buf_rd
   // --------------------------------------------------------------------------
   // Words to the editor
   // --------------------------------------------------------------------------
-  logic word_hi_r;
-  logic last_word;
-  logic accept;
+  logic                    word_hi_r;
+  logic                    last_word;
+  logic                    accept;
+  logic                    start_ok;
+  logic       [LCNT_W-1:0] whole_r;  // frames whose last line is buffered
+  edit_desc_t              edesc_head;
 
-  assign last_word  = !line_head.two || word_hi_r;
-  assign o_rd_valid = !line_empty && !edesc_empty;
-  assign accept     = o_rd_valid && i_rd_ready;
-  assign line_pop   = accept && last_word;
-  assign edesc_pop  = accept && last_word && line_head.last;
+  // A stored frame starts toward the editor only with START_LINES lines in
+  // hand, or all of it, which covers the longest wait for a read slot.
+  assign edesc_head = edit_desc_t'(edesc_bits);
+  assign start_ok   = (edesc_head.length == '0) || (line_count >= LCNT_W'(START_LINES))
+                    || (whole_r != '0);
+  assign last_word = !line_head.two || word_hi_r;
+  assign o_rd_valid = !line_empty && !edesc_empty && (!line_head.first || word_hi_r || start_ok);
+  assign accept = o_rd_valid && i_rd_ready;
+  assign line_pop = accept && last_word;
+  assign edesc_pop = accept && last_word && line_head.last;
 
   always_comb begin
     o_rd_word       = '0;
@@ -384,14 +393,18 @@ module rbt_buf_rd
     o_rd_word.last  = line_head.last && last_word;
     o_rd_word.bytes = (line_head.last && last_word) ? line_head.bytes : WBYTES_W'(WORD_BYTES);
     o_rd_word.abort = line_head.aborted && line_head.last && last_word;
-    o_rd_word.desc  = edit_desc_t'(edesc_bits);
+    o_rd_word.desc  = edesc_head;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       word_hi_r <= 1'b0;
-    end else if (accept) begin
-      word_hi_r <= !last_word;
+      whole_r   <= '0;
+    end else begin
+      if (accept) begin
+        word_hi_r <= !last_word;
+      end
+      whole_r <= whole_r + LCNT_W'(line_push && line_in.last) - LCNT_W'(edesc_pop);
     end
   end
 
