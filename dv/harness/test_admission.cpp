@@ -944,13 +944,21 @@ void test_admission_directed(Env& env) {
 
   std::vector<std::string> failed;
   for (const Case& item : cases) {
+    // Register mismatches are listed and the case goes on. Any other failed
+    // check ends the case.
     env.reset();
     AdmitBench bench(env);
+    bench.soft = true;
+    std::printf("case %s\n", item.name);
     try {
       item.run(bench);
-      std::printf("case %-18s passed\n", item.name);
+      if (bench.errors.empty()) std::printf("case %-18s passed\n", item.name);
     } catch (const Failure& failure) {
-      std::printf("case %-18s FAILED: %s\n", item.name, failure.what());
+      bench.errors.push_back(failure.what());
+      std::printf("mismatch: %s\n", failure.what());
+    }
+    if (!bench.errors.empty()) {
+      std::printf("case %-18s FAILED with %zu mismatches\n", item.name, bench.errors.size());
       failed.push_back(item.name);
     }
     std::fflush(stdout);
