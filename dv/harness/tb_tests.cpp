@@ -757,8 +757,8 @@ const std::vector<TestInfo>& test_list() {
       {"reset_midtraffic", 3000000, test_reset_midtraffic},
       {"regs_basic", 500000, test_regs_basic},
       {"cut_through_latency", 3000000, test_cut_through_latency},
-      {"admission_random", 60000000, test_admission_random},
-      {"admission_directed", 6000000, test_admission_directed},
+      {"admission_random", 2000000, test_admission_random},
+      {"admission_directed", 1000000, test_admission_directed},
   };
   return tests;
 }
