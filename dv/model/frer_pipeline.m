@@ -192,12 +192,9 @@ begin
       end;
     end;
 
-    -- a frame that reaches the flush target ends the flush
+    -- only a release ends a flush
     if st.flushing & !st.reset_pending then
-      if dist(st.flush_to, st.rel) <= 0 then
-        st.flushing := false;
-        undefine st.flush_to;
-      end;
+      assert dist(st.flush_to, st.rel) > 0 "an event reached the flush target";
     end;
 
   case OP_RELEASE:

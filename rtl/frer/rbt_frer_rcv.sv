@@ -277,6 +277,14 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   a_window_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(win_wr_en && win_rd_en));
+  // An event never moves the release point past a flush target, so only a
+  // release operation ends a flush.
+  logic [SEQ_W-1:0] flush_gap;
+  assign flush_gap = st3_r.flush_to - st3_r.rel;
+  a_flush_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid3_r && st3_r.flushing && !st3_r.reset_pending |->
+      (flush_gap != '0) && !flush_gap[SEQ_W-1]);
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && valid3_r));
   a_held_range :

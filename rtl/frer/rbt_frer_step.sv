@@ -70,7 +70,6 @@ module rbt_frer_step
   logic       [ HIST_LEN_W-1:0] new_len;
   logic       [      SEQ_W-1:0] overflow_to;
   logic       [      SEQ_W-1:0] beyond_flush;
-  logic       [      SEQ_W-1:0] flush_left;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -155,7 +154,6 @@ module rbt_frer_step
     top         = cur.recov;
     to_rel      = i_seq - cur.rel;
     to_base     = '0;
-    flush_left  = '0;
 
     unique case (i_op)
       // ------------------------------------------------------------------
@@ -237,14 +235,6 @@ module rbt_frer_step
           end
         end
 
-        // a frame that reaches the flush target ends the flush
-        flush_left = nxt.flush_to - nxt.rel;
-        if (nxt.flushing && !nxt.reset_pending && ((flush_left == '0) || flush_left[SEQ_W-1])) begin
-          nxt.flushing = 1'b0;
-          if (nxt.held_count != '0) begin
-            nxt.hold_us = i_now_us;
-          end
-        end
       end
 
       // ------------------------------------------------------------------

@@ -780,6 +780,20 @@ module tb_frer;
     rcv_of(14).reset();
     idle(400);
     expect_reg(rcv_addr(14, R_STATUS), 32'h0001_000D, "TakeAny after the flush");
+    check_counters(14);
+    // frames that come while the reset still releases held frames pass the
+    // old state and cancel it, and the other copy of 14 is still a duplicate
+    send(frame_end(64, 1, 20));
+    send(frame_end(64, 1, 22));
+    send(frame_end(64, 1, 23));
+    idle(20);
+    wait (irq);
+    rcv_of(14).reset();
+    send_burst({frame_end(64, 1, 24), frame_end(64, 1, 25)});
+    idle(200);
+    send(frame_end(64, 1, 24));
+    idle(20);
+    expect_reg(rcv_addr(14, R_STATUS), 32'h0000_0019, "reset cancelled by a frame");
     send(frame_end(64, 1, 300));
     send(frame_end(64, 1, 301));
     idle(50);
