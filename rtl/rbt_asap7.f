@@ -28,6 +28,8 @@ frer/rbt_frer_pkg.sv
 frer/rbt_frer_sel.sv
 frer/rbt_frer_gen.sv
 frer/rbt_frer_timer.sv
+frer/rbt_frer_step.sv
+frer/rbt_frer_count.sv
 frer/rbt_frer_rcv.sv
 frer/rbt_frer.sv
 buffer/rbt_buf_pkg.sv
