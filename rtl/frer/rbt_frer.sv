@@ -112,7 +112,7 @@ module rbt_frer
   timer_t                                   tmr_wr_data;
   logic                                     tmr_req_valid;
   logic        [  FRER_FN_W-1:0]            tmr_req_fn;
-  logic        [       US_W-1:0]            now_us;
+  logic        [    STAMP_W-1:0]            now_us;
   logic        [      SEQ_W-1:0]            gen_value;
   logic                                     gen_upd_valid;
 

@@ -11,7 +11,8 @@ package rbt_frer_pkg;
   localparam int unsigned SLOT_W = 6;  // window slot = number mod 64
   localparam int unsigned NUM_SLOTS = 1 << SLOT_W;
   localparam int unsigned HELD_CNT_W = 7;
-  localparam int unsigned US_W = 16;
+  localparam int unsigned US_W = 16;  // timeout settings
+  localparam int unsigned STAMP_W = 17;  // time stamps, so that 65,535 us can expire
   localparam int unsigned CNT_W = 32;
   localparam int unsigned US_CYCLES = 480;  // core cycles per microsecond
   localparam int unsigned PRESCALE_W = 9;
@@ -103,8 +104,8 @@ package rbt_frer_pkg;
     logic [SEQ_W-1:0]       flush_to;
     logic                   reset_pending;
     // timers, microsecond stamps
-    logic [US_W-1:0]        last_us;
-    logic [US_W-1:0]        hold_us;
+    logic [STAMP_W-1:0]     last_us;
+    logic [STAMP_W-1:0]     hold_us;
   } rcv_state_t;
 
   localparam int unsigned RCV_STATE_W = $bits(rcv_state_t);
@@ -143,12 +144,12 @@ package rbt_frer_pkg;
   // Timer view of a function, read by the scanner
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic            reset_armed;
-    logic [US_W-1:0] last_us;
-    logic [US_W-1:0] reset_to;
-    logic            hold_armed;
-    logic [US_W-1:0] hold_us;
-    logic [US_W-1:0] hold_to;
+    logic               reset_armed;
+    logic [STAMP_W-1:0] last_us;
+    logic [US_W-1:0]    reset_to;
+    logic               hold_armed;
+    logic [STAMP_W-1:0] hold_us;
+    logic [US_W-1:0]    hold_to;
   } timer_t;
 
   localparam int unsigned TIMER_W = $bits(timer_t);

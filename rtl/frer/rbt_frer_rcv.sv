@@ -22,7 +22,7 @@ module rbt_frer_rcv
     input  logic                     i_cfg_write,
     input  logic     [RCV_REG_W-1:0] i_cfg_reg,
     input  logic     [     US_W-1:0] i_cfg_wdata,
-    input  logic     [     US_W-1:0] i_now_us,
+    input  logic     [  STAMP_W-1:0] i_now_us,
     output verdict_e                 o_verdict,
     output logic     [         31:0] o_cfg_rdata,
     output logic                     o_cfg_err,

@@ -13,7 +13,7 @@ module rbt_frer_step
     input  logic                       i_cfg_write,
     input  logic       [RCV_REG_W-1:0] i_cfg_reg,
     input  logic       [     US_W-1:0] i_cfg_wdata,
-    input  logic       [     US_W-1:0] i_now_us,
+    input  logic       [  STAMP_W-1:0] i_now_us,
     input  rcv_state_t                 i_state,
     output rcv_state_t                 o_state,
     output verdict_e                   o_verdict,
@@ -63,8 +63,8 @@ module rbt_frer_step
   logic       [      SEQ_W-1:0] limit;
   logic       [     SLOT_W-1:0] rel_slot;
 
-  logic       [      SEQ_W-1:0] reset_elapsed;
-  logic       [      SEQ_W-1:0] hold_elapsed;
+  logic       [    STAMP_W-1:0] reset_elapsed;
+  logic       [    STAMP_W-1:0] hold_elapsed;
   logic                         reset_due;
   logic                         hold_due;
   logic       [ HIST_LEN_W-1:0] new_len;
@@ -127,9 +127,9 @@ module rbt_frer_step
     reset_elapsed = i_now_us - cur.last_us;
     hold_elapsed = i_now_us - cur.hold_us;
     reset_due     = !cur.take_any && !cur.reset_pending && (cur.reset_to != '0) &&
-                    (reset_elapsed > cur.reset_to);
+                    (reset_elapsed > STAMP_W'(cur.reset_to));
     hold_due      = !cur.take_any && (cur.held_count != '0) && !cur.flushing &&
-                    !cur.reset_pending && (cur.hold_to != '0) && (hold_elapsed > cur.hold_to);
+                    !cur.reset_pending && (cur.hold_to != '0) && (hold_elapsed > STAMP_W'(cur.hold_to));
     new_len = i_cfg_wdata[HIST_LEN_W-1:0];
     overflow_to = i_seq - hist_len16 + 1'b1;
     beyond_flush = overflow_to - cur.flush_to;

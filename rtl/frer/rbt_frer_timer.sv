@@ -8,7 +8,7 @@ module rbt_frer_timer
     input logic i_clk,
     input logic i_rst_n,
 
-    output logic [US_W-1:0] o_now_us,
+    output logic [STAMP_W-1:0] o_now_us,
 
     // timer view written back with the recovery state
     input logic                   i_wr_en,
@@ -24,15 +24,15 @@ module rbt_frer_timer
 );
 
   logic   [PRESCALE_W-1:0] prescale_r;
-  logic   [      US_W-1:0] now_us_r;
+  logic   [   STAMP_W-1:0] now_us_r;
   logic   [ FRER_FN_W-1:0] scan_fn_r;
   logic                    check_r;
   logic   [ FRER_FN_W-1:0] check_fn_r;
   logic                    req_valid_r;
   logic   [ FRER_FN_W-1:0] req_fn_r;
   timer_t                  view;
-  logic   [      US_W-1:0] reset_elapsed;
-  logic   [      US_W-1:0] hold_elapsed;
+  logic   [   STAMP_W-1:0] reset_elapsed;
+  logic   [   STAMP_W-1:0] hold_elapsed;
   logic                    expired;
   logic                    advance;
 
@@ -79,8 +79,8 @@ module rbt_frer_timer
     reset_elapsed = now_us_r - view.last_us;
     hold_elapsed = now_us_r - view.hold_us;
     expired       = check_r &&
-        ((view.reset_armed && (view.reset_to != '0) && (reset_elapsed > view.reset_to)) ||
-         (view.hold_armed && (view.hold_to != '0) && (hold_elapsed > view.hold_to)));
+        ((view.reset_armed && (view.reset_to != '0) && (reset_elapsed > STAMP_W'(view.reset_to))) ||
+         (view.hold_armed && (view.hold_to != '0) && (hold_elapsed > STAMP_W'(view.hold_to))));
     advance = i_run && !req_valid_r && !expired;
   end
 
