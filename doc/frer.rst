@@ -56,9 +56,9 @@ Held frame identifiers are parked in a one-port window RAM of 64 slots per
 function, indexed by the number modulo 64. An operation either parks a frame
 or releases one, so one port is enough. The access is registered in stage 4,
 because the slot address comes late in stage 3 and the window spans many
-macros. A held range never spans more than
-2 x 32 - 1 numbers, so a slot is free whenever it is written. A frame whose
-slot is still taken is discarded, which the event budget rules out.
+macros. A held range never spans more than 2 x 32 - 1 numbers, so a slot is
+free whenever it is written. A frame whose slot is still taken is
+discarded, which the event budget rules out.
 
 Releases are driven by a queue of function numbers. A function enters the
 queue when an operation leaves it with release work (a held frame at the
@@ -68,9 +68,10 @@ release of a function is in flight at a time.
 
 A scanner reads a timer view of one function per cycle and raises a request
 when a reset or hold timeout has expired. The request is checked again
-against the current state in stage 2, so a stale view does no harm. A
+against the current state in stage 3, so a stale view does no harm. A
 timeout fires once the microsecond count since the stamp exceeds the
-setting, between the setting and the setting plus 2 us later.
+setting, between the setting and the setting plus 2 us later. Stamps have
+17 bits, so that a setting of 65,535 us can still expire.
 
 2 Recovery Rules
 ================
@@ -96,9 +97,9 @@ choice.
    5   The reset timer runs only while TakeAny is clear and restarts on every
        passed or held frame. A reset fires once per silence. RESETS counts
        timeouts and writes of RCV_CFG, and only timeouts raise the interrupt.
-   6   A passed frame more than the history length ahead of the release
-       point makes the release stage give up the numbers that would fall out
-       of the history.
+   6   A passed frame that is the history length or more ahead of the
+       release point makes the release stage give up the numbers that would
+       fall out of the history.
    7   A hold timeout gives up every missing number up to the highest one
        passed. The hold timer starts when the first frame is held and again
        when a flush ends with frames still held. HOLD_TIMEOUT 0 means no
@@ -111,6 +112,8 @@ choice.
        because the stream has resumed with its numbering.
    10  A handle with both functions numbers frames at their end in arrival
        order, so held frames may leave with generated numbers out of order.
+   11  A write of RCV_CFG that clears IN_ORDER resets the function. Held
+       frames leave first, and the in-order rules apply until none is held.
    ==  ======================================================================
 
 3 Protocol Models
@@ -176,7 +179,7 @@ a loaded machine.
    Model              States     Time, 2 threads
    =================  =========  =============
    frer_messages.m    16.4 M     160 s
-   frer_pipeline.m    0.95 M     15 s
+   frer_pipeline.m    5.7 M      75 s
    =================  =========  =============
 
 4 Counterexamples
@@ -229,7 +232,8 @@ latency. Counters are read back through the registers.
    test_reset_timeout      timer, interrupt, TakeAny after the timeout
    test_short_reset        counterexample 3
    test_hold_timeout       held frames released in order, LOST, late frame
-   test_reset_with_held    counterexample 2
+   test_reset_with_held    counterexample 2, and a reset cancelled by frames
+                           that arrive while it releases held frames
    test_rogue              counterexample 5
    test_back_to_back       one function on every cycle
    test_flush_race         frames meeting a running flush (rule 8), and
