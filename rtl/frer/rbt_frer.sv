@@ -50,23 +50,23 @@ module rbt_frer
   // The last stage reads only part of the operation record.
   // verilator lint_off UNUSEDSIGNAL
   stage_t                                   s1_r;
-  stage_t                                   sr_r;
-  work_t                                    wr_r;
   stage_t                                   s2_r;
-  stage_t                                   s3_r;
   work_t                                    w2_r;
+  stage_t                                   s3_r;
+  stage_t                                   s4_r;
   work_t                                    w3_r;
+  work_t                                    w4_r;
   // verilator lint_on UNUSEDSIGNAL
   work_t                                    w2_nxt;
-  work_t                                    w3_nxt;
+  work_t                                    w4_nxt;
   stage_t                                   s0;
   stage_t                                   s2_nxt;
-  verdict_e                                 verdict3_r;
-  logic                                     gen_take3_r;
+  verdict_e                                 verdict4_r;
+  logic                                     gen_take4_r;
   logic                                     out_valid_r;
   evt_t                                     out_evt_r;
-  logic                                     ev4_valid_r;
-  evt_t                                     ev4_r;
+  logic                                     ev5_valid_r;
+  evt_t                                     ev5_r;
   evt_t                                     out_evt;
   logic                                     out_valid;
   evt_t                                     last_evt;
@@ -250,18 +250,18 @@ module rbt_frer
   end
 
   // --------------------------------------------------------------------------
-  // Stage 2: recovery
+  // Stage 3: recovery
   // --------------------------------------------------------------------------
   always_comb begin
-    rcv_op_valid = s2_r.valid && (((s2_r.op == OP_EVENT) && w2_r.rcv_act) ||
-                                  (s2_r.op == OP_RELEASE) || (s2_r.op == OP_TIMER) ||
-                                  ((s2_r.op == OP_CFG) && (s2_r.cfg_target == CFG_RCV)));
-    w3_nxt = w2_r;
-    if (s2_r.op == OP_CFG) begin
-      if (s2_r.cfg_target == CFG_RCV) begin
-        w3_nxt.err = rcv_err;
-      end else if (s2_r.cfg_target == CFG_SEL) begin
-        w3_nxt.err = w2_r.err;
+    rcv_op_valid = s3_r.valid && (((s3_r.op == OP_EVENT) && w3_r.rcv_act) ||
+                                  (s3_r.op == OP_RELEASE) || (s3_r.op == OP_TIMER) ||
+                                  ((s3_r.op == OP_CFG) && (s3_r.cfg_target == CFG_RCV)));
+    w4_nxt = w3_r;
+    if (s3_r.op == OP_CFG) begin
+      if (s3_r.cfg_target == CFG_RCV) begin
+        w4_nxt.err = rcv_err;
+      end else if (s3_r.cfg_target == CFG_SEL) begin
+        w4_nxt.err = w3_r.err;
       end
     end
   end
@@ -272,14 +272,14 @@ module rbt_frer
       .i_rd_en       (rcv_rd_en),
       .i_rd_fn       (rcv_rd_fn),
       .i_op_valid    (rcv_op_valid),
-      .i_op          (s2_r.op),
-      .i_fn          (s2_r.fn),
-      .i_rtag        (s2_r.evt.rtag),
-      .i_seq         (s2_r.evt.seq_in),
-      .i_frame       (s2_r.evt.frame),
-      .i_cfg_write   (s2_r.cfg_write),
-      .i_cfg_reg     (s2_r.cfg_reg),
-      .i_cfg_wdata   (s2_r.cfg_wdata[US_W-1:0]),
+      .i_op          (s3_r.op),
+      .i_fn          (s3_r.fn),
+      .i_rtag        (s3_r.evt.rtag),
+      .i_seq         (s3_r.evt.seq_in),
+      .i_frame       (s3_r.evt.frame),
+      .i_cfg_write   (s3_r.cfg_write),
+      .i_cfg_reg     (s3_r.cfg_reg),
+      .i_cfg_wdata   (s3_r.cfg_wdata[US_W-1:0]),
       .i_now_us      (now_us),
       .o_verdict     (verdict),
       .o_cfg_rdata   (rcv_rdata),
@@ -299,57 +299,57 @@ module rbt_frer
   );
 
   // --------------------------------------------------------------------------
-  // Stage 3: generation, release and output
+  // Stage 4: generation, release and output
   // --------------------------------------------------------------------------
-  assign gen_upd_valid = s3_r.valid &&
-      (((s3_r.op == OP_EVENT) && gen_take3_r) ||
-       ((s3_r.op == OP_CFG) && (s3_r.cfg_target == CFG_GEN) && s3_r.cfg_write));
+  assign gen_upd_valid = s4_r.valid &&
+      (((s4_r.op == OP_EVENT) && gen_take4_r) ||
+       ((s4_r.op == OP_CFG) && (s4_r.cfg_target == CFG_GEN) && s4_r.cfg_write));
 
   rbt_frer_gen u_gen (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en     (s2_r.valid && (w2_r.gen_act || ((s2_r.op == OP_CFG) &&
-                                                    (s2_r.cfg_target == CFG_GEN)))),
-      .i_rd_fn(w2_r.gen_fn),
+      .i_rd_en     (s3_r.valid && (w3_r.gen_act || ((s3_r.op == OP_CFG) &&
+                                                    (s3_r.cfg_target == CFG_GEN)))),
+      .i_rd_fn(w3_r.gen_fn),
       .i_upd_valid(gen_upd_valid),
-      .i_upd_fn(w3_r.gen_fn),
-      .i_take(s3_r.op == OP_EVENT),
-      .i_load(s3_r.op == OP_CFG),
-      .i_load_value(s3_r.cfg_wdata[SEQ_W-1:0]),
+      .i_upd_fn(w4_r.gen_fn),
+      .i_take(s4_r.op == OP_EVENT),
+      .i_load(s4_r.op == OP_CFG),
+      .i_load_value(s4_r.cfg_wdata[SEQ_W-1:0]),
       .o_value(gen_value),
       .i_clear(clear_fn),
       .i_clear_fn(sweep_r[FRER_FN_W-1:0])
   );
 
   always_comb begin
-    out_evt   = s3_r.evt;
+    out_evt   = s4_r.evt;
     out_valid = 1'b0;
-    if (s3_r.valid && (s3_r.op == OP_EVENT)) begin
+    if (s4_r.valid && (s4_r.op == OP_EVENT)) begin
       out_valid = 1'b1;
-      if (s3_r.evt.cut) begin
-        if (s3_r.evt.kind == EVT_START) begin
-          out_evt.seq_valid = gen_take3_r || s3_r.evt.rtag;
-          out_evt.seq       = gen_take3_r ? gen_value : s3_r.evt.seq_in;
-        end else if (s3_r.evt.kind == EVT_END) begin
-          out_evt.seq_valid = cut_seq_valid_r[s3_r.evt.port];
-          out_evt.seq       = cut_seq_r[s3_r.evt.port];
+      if (s4_r.evt.cut) begin
+        if (s4_r.evt.kind == EVT_START) begin
+          out_evt.seq_valid = gen_take4_r || s4_r.evt.rtag;
+          out_evt.seq       = gen_take4_r ? gen_value : s4_r.evt.seq_in;
+        end else if (s4_r.evt.kind == EVT_END) begin
+          out_evt.seq_valid = cut_seq_valid_r[s4_r.evt.port];
+          out_evt.seq       = cut_seq_r[s4_r.evt.port];
         end
-      end else if ((s3_r.evt.kind == EVT_END) && (s3_r.evt.drop == DROP_NONE)) begin
-        if (verdict3_r == VERDICT_DISCARD) begin
+      end else if ((s4_r.evt.kind == EVT_END) && (s4_r.evt.drop == DROP_NONE)) begin
+        if (verdict4_r == VERDICT_DISCARD) begin
           out_evt.drop      = DROP_FRER;
           out_evt.seq_valid = 1'b0;
           out_evt.seq       = '0;
         end else begin
-          out_evt.held = (verdict3_r == VERDICT_HOLD);
-          if (gen_take3_r) begin
+          out_evt.held = (verdict4_r == VERDICT_HOLD);
+          if (gen_take4_r) begin
             out_evt.seq_valid = 1'b1;
             out_evt.seq       = gen_value;
-          end else if (w3_r.rcv_act) begin
+          end else if (w4_r.rcv_act) begin
             out_evt.seq_valid = 1'b0;
             out_evt.seq       = '0;
           end else begin
-            out_evt.seq_valid = s3_r.evt.rtag;
-            out_evt.seq       = s3_r.evt.seq_in;
+            out_evt.seq_valid = s4_r.evt.rtag;
+            out_evt.seq       = s4_r.evt.seq_in;
           end
         end
       end
@@ -357,12 +357,12 @@ module rbt_frer
   end
 
   // --------------------------------------------------------------------------
-  // Stage 4: a released frame takes a slot that no event holds
+  // Stage 5: a released frame takes a slot that no event holds
   // --------------------------------------------------------------------------
   always_comb begin
-    last_valid = ev4_valid_r;
-    last_evt   = ev4_r;
-    if (!ev4_valid_r && rel_valid) begin
+    last_valid = ev5_valid_r;
+    last_evt   = ev5_r;
+    if (!ev5_valid_r && rel_valid) begin
       last_valid     = 1'b1;
       last_evt       = '0;
       last_evt.kind  = EVT_RELEASE;
@@ -427,18 +427,18 @@ module rbt_frer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_r            <= '0;
-      sr_r            <= '0;
-      wr_r            <= '0;
       s2_r            <= '0;
-      s3_r            <= '0;
       w2_r            <= '0;
+      s3_r            <= '0;
+      s4_r            <= '0;
       w3_r            <= '0;
-      verdict3_r      <= VERDICT_NONE;
-      gen_take3_r     <= 1'b0;
+      w4_r            <= '0;
+      verdict4_r      <= VERDICT_NONE;
+      gen_take4_r     <= 1'b0;
       out_valid_r     <= 1'b0;
       out_evt_r       <= '0;
-      ev4_valid_r     <= 1'b0;
-      ev4_r           <= '0;
+      ev5_valid_r     <= 1'b0;
+      ev5_r           <= '0;
       rsp_r           <= '0;
       cfg_busy_r      <= 1'b0;
       irq_r           <= 1'b0;
@@ -446,23 +446,23 @@ module rbt_frer
       cut_seq_r       <= '0;
     end else begin
       s1_r        <= s0;
-      sr_r        <= s2_nxt;
-      wr_r        <= w2_nxt;
-      s2_r        <= sr_r;
+      s2_r        <= s2_nxt;
+      w2_r        <= w2_nxt;
       s3_r        <= s2_r;
-      w2_r        <= wr_r;
-      w3_r        <= w3_nxt;
-      verdict3_r  <= verdict;
-      gen_take3_r <= w2_r.gen_act && (verdict != VERDICT_DISCARD);
-      ev4_valid_r <= out_valid;
-      ev4_r       <= out_evt;
+      s4_r        <= s3_r;
+      w3_r        <= w2_r;
+      w4_r        <= w4_nxt;
+      verdict4_r  <= verdict;
+      gen_take4_r <= w3_r.gen_act && (verdict != VERDICT_DISCARD);
+      ev5_valid_r <= out_valid;
+      ev5_r       <= out_evt;
       out_valid_r <= last_valid;
       out_evt_r   <= last_evt;
       irq_r       <= rcv_irq;
 
-      if (s3_r.valid && (s3_r.op == OP_EVENT) && s3_r.evt.cut && (s3_r.evt.kind == EVT_START)) begin
-        cut_seq_valid_r[s3_r.evt.port] <= out_evt.seq_valid;
-        cut_seq_r[s3_r.evt.port]       <= out_evt.seq;
+      if (s4_r.valid && (s4_r.op == OP_EVENT) && s4_r.evt.cut && (s4_r.evt.kind == EVT_START)) begin
+        cut_seq_valid_r[s4_r.evt.port] <= out_evt.seq_valid;
+        cut_seq_r[s4_r.evt.port]       <= out_evt.seq;
       end
 
       // register answer
@@ -470,13 +470,13 @@ module rbt_frer
       if (inject_cfg) begin
         cfg_busy_r <= 1'b1;
       end
-      if (s3_r.valid && (s3_r.op == OP_CFG)) begin
+      if (s4_r.valid && (s4_r.op == OP_CFG)) begin
         rsp_r.ready <= 1'b1;
-        rsp_r.err   <= w3_r.err;
-        unique case (s3_r.cfg_target)
+        rsp_r.err   <= w4_r.err;
+        unique case (s4_r.cfg_target)
           CFG_GEN: rsp_r.rdata <= {16'd0, gen_value};
           CFG_RCV: rsp_r.rdata <= rcv_rdata;
-          default: rsp_r.rdata <= w3_r.rdata;
+          default: rsp_r.rdata <= w4_r.rdata;
         endcase
         cfg_busy_r <= 1'b0;
       end
@@ -497,10 +497,10 @@ module rbt_frer
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
   a_release_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev4_valid_r |-> !rel_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev5_valid_r |-> !rel_valid);
   a_release_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid |-> $past(
-      s3_r.valid && (s3_r.op == OP_RELEASE)
+      s4_r.valid && (s4_r.op == OP_RELEASE)
   ));
   a_no_release_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -511,7 +511,7 @@ module rbt_frer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.ready |-> i_cfg_req.valid);
   a_cut_no_recovery :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_r.valid && (s2_r.op == OP_EVENT) && s2_r.evt.cut |-> !w2_r.rcv_act);
+      s3_r.valid && (s3_r.op == OP_EVENT) && s3_r.evt.cut |-> !w3_r.rcv_act);
 `endif
 
 endmodule

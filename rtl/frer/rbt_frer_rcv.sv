@@ -49,34 +49,34 @@ module rbt_frer_rcv
   rcv_state_t                  ram_data;
   rcv_state_t                  ram_q_r;
   logic       [ FRER_FN_W-1:0] rd_fn_q_r;
-  logic                        match3_r;
   logic                        match4_r;
   logic                        match5_r;
+  logic                        match6_r;
   rcv_state_t                  cur;
   rcv_state_t                  nxt;
   logic                        release_now;
   rcv_inc_t                    inc;
-  rcv_inc_t                    inc3_r;
+  rcv_inc_t                    inc4_r;
   logic       [          31:0] cfg_rdata;
-  logic       [          31:0] cfg_rdata3_r;
-  logic       [ RCV_REG_W-1:0] cfg_reg3_r;
+  logic       [          31:0] cfg_rdata4_r;
+  logic       [ RCV_REG_W-1:0] cfg_reg4_r;
   rcv_count_t                  count;
 
   // write-back stage and two later copies for the bypass
-  logic                        valid3_r;
-  logic       [ FRER_FN_W-1:0] fn3_r;
-  rcv_state_t                  st3_r;
-  logic                        release3_r;
-  logic                        rel_valid3_r;
+  logic                        valid4_r;
+  logic       [ FRER_FN_W-1:0] fn4_r;
+  rcv_state_t                  st4_r;
+  logic                        release4_r;
   logic                        rel_valid4_r;
+  logic                        rel_valid5_r;
   logic                        win_en_r;
   logic                        win_we_r;
   logic       [WIN_ADDR_W-1:0] win_addr_r;
   logic       [    CELL_W-1:0] win_frame_r;
-  logic                        valid4_r;
-  logic       [ FRER_FN_W-1:0] fn4_r;
-  rcv_state_t                  st4_r;
+  logic                        valid5_r;
+  logic       [ FRER_FN_W-1:0] fn5_r;
   rcv_state_t                  st5_r;
+  rcv_state_t                  st6_r;
 
   // window
   logic                        win_wr_en;
@@ -93,9 +93,9 @@ module rbt_frer_rcv
       .WIDTH(RCV_STATE_W)
   ) u_state (
       .i_clk    (i_clk),
-      .i_wr_en  (i_clear | valid3_r),
-      .i_wr_addr(i_clear ? i_clear_fn : fn3_r),
-      .i_wr_data(i_clear ? rcv_state_reset() : st3_r),
+      .i_wr_en  (i_clear | valid4_r),
+      .i_wr_addr(i_clear ? i_clear_fn : fn4_r),
+      .i_wr_data(i_clear ? rcv_state_reset() : st4_r),
       .i_rd_en  (i_rd_en),
       .i_rd_addr(i_rd_fn),
       .o_rd_data(ram_data)
@@ -130,25 +130,25 @@ module rbt_frer_rcv
     if (!i_rst_n) begin
       ram_q_r   <= '0;
       rd_fn_q_r <= '0;
-      match3_r  <= 1'b0;
       match4_r  <= 1'b0;
       match5_r  <= 1'b0;
+      match6_r  <= 1'b0;
     end else begin
       ram_q_r   <= ram_data;
       rd_fn_q_r <= i_rd_fn;
-      match3_r  <= i_op_valid && (i_fn == rd_fn_q_r);
-      match4_r  <= valid3_r && (fn3_r == rd_fn_q_r);
+      match4_r  <= i_op_valid && (i_fn == rd_fn_q_r);
       match5_r  <= valid4_r && (fn4_r == rd_fn_q_r);
+      match6_r  <= valid5_r && (fn5_r == rd_fn_q_r);
     end
   end
 
   always_comb begin
-    if (match3_r) begin
-      cur = st3_r;
-    end else if (match4_r) begin
+    if (match4_r) begin
       cur = st4_r;
     end else if (match5_r) begin
       cur = st5_r;
+    end else if (match6_r) begin
+      cur = st6_r;
     end else begin
       cur = ram_q_r;
     end
@@ -189,9 +189,9 @@ module rbt_frer_rcv
       .i_rst_n    (i_rst_n),
       .i_rd_en    (i_op_valid),
       .i_rd_fn    (i_fn),
-      .i_upd_valid(valid3_r),
-      .i_upd_fn   (fn3_r),
-      .i_inc      (inc3_r),
+      .i_upd_valid(valid4_r),
+      .i_upd_fn   (fn4_r),
+      .i_inc      (inc4_r),
       .o_value    (count),
       .i_clear    (i_clear),
       .i_clear_fn (i_clear_fn)
@@ -199,7 +199,7 @@ module rbt_frer_rcv
 
   // register reads answer one cycle after the operation
   always_comb begin
-    unique case (cfg_reg3_r)
+    unique case (cfg_reg4_r)
       RCV_PASSED: o_cfg_rdata = count.passed;
       RCV_DISC:   o_cfg_rdata = count.discarded;
       RCV_OOO:    o_cfg_rdata = count.out_of_ord;
@@ -207,7 +207,7 @@ module rbt_frer_rcv
       RCV_LOST:   o_cfg_rdata = count.lost;
       RCV_TAGLES: o_cfg_rdata = count.tagless;
       RCV_RESETS: o_cfg_rdata = count.resets;
-      default:    o_cfg_rdata = cfg_rdata3_r;
+      default:    o_cfg_rdata = cfg_rdata4_r;
     endcase
   end
 
@@ -216,60 +216,60 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid3_r     <= 1'b0;
-      fn3_r        <= '0;
-      st3_r        <= '0;
-      release3_r   <= 1'b0;
-      rel_valid3_r <= 1'b0;
+      valid4_r     <= 1'b0;
+      fn4_r        <= '0;
+      st4_r        <= '0;
+      release4_r   <= 1'b0;
       rel_valid4_r <= 1'b0;
+      rel_valid5_r <= 1'b0;
       win_en_r     <= 1'b0;
       win_we_r     <= 1'b0;
       win_addr_r   <= '0;
       win_frame_r  <= '0;
-      valid4_r     <= 1'b0;
-      fn4_r        <= '0;
-      st4_r        <= '0;
+      valid5_r     <= 1'b0;
+      fn5_r        <= '0;
       st5_r        <= '0;
-      inc3_r       <= '0;
-      cfg_rdata3_r <= '0;
-      cfg_reg3_r   <= '0;
+      st6_r        <= '0;
+      inc4_r       <= '0;
+      cfg_rdata4_r <= '0;
+      cfg_reg4_r   <= '0;
     end else begin
-      valid3_r     <= i_op_valid;
-      fn3_r        <= i_fn;
-      st3_r        <= nxt;
-      release3_r   <= i_op_valid && (i_op == OP_RELEASE);
-      rel_valid3_r <= i_op_valid && release_now;
-      rel_valid4_r <= rel_valid3_r;
+      valid4_r     <= i_op_valid;
+      fn4_r        <= i_fn;
+      st4_r        <= nxt;
+      release4_r   <= i_op_valid && (i_op == OP_RELEASE);
+      rel_valid4_r <= i_op_valid && release_now;
+      rel_valid5_r <= rel_valid4_r;
       win_en_r     <= win_wr_en | win_rd_en;
       win_we_r     <= win_wr_en;
       win_addr_r   <= win_wr_en ? win_wr_addr : win_rd_addr;
       win_frame_r  <= i_frame;
-      valid4_r     <= valid3_r;
-      fn4_r        <= fn3_r;
-      st4_r        <= st3_r;
+      valid5_r     <= valid4_r;
+      fn5_r        <= fn4_r;
       st5_r        <= st4_r;
-      inc3_r       <= inc;
-      cfg_rdata3_r <= cfg_rdata;
-      cfg_reg3_r   <= i_cfg_reg;
+      st6_r        <= st5_r;
+      inc4_r       <= inc;
+      cfg_rdata4_r <= cfg_rdata;
+      cfg_reg4_r   <= i_cfg_reg;
     end
   end
 
-  assign o_rel_valid = rel_valid4_r;
+  assign o_rel_valid = rel_valid5_r;
   assign o_rel_frame = win_rd_data;
-  assign o_done_valid = valid3_r;
-  assign o_done_fn = fn3_r;
-  assign o_done_release = release3_r;
-  assign o_work_left = !st3_r.take_any && (st3_r.held[st3_r.rel[SLOT_W-1:0]] || st3_r.flushing);
+  assign o_done_valid = valid4_r;
+  assign o_done_fn = fn4_r;
+  assign o_done_release = release4_r;
+  assign o_work_left = !st4_r.take_any && (st4_r.held[st4_r.rel[SLOT_W-1:0]] || st4_r.flushing);
 
-  assign o_tmr_wr_en = i_clear | valid3_r;
-  assign o_tmr_wr_fn = i_clear ? i_clear_fn : fn3_r;
-  assign o_tmr_wr_data.reset_armed = !i_clear && !st3_r.take_any && !st3_r.reset_pending;
-  assign o_tmr_wr_data.last_us = st3_r.last_us;
-  assign o_tmr_wr_data.reset_to = st3_r.reset_to;
-  assign o_tmr_wr_data.hold_armed = !i_clear && (st3_r.held_count != '0) && !st3_r.flushing &&
-                                    !st3_r.reset_pending;
-  assign o_tmr_wr_data.hold_us = st3_r.hold_us;
-  assign o_tmr_wr_data.hold_to = st3_r.hold_to;
+  assign o_tmr_wr_en = i_clear | valid4_r;
+  assign o_tmr_wr_fn = i_clear ? i_clear_fn : fn4_r;
+  assign o_tmr_wr_data.reset_armed = !i_clear && !st4_r.take_any && !st4_r.reset_pending;
+  assign o_tmr_wr_data.last_us = st4_r.last_us;
+  assign o_tmr_wr_data.reset_to = st4_r.reset_to;
+  assign o_tmr_wr_data.hold_armed = !i_clear && (st4_r.held_count != '0) && !st4_r.flushing &&
+                                    !st4_r.reset_pending;
+  assign o_tmr_wr_data.hold_us = st4_r.hold_us;
+  assign o_tmr_wr_data.hold_to = st4_r.hold_to;
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
@@ -280,29 +280,29 @@ module rbt_frer_rcv
   // An event never moves the release point past a flush target, so only a
   // release operation ends a flush.
   logic [SEQ_W-1:0] flush_gap;
-  assign flush_gap = st3_r.flush_to - st3_r.rel;
+  assign flush_gap = st4_r.flush_to - st4_r.rel;
   a_flush_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid3_r && st3_r.flushing && !st3_r.reset_pending |->
+      valid4_r && st4_r.flushing && !st4_r.reset_pending |->
       (flush_gap != '0) && !flush_gap[SEQ_W-1]);
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && valid3_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && valid4_r));
   a_held_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid3_r |-> (32'(st3_r.held_count) < NUM_SLOTS));
+      valid4_r |-> (32'(st4_r.held_count) < NUM_SLOTS));
   a_held_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid3_r && (st3_r.held_count == '0) |-> (st3_r.held == '0));
+      valid4_r && (st4_r.held_count == '0) |-> (st4_r.held == '0));
   a_reset_flushes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid3_r && st3_r.reset_pending |-> st3_r.flushing);
+      valid4_r && st4_r.reset_pending |-> st4_r.flushing);
   a_take_any_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid3_r && st3_r.take_any |-> (st3_r.held_count == '0) && !st3_r.flushing);
+      valid4_r && st4_r.take_any |-> (st4_r.held_count == '0) && !st4_r.flushing);
   a_idle_release :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      valid3_r && !st3_r.take_any && (st3_r.held_count == '0) && !st3_r.flushing
-      |-> (st3_r.rel == st3_r.recov + 1'b1));
+      valid4_r && !st4_r.take_any && (st4_r.held_count == '0) && !st4_r.flushing
+      |-> (st4_r.rel == st4_r.recov + 1'b1));
 `endif
 
 endmodule
