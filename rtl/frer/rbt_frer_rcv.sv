@@ -28,7 +28,7 @@ module rbt_frer_rcv
     output logic                     o_cfg_err,
     output logic                     o_irq,
 
-    // one cycle later: pending release work; two cycles later: released frame
+    // pending release work one cycle later, released frame two cycles later
     output logic                 o_rel_valid,
     output logic [   CELL_W-1:0] o_rel_frame,
     output logic                 o_done_valid,
