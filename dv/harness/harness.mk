@@ -25,8 +25,11 @@ DV_PYTHON       ?= /usr/bin/python3
 DV_CASES        := $(DV_ROOT)/dv/tests/cases
 
 DV_CXXFLAGS     ?= -std=c++17 -O2
+# Small output files at -O1 build three times faster than the defaults and
+# run about as fast.
 DV_VFLAGS       ?= --cc --exe --build -j $(DV_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
-                   --x-assign unique --x-initial unique --top-module rbt_top
+                   --x-assign unique --x-initial unique --top-module rbt_top --output-split 3000 \
+                   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
                    $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2)
 
