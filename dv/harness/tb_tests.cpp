@@ -633,16 +633,6 @@ static void test_regs_basic(Env& env) {
     resp = env.write(address, 0);
     check(resp == RESP_SLVERR, format("write to unmapped 0x%05x answered %d", address, resp));
   }
-  for (uint32_t address : {RBT_ST_CMD, RBT_AD_REQ_PUSH, RBT_AD_RES_POP}) {
-    uint32_t value = env.read(address, &resp);
-    check(resp == RESP_OKAY && value == 0,
-          format("read of write-only 0x%05x answered %d with 0x%08x, expected 0", address, resp, value));
-  }
-  resp = env.write(RBT_ST_CMD, 9);
-  check(resp == RESP_SLVERR, format("stream table command 9 answered %d", resp));
-  env.read(RBT_FRER_RCV_CFG(0), &resp);
-  check(resp == (env.frer_en ? RESP_OKAY : RESP_SLVERR),
-        format("read in the FRER window answered %d in this build", resp));
 
   // a waiting write is served before a waiting read
   env.start_write(RBT_SCRATCH, 0x5EED0001u);
@@ -668,6 +658,17 @@ static void test_regs_basic(Env& env) {
   check(!env.top_irq(), "o_irq high although IRQ_ENABLE masks the set bit");
   env.write_ok(RBT_IRQ_STATUS, RBT_IRQ_TABLE);
   env.write_ok(RBT_IRQ_ENABLE, 0);
+  // unit windows last, because an unserved access stops the test
+  for (uint32_t address : {RBT_ST_CMD, RBT_AD_REQ_PUSH, RBT_AD_RES_POP}) {
+    uint32_t value = env.read(address, &resp);
+    check(resp == RESP_OKAY && value == 0,
+          format("read of write-only 0x%05x answered %d with 0x%08x, expected 0", address, resp, value));
+  }
+  resp = env.write(RBT_ST_CMD, 9);
+  check(resp == RESP_SLVERR, format("stream table command 9 answered %d", resp));
+  env.read(RBT_FRER_RCV_CFG(0), &resp);
+  check(resp == (env.frer_en ? RESP_OKAY : RESP_SLVERR),
+        format("read in the FRER window answered %d in this build", resp));
   env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
   env.finish();
 }
