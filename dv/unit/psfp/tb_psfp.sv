@@ -137,11 +137,15 @@ module tb_psfp;
   logic            [2:0] sg_e_ipv         [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
   longint                sg_e_gap         [ NUM_SGATES] [        2] [SGATE_LIST_LEN];
   longint                gate_quiet_until;
+  longint                hold_from;
+  longint                hold_to;
+  longint                hold_at;
   bit                    sg_admin_open    [ NUM_SGATES];
   bit                    sg_admin_ipv_v   [ NUM_SGATES];
   logic            [2:0] sg_admin_ipv     [ NUM_SGATES];
   int                    irq_count;
   int                    ipv_count;
+  int                    held_samples;
 
   int                    errors;
   int                    checked;
@@ -191,6 +195,9 @@ module tb_psfp;
       sg_pending[g] = 0;
     end
     gate_quiet_until = 0;
+    hold_from = 0;
+    hold_to = -1;
+    hold_at = 0;
   endfunction
 
   // gate change interrupts
@@ -293,20 +300,22 @@ module tb_psfp;
   // A gate whose state can change within the margin of now is not sampled.
   function automatic bit gate_settled(int g, longint t);
     longint margin = 8;
-    return gate_at(
-        g, t - margin
-    ) == gate_at(
-        g, t
-    ) && gate_at(
-        g, t + margin
-    ) == gate_at(
-        g, t
-    ) && t > gate_quiet_until;
+    longint at;
+    if (t >= hold_from && t <= hold_to) begin
+      at = hold_at;
+    end else if (t <= gate_quiet_until) begin
+      return 0;
+    end else begin
+      at = t;
+    end
+    return gate_at(g, at - margin) == gate_at(g, at) && gate_at(g, at + margin) == gate_at(g, at);
   endfunction
 
+  // Right after a time step a restarting gate holds the state it had.
   function automatic void gate_sample(int g, longint t);
     logic [9:0] state;
-    state          = gate_at(g, t);
+    if (t >= hold_from && t <= hold_to) held_samples++;
+    state          = gate_at(g, (t >= hold_from && t <= hold_to) ? hold_at : t);
     g_open[g]      = state[9];
     g_ipv_valid[g] = state[8];
     g_ipv[g]       = state[7:5];
@@ -1161,6 +1170,9 @@ module tb_psfp;
             default: time_jump = -64'sd1_900_000;
           endcase
           gate_quiet_until = longint'(time_ns) + time_jump + 4_000;
+          hold_at = longint'(time_ns) - 1;
+          hold_from = longint'(time_ns) + time_jump;
+          hold_to = hold_from + 120;
         end
       join
       finish_frames();
@@ -1249,6 +1261,9 @@ module tb_psfp;
         for (int g = 0; g < NUM_SGATES; g++) sg_retire(g);
         time_jump = 64'sd10_000_000;
         gate_quiet_until = longint'(time_ns) + time_jump + 25_000;
+        hold_at = longint'(time_ns) - 1;
+        hold_from = longint'(time_ns) + time_jump;
+        hold_to = hold_from + 120;
       end
     join
     finish_frames();
@@ -1334,6 +1349,7 @@ module tb_psfp;
     $display("counter wrap");
     test_counter_wrap();
 
+    $display("%0d gate samples while restarting", held_samples);
     $display("%0d events checked, colors green %0d yellow %0d red %0d", checked, colors[0],
              colors[1], colors[2]);
     if (errors == 0) begin
