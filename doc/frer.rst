@@ -245,8 +245,10 @@ latency. Counters are read back through the registers.
                            access as soon as initialization ends
    ======================  ===================================================
 
-The testbench passes on seeds 1 to 9 under the simulator and builds and
-passes under Verilator. Removing the oldest forwarding register of the
+The testbench passes on seeds 1 to 10 under the simulator, from a random
+initial state of the design as well, and builds and passes under Verilator,
+where every line of rtl/frer is covered but the unreachable default of the
+operation case. Removing the oldest forwarding register of the
 state bypass makes it fail.
 
 6 Known Limits

@@ -948,7 +948,7 @@ module tb_frer;
     test_rogue();
     test_back_to_back();
     test_flush_race();
-    test_random(3);
+    test_random(6);
     idle(50);
 
     // reset in mid-traffic, then an access in the first cycle after init
