@@ -1,0 +1,214 @@
+..
+   ============================================================================
+   psfp.rst : per-stream filtering and policing, design and verification
+   ============================================================================
+
+########################################
+Rebab-TSN Filtering and Policing
+########################################
+
+1 Design
+========
+
+rbt_psfp sits in the event pipeline between rbt_ingress and buffer
+admission. It takes at most one event per cycle, never applies backpressure
+and delivers every event exactly eight cycles after it arrived. Events
+without a stream handle, or whose filter is disabled, leave unchanged.
+
+The filter table is read with the handle of the incoming event, so the
+event input must come from a register. START decides the stream gate and
+IPV in stage 1. END decides the maximum SDU in stage 1 and the meter color
+in stage 7, and the event leaves from the stage 8 register. The stages are
+listed below.
+
+.. table:: Pipeline stages
+
+   =====  ===================================================================
+   Stage  Work
+   =====  ===================================================================
+   0      filter row and blocked flag read by handle
+   1      gate state, blocked flag with forwarding, per-port frame state,
+          SDU check, meter configuration and bucket reads, search for an
+          update of the same meter still in flight
+   2      bucket words with forwarding, elapsed cycles
+   3      partial products of elapsed cycles times CIR and EIR
+   4      middle sums of the products
+   5      saturated refills, frame and burst sizes in bucket units
+   6      thresholds for the bucket loop
+   7      bucket loop and color, counter read, final drop code
+   8      output register, bucket write-back, counter increment
+   =====  ===================================================================
+
+The per-port frame state holds, from START to END, whether the frame
+matched an enabled filter, whether START dropped it, and its IPV. It is read
+and written in stage 1, so the END of a runt one cycle behind its START sees
+it.
+
+1.1 Flow Meters
+---------------
+
+Buckets are kept in units of 2^-20 bytes, the unit of CIR and EIR, so the
+arithmetic is exact. A free-running 64-bit cycle counter stamps every END
+that reaches a meter, and the refill is the elapsed cycles since the last
+stamp times the rate. The elapsed count saturates at 2^32 - 1 cycles
+(8.9 s), and a refill saturates above CBS plus EBS, which keeps the coupled
+overflow exact. A time step of i_time_ns has no effect on policing.
+
+Stage 7 is a one-cycle loop from the write-back register to itself. Every
+bucket value is compared against a threshold prepared in stage 6, and each
+comparison or new value is one carry chain of at most three operands, so
+the loop holds one 48-bit add and a few selects. Back-to-back ENDs on one
+meter see each other's update: stage 1 finds the stamp of the youngest
+update in flight, stages 2 to 6 take the write-back of each cycle, and the
+loop takes it through a select decided one stage earlier. A write to CBS or
+EBS fills that bucket through the same write-back slot, so frames in flight
+see it in order.
+
+An END whose frame was dropped before the meter (receive error, START drop,
+SDU) brings the buckets up to date without taking tokens. Refills compose,
+so this does not change later colors.
+
+1.2 Counters
+------------
+
+The five counters of a filter are one 160-bit word of a RAM, read in stage
+7, incremented in stage 8 and written back in the cycle after. Two
+forwarding registers cover increments of the same filter in the next two
+cycles. MATCHING and GATE_DROP are counted at
+START, SDU_DROP, RED_DROP and PASSING at END.
+
+1.3 Stream Gates
+----------------
+
+The 64 stream gates share one list sequencer. Per gate, flip-flops hold the
+current state and entry, the mode (idle, running, restarting) and the next
+edge with the state it brings. Each gate compares its next edge with the
+time in two registered halves, so every gate switches in parallel, within
+about four cycles of its edge, which the testbench checks.
+After a switch, the sequencer computes the following edge of that gate from
+the list context in RAM (cycle start, entry end, cycle end or change time),
+which takes about 15 cycles. A gate therefore switches on time as long as
+the sequencer has finished its earlier work; with all 64 gates switching
+together, an entry shorter than about 2 us can be applied late.
+
+A CONFIG_CHANGE computes the change time with the shared divider and then
+places the change against the running cycle. Its register write answers
+once the change time is known, after about 80 cycles. After a time step
+every running gate holds its state and restarts one after another, about
+130 cycles each, so 64 running gates take about 17 us.
+
+The common gate list engine was not used. It keeps its state in registers
+with no way to save and restore it, so it cannot be time-shared, and 64
+copies of it at 16 entries synthesize to about 620,000 cells, against about
+34,000 for the whole stream gate block with the shared sequencer.
+
+2 Behavior Decided Here
+=======================
+
+The interface specification leaves the points below open. They were decided
+as a user of such a bridge expects.
+
+.. table:: Decisions
+
+   ===  ====================================================================
+   No.  Decision
+   ===  ====================================================================
+   1    A frame counts as matching at START. Its END is checked (SDU, meter)
+        when it matched at START, with the filter row read at END.
+   2    A frame dropped by an earlier stage keeps that drop code and counts
+        only as matching.
+   3    A yellow frame dropped by DROP_YELLOW counts in RED_DROP with drop
+        code DROP_RED. It takes excess tokens like any yellow frame.
+   4    RED_STATE turns frames red only while MARK_ALL_RED is set.
+   5    A FILTER_CFG write that clears the blocked flag in the cycle in which
+        an END sets it takes effect after that END.
+   6    A disabled stream gate is open without IPV, but its list keeps
+        running. SG_STATUS shows the state that frames see.
+   7    SG_CTRL writes without CONFIG_CHANGE are accepted while a change is
+        pending. The other admin registers and entries are frozen.
+   8    The cycle before the change is extended by the oper list's
+        extension (OperCycleTimeExtension), as for the port lists. A change
+        that falls exactly on a cycle end swaps there.
+   9    After a change the new oper list is copied into the admin bank.
+   10   SG_CHANGE_LO and SG_CHANGE_HI keep the last change time after the
+        swap.
+   ===  ====================================================================
+
+3 Verification
+==============
+
+The unit testbench dv/unit/psfp/tb_psfp.sv drives events and register
+accesses and compares every output event, field by field, with a reference
+model written from the specification: a filter model, a MEF 10.3 bandwidth
+profile meter in exact integer arithmetic, and a stream gate model that
+computes the state of each list from the time, including pending changes
+and extended cycles. A gate is not sampled within 8 ns of an edge, nor while
+it restarts after a time step, except in the first 120 ns of the restart,
+where it must hold the state it had. Counters are read through the registers
+and compared with the model. Every test runs on fixed seeds under a cycle
+watchdog.
+
+.. table:: Tests
+
+   =====================  =================================================
+   Test                   Checks
+   =====================  =================================================
+   passthrough            unconfigured handles and frames without a handle
+                          leave unchanged, back to back and sparse
+   registers              unmapped offsets and read-only writes answer
+                          SLVERR, field masks, blocked written as 1
+   oversize               SDU limit with and without blocking, clearing the
+                          blocked flag
+   back to back           one filter and one meter, then two filters on one
+                          meter, at one event per cycle
+   meter profiles         eleven profiles (rates 0 to 2^32 - 1, bursts 0 to
+                          16 MB) in all eight combinations of coupling,
+                          color mode and DROP_YELLOW, MARK_ALL_RED, RED_STATE
+                          read-back and clear
+   random filters         24 random filters on 12 random meters per round
+   reads under traffic    counter and meter reads wait for the datapath and
+                          never go backwards
+   meter change           one filter's meter and filter rewritten while two
+                          other filters run on
+   gate registers         reset values, refused changes, read-back
+   gates                  closed and open entries, IPV onto START and END,
+                          admin state before the change, frozen registers,
+                          change interrupt, a swap under traffic, time steps
+                          forward, back and before the list base
+   gate changes           extended and shortened cycles at a change
+   many gates             64 random lists and a time step
+   reset                  reset in mid-traffic, a read waiting through
+                          initialization, reset values
+   counter wrap           elapsed time across the wrap of the low half of
+                          the cycle counter
+   =====================  =================================================
+
+The results on the simulator and on Verilator are listed below.
+
+.. table:: Results
+
+   ===========================================  ===========================
+   Run                                          Result
+   ===========================================  ===========================
+   simulator, seeds 1 to 10                     pass, about 170,000 events
+                                                each
+   simulator, seed 11 from a random start       pass
+   Verilator, seeds 1 to 3                      pass
+   Verilator line coverage of the unit          98 %
+   hand mutants (forwarding, loop, gates)       18 of 21 killed
+   ===========================================  ===========================
+
+Two surviving mutants are equivalent (a compare at a bucket boundary where
+both branches give the full bucket, and a job priority). The third moves the
+restart walk by one at an exact entry boundary, which a random time step
+hits with a chance of about one in the entry length in ns.
+
+4 Synthesis Trial
+=================
+
+Synthesis of rbt_psfp with the RAMs as black boxes, at the slow corner of
+ASAP7 RVT cells and 2,083 ps, gave about 50,000 cells, 12,500 of them
+registers. The estimate meets the clock with no margin. The closest paths
+are the stage 6 thresholds (a three-operand 48-bit sum after the product
+register) and the stage 2 elapsed count after the stamp RAM. If layout
+misses them, splitting stage 6 adds one cycle of latency.
