@@ -232,11 +232,26 @@ next frame is taken as it comes (TakeAny). A frame that passed recovery leaves
 without an R-TAG. A frame that arrived with an R-TAG and meets no recovery
 function leaves with the same R-TAG, unless generation renumbers it.
 
+The first frame taken after a reset marks every lower number of the history
+as seen, so later copies of older numbers are discarded. A frame without an
+R-TAG counts as tagless only and does not restart the reset timer.
+RESET_TIMEOUT must exceed the largest delay between the two paths, because a
+reset lets a late copy pass again.
+
 With IN_ORDER set, a passed frame whose number is ahead of the next expected
 number is held until the missing numbers arrive or HOLD_TIMEOUT microseconds
-pass since it was held. Held frames then leave in sequence order, and each
-number given up on counts as lost. A reset of the function releases every
-held frame in order. Frames of a recovery function are never cut through.
+pass. Held frames then leave in sequence order, and each number given up on
+counts as lost. The hold timer starts when a frame is held while none is, and
+when it expires every missing number up to the highest one passed is given
+up. HOLD_TIMEOUT 0 means no hold timeout. A frame whose number was already
+passed or given up is discarded. A passed frame that is the history length or
+more ahead of the next number to leave makes the function give up the
+numbers that fall out of the history, each counted as lost. A reset of a
+function that holds frames takes effect once they have left in order, and a
+frame that passes the old state before then cancels it. A timeout takes effect
+between its setting and its setting plus 2 us. RESETS counts timeout resets
+and writes of RCV_CFG, and only a timeout raises the FRER interrupt event.
+Frames of a recovery function are never cut through.
 
 4.5 Buffer Admission and Queueing
 ---------------------------------

@@ -76,7 +76,7 @@ the same way.
    buffer enqueue   enqueue a cut frame                 enqueue, free, finish or abort
    ===============  ==================================  =====================================
 
-rbt_frer also emits EVT_RELEASE events for held frames, carrying only the
+rbt_frer has a fixed latency of six cycles. It also emits EVT_RELEASE events for held frames, carrying only the
 frame field. The enqueue stage reads the descriptor written at the END of
 that frame and enqueues it. rbt_frer never emits two events in one cycle.
 
