@@ -21,7 +21,9 @@ export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/rbt_top.v)
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-RBT_MACROS = fakeram7_256x256 fakeregfile_128x64
+# The macros that the RAM views of the full build choose, as make synth
+# reports them.
+RBT_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x28 fakeregfile_128x64
 
 export ADDITIONAL_LEFS = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)

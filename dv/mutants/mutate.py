@@ -124,6 +124,8 @@ def candidate_lines(unit):
                 continue
             if DECLARATION.match(code) or SKIP_WORDS.search(code) or "``" in code:
                 continue
+            if re.match(r"(for|foreach|while|repeat|generate)\b", code):
+                continue
             if code.endswith(",") and "=" not in code:
                 continue
             if not choices_for(code):
@@ -134,6 +136,8 @@ def candidate_lines(unit):
 
 def is_control(code):
     if re.search(r"\b(if|case|else)\b|\?", code):
+        return True
+    if code.startswith(("&&", "||")) or code.endswith(") begin"):
         return True
     target = re.match(r"\s*([\w\.\[\]]+)\s*(<=|=)[^=]", code)
     return bool(target and CONTROL_WORDS.search(target.group(1)))
@@ -261,13 +265,18 @@ def seeded_shuffle(items, seed):
     return [items[int(index)] for index in order]
 
 
-def unit_test(unit):
-    folder = ROOT / "dv" / "unit" / unit.removeprefix("rbt_")
-    own = folder / f"tb_{unit.removeprefix('rbt_')}.sv"
-    if own.is_file():
-        return own.stem
-    others = sorted(folder.glob("tb_*.sv"))
-    return others[0].stem if others else TOP_TEST_DEFAULT
+def unit_test(unit, path):
+    """The unit's own testbench whose file list holds the file, else a top-level test."""
+    name = unit.removeprefix("rbt_")
+    folder = ROOT / "dv" / "unit" / name
+    benches = sorted(folder.glob("tb_*.sv"), key=lambda bench: bench.stem != f"tb_{name}")
+    for bench in benches:
+        listing = bench.with_suffix(".f")
+        if not listing.is_file():
+            listing = folder / "tb.f"
+        if listing.is_file() and str(path.relative_to(ROOT)) in listing.read_text(encoding="utf-8"):
+            return bench.stem
+    return TOP_TEST_DEFAULT
 
 
 def draw(unit):
@@ -280,7 +289,6 @@ def draw(unit):
         sys.exit(f"{unit} has been drawn already; its rows stay as they are")
 
     want = dict(zip(("control", "data"), SHARES[unit]))
-    test = unit_test(unit)
     number = max((int(row["Id"][1:]) for row in rows), default=0)
     added = []
     for path, line_number, line in seeded_shuffle(candidate_lines(unit), unit):
@@ -299,7 +307,7 @@ def draw(unit):
             "Logic": logic,
             "Old text": code,
             "New text": new,
-            "Test": test,
+            "Test": unit_test(unit, path),
             "Result": "not run",
         })
         print(f"{ident} {logic:7s} {path.relative_to(ROOT)}:{line_number} ({name})")
