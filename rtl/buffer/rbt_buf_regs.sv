@@ -20,6 +20,7 @@ module rbt_buf_regs
     output logic                                    o_cut_en,
 
     // status
+    input logic [  NUM_PORTS-1:0]                 i_port_reserved,
     input logic [ CELL_CNT_W-1:0]                 i_free_cells,
     input logic [ NODE_CNT_W-1:0]                 i_free_nodes,
     input logic [NUM_CLASSES-1:0][  CELL_CNT_W:0] i_cells_used,
@@ -137,7 +138,8 @@ module rbt_buf_regs
         default: rdata = 32'(node_shared_max_r[index]);
       endcase
     end else if (in_port) begin
-      rdata = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
+      rdata   = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
+      refused = i_port_reserved[index];
     end else if (addr == A_BUF_CTRL) begin
       rdata = 32'(cut_en_r);
     end else if (addr == A_FREE_CELLS) begin

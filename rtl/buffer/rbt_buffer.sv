@@ -43,6 +43,11 @@ module rbt_buffer
     input  logic     [NUM_CHANNELS-1:0] i_rd_ready,
     output rd_word_t [NUM_CHANNELS-1:0] o_rd_word,
 
+    // demotion settings for admission, locked while a port holds reservations
+    output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] o_reserved_classes,
+    output logic [NUM_PORTS-1:0][    CLASS_W-1:0] o_be_class,
+    input  logic [NUM_PORTS-1:0]                  i_port_reserved,
+
     output logic     o_init_done,
     input  cfg_req_t i_cfg_req,
     output cfg_rsp_t o_cfg_rsp
@@ -181,7 +186,9 @@ module rbt_buffer
     end
   end
 
-  assign o_init_done = init_done_r;
+  assign o_init_done        = init_done_r;
+  assign o_reserved_classes = reserved_classes;
+  assign o_be_class         = be_class;
 
   rbt_buf_regs u_regs (
       .i_clk             (i_clk),
@@ -195,6 +202,7 @@ module rbt_buffer
       .o_be_class        (be_class),
       .o_reserved_classes(reserved_classes),
       .o_cut_en          (cut_en),
+      .i_port_reserved   (i_port_reserved),
       .i_free_cells      (free_cells),
       .i_free_nodes      (free_nodes),
       .i_cells_used      (cells_used),

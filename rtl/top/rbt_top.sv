@@ -216,34 +216,37 @@ module rbt_top
   // Buffer
   // --------------------------------------------------------------------------
   rbt_buffer u_buffer (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_wr_valid     (wr_valid),
-      .o_wr_ready     (wr_ready),
-      .i_wr_word      (wr_word),
-      .i_adm_evt_valid(psfp_evt_valid),
-      .i_adm_evt      (psfp_evt),
-      .o_adm_evt_valid(adm_evt_valid),
-      .o_adm_evt      (adm_evt),
-      .o_sel_valid    (sel_valid),
-      .o_sel_handle   (sel_handle),
-      .i_sel_recovery (sel_recovery),
-      .i_sel_admitted (sel_admitted),
-      .i_enq_evt_valid(enq_evt_valid),
-      .i_enq_evt      (enq_evt),
-      .i_express_map  (express_map),
-      .i_chan_idle    (chan_idle),
-      .i_qmax_sdu     (qmax_sdu),
-      .o_head         (head),
-      .i_deq_valid    (deq_valid),
-      .i_deq_class    (deq_class),
-      .o_rd_busy      (rd_busy),
-      .o_rd_valid     (rd_valid),
-      .i_rd_ready     (rd_ready),
-      .o_rd_word      (rd_word),
-      .o_init_done    (buffer_init_done),
-      .i_cfg_req      (cfg_req[UNIT_BUFFER]),
-      .o_cfg_rsp      (cfg_rsp[UNIT_BUFFER])
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wr_valid        (wr_valid),
+      .o_wr_ready        (wr_ready),
+      .i_wr_word         (wr_word),
+      .i_adm_evt_valid   (psfp_evt_valid),
+      .i_adm_evt         (psfp_evt),
+      .o_adm_evt_valid   (adm_evt_valid),
+      .o_adm_evt         (adm_evt),
+      .o_sel_valid       (sel_valid),
+      .o_sel_handle      (sel_handle),
+      .i_sel_recovery    (sel_recovery),
+      .i_sel_admitted    (sel_admitted),
+      .i_enq_evt_valid   (enq_evt_valid),
+      .i_enq_evt         (enq_evt),
+      .i_express_map     (express_map),
+      .i_chan_idle       (chan_idle),
+      .i_qmax_sdu        (qmax_sdu),
+      .o_head            (head),
+      .i_deq_valid       (deq_valid),
+      .i_deq_class       (deq_class),
+      .o_rd_busy         (rd_busy),
+      .o_rd_valid        (rd_valid),
+      .i_rd_ready        (rd_ready),
+      .o_rd_word         (rd_word),
+      .o_reserved_classes(reserved_classes),
+      .o_be_class        (be_class),
+      .i_port_reserved   (port_reserved),
+      .o_init_done       (buffer_init_done),
+      .i_cfg_req         (cfg_req[UNIT_BUFFER]),
+      .o_cfg_rsp         (cfg_rsp[UNIT_BUFFER])
   );
 
   // --------------------------------------------------------------------------
@@ -388,9 +391,5 @@ module rbt_top
   );
 
   assign cfg_rsp[UNIT_GLOBAL] = '0;
-
-  // Demotion settings until the buffer exports them
-  assign reserved_classes     = '0;
-  assign be_class             = '0;
 
 endmodule

@@ -67,35 +67,42 @@ module tb_buffer;
   cfg_req_t                                                cfg_req;
   cfg_rsp_t                                                cfg_rsp;
 
+  logic     [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            reserved_classes;
+  logic     [   NUM_PORTS-1:0][    CLASS_W-1:0]            be_class;
+  logic     [   NUM_PORTS-1:0]                             port_reserved = '0;
+
   rbt_buffer dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_wr_valid     (wr_valid),
-      .o_wr_ready     (wr_ready),
-      .i_wr_word      (wr_word),
-      .i_adm_evt_valid(adm_in_valid),
-      .i_adm_evt      (adm_in),
-      .o_adm_evt_valid(adm_out_valid),
-      .o_adm_evt      (adm_out),
-      .o_sel_valid    (sel_valid),
-      .o_sel_handle   (sel_handle),
-      .i_sel_recovery (sel_recovery),
-      .i_sel_admitted (sel_admitted),
-      .i_enq_evt_valid(enq_valid),
-      .i_enq_evt      (enq),
-      .i_express_map  (express_map),
-      .i_chan_idle    (chan_idle),
-      .i_qmax_sdu     (qmax_sdu),
-      .o_head         (head),
-      .i_deq_valid    (deq_valid),
-      .i_deq_class    (deq_class),
-      .o_rd_busy      (rd_busy),
-      .o_rd_valid     (rd_valid),
-      .i_rd_ready     (rd_ready),
-      .o_rd_word      (rd_word),
-      .o_init_done    (init_done),
-      .i_cfg_req      (cfg_req),
-      .o_cfg_rsp      (cfg_rsp)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_wr_valid        (wr_valid),
+      .o_wr_ready        (wr_ready),
+      .i_wr_word         (wr_word),
+      .i_adm_evt_valid   (adm_in_valid),
+      .i_adm_evt         (adm_in),
+      .o_adm_evt_valid   (adm_out_valid),
+      .o_adm_evt         (adm_out),
+      .o_sel_valid       (sel_valid),
+      .o_sel_handle      (sel_handle),
+      .i_sel_recovery    (sel_recovery),
+      .i_sel_admitted    (sel_admitted),
+      .i_enq_evt_valid   (enq_valid),
+      .i_enq_evt         (enq),
+      .i_express_map     (express_map),
+      .i_chan_idle       (chan_idle),
+      .i_qmax_sdu        (qmax_sdu),
+      .o_head            (head),
+      .i_deq_valid       (deq_valid),
+      .i_deq_class       (deq_class),
+      .o_rd_busy         (rd_busy),
+      .o_rd_valid        (rd_valid),
+      .i_rd_ready        (rd_ready),
+      .o_rd_word         (rd_word),
+      .o_reserved_classes(reserved_classes),
+      .o_be_class        (be_class),
+      .i_port_reserved   (port_reserved),
+      .o_init_done       (init_done),
+      .i_cfg_req         (cfg_req),
+      .o_cfg_rsp         (cfg_rsp)
   );
 
   // --------------------------------------------------------------------------
@@ -941,6 +948,14 @@ module tb_buffer;
       cfg_write(R_BE_CLASS + 16 * p, 0);
       cfg_write(R_RESERVED + 16 * p, 0);
     end
+    // demotion settings are locked on a port that holds reservations
+    port_reserved = 8'h08;
+    cfg_write(R_BE_CLASS + 16 * 3, 1, 1'b1);
+    cfg_write(R_RESERVED + 16 * 3, 'hF0, 1'b1);
+    cfg_write(R_RESERVED + 16 * 2, 'hF0);
+    cfg_expect(R_RESERVED + 16 * 3, 0, "RESERVED_CLASSES kept while locked");
+    port_reserved = '0;
+    cfg_write(R_RESERVED + 16 * 2, 0);
     cfg_write('h0108, 1, 1'b1);
     cfg_write('h030C, 1, 1'b1);
     cfg_write('h0500, 1, 1'b1);
