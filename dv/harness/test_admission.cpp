@@ -2,10 +2,10 @@
 // test_admission.cpp : admission tests at the top level
 // ============================================================================
 #include <algorithm>
-#include <cstdlib>
-#include <cstring>
 #include <array>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <set>
 #include <vector>
@@ -22,10 +22,11 @@ void test_admission_directed(Env& env);
 
 namespace {
 
-constexpr uint64_t ACCESS_LIMIT = 200000;
-constexpr uint64_t RESULT_LIMIT = 20000;
-constexpr uint64_t SWAP_LEAD_NS  = 10000;
-constexpr uint64_t SWAP_GUARD_NS = 5000;
+constexpr uint64_t ACCESS_LIMIT    = 200000;
+constexpr uint64_t RESULT_LIMIT    = 20000;
+constexpr uint64_t SWAP_LEAD_NS    = 10000;
+constexpr uint64_t SWAP_GUARD_NS   = 5000;
+constexpr uint64_t MIN_INTERVAL_NS = 500;
 
 std::string describe(const AdmitRequest& request) {
   const char* kinds[] = {"add", "remove", "list change"};
@@ -180,7 +181,8 @@ class AdmitBench {
     if (request.kind == AdmitKind::list) {
       for (int c = 0; c < NUM_CLASSES; c++) touched.insert({request.port, c});
     } else {
-      touched.insert({request.port, request.params.cls});
+      // an early refusal changes neither register, so it waits for the next sweep
+      if (result.accepted || result.has_bounds) touched.insert({request.port, request.params.cls});
       touched_handles.insert(request.handle);
     }
   }
@@ -333,7 +335,7 @@ class AdmitBench {
   uint64_t                      followed            = 0;
 };
 
-GateList random_list(std::mt19937_64& rng, int port, uint32_t cycle, uint64_t base) {
+GateList random_list(std::mt19937_64& rng, uint32_t cycle, uint64_t base) {
   GateList list;
   list.cycle     = cycle;
   list.base      = base;
@@ -349,8 +351,8 @@ GateList random_list(std::mt19937_64& rng, int port, uint32_t cycle, uint64_t ba
       entry.gates |= static_cast<uint8_t>(rng());
       if (rng() % 4 == 0) entry.gates = 0xFF;
       entry.op = static_cast<uint8_t>(rng() % 5 == 0 ? 1 + rng() % 2 : 0);
-      uint64_t left  = total > used ? total - used : 1;
-      entry.interval = static_cast<uint32_t>(i == count - 1 ? left : 1 + rng() % std::max<uint64_t>(left / 2, 1));
+      uint64_t left  = total > used + MIN_INTERVAL_NS ? total - used : MIN_INTERVAL_NS;
+      entry.interval = static_cast<uint32_t>(i == count - 1 ? left : MIN_INTERVAL_NS + rng() % (left / 2 + 1));
       used += entry.interval;
       list.entries.push_back(entry);
     }
@@ -361,7 +363,6 @@ GateList random_list(std::mt19937_64& rng, int port, uint32_t cycle, uint64_t ba
     for (int c = 0; c < NUM_CLASSES; c++) usable = usable && summary.open_min[c] != 0;
     if (usable) return list;
   }
-  (void)port;
 }
 
 uint32_t pick_cycle(std::mt19937_64& rng, int port) {
@@ -418,7 +419,7 @@ void test_admission_random(Env& env) {
   for (int p = 0; p < NUM_PORTS; p++) {
     if (!gated[p]) continue;
     cycle[p] = pick_cycle(rng, p);
-    bench.program_list(p, random_list(rng, p, cycle[p], now + SWAP_LEAD_NS));
+    bench.program_list(p, random_list(rng, cycle[p], now + SWAP_LEAD_NS));
     bench.request_change(p);
   }
   bench.collect_all();
@@ -451,7 +452,7 @@ void test_admission_random(Env& env) {
     if (roll < 1 && gated[port] && !bench.model.pending(port)) {
       uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
       uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 50000;
-      bench.program_list(port, random_list(rng, port, new_cycle, base));
+      bench.program_list(port, random_list(rng, new_cycle, base));
       bench.request_change(port);
       requests++;
       if (!bench.collect_all()) break;
