@@ -190,6 +190,26 @@ module rbt_gcl_engine
   logic  [     OFF_W-1:0] sum_nxt;
   logic  [    TIME_W-1:0] cs_r;
   logic  [    HALF_W-1:0] cs_hi_inc_r;
+
+  // free-running arithmetic
+  logic  [    TIME_W-1:0] base_sel_r;
+  logic  [    TIME_W-1:0] now_q_r;
+  logic  [    TIME_W-1:0] now_a_r;
+  logic  [      HALF_W:0] dlo_a_r;
+  logic  [      HALF_W:0] alo_a_r;
+  logic  [    TIME_W-1:0] snap_b_r;
+  logic                   neg_b_r;
+  logic  [    HALF_W-1:0] dhi_b_r;
+  logic  [    HALF_W-1:0] dlo_b_r;
+  logic  [    HALF_W-1:0] ahi_b_r;
+  logic  [    HALF_W-1:0] alo_b_r;
+  logic  [    HALF_W-1:0] snap_hi_dec_r;
+  logic  [      HALF_W:0] cs_back_r;
+  logic  [      HALF_W:0] ch_back_r;
+  logic  [      HALF_W:0] ch_fwd_r;
+  logic  [    HALF_W-1:0] change_hi_inc_r;
+  logic  [      HALF_W:0] ce_add_r;
+  logic  [      HALF_W:0] ce_sub_r;
   logic  [    TIME_W-1:0] cs_nxt;
   logic                   entry_start_r;
   logic                   entry_start_nxt;
@@ -223,20 +243,12 @@ module rbt_gcl_engine
   logic                   cyc_hit;
 
   // split arithmetic
-  logic  [      HALF_W:0] lo_sum_r;
-  logic  [      HALF_W:0] lo_sum_nxt;
-  logic  [      HALF_W:0] lo_alt_r;
-  logic  [      HALF_W:0] lo_alt_nxt;
   logic  [    TIME_W-1:0] snap_r;
   logic  [    TIME_W-1:0] snap_nxt;
-  logic  [    TIME_W-1:0] diff_r;
-  logic  [    TIME_W-1:0] diff_nxt;
   logic                   neg_r;
   logic                   neg_nxt;
   logic  [INTERVAL_W-1:0] pos_r;
   logic  [INTERVAL_W-1:0] pos_nxt;
-  logic  [      HALF_W:0] ce_lo_r;
-  logic  [      HALF_W:0] ce_lo_nxt;
   logic  [    TIME_W-1:0] delta_r;
   logic  [    TIME_W-1:0] delta_nxt;
   logic                   delta_neg_r;
@@ -319,6 +331,43 @@ module rbt_gcl_engine
     end
     return value ^ carry;
   endfunction
+
+  function automatic logic [HALF_W-1:0] decrement(input logic [HALF_W-1:0] value);
+    logic [HALF_W-1:0] borrow;
+    borrow[0] = 1'b1;
+    for (int i = 1; i < HALF_W; i++) begin
+      borrow[i] = ~|(value & ((HALF_W'(1) << i) - 1'b1));
+    end
+    return value ^ borrow;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Free-running arithmetic
+  // --------------------------------------------------------------------------
+  // Every sum below is computed each cycle from registers, and the sequencers
+  // wait for the stage they need. No adder sits behind a state decode.
+  always_ff @(posedge i_clk) begin
+    if (calc_r == CALC_IDLE) begin
+      base_sel_r <= rs_req_r ? oper_base_r : pend_base_r;
+    end
+    now_q_r <= i_time_ns;
+    now_a_r <= now_q_r;
+    dlo_a_r <= {1'b0, now_q_r[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
+    alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, now_q_r[HALF_W-1:0]};
+    snap_b_r <= now_a_r;
+    {neg_b_r, dhi_b_r} <= {1'b0, now_a_r[TIME_W-1:HALF_W]} - {1'b0, base_sel_r[TIME_W-1:HALF_W]}
+                          - (HALF_W + 1)'(dlo_a_r[HALF_W]);
+    ahi_b_r <= base_sel_r[TIME_W-1:HALF_W] - now_a_r[TIME_W-1:HALF_W] - HALF_W'(alo_a_r[HALF_W]);
+    dlo_b_r <= dlo_a_r[HALF_W-1:0];
+    alo_b_r <= alo_a_r[HALF_W-1:0];
+    snap_hi_dec_r <= decrement(snap_r[TIME_W-1:HALF_W]);
+    cs_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
+    ch_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
+    ch_fwd_r <= {1'b0, change_r[HALF_W-1:0]} + {1'b0, pend_cycle_r};
+    change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
+    ce_add_r <= {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
+    ce_sub_r <= {1'b0, change_r[HALF_W-1:0]} - {1'b0, cs_r[HALF_W-1:0]};
+  end
 
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
@@ -514,13 +563,9 @@ module rbt_gcl_engine
     cyc_vld_nxt       = cyc_vld_r;
     cyc_swap_nxt      = cyc_swap_r;
     cyc_norm_nxt      = cyc_norm_r;
-    lo_sum_nxt        = lo_sum_r;
-    lo_alt_nxt        = lo_alt_r;
     snap_nxt          = snap_r;
-    diff_nxt          = diff_r;
     neg_nxt           = neg_r;
     pos_nxt           = pos_r;
-    ce_lo_nxt         = ce_lo_r;
     delta_nxt         = delta_r;
     delta_neg_nxt     = delta_neg_r;
     su_lo_nxt         = su_lo_r;
@@ -537,7 +582,7 @@ module rbt_gcl_engine
     mem_ready_nxt     = mem_busy_r;
     mem_rd_bank_nxt   = mem_grant ? mem_phys : mem_rd_bank_r;
     div_start         = 1'b0;
-    div_dividend      = diff_r;
+    div_dividend      = neg_b_r ? {ahi_b_r, alo_b_r} : {dhi_b_r, dlo_b_r};
     div_divisor       = oper_cycle_r;
     flush             = 1'b0;
     cyc_flush         = 1'b0;
@@ -655,12 +700,11 @@ module rbt_gcl_engine
       // ---- cycle end and pending change ---------------------------------
       case (ce_r)
         CE_ADD_LO: begin
-          ce_lo_nxt = {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
-          ce_nxt    = CE_ADD_HI;
+          ce_nxt = CE_ADD_HI;
         end
         CE_ADD_HI: begin
           cyc_norm_nxt = {
-            ce_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], ce_lo_r[HALF_W-1:0]
+            ce_add_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], ce_add_r[HALF_W-1:0]
           };
           if (pending_r) begin
             ce_nxt = CE_SUB_LO;
@@ -672,14 +716,13 @@ module rbt_gcl_engine
           end
         end
         CE_SUB_LO: begin
-          ce_lo_nxt = {1'b0, change_r[HALF_W-1:0]} - {1'b0, cs_r[HALF_W-1:0]};
-          ce_nxt    = CE_SUB_HI;
+          ce_nxt = CE_SUB_HI;
         end
         CE_SUB_HI: begin
           {delta_neg_nxt, delta_nxt[TIME_W-1:HALF_W]} =
               {1'b0, change_r[TIME_W-1:HALF_W]} - {1'b0, cs_r[TIME_W-1:HALF_W]}
-              - (HALF_W + 1)'(ce_lo_r[HALF_W]);
-          delta_nxt[HALF_W-1:0] = ce_lo_r[HALF_W-1:0];
+              - (HALF_W + 1)'(ce_sub_r[HALF_W]);
+          delta_nxt[HALF_W-1:0] = ce_sub_r[HALF_W-1:0];
           ce_nxt = CE_DECIDE;
         end
         CE_DECIDE: begin
@@ -713,25 +756,14 @@ module rbt_gcl_engine
 
       // restart: position = (now - base) mod cycle
       CALC_RS_SUB: begin
-        snap_nxt   = i_time_ns;
-        lo_sum_nxt = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, oper_base_r[HALF_W-1:0]};
-        lo_alt_nxt = {1'b0, oper_base_r[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
-        calc_nxt   = CALC_RS_SUB_HI;
+        calc_nxt = CALC_RS_SUB_HI;
       end
       CALC_RS_SUB_HI: begin
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, oper_base_r[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_sum_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = lo_sum_r[HALF_W-1:0];
-        if (neg_nxt) begin
-          diff_nxt = {
-            oper_base_r[TIME_W-1:HALF_W] - snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_alt_r[HALF_W]),
-            lo_alt_r[HALF_W-1:0]
-          };
-        end
         calc_nxt = CALC_RS_DIV_GO;
       end
       CALC_RS_DIV_GO: begin
+        snap_nxt  = snap_b_r;
+        neg_nxt   = neg_b_r;
         div_start = 1'b1;
         calc_nxt  = CALC_RS_DIV;
       end
@@ -749,14 +781,15 @@ module rbt_gcl_engine
         calc_nxt = CALC_RS_CS_LO;
       end
       CALC_RS_CS_LO: begin
-        lo_sum_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
-        calc_nxt   = CALC_RS_CS_HI;
+        calc_nxt = CALC_RS_CS_HI;
       end
       CALC_RS_CS_HI: begin
-        cs_nxt       = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_sum_r[HALF_W]), lo_sum_r[HALF_W-1:0]};
+        cs_nxt = {
+          cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
+        };
         walk_idx_nxt = '0;
         walk_acc_nxt = '0;
-        calc_nxt     = CALC_RS_WALK_RD;
+        calc_nxt = CALC_RS_WALK_RD;
       end
       CALC_RS_WALK_RD: begin
         calc_nxt = CALC_RS_WALK_ADD;
@@ -788,19 +821,14 @@ module rbt_gcl_engine
 
       // change time: base if in the future, else the next cycle boundary
       CALC_CH_SUB: begin
-        snap_nxt   = i_time_ns;
-        lo_sum_nxt = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, pend_base_r[HALF_W-1:0]};
-        calc_nxt   = CALC_CH_SUB_HI;
+        calc_nxt = CALC_CH_SUB_HI;
       end
       CALC_CH_SUB_HI: begin
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, pend_base_r[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_sum_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = lo_sum_r[HALF_W-1:0];
         calc_nxt = CALC_CH_DIV_GO;
       end
       CALC_CH_DIV_GO: begin
-        if (neg_r || diff_r == '0) begin
+        snap_nxt = snap_b_r;
+        if (neg_b_r || {dhi_b_r, dlo_b_r} == '0) begin
           change_nxt  = pend_base_r;
           pending_nxt = 1'b1;
           ch_req_nxt  = 1'b0;
@@ -817,12 +845,13 @@ module rbt_gcl_engine
         end
       end
       CALC_CH_BACK_LO: begin
-        lo_sum_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
-        pos_nxt    = div_remainder;
-        calc_nxt   = CALC_CH_BACK_HI;
+        pos_nxt  = div_remainder;
+        calc_nxt = CALC_CH_BACK_HI;
       end
       CALC_CH_BACK_HI: begin
-        change_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_sum_r[HALF_W]), lo_sum_r[HALF_W-1:0]};
+        change_nxt = {
+          ch_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], ch_back_r[HALF_W-1:0]
+        };
         if (pos_r == '0) begin
           pending_nxt = 1'b1;
           ch_req_nxt  = 1'b0;
@@ -832,14 +861,15 @@ module rbt_gcl_engine
         end
       end
       CALC_CH_FWD_LO: begin
-        lo_sum_nxt = {1'b0, change_r[HALF_W-1:0]} + {1'b0, pend_cycle_r};
-        calc_nxt   = CALC_CH_FWD_HI;
+        calc_nxt = CALC_CH_FWD_HI;
       end
       CALC_CH_FWD_HI: begin
-        change_nxt  = {change_r[TIME_W-1:HALF_W] + HALF_W'(lo_sum_r[HALF_W]), lo_sum_r[HALF_W-1:0]};
+        change_nxt = {
+          ch_fwd_r[HALF_W] ? change_hi_inc_r : change_r[TIME_W-1:HALF_W], ch_fwd_r[HALF_W-1:0]
+        };
         pending_nxt = 1'b1;
-        ch_req_nxt  = 1'b0;
-        calc_nxt    = CALC_IDLE;
+        ch_req_nxt = 1'b0;
+        calc_nxt = CALC_IDLE;
       end
       default: calc_nxt = CALC_IDLE;
     endcase
@@ -965,13 +995,9 @@ module rbt_gcl_engine
     ent_edge_r    <= ent_edge_nxt;
     cyc_edge_r    <= cyc_edge_nxt;
     cyc_norm_r    <= cyc_norm_nxt;
-    lo_sum_r      <= lo_sum_nxt;
-    lo_alt_r      <= lo_alt_nxt;
     snap_r        <= snap_nxt;
-    diff_r        <= diff_nxt;
     neg_r         <= neg_nxt;
     pos_r         <= pos_nxt;
-    ce_lo_r       <= ce_lo_nxt;
     delta_r       <= delta_nxt;
     delta_neg_r   <= delta_neg_nxt;
     su_lo_r       <= su_lo_nxt;

@@ -92,12 +92,16 @@ module rbt_sched_guard
   logic              swap_1_r;
   logic              idle_1_r;
 
+  // The time is registered first, so no subtract hangs off the input.
+  logic [TIME_W-1:0] now_r;
+
   always_ff @(posedge i_clk) begin
-    ent_lo_r    <= {1'b0, i_entry_end[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
-    cyc_lo_r    <= {1'b0, i_cycle_end[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+    now_r       <= i_time_ns;
+    ent_lo_r    <= {1'b0, i_entry_end[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
+    cyc_lo_r    <= {1'b0, i_cycle_end[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
     ent_hi_r    <= i_entry_end[TIME_W-1:HALF_W];
     cyc_hi_r    <= i_cycle_end[TIME_W-1:HALF_W];
-    now_hi_r    <= i_time_ns[TIME_W-1:HALF_W];
+    now_hi_r    <= now_r[TIME_W-1:HALF_W];
     ent_vld_1_r <= i_entry_end_valid;
     cyc_vld_1_r <= i_cycle_end_valid;
     swap_1_r    <= i_cycle_end_swap;
