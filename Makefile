@@ -23,7 +23,7 @@ help:
 	@echo "make lint                 Verilator and slang on every build"
 	@echo "make elab                 elaboration check on every build"
 	@echo "make test                 unit and top-level tests"
-	@echo "make synth                full-size synthesis at both corners"
+	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
 	@echo "make mutants-draw UNIT=x  add the mutants of unit x to the table"
 	@echo "make model                model-check the Murphi models"
