@@ -25,6 +25,8 @@ SIM_VERILATE  ?= poppy verilate
 # ----------------------------------------------------------------------------
 # Refuses latches, combinational loops, undriven and multiply driven nets.
 ELAB_CMD      ?= gatesyn lint --rules chip --no-latches
+# Marks a source as trusted, such as a macro model.
+ELAB_TRUSTED  ?= --ours
 
 # ----------------------------------------------------------------------------
 # Synthesis
