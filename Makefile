@@ -89,13 +89,16 @@ lint:
 # ----------------------------------------------------------------------------
 # Elaboration
 # ----------------------------------------------------------------------------
-ELAB_DIR := $(BUILD)/elab
+ELAB_DIR   := $(BUILD)/elab
+ELAB_LISTS := $(BUILDS) $(if $(wildcard $(ROOT)/rtl/rbt_asap7.f),asap7)
 
+# The ASAP7 build reads the macro models as trusted sources.
 elab:
 	@mkdir -p $(ELAB_DIR); cd $(ROOT); status=0; \
-	for build in $(BUILDS); do \
-	  log=$(ELAB_DIR)/rbt_$$build.log; \
-	  if $(ELAB_CMD) --top rbt_top -F rtl/rbt_$$build.f > $$log 2>&1; then \
+	for build in $(ELAB_LISTS); do \
+	  log=$(ELAB_DIR)/rbt_$$build.log; extra=""; \
+	  [ $$build = asap7 ] && extra="$(foreach m,$(ASAP7_MODELS),$(ELAB_TRUSTED) $(m))"; \
+	  if $(ELAB_CMD) --top rbt_top $$extra -F rtl/rbt_$$build.f > $$log 2>&1; then \
 	    echo "elab rbt_$$build: clean"; \
 	  else \
 	    status=1; echo "elab rbt_$$build: refused"; cat $$log; \
