@@ -350,6 +350,12 @@ uint64_t Env::read64(uint32_t low_address) {
 uint32_t Env::send(int port, Frame frame) {
   frame.id = next_id_++;
   stamp_id(frame.bytes, frame.id);
+  if (options.trace) {
+    Header header = parse_header(frame.bytes);
+    std::printf("queue port %d id %u %zu bytes%s%s\n", port, frame.id, frame.bytes.size(),
+                header.tagged ? format(" vid %u pcp %u", header.vid, header.pcp).c_str() : "",
+                header.rtag ? format(" seq %u", header.seq).c_str() : "");
+  }
   rx[port].send(frame);
   frames_sent++;
   return frame.id;

@@ -34,6 +34,7 @@ struct Options {
   uint64_t    max_cycles = 0;
   bool        pcap       = true;
   bool        trace      = false;
+  uint64_t    length     = 0;
 };
 
 // ----------------------------------------------------------------------------

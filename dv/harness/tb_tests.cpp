@@ -128,7 +128,7 @@ static void test_smoke(Env& env) {
   FrameSpec spec;
   spec.da     = port_mac(1, 1);
   spec.sa     = port_mac(0, 1);
-  spec.length = 128;
+  spec.length = env.options.length ? env.options.length : 128;
   env.send(0, spec);
   env.finish();
   check(env.scoreboard.delivered == 1,
@@ -466,6 +466,9 @@ static void test_overload(Env& env) {
   env.figure("class7_frames", commands, "frames");
   check(drops_command == 0, format("CLASS_DROPS[7] reads %u, expected 0", drops_command));
   check(drops_best_effort > 0, "the flood never reached the best-effort limit (no class 0 drop)");
+  check(env.scoreboard.dropped_per_class[0] == 7ull * drops_best_effort,
+        format("%llu class 0 copies missing on the wire, but CLASS_DROPS[0] counts %u frames of 7 copies",
+               (unsigned long long)env.scoreboard.dropped_per_class[0], drops_best_effort));
   for (int c = 0; c < NUM_CLASSES; c++) {
     uint32_t cells = env.read_ok(RBT_BUF_CELLS_USED(c));
     uint32_t nodes = env.read_ok(RBT_BUF_NODES_USED(c));
