@@ -31,7 +31,7 @@ module rbt_psfp_filter
     output cfg_rsp_t o_ctl_rsp
 );
 
-  localparam int unsigned DEPTH = METER_LATENCY;  // stages 2 to 7 wait for the meter
+  localparam int unsigned DEPTH = METER_LATENCY;  // stages 2 to 6 wait for the meter
 
   typedef enum logic [2:0] {
     CTL_SWEEP,
@@ -269,7 +269,7 @@ module rbt_psfp_filter
   end
 
   // --------------------------------------------------------------------------
-  // Stages 2 to 7: wait for the meter
+  // Stages 2 to 6: wait for the meter
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,7 +281,7 @@ module rbt_psfp_filter
   end
 
   // --------------------------------------------------------------------------
-  // Stage 7: color, counters and output
+  // Stage 6: color, counters and output
   // --------------------------------------------------------------------------
   assign last = stage_r[DEPTH-1];
 

@@ -152,13 +152,11 @@ module rbt_psfp_meter
   stage_t                     s4_r;
   stage_t                     s5_r;
   stage_t                     s6_r;
-  stage_t                     s7_r;
   logic                       s2_valid_r;
   logic                       s3_valid_r;
   logic                       s4_valid_r;
   logic                       s5_valid_r;
   logic                       s6_valid_r;
-  logic                       s7_valid_r;
   logic       [         31:0] s2_high_less_r;
   logic       [ELAPSED_W-1:0] elapsed_r;
   logic                       s2_found_r;
@@ -279,8 +277,6 @@ module rbt_psfp_meter
       found_stamp = s5_r.stamp;
     end else if (s6_valid_r && s6_r.meter == i_req_meter) begin
       found_stamp = s6_r.stamp;
-    end else if (s7_valid_r && s7_r.meter == i_req_meter) begin
-      found_stamp = s7_r.stamp;
     end else if (wr_r.valid && wr_r.en_stamp && wr_r.meter == i_req_meter) begin
       found_stamp = wr_r.stamp;
     end else begin
@@ -349,7 +345,7 @@ module rbt_psfp_meter
   );
 
   // --------------------------------------------------------------------------
-  // Stages 3 to 6: carry the frame beside the multipliers
+  // Stages 3 to 5: carry the frame beside the multipliers
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -357,32 +353,29 @@ module rbt_psfp_meter
       s4_valid_r <= 1'b0;
       s5_valid_r <= 1'b0;
       s6_valid_r <= 1'b0;
-      s7_valid_r <= 1'b0;
     end else begin
       s3_valid_r <= s2_valid_r;
       s4_valid_r <= s3_valid_r;
       s5_valid_r <= s4_valid_r;
       s6_valid_r <= s5_valid_r;
-      s7_valid_r <= s6_valid_r;
     end
     elapsed_r <= elapsed;
     s3_r <= patch(s2_data, wr_r);
     s4_r <= patch(s3_r, wr_r);
     s5_r <= patch(s4_r, wr_r);
     s6_r <= patch(s5_r, wr_r);
-    s7_r <= patch(s6_r, wr_r);
   end
 
   // --------------------------------------------------------------------------
-  // Stages 5 and 6: sizes, then thresholds for the bucket loop
+  // Stages 4 and 5: sizes, then thresholds for the bucket loop
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     token_t cf;
     token_t ef;
     token_t lf;
-    cf = token_t'({s5_r.cfg.cbs, FRAC_W'(0)});
-    ef = token_t'({s5_r.cfg.ebs, FRAC_W'(0)});
-    lf = token_t'({s5_r.length, FRAC_W'(0)});
+    cf = token_t'({s4_r.cfg.cbs, FRAC_W'(0)});
+    ef = token_t'({s4_r.cfg.ebs, FRAC_W'(0)});
+    lf = token_t'({s4_r.length, FRAC_W'(0)});
     sizes_r.committed_full     <= cf;
     sizes_r.excess_full        <= ef;
     sizes_r.length             <= lf;
@@ -419,14 +412,14 @@ module rbt_psfp_meter
   end
 
   // --------------------------------------------------------------------------
-  // Stage 7: bucket loop
+  // Stage 6: bucket loop
   // --------------------------------------------------------------------------
-  // Every sum is taken against a threshold prepared in stage 6, so the loop
+  // Every sum is taken against a threshold prepared in stage 5, so the loop
   // from the write stage back to here holds one carry chain. The forwarding
   // select is decided a stage early for the same reason. The loop values
   // stay within the bucket width, so their top bits go unused.
   /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                s7_data;
+  stage_t                s6_data;
   token_t                bucket_c;
   token_t                bucket_e;
   token_t                coupled_sat;
@@ -450,14 +443,14 @@ module rbt_psfp_meter
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    s7_data = s7_r;
+    s6_data = s6_r;
     if (patch_hit_r) begin
-      if (wr_r.en_committed) s7_data.committed = wr_r.committed;
-      if (wr_r.en_excess) s7_data.excess = wr_r.excess;
-      if (wr_r.en_red) s7_data.red = wr_r.red;
+      if (wr_r.en_committed) s6_data.committed = wr_r.committed;
+      if (wr_r.en_excess) s6_data.excess = wr_r.excess;
+      if (wr_r.en_red) s6_data.red = wr_r.red;
     end
-    bucket_c         = token_t'(s7_data.committed);
-    bucket_e         = token_t'(s7_data.excess);
+    bucket_c         = token_t'(s6_data.committed);
+    bucket_e         = token_t'(s6_data.excess);
 
     // three-operand sums, each one carry chain
     coupled_sat      = bucket_c + bucket_e + prep_r.coupled_bias;
@@ -470,7 +463,7 @@ module rbt_psfp_meter
     committed_green  = over ? prep_r.committed_less_len : bucket_c + prep_r.green_offset;
 
     // excess bucket, with the committed overflow when coupled
-    coupled          = s7_data.cfg.coupling && over;
+    coupled          = s6_data.cfg.coupling && over;
     sat_a            = bucket_e > prep_r.excess_limit;
     sat_b            = !coupled_sat[TOKEN_W-1];
     if (coupled) begin
@@ -485,32 +478,32 @@ module rbt_psfp_meter
     end
 
     // color
-    red_in        = s7_data.cfg.mark_all_red && s7_data.red;
-    green         = !red_in && !(s7_data.cfg.color_aware && s7_data.dei) && green_fits;
+    red_in        = s6_data.cfg.mark_all_red && s6_data.red;
+    green         = !red_in && !(s6_data.cfg.color_aware && s6_data.dei) && green_fits;
     yellow        = !red_in && !green && yellow_fits;
 
     committed_new = BUCKET_W'(committed_refill);
     excess_new    = BUCKET_W'(excess_refill);
-    red_new       = s7_data.red;
-    if (s7_data.charge) begin
+    red_new       = s6_data.red;
+    if (s6_data.charge) begin
       if (green) committed_new = BUCKET_W'(committed_green);
       if (yellow) excess_new = BUCKET_W'(excess_yellow);
-      if (!green && !yellow && s7_data.cfg.mark_all_red) red_new = 1'b1;
+      if (!green && !yellow && s6_data.cfg.mark_all_red) red_new = 1'b1;
     end
   end
 
-  assign o_res_valid       = s7_valid_r;
+  assign o_res_valid       = s6_valid_r;
   assign o_res_color       = green ? COLOR_GREEN : (yellow ? COLOR_YELLOW : COLOR_RED);
-  assign o_res_drop_yellow = s7_data.cfg.drop_yellow;
+  assign o_res_drop_yellow = s6_data.cfg.drop_yellow;
 
   // --------------------------------------------------------------------------
   // Write stage
   // --------------------------------------------------------------------------
   always_comb begin
     wr_nxt = '0;
-    if (s7_valid_r) begin
+    if (s6_valid_r) begin
       wr_nxt.valid        = 1'b1;
-      wr_nxt.meter        = s7_r.meter;
+      wr_nxt.meter        = s6_r.meter;
       wr_nxt.en_committed = 1'b1;
       wr_nxt.en_excess    = 1'b1;
       wr_nxt.en_red       = 1'b1;
@@ -518,7 +511,7 @@ module rbt_psfp_meter
       wr_nxt.committed    = committed_new;
       wr_nxt.excess       = excess_new;
       wr_nxt.red          = red_new;
-      wr_nxt.stamp        = s7_r.stamp;
+      wr_nxt.stamp        = s6_r.stamp;
     end else if (ctl_state_r == CTL_SWEEP || ctl_state_r == CTL_FILL) begin
       wr_nxt = fill_r;
     end
@@ -533,7 +526,7 @@ module rbt_psfp_meter
       wr_last_r.valid <= wr_r.valid;
     end
     wr_r[$bits(state_wr_t)-2:0]      <= wr_nxt[$bits(state_wr_t)-2:0];
-    patch_hit_r                      <= wr_nxt.valid && (wr_nxt.meter == s6_r.meter);
+    patch_hit_r                      <= wr_nxt.valid && (wr_nxt.meter == s5_r.meter);
     wr_last_r[$bits(state_wr_t)-2:0] <= wr_r[$bits(state_wr_t)-2:0];
   end
 
@@ -637,7 +630,7 @@ module rbt_psfp_meter
       end
 
       CTL_FILL: begin
-        if (!s7_valid_r) begin
+        if (!s6_valid_r) begin
           rsp_nxt.ready = 1'b1;
           ctl_state_nxt = CTL_DONE;
         end
@@ -687,11 +680,11 @@ module rbt_psfp_meter
       i_req_valid |-> ##(METER_LATENCY) o_res_valid);
   a_write_after_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s7_valid_r |=> wr_r.valid && wr_r.en_stamp);
+      s6_valid_r |=> wr_r.valid && wr_r.en_stamp);
   a_buckets_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s7_valid_r && s7_data.committed <= BUCKET_W'({s7_data.cfg.cbs, FRAC_W'(0)})
-      |-> committed_new <= BUCKET_W'({s7_data.cfg.cbs, FRAC_W'(0)}));
+      s6_valid_r && s6_data.committed <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)})
+      |-> committed_new <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)}));
   a_rsp_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl_rsp.ready |=> !o_ctl_rsp.ready);
 `endif

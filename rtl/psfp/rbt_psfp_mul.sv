@@ -12,6 +12,7 @@ module rbt_psfp_mul
 
   localparam int unsigned HALF_W = 16;
   localparam int unsigned HIGH_W = REFILL_W - 32;  // product bits above 31
+  localparam int unsigned SUM_W = REFILL_W + 5;
 
   // --------------------------------------------------------------------------
   // Partial products
@@ -29,40 +30,22 @@ module rbt_psfp_mul
   end
 
   // --------------------------------------------------------------------------
-  // Middle sum
+  // One carry-save sum of the four partial products
   // --------------------------------------------------------------------------
-  logic [32:0] mid_r;
-  logic [31:0] low_r;
-  logic [HIGH_W-1:0] high_r;
-  logic        big_r;
-
-  always_ff @(posedge i_clk) begin
-    mid_r  <= {1'b0, pp_lh_r} + {1'b0, pp_hl_r};
-    low_r  <= pp_ll_r;
-    high_r <= pp_hh_r[HIGH_W-1:0];
-    big_r  <= |pp_hh_r[31:HIGH_W];
-  end
-
-  // --------------------------------------------------------------------------
-  // Final sum with carry select
-  // --------------------------------------------------------------------------
-  logic [32:0] sum_low;
-  logic [17:0] sum_high0;
-  logic [17:0] sum_high1;
-  logic [17:0] sum_high;
+  logic [SUM_W-1:0] sum;
+  logic             big;
 
   always_comb begin
-    sum_low   = {1'b0, low_r} + {1'b0, mid_r[15:0], 16'h0};
-    sum_high0 = {1'b0, mid_r[32:16]} + 18'(high_r);
-    sum_high1 = {1'b0, mid_r[32:16]} + 18'(high_r) + 18'd1;
-    sum_high  = sum_low[32] ? sum_high1 : sum_high0;
+    sum = SUM_W'(pp_ll_r) + (SUM_W'(pp_lh_r) << HALF_W) + (SUM_W'(pp_hl_r) << HALF_W)
+        + (SUM_W'(pp_hh_r[HIGH_W-1:0]) << 32);
+    big = |pp_hh_r[31:HIGH_W];
   end
 
   always_ff @(posedge i_clk) begin
-    if (big_r || (|sum_high[17:HIGH_W])) begin
+    if (big || (|sum[SUM_W-1:REFILL_W])) begin
       o_product <= '1;
     end else begin
-      o_product <= {sum_high[HIGH_W-1:0], sum_low[31:0]};
+      o_product <= sum[REFILL_W-1:0];
     end
   end
 

@@ -15,7 +15,7 @@ package rbt_psfp_pkg;
   localparam int unsigned TOKEN_W = 48;  // signed loop arithmetic
   localparam int unsigned STAMP_W = 64;
   localparam int unsigned ELAPSED_W = 32;
-  localparam int unsigned METER_LATENCY = 6;  // request to color
+  localparam int unsigned METER_LATENCY = 5;  // request to color
 
   // --------------------------------------------------------------------------
   // Counters

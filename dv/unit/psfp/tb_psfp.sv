@@ -9,8 +9,8 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int LATENCY = 8;
-  localparam longint WATCHDOG = 400_000;
+  localparam int LATENCY = 7;
+  localparam longint WATCHDOG = 1_500_000;
   localparam int NUM_COUNT = 5;
   localparam int C_MATCHING = 0;
   localparam int C_PASSING = 1;
@@ -1304,6 +1304,33 @@ module tb_psfp;
     end
   endtask
 
+  // A gap of exactly 2^17 cycles at rate 2^31 gives a refill of 2^48,
+  // whose low bits are all zero, so only the saturation fills the bucket.
+  task automatic test_refill_saturation();
+    evt_t e;
+    set_meter(80, 64'h8000_0000, 1000, 0, 0, 0, 0, 0, 0);
+    set_filter(920, 1, 0, 0, 1, 80, 0, 0);
+    drain();
+    for (int i = 0; i < 3; i++) begin
+      e = '0;
+      e.kind = EVT_START;
+      e.port = 2;
+      e.hit = 1;
+      e.handle = 920;
+      send(e);
+      e.kind   = EVT_END;
+      e.length = 1000;
+      send(e);
+      idle((1 << 17) - 2);
+    end
+    drain();
+    check_counters(920);
+    if (f_count[920][C_PASSING] != 3) begin
+      $error("saturated refill: %0d frames passed, expected 3", f_count[920][C_PASSING]);
+      errors++;
+    end
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1328,6 +1355,8 @@ module tb_psfp;
     test_oversize();
     $display("back to back");
     test_back_to_back();
+    $display("refill saturation");
+    test_refill_saturation();
     $display("meter profiles");
     test_meter_profiles();
     $display("random filters");
