@@ -297,6 +297,7 @@ module rbt_admit
   logic              reserved_at_port;
   logic              rescan_needed;
   reason_e           check_reason;
+  reason_e           decide_reason;
   logic              params_differ;
   logic    [LAT_W:0] need;
   logic              breaks;
@@ -331,6 +332,21 @@ module rbt_admit
           breaks = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    decide_reason = REASON_OK;
+    if (cur_r.kind == KIND_ADD) begin
+      if (calc_force[class_r].infinite) begin
+        decide_reason = REASON_INFINITE;
+      end else if (need > (LAT_W + 1)'(cur_r.budget)) begin
+        decide_reason = REASON_BUDGET;
+      end else if (breaks) begin
+        decide_reason = REASON_BREAKS;
+      end
+    end else if ((cur_r.kind == KIND_SWAP) && breaks) begin
+      decide_reason = REASON_BREAKS;
     end
   end
 
@@ -500,20 +516,9 @@ module rbt_admit
           end
         end
         CT_DECIDE: begin
-          if (cur_r.kind == KIND_ADD) begin
-            if (calc_force[class_r].infinite) begin
-              accepted_r <= 1'b0;
-              reason_r   <= REASON_INFINITE;
-            end else if (need > (LAT_W + 1)'(cur_r.budget)) begin
-              accepted_r <= 1'b0;
-              reason_r   <= REASON_BUDGET;
-            end else if (breaks) begin
-              accepted_r <= 1'b0;
-              reason_r   <= REASON_BREAKS;
-            end
-          end else if ((cur_r.kind == KIND_SWAP) && breaks) begin
+          if (decide_reason != REASON_OK) begin
             accepted_r <= 1'b0;
-            reason_r   <= REASON_BREAKS;
+            reason_r   <= decide_reason;
           end
         end
         default: ;
@@ -607,7 +612,7 @@ module rbt_admit
       if ((ctrl_r == CT_RESULT) && (cur_r.kind == KIND_REMOVE)) begin
         reserved_r[cur_r.port] <= |count_r[cur_r.port];
       end
-      if ((ctrl_r == CT_DECIDE) && accepted_r) begin
+      if ((ctrl_r == CT_DECIDE) && accepted_r && (decide_reason == REASON_OK)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
           bound_r[cur_r.port][c] <= calc_force[c].value;
         end
