@@ -17,6 +17,7 @@ module rbt_sched_guard
     // list state
     input logic                              i_running,
     input logic [      IDX_W-1:0]            i_entry_idx,
+    input logic                              i_entry_start,
     input logic                              i_entry_end_valid,
     input logic [     TIME_W-1:0]            i_entry_end,
     input logic                              i_cycle_end_valid,
@@ -91,9 +92,24 @@ module rbt_sched_guard
   logic              cyc_vld_1_r;
   logic              swap_1_r;
   logic              idle_1_r;
+  logic              settle_1_r;
+  logic [       2:0] settle_r;
 
   // The time is registered first, so no subtract hangs off the input.
   logic [TIME_W-1:0] now_r;
+
+  // The edge of a new entry is known a few cycles after the entry starts.
+  // Until then the entry is not taken for the last one of the cycle, which
+  // keeps the closed entries that may follow it in view.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else if (i_entry_start) begin
+      settle_r <= 3'd6;
+    end else if (settle_r != '0) begin
+      settle_r <= settle_r - 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     now_r       <= i_time_ns;
@@ -106,6 +122,7 @@ module rbt_sched_guard
     cyc_vld_1_r <= i_cycle_end_valid;
     swap_1_r    <= i_cycle_end_swap;
     idle_1_r    <= !i_running && !i_cycle_end_valid;
+    settle_1_r  <= i_entry_start || (settle_r != '0);
   end
 
   // --------------------------------------------------------------------------
@@ -129,6 +146,7 @@ module rbt_sched_guard
   logic              cyc_vld_2_r;
   logic              swap_2_r;
   logic              idle_2_r;
+  logic              settle_2_r;
 
   assign ent_hi_diff = {1'b0, ent_hi_r} - {1'b0, now_hi_r} - (HALF_W + 1)'(ent_lo_r[HALF_W]);
   assign cyc_hi_diff = {1'b0, cyc_hi_r} - {1'b0, now_hi_r} - (HALF_W + 1)'(cyc_lo_r[HALF_W]);
@@ -140,6 +158,7 @@ module rbt_sched_guard
     cyc_vld_2_r <= cyc_vld_1_r;
     swap_2_r    <= swap_1_r;
     idle_2_r    <= idle_1_r;
+    settle_2_r  <= settle_1_r;
   end
 
   // --------------------------------------------------------------------------
@@ -162,7 +181,7 @@ module rbt_sched_guard
         left_r[c] <= '1;
       end else if (ent_vld_2_r && (!cyc_vld_2_r || ent_dist_r < cyc_dist_r)) begin
         left_r[c] <= (cyc_vld_2_r && swap_2_r && via_cycle < via_entry) ? via_cycle : via_entry;
-      end else if (cyc_vld_2_r) begin
+      end else if (cyc_vld_2_r && !settle_2_r) begin
         left_r[c] <= via_cycle;
       end else begin
         left_r[c] <= '0;

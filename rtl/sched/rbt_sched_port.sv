@@ -323,6 +323,7 @@ module rbt_sched_port
       .i_gate_enable    (i_gate_enable),
       .i_running        (running),
       .i_entry_idx      (entry_idx),
+      .i_entry_start    (entry_start),
       .i_entry_end_valid(entry_end_valid),
       .i_entry_end      (entry_end),
       .i_cycle_end_valid(cycle_end_valid),

@@ -972,6 +972,47 @@ module tb_sched
     wait_ns(20_000);
   endtask
 
+  // A random list and random traffic on a 1 Gb/s port, drawn from the seed.
+  task automatic test_random();
+    logic   [7:0] gates [];
+    longint       intvs [];
+    longint       total;
+    int           n;
+    int           p;
+    p = 3;
+    n = $urandom_range(2, 6);
+    gates = new[n];
+    intvs = new[n];
+    total = 0;
+    for (int i = 0; i < n; i++) begin
+      gates[i] = 8'($urandom_range(1, 255));
+      intvs[i] = $urandom_range(2000, 20000);
+      total += intvs[i];
+    end
+    $display("[%0d] random list of %0d entries on port %0d", cycles, n, p);
+    gate_check_en[p]  = 1'b1;
+    guard_check_en[p] = 1'b1;
+    write_list(p, $urandom_range(0, 100_000), total + $urandom_range(0, 4000) - 2000, 0, n, gates,
+               intvs);
+    commit_list(p, 1'b0);
+    for (int i = 0; i < n; i++)
+      $display("  entry %0d gates %h interval %0d", i, gates[i], intvs[i]);
+    $display("  cycle %0d base %0d", admin_m[p].cycle, admin_m[p].base);
+    for (int i = 0; i < 80; i++) begin
+      push_frame(p, $urandom_range(0, 7), $urandom_range(60, 1518), 12'($urandom_range(1, 2)),
+                 1'($urandom_range(0, 1)));
+    end
+    wait_ns(250_000);
+    gate_check_en[p]  = 1'b0;
+    guard_check_en[p] = 1'b0;
+    wr(padr(p, 'h000), 32'hFF00);
+    gate_en[p] = 1'b0;
+    while (queue_m[p*8+0].size() + queue_m[p*8+1].size() + queue_m[p*8+2].size()
+           + queue_m[p*8+3].size() + queue_m[p*8+4].size() + queue_m[p*8+5].size()
+           + queue_m[p*8+6].size() + queue_m[p*8+7].size() > 0)
+      @(posedge clk);
+  endtask
+
   // Reset under traffic, then an access in the first cycle after the
   // initialization sweep.
   task automatic test_reset();
@@ -1053,6 +1094,7 @@ module tb_sched
     test_guard_swap();
     test_steps();
     test_cbs();
+    test_random();
 
     `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
     `CHECK(irq_pulses == swap_reqs, ("%0d swap interrupts for %0d requests", irq_pulses, swap_reqs))
