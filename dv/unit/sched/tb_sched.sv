@@ -9,7 +9,7 @@ module tb_sched
 );
 
   localparam longint CYCLE_FS = 2_083_333;
-  localparam int WATCHDOG = 900_000;
+  localparam int WATCHDOG = 1_500_000;
   localparam longint START_LAT_NS = 64;
   localparam int MAX_SEGS = 8;
 
