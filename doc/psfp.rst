@@ -12,13 +12,13 @@ Rebab-TSN Filtering and Policing
 
 rbt_psfp sits in the event pipeline between rbt_ingress and buffer
 admission. It takes at most one event per cycle, never applies backpressure
-and delivers every event exactly eight cycles after it arrived. Events
+and delivers every event exactly seven cycles after it arrived. Events
 without a stream handle, or whose filter is disabled, leave unchanged.
 
 The filter table is read with the handle of the incoming event, so the
 event input must come from a register. START decides the stream gate and
 IPV in stage 1. END decides the maximum SDU in stage 1 and the meter color
-in stage 7, and the event leaves from the stage 8 register. The stages are
+in stage 6, and the event leaves from the stage 7 register. The stages are
 listed below.
 
 .. table:: Pipeline stages
@@ -32,11 +32,11 @@ listed below.
           update of the same meter still in flight
    2      bucket words with forwarding, elapsed cycles
    3      partial products of elapsed cycles times CIR and EIR
-   4      middle sums of the products
-   5      saturated refills, frame and burst sizes in bucket units
-   6      thresholds for the bucket loop
-   7      bucket loop and color, counter read, final drop code
-   8      output register, bucket write-back, counter increment
+   4      saturated refills from one sum of the partial products, frame
+          and burst sizes in bucket units
+   5      thresholds for the bucket loop
+   6      bucket loop and color, counter read, final drop code
+   7      output register, bucket write-back, counter increment
    =====  ===================================================================
 
 The per-port frame state holds, from START to END, whether the frame
@@ -54,12 +54,12 @@ stamp times the rate. The elapsed count saturates at 2^32 - 1 cycles
 (8.9 s), and a refill saturates above CBS plus EBS, which keeps the coupled
 overflow exact. A time step of i_time_ns has no effect on policing.
 
-Stage 7 is a one-cycle loop from the write-back register to itself. Every
-bucket value is compared against a threshold prepared in stage 6, and each
+Stage 6 is a one-cycle loop from the write-back register to itself. Every
+bucket value is compared against a threshold prepared in stage 5, and each
 comparison or new value is one carry chain of at most three operands, so
 the loop holds one 48-bit add and a few selects. Back-to-back ENDs on one
 meter see each other's update: stage 1 finds the stamp of the youngest
-update in flight, stages 2 to 6 take the write-back of each cycle, and the
+update in flight, stages 2 to 5 take the write-back of each cycle, and the
 loop takes it through a select decided one stage earlier. A write to CBS or
 EBS fills that bucket through the same write-back slot, so frames in flight
 see it in order.
@@ -72,7 +72,7 @@ so this does not change later colors.
 ------------
 
 The five counters of a filter are one 160-bit word of a RAM, read in stage
-7, incremented in stage 8 and written back in the cycle after. Two
+6, incremented in stage 7 and written back in the cycle after. Two
 forwarding registers cover increments of the same filter in the next two
 cycles. MATCHING and GATE_DROP are counted at
 START, SDU_DROP, RED_DROP and PASSING at END.
@@ -179,6 +179,8 @@ watchdog.
    many gates             64 random lists and a time step
    reset                  reset in mid-traffic, a read waiting through
                           initialization, reset values
+   refill saturation      a refill of exactly 2^48, caught only by the
+                          saturation
    counter wrap           elapsed time across the wrap of the low half of
                           the cycle counter
    =====================  =================================================
@@ -195,7 +197,7 @@ The results on the simulator and on Verilator are listed below.
    simulator, seed 11 from a random start       pass
    Verilator, seeds 1 to 3                      pass
    Verilator line coverage of the unit          98 %
-   hand mutants (forwarding, loop, gates)       18 of 21 killed
+   hand mutants (forwarding, loop, gates)       22 of 25 killed
    ===========================================  ===========================
 
 Two surviving mutants are equivalent (a compare at a bucket boundary where
@@ -207,8 +209,9 @@ hits with a chance of about one in the entry length in ns.
 =================
 
 Synthesis of rbt_psfp with the RAMs as black boxes, at the slow corner of
-ASAP7 RVT cells and 2,083 ps, gave about 50,000 cells, 12,500 of them
-registers. The estimate meets the clock with no margin. The closest paths
-are the stage 6 thresholds (a three-operand 48-bit sum after the product
-register) and the stage 2 elapsed count after the stamp RAM. If layout
-misses them, splitting stage 6 adds one cycle of latency.
+ASAP7 RVT cells and 2,083 ps, gave about 49,000 cells, 12,000 of them
+registers. The estimate misses the clock by 15 ps in the bucket loop of
+stage 6, whose three-operand 48-bit sums are built as long carry chains, and
+the thresholds of stage 5 and the elapsed count after the stamp RAM are
+within a few picoseconds of it. Carrying the sum of both buckets as a third
+loop value would make every loop sum a two-operand one.
