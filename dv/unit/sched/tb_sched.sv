@@ -1002,7 +1002,24 @@ module tb_sched
       push_frame(p, $urandom_range(0, 7), $urandom_range(60, 1518), 12'($urandom_range(1, 2)),
                  1'($urandom_range(0, 1)));
     end
-    wait_ns(250_000);
+    wait_ns(100_000);
+
+    // a second random list while frames wait, its base in the future or past
+    for (int i = 0; i < n; i++) begin
+      gates[i] = 8'($urandom_range(1, 255));
+      intvs[i] = $urandom_range(2000, 20000);
+    end
+    if ($urandom_range(0, 1)) begin
+      write_list(p, now() + $urandom_range(8000, 40000), total, $urandom_range(0, 8000), n, gates,
+                 intvs);
+      commit_list(p, 1'b1);
+    end else begin
+      write_list(p, $urandom_range(0, 100_000), total, 0, n, gates, intvs);
+      commit_list(p, 1'b0);
+    end
+    for (int i = 0; i < n; i++)
+      $display("  entry %0d gates %h interval %0d", i, gates[i], intvs[i]);
+    wait_ns(150_000);
     gate_check_en[p]  = 1'b0;
     guard_check_en[p] = 1'b0;
     wr(padr(p, 'h000), 32'hFF00);
