@@ -119,6 +119,14 @@ void Env::tick() {
 
   if (in_reset || initializing) check_reset_outputs();
 
+  // No test enables a gate control list, so every gate stays open.
+  if (!in_reset && !initializing) {
+    if (top->o_gate_state != ~0ull)
+      throw Failure(format("o_gate_state 0x%016llx with every GATE_ENABLE clear",
+                           (unsigned long long)top->o_gate_state));
+    if (top->o_mm_hold) throw Failure(format("o_mm_hold 0x%02x without a gate control list", top->o_mm_hold));
+  }
+
   bool rx_fire[NUM_PORTS];
   for (int p = 0; p < NUM_PORTS; p++) {
     bool ready = (top->o_rx_tready >> p) & 1;
