@@ -201,6 +201,24 @@ BoundParts AdmitModel::bounds(int port, int cls, uint64_t extra_burst) const {
   return combine(parts.oper, one_bound(admin, port, cls, burst_sum), junction);
 }
 
+// Terms behind a decision, printed when the design disagrees
+std::string AdmitModel::explain(int port, int cls, uint64_t extra_burst) const {
+  std::string text = format("port %d gate %d express 0x%02x residue %u pending %d oper cycle %u ext %u", port,
+                            int(gate_enable_[port]), express_map_[port], residue_[port], int(pending_[port]),
+                            oper_[port].cycle, oper_[port].cycle_ext);
+  for (int k = 0; k <= cls; k++) {
+    BoundParts parts = bounds(port, k, extra_burst);
+    const ListSummary& oper = oper_summary_[port];
+    text += format("\n  class %d qmax %u burst %llu block %llu closed %u open %u oper %llu", k, qmax_sdu_[port][k],
+                   (unsigned long long)(burst(port, k) + extra_burst), (unsigned long long)block(port, k),
+                   oper.closed_max[k], oper.open_min[k], (unsigned long long)parts.oper);
+    if (parts.has_pending)
+      text += format(" admin %llu junction %llu", (unsigned long long)parts.admin, (unsigned long long)parts.junction);
+    text += format(" headroom %u", headroom_register(port, k));
+  }
+  return text;
+}
+
 uint64_t AdmitModel::headroom(int port, int cls) const {
   uint64_t least = INFINITE_BOUND;
   for (const auto& item : reservations_[port])

@@ -48,7 +48,7 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # Tests
 # ----------------------------------------------------------------------------
 TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
-             tx_backpressure reset_midtraffic regs_basic builds cut_through_latency \
+             tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              admission_random admission_directed
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
@@ -82,7 +82,7 @@ dv-build: $(call DV_BIN,full) $(call DV_BIN,nofrer) $(call DV_BIN,nopreempt)
 run-top-test-builds: $(call DV_BIN,nofrer) $(call DV_BIN,nopreempt)
 	@status=0; \
 	for variant in nofrer nopreempt; do \
-	  for test in smoke line_rate; do \
+	  for test in smoke line_rate edit_rewrite; do \
 	    $(MAKE) --no-print-directory -f $(DV_HARNESS_DIR)/harness.mk dv-run-one \
 	      DV_ONE_TEST=$$test DV_ONE_VARIANT=$$variant || status=1; \
 	  done; \

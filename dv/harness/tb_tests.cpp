@@ -743,6 +743,60 @@ static void test_cut_through_latency(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// edit_rewrite
+// ----------------------------------------------------------------------------
+static uint32_t map_value(const std::array<int, 8>& map) {
+  uint32_t value = 0;
+  for (int i = 0; i < 8; i++) value |= static_cast<uint32_t>(map[i] & 7) << (3 * i);
+  return value;
+}
+
+static void test_edit_rewrite(Env& env) {
+  start(env);
+  unpace(env);
+  set_default_masks(env, PAIRED_MASKS);
+  env.write_ok(RBT_BUF_CTRL, 0);
+
+  // ingress defaults and priority maps
+  env.write_ok(RBT_IN_PORT_CFG(0), RBT_PORT_CFG(300, 5, 0x02));
+  env.write_ok(RBT_IN_PCP_MAP(0), map_value({7, 6, 5, 4, 3, 2, 1, 0}));
+  env.write_ok(RBT_IN_PORT_CFG(2), RBT_PORT_CFG(1, 2, 0x08));
+  env.write_ok(RBT_IN_PCP_MAP(2), map_value({1, 1, 3, 3, 5, 5, 7, 7}));
+  env.write_ok(RBT_IN_PORT_CFG(4), RBT_PORT_CFG(77, 6, 0x20));
+
+  // egress tagging
+  env.write_ok(RBT_ED_UNTAG(1), RBT_ED_UNTAG_VAL(300, 1));
+  env.write_ok(RBT_ED_CLASS_PCP_MAP(1), map_value({3, 4, 5, 6, 7, 0, 1, 2}));
+  env.write_ok(RBT_ED_UNTAG(3), RBT_ED_UNTAG_VAL(1, 0));
+  env.write_ok(RBT_ED_CLASS_PCP_MAP(3), map_value({0, 0, 2, 2, 4, 4, 6, 6}));
+  env.write_ok(RBT_ED_UNTAG(5), RBT_ED_UNTAG_VAL(77, 1));
+
+  // copies to port 5 in classes 6 and 7 are demoted to class 1
+  env.write_ok(RBT_BUF_PORT_BE_CLASS(5), 1);
+  env.write_ok(RBT_BUF_RESERVED_CLASSES(5), 0xC0);
+
+  const int vids[] = {-1, 0, 1, 77, 300, 4094};
+  for (int port : {0, 2, 4}) {
+    int index = 0;
+    for (int vid : vids) {
+      for (int pcp = 0; pcp < 8; pcp++) {
+        FrameSpec spec;
+        spec.da     = port_mac(port + 1, 0x700 + index);
+        spec.sa     = port_mac(port, 0x70);
+        spec.vid    = vid;
+        spec.pcp    = pcp;
+        spec.dei    = (index % 3) == 1;
+        spec.seq    = (index % 5) == 2 ? 0xFFF0 + index % 16 : -1;
+        spec.length = 60 + env.rng() % 80;
+        env.send(port, spec);
+        index++;
+      }
+    }
+  }
+  env.finish();
+}
+
+// ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
@@ -761,6 +815,7 @@ const std::vector<TestInfo>& test_list() {
       {"reset_midtraffic", 3000000, test_reset_midtraffic},
       {"regs_basic", 500000, test_regs_basic},
       {"cut_through_latency", 3000000, test_cut_through_latency},
+      {"edit_rewrite", 1000000, test_edit_rewrite},
       {"admission_random", 2000000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
   };

@@ -7,6 +7,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <set>
 #include <vector>
 
@@ -59,10 +60,11 @@ class AdmitBench {
   std::array<uint64_t, 9> reasons{};
   uint64_t    decisions = 0;
 
-  void fail(const std::string& reason, bool decision = false) {
+  // The first few mismatches of each kind are printed, the rest counted.
+  void fail(const std::string& reason, const std::string& kind) {
     if (!soft) throw Failure(reason);
-    if (decision) last_decision_error = reason;
-    if (errors.size() < 20 || (decision && decisions_printed++ < 40)) std::printf("mismatch: %s\n", reason.c_str());
+    if (kind == "RES_STATUS") last_decision_error = reason;
+    if (mismatch_counts[kind]++ < 6) std::printf("mismatch: %s\n", reason.c_str());
     errors.push_back(reason);
   }
 
@@ -78,10 +80,11 @@ class AdmitBench {
     if (resp != RESP_OKAY) throw Failure(format("write of 0x%08x to 0x%05x answered %d", data, address, resp));
   }
 
-  void write_refused(uint32_t address, uint32_t data, const char* what) {
+  bool write_refused(uint32_t address, uint32_t data, const char* what) {
     int resp = write(address, data);
-    if (resp != RESP_SLVERR) fail(format("%s: write of 0x%08x to 0x%05x answered %d, expected SLVERR", what, data,
-                                         address, resp));
+    if (resp != RESP_SLVERR)
+      fail(format("%s: write of 0x%08x to 0x%05x answered %d, expected SLVERR", what, data, address, resp), "lock");
+    return resp == RESP_SLVERR;
   }
 
   uint32_t read(uint32_t address) { return env.read_ok(address); }
@@ -108,7 +111,8 @@ class AdmitBench {
     uint32_t lowest  = read(RBT_BUF_PORT_BE_CLASS(port)) & 7u;
     if (classes != reserved || lowest != uint32_t(best_effort))
       fail(format("port %d RESERVED_CLASSES 0x%02x PORT_BE_CLASS %u read back as 0x%02x %u", port, reserved,
-                  best_effort, classes, lowest));
+                  best_effort, classes, lowest),
+           "classes");
   }
   void set_shaper(int port, int shaper, int cls, bool enable) {
     // 100 Mb/s idle slope, the rest of the line rate as send slope
@@ -175,6 +179,11 @@ class AdmitBench {
   }
 
   void expect(const AdmitRequest& request) {
+    if (request.kind == AdmitKind::add)
+      explanations.push_back(model.explain(request.port, request.params.cls,
+                                           uint64_t(request.params.fpi) * model.wire(request.port, request.params.max_frame)));
+    else
+      explanations.push_back("");
     AdmitResult result = model.decide(request, env.time.ns());
     pending_results.push_back({request, result});
     last_accepted[request.port] = result.accepted;
@@ -200,7 +209,9 @@ class AdmitBench {
   bool collect_one() {
     if (pending_results.empty()) throw Failure("testbench: no result expected");
     auto [request, want] = pending_results.front();
+    std::string explanation = explanations.front();
     pending_results.pop_front();
+    explanations.pop_front();
 
     // bound registers are read only where the specification gives them
     uint32_t status = wait_result();
@@ -211,6 +222,8 @@ class AdmitBench {
     reasons[std::min(want.reason, 8)]++;
 
     bool same_decision = RBT_AD_RES_ACCEPTED(status) == uint32_t(want.accepted);
+    if ((status & 0x7FFFFFu) != want.status_image() && explained++ < 3 && !explanation.empty())
+      std::printf("model terms before the decision: %s\n", explanation.c_str());
     if (!same_decision && follow_design && request.kind != AdmitKind::list) {
       bool now_held = request.kind == AdmitKind::add && RBT_AD_RES_ACCEPTED(status);
       model.force(request.port, request.handle, now_held ? &request.params : nullptr);
@@ -220,13 +233,15 @@ class AdmitBench {
       fail(format("%s: RES_STATUS %s, expected %s (Interface Specification, section 7.4)",
                   describe(request).c_str(), describe_status(status).c_str(),
                   describe_status(want.status_image()).c_str()),
-           true);
+           "RES_STATUS");
     if (want.has_bounds && oper != bound_image(want.bound_oper))
       fail(format("%s: RES_BOUND_OPER %u, expected %u (section 7.2)", describe(request).c_str(), oper,
-                  bound_image(want.bound_oper)));
+                  bound_image(want.bound_oper)),
+           "RES_BOUND_OPER");
     if (want.has_bounds && want.has_pending && admin != bound_image(want.bound_admin))
       fail(format("%s: RES_BOUND_ADMIN %u, expected %u (section 7.3)", describe(request).c_str(), admin,
-                  bound_image(want.bound_admin)));
+                  bound_image(want.bound_admin)),
+           "RES_BOUND_ADMIN");
 
     if (request.kind == AdmitKind::list) {
       uint32_t list_status = read(RBT_SCH_LIST_STATUS(request.port));
@@ -236,7 +251,8 @@ class AdmitBench {
         fail(format("port %d LIST_STATUS 0x%08x after a list change %s, expected pending %d refused %d "
                     "(section 7.5)",
                     request.port, list_status, want.accepted ? "accepted" : "refused",
-                    model.pending(request.port), !want.accepted));
+                    model.pending(request.port), !want.accepted),
+             "LIST_STATUS");
       if (want.accepted) check_summary(request.port, true);
     }
     return same_decision || (follow_design && request.kind != AdmitKind::list);
@@ -262,13 +278,14 @@ class AdmitBench {
       uint32_t bound    = read(RBT_AD_BOUND(port, c));
       uint32_t headroom = read(RBT_AD_HEADROOM(port, c));
       if (model.bound_known(port) && bound != model.bound_register(port, c)) {
-        if (!last_accepted[port]) bound_after_refusal++;
         fail(format("BOUND[%d][%d] reads %u, expected %u after %s decision (section 7.3)", port, c, bound,
-                    model.bound_register(port, c), last_accepted[port] ? "an accepted" : "a refused"));
+                    model.bound_register(port, c), last_accepted[port] ? "an accepted" : "a refused"),
+             last_accepted[port] ? "BOUND" : "BOUND after refusal");
       }
       if (headroom != model.headroom_register(port, c))
         fail(format("HEADROOM[%d][%d] reads %u, expected %u (section 7.4)", port, c, headroom,
-                    model.headroom_register(port, c)));
+                    model.headroom_register(port, c)),
+             "HEADROOM");
     }
     touched.clear();
     if (!every_class) return;
@@ -277,7 +294,8 @@ class AdmitBench {
       uint32_t ports = read(RBT_AD_ADMITTED(handle)) & 0xFFu;
       if (ports != model.admitted(handle))
         fail(format("ADMITTED[%d] reads 0x%02x, expected 0x%02x (section 7.4)", handle, ports,
-                    model.admitted(handle)));
+                    model.admitted(handle)),
+             "ADMITTED");
     }
     touched_handles.clear();
   }
@@ -296,7 +314,8 @@ class AdmitBench {
         fail(format("port %d %s summary class %d reads %u %u %u %u, expected %u %u %u %u (CLOSED_MAX OPEN_MIN "
                     "LEAD_CLOSED TRAIL_CLOSED, section 5.4)",
                     port, admin ? "ADMIN_SUM" : "OPER_SUM", c, seen[0], seen[1], seen[2], seen[3], need[0], need[1],
-                    need[2], need[3]));
+                    need[2], need[3]),
+             "summary");
     }
   }
 
@@ -313,26 +332,23 @@ class AdmitBench {
     model.swap(port);
     uint32_t cycle = read(RBT_SCH_OPER_CYCLE(port));
     if (cycle != model.oper_list(port).cycle)
-      fail(format("port %d OPER_CYCLE %u after the change, expected %u", port, cycle, model.oper_list(port).cycle));
+      fail(format("port %d OPER_CYCLE %u after the change, expected %u", port, cycle, model.oper_list(port).cycle),
+           "OPER_CYCLE");
     check_summary(port, false);
   }
 
-  void drain_results() {
-    for (int i = 0; i < 16 && RBT_AD_RES_VALID(read(RBT_AD_RES_STATUS)); i++) write_ok(RBT_AD_RES_POP, 1);
-    pending_results.clear();
-  }
-
   std::deque<std::pair<AdmitRequest, AdmitResult>> pending_results;
-  std::set<std::pair<int, int>> touched;
-  std::set<int>                 touched_handles;
-  std::array<bool, NUM_PORTS>   last_accepted{};
-  std::array<uint32_t, 6>       request_regs{};
-  uint64_t                      bound_after_refusal = 0;
-  uint64_t                      summary_checks      = 0;
-  uint64_t                      decisions_printed   = 0;
-  std::string                   last_decision_error;
-  bool                          follow_design       = false;
-  uint64_t                      followed            = 0;
+  std::deque<std::string>                          explanations;
+  std::set<std::pair<int, int>>                    touched;
+  std::set<int>                                    touched_handles;
+  std::array<bool, NUM_PORTS>                      last_accepted{};
+  std::array<uint32_t, 6>                          request_regs{};
+  std::map<std::string, uint64_t>                  mismatch_counts;
+  std::string                                      last_decision_error;
+  uint64_t                                         summary_checks = 0;
+  uint64_t                                         followed       = 0;
+  int                                              explained      = 0;
+  bool                                             follow_design  = false;
 };
 
 GateList random_list(std::mt19937_64& rng, uint32_t cycle, uint64_t base) {
@@ -464,14 +480,30 @@ void test_admission_random(Env& env) {
     if (roll < 2) {
       probes++;
       int which = static_cast<int>(rng() % 5);
+      // A locked setting that the design takes anyway is copied into the
+      // model, so that one missing lock does not spoil every later bound.
       if (bench.model.locked(port)) {
+        int cls = static_cast<int>(rng() % 8);
         switch (which) {
-          case 0: bench.write_refused(RBT_SCH_QMAX_SDU(port, rng() % 8), 700, "QMAX_SDU while reserved"); break;
-          case 1: bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x0F, "EXPRESS_MAP while reserved"); break;
-          case 2: bench.write_refused(RBT_AD_RESIDUE(port), 200, "RESIDUE while reserved"); break;
-          case 3: bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved"); break;
+          case 0:
+            if (!bench.write_refused(RBT_SCH_QMAX_SDU(port, cls), 700, "QMAX_SDU while reserved"))
+              bench.model.set_qmax_sdu(port, cls, 700);
+            break;
+          case 1:
+            if (!bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x0F, "EXPRESS_MAP while reserved"))
+              bench.model.set_express_map(port, 0x0F);
+            break;
+          case 2:
+            if (!bench.write_refused(RBT_AD_RESIDUE(port), 200, "RESIDUE while reserved"))
+              bench.model.set_residue(port, 200);
+            break;
+          case 3:
+            if (!bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved"))
+              bench.model.set_be_class(port, 0);
+            break;
           default:
-            bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved");
+            if (!bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved"))
+              bench.model.set_reserved_classes(port, 0xFF);
             break;
         }
       } else {
@@ -573,9 +605,10 @@ void test_admission_random(Env& env) {
   env.figure("admission_swaps", static_cast<double>(swaps), "changes");
   env.figure("admission_batches", static_cast<double>(batches), "batches");
   env.figure("admission_lock_probes", static_cast<double>(probes), "writes");
-  env.figure("admission_bound_after_refusal", static_cast<double>(bench.bound_after_refusal), "mismatches");
   for (int reason = 0; reason <= 8; reason++)
     env.figure("admission_reason_" + reason_name(reason), static_cast<double>(bench.reasons[reason]), "results");
+  for (const auto& [kind, count] : bench.mismatch_counts)
+    env.figure("mismatches " + kind, static_cast<double>(count), "registers");
   env.figure("admission_followed", static_cast<double>(bench.followed), "decisions");
   env.figure("cycles", static_cast<double>(env.cycle), "cycles");
   env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
