@@ -203,13 +203,16 @@ and checked in this order:
 5. A frame that passes every check counts as passing.
 
 Frames without a handle, or whose filter is disabled, skip filtering.
+MATCHING counts when the header completes. A frame already dropped by an
+earlier check (for example a receive error) counts as matching only. A
+yellow frame dropped by DROP_YELLOW counts in RED_DROP.
 
 The meters follow the MEF 10.3 two-rate three-color algorithm. Buckets are
 updated when a frame ends, from the elapsed core cycles, so a time step has no
 effect on policing. Rates are in units of 2^-20 bytes per cycle. Color-aware
 meters take DEI as the incoming color (1 yellow). With MARK_ALL_RED, the first
-red frame sets the meter RED_STATE, and every later frame is red until
-software clears it. A meter starts with full buckets after reset and after
+red frame sets the meter RED_STATE, and while both are set every frame is
+red. Software clears RED_STATE. A meter starts with full buckets after reset and after
 any write to its CBS or EBS.
 
 4.4 Replication and Elimination
@@ -364,16 +367,20 @@ becomes the oper list. While the change is pending the admin registers and
 entries are frozen and a write to them answers SLVERR. If no oper list runs,
 the gates hold ADMIN_GATE_STATES until the change time.
 
-If the oper cycle that contains the change time would end less than
-ADMIN_CYCLE_EXT ns after it, that cycle is extended to the change time.
-Otherwise the current cycle is cut short at the change time.
+If the oper cycle that contains the change time began less than
+OPER_CYCLE_EXT ns before it, the cycle before it is extended to the change
+time and no new cycle starts. Otherwise the current cycle is cut short at the
+change time. After a change the new oper list is also kept in the admin bank.
 
 5.3 Stream Gates
 ----------------
 
 The 64 stream gates follow the same rules with 16 entries per list. An entry
 holds the gate state (open or closed), an optional IPV and an interval.
-Stream gate changes do not pass through admission.
+Stream gate changes do not pass through admission. While a change is pending,
+SG_CTRL accepts writes that leave CONFIG_CHANGE clear, and the other admin
+registers answer SLVERR. A disabled stream gate is open with no IPV, and its
+list keeps running.
 
 5.4 List Analysis
 -----------------
