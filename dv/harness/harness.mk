@@ -30,8 +30,9 @@ DV_CXXFLAGS     ?= -std=c++17 -O2
 DV_VFLAGS       ?= --cc --exe --build -j $(DV_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique --top-module rbt_top --output-split 3000 \
                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+DV_PLUSARGS     ?=
 DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
-                   $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2)
+                   $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2) $(DV_PLUSARGS)
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \

@@ -35,6 +35,7 @@ struct Options {
   bool        pcap       = true;
   bool        trace      = false;
   uint64_t    length     = 0;
+  bool        store_only = false;
 };
 
 // ----------------------------------------------------------------------------

@@ -36,6 +36,7 @@ static void report_latency(Env& env) {
 static void start(Env& env) {
   env.reset();
   env.figure("init_cycles", static_cast<double>(env.init_cycles), "cycles");
+  if (env.options.store_only) env.write_ok(RBT_BUF_CTRL, 0);
 }
 
 // A MAC faster than the port keeps forwarding tests short. The interface
