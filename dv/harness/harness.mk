@@ -5,7 +5,10 @@
 DV_HARNESS_DIR := $(abspath $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST)))))
 DV_ROOT        ?= $(abspath $(DV_HARNESS_DIR)/../..)
 
+# The tool settings name the simulator command, unless the caller did.
+ifndef SIM_VERILATE
 -include $(DV_ROOT)/tools/flow.mk
+endif
 
 # ----------------------------------------------------------------------------
 # Simulator commands
