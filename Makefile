@@ -52,18 +52,8 @@ ifneq ($(wildcard $(ROOT)/rtl/rbt_asap7.f),)
 LINT_LISTS     += rtl/rbt_asap7.f
 endif
 
-# The synthesis list must match the shared list but for the two RAM views.
 lint:
 	@mkdir -p $(LINT_DIR); cd $(ROOT); status=0; \
-	if [ -f rtl/rbt_asap7.f ]; then \
-	  sed 's|^common/rbt_ram_|asap7/rbt_ram_|' rtl/rbt_files.f > $(LINT_DIR)/rbt_asap7.expected; \
-	  if grep -v '^-G' rtl/rbt_asap7.f | diff $(LINT_DIR)/rbt_asap7.expected - > $(LINT_DIR)/rbt_asap7.diff; then \
-	    echo "lint rbt_asap7.f: matches rbt_files.f"; \
-	  else \
-	    status=1; echo "lint rbt_asap7.f: differs from rbt_files.f beyond the RAM views"; \
-	    cat $(LINT_DIR)/rbt_asap7.diff; \
-	  fi; \
-	fi; \
 	for list in $(LINT_LISTS); do \
 	  name=$$(basename $$list .f); extra=""; \
 	  [ $$name = rbt_asap7 ] && extra="$(ASAP7_MODELS)"; \

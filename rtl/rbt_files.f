@@ -1,6 +1,4 @@
 pkg/rbt_pkg.sv
-common/rbt_ram_1p.sv
-common/rbt_ram_1r1w.sv
 common/rbt_fifo.sv
 common/rbt_divider.sv
 common/rbt_gcl_engine.sv
