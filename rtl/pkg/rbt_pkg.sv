@@ -31,7 +31,6 @@ package rbt_pkg;
   // --------------------------------------------------------------------------
   localparam int unsigned CELL_BYTES     = 128;
   localparam int unsigned LINES_PER_CELL = 4;
-  localparam int unsigned WORDS_PER_CELL = 8;
   localparam int unsigned NUM_CELLS      = 2048;
   localparam int unsigned CELL_W         = 11;
   localparam int unsigned CELL_CNT_W     = 12;

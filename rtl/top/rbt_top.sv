@@ -390,6 +390,12 @@ module rbt_top
       .o_irq         (o_irq)
   );
 
+  // Window 0 is served inside rbt_regs, so its request lane goes nowhere.
   assign cfg_rsp[UNIT_GLOBAL] = '0;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_global_req;
+  assign unused_global_req = ^cfg_req[UNIT_GLOBAL];
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
