@@ -731,7 +731,7 @@ module rbt_gcl_engine
           cyc_vld_nxt = 1'b1;
           cyc_flush   = 1'b1;
           if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0
-                              && {1'b0, delta_r[HALF_W-1:0]} < oper_reach_r)) begin
+                              && {1'b0, delta_r[HALF_W-1:0]} <= oper_reach_r)) begin
             cyc_edge_nxt = change_r;
             cyc_swap_nxt = 1'b1;
           end else begin
