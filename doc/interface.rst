@@ -855,7 +855,8 @@ LEAD_CLOSED[c]) and m = 2 when J is at most 10 x oper cycle time and 3
 otherwise, it is m x B + K + (J + G + K when J is not 0) + D. The pending
 bound is the larger of the admin and junction bounds, and RES_BOUND_ADMIN
 reports it. BOUND reads the larger of the oper and pending bounds as of the
-last decision on the port.
+last accepted decision on the port, and 0xFFFFFFFF before the first one. A
+refused decision leaves BOUND unchanged.
 
 7.4 Checks
 ----------
