@@ -394,13 +394,22 @@ module rbt_sched_regs
                 rsp_err_r <= req_r.write;
                 rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][63:32] : '0;
               end
+              // class maps and SDU limits feed the admitted bounds
               12'h040: begin
                 rsp_data_r <= {24'd0, express_map_r[port]};
-                if (req_r.write) express_map_r[port] <= req_r.wdata[7:0];
+                if (req_r.write && i_port_reserved[port]) begin
+                  rsp_err_r <= 1'b1;
+                end else if (req_r.write) begin
+                  express_map_r[port] <= req_r.wdata[7:0];
+                end
               end
               12'b0000_011?_??00: begin
                 rsp_data_r <= 32'(qmax_r[port][offset[4:2]]);
-                if (req_r.write) qmax_r[port][offset[4:2]] <= req_r.wdata[LEN_W-1:0];
+                if (req_r.write && i_port_reserved[port]) begin
+                  rsp_err_r <= 1'b1;
+                end else if (req_r.write) begin
+                  qmax_r[port][offset[4:2]] <= req_r.wdata[LEN_W-1:0];
+                end
               end
               12'b0000_10??_??00: begin
                 case (cbs_field)
