@@ -199,8 +199,12 @@ class AdmitBench {
   uint32_t wait_result() {
     uint32_t status = 0;
     uint64_t start  = env.cycle;
-    while (!RBT_AD_RES_VALID(status = read(RBT_AD_RES_STATUS)))
+    while (!RBT_AD_RES_VALID(status = read(RBT_AD_RES_STATUS))) {
       if (env.cycle - start > RESULT_LIMIT) throw Failure("no admission result within 20,000 cycles");
+      polls++;
+    }
+    wait_cycles += env.cycle - start;
+    last_wait = env.cycle - start;
     return status;
   }
 
@@ -215,6 +219,8 @@ class AdmitBench {
 
     // bound registers are read only where the specification gives them
     uint32_t status = wait_result();
+    wait_by_kind[int(request.kind)] += last_wait;
+    longest_wait = std::max(longest_wait, last_wait);
     uint32_t oper   = want.has_bounds ? read(RBT_AD_RES_BOUND_OPER) : 0;
     uint32_t admin  = want.has_bounds && want.has_pending ? read(RBT_AD_RES_BOUND_ADMIN) : 0;
     write_ok(RBT_AD_RES_POP, 1);
@@ -347,6 +353,11 @@ class AdmitBench {
   std::string                                      last_decision_error;
   uint64_t                                         summary_checks = 0;
   uint64_t                                         followed       = 0;
+  uint64_t                                         polls          = 0;
+  uint64_t                                         wait_cycles    = 0;
+  uint64_t                                         last_wait      = 0;
+  uint64_t                                         longest_wait   = 0;
+  std::array<uint64_t, 3>                          wait_by_kind{};
   int                                              explained      = 0;
   bool                                             follow_design  = false;
 };
@@ -612,6 +623,11 @@ void test_admission_random(Env& env) {
   env.figure("admission_followed", static_cast<double>(bench.followed), "decisions");
   env.figure("cycles", static_cast<double>(env.cycle), "cycles");
   env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
+  env.figure("result_polls", static_cast<double>(bench.polls), "reads");
+  env.figure("result_wait", static_cast<double>(bench.wait_cycles), "cycles");
+  env.figure("result_wait_add", static_cast<double>(bench.wait_by_kind[0]), "cycles");
+  env.figure("result_wait_remove", static_cast<double>(bench.wait_by_kind[1]), "cycles");
+  env.figure("result_wait_longest", static_cast<double>(bench.longest_wait), "cycles");
   env.figure("cycles_per_request", static_cast<double>(env.cycle) / std::max(requests, 1), "cycles");
 
   if (requests < REQUESTS) std::printf("stopped at: %s\n", bench.last_decision_error.c_str());
