@@ -121,8 +121,7 @@ void AdmitModel::reset() {
     pending_[p]          = false;
     change_time_[p]      = 0;
     reservations_[p].clear();
-    bound_reg_[p].fill(0);
-    bound_known_[p] = false;
+    bound_reg_[p].fill(RBT_AD_INFINITE);
   }
 }
 
@@ -212,8 +211,12 @@ std::string AdmitModel::explain(int port, int cls, uint64_t extra_burst) const {
     text += format("\n  class %d qmax %u burst %llu block %llu closed %u open %u oper %llu", k, qmax_sdu_[port][k],
                    (unsigned long long)(burst(port, k) + extra_burst), (unsigned long long)block(port, k),
                    oper.closed_max[k], oper.open_min[k], (unsigned long long)parts.oper);
-    if (parts.has_pending)
-      text += format(" admin %llu junction %llu", (unsigned long long)parts.admin, (unsigned long long)parts.junction);
+    if (parts.has_pending) {
+      const ListSummary& admin = pending_summary_[port];
+      text += format(" trail %u | admin closed %u open %u lead %u bound %llu junction %llu", oper.trail_closed[k],
+                     admin.closed_max[k], admin.open_min[k], admin.lead_closed[k], (unsigned long long)parts.admin,
+                     (unsigned long long)parts.junction);
+    }
     text += format(" headroom %u", headroom_register(port, k));
   }
   return text;
@@ -256,7 +259,6 @@ const Reservation* AdmitModel::params_of(int handle) const {
 // ----------------------------------------------------------------------------
 void AdmitModel::snapshot(int port) {
   for (int c = 0; c < NUM_CLASSES; c++) bound_reg_[port][c] = bound_image(bounds(port, c, 0).larger());
-  bound_known_[port] = true;
 }
 
 AdmitResult AdmitModel::decide(const AdmitRequest& request, uint64_t now_ns) {
@@ -266,7 +268,7 @@ AdmitResult AdmitModel::decide(const AdmitRequest& request, uint64_t now_ns) {
     case AdmitKind::remove: result = decide_remove(request); break;
     case AdmitKind::list:   result = decide_list(request, now_ns); break;
   }
-  snapshot(request.port);
+  if (result.accepted) snapshot(request.port);
   return result;
 }
 

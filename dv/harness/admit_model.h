@@ -132,7 +132,6 @@ class AdmitModel {
 
   // registers
   uint32_t bound_register(int port, int cls) const { return bound_reg_[port][cls]; }
-  bool     bound_known(int port) const { return bound_known_[port]; }
   uint32_t headroom_register(int port, int cls) const;
   uint8_t  admitted(int handle) const;
   const std::map<int, Reservation>& reservations(int port) const { return reservations_[port]; }
@@ -176,7 +175,6 @@ class AdmitModel {
   std::array<std::map<int, Reservation>, NUM_PORTS> reservations_{};
 
   std::array<std::array<uint32_t, NUM_CLASSES>, NUM_PORTS> bound_reg_{};
-  std::array<bool, NUM_PORTS> bound_known_{};
 };
 
 }  // namespace tb

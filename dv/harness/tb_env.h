@@ -36,6 +36,7 @@ struct Options {
   bool        trace      = false;
   uint64_t    length     = 0;
   bool        store_only = false;
+  bool        tx_unpaced = false;
 };
 
 // ----------------------------------------------------------------------------

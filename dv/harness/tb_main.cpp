@@ -30,6 +30,7 @@ int main(int argc, char** argv) {
   if (plusarg(argc, argv, "nopcap")) options.pcap = false;
   if (plusarg(argc, argv, "trace")) options.trace = true;
   if (plusarg(argc, argv, "store_and_forward")) options.store_only = true;
+  if (plusarg(argc, argv, "tx_unpaced")) options.tx_unpaced = true;
   if (const char* value = plusarg(argc, argv, "length")) options.length = std::strtoull(value, nullptr, 0);
 
   const TestInfo* selected = nullptr;

@@ -39,9 +39,10 @@ static void start(Env& env) {
   if (env.options.store_only) env.write_ok(RBT_BUF_CTRL, 0);
 }
 
-// A MAC faster than the port keeps forwarding tests short. The interface
-// allows tready high in every cycle.
+// Transmit MACs faster than their port shorten the forwarding tests. The
+// interface does not bound the rate of tready, so this is an option.
 static void unpace(Env& env) {
+  if (!env.options.tx_unpaced) return;
   for (auto& mac : env.tx) mac.paced = false;
 }
 

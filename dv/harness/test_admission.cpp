@@ -25,8 +25,8 @@ namespace {
 
 constexpr uint64_t ACCESS_LIMIT    = 200000;
 constexpr uint64_t RESULT_LIMIT    = 20000;
-constexpr uint64_t SWAP_LEAD_NS    = 10000;
-constexpr uint64_t SWAP_GUARD_NS   = 5000;
+constexpr uint64_t SWAP_LEAD_NS    = 20000;
+constexpr uint64_t SWAP_GUARD_NS   = 15000;
 constexpr uint64_t MIN_INTERVAL_NS = 500;
 
 std::string describe(const AdmitRequest& request) {
@@ -186,14 +186,8 @@ class AdmitBench {
       explanations.push_back("");
     AdmitResult result = model.decide(request, env.time.ns());
     pending_results.push_back({request, result});
-    last_accepted[request.port] = result.accepted;
-    if (request.kind == AdmitKind::list) {
-      for (int c = 0; c < NUM_CLASSES; c++) touched.insert({request.port, c});
-    } else {
-      // an early refusal changes neither register, so it waits for the next sweep
-      if (result.accepted || result.has_bounds) touched.insert({request.port, request.params.cls});
-      touched_handles.insert(request.handle);
-    }
+    sweep_ports.insert(request.port);
+    if (request.kind != AdmitKind::list) sweep_handles.insert(request.handle);
   }
 
   uint32_t wait_result() {
@@ -261,6 +255,12 @@ class AdmitBench {
              "LIST_STATUS");
       if (want.accepted) check_summary(request.port, true);
     }
+
+    // The registers of the port are read back once no later request on the
+    // port waits, because the model has already decided those.
+    bool later = false;
+    for (const auto& item : pending_results) later = later || item.first.port == request.port;
+    if (want.accepted && request.kind != AdmitKind::list && !later) check_class(request.port, request.params.cls);
     return same_decision || (follow_design && request.kind != AdmitKind::list);
   }
 
@@ -270,40 +270,35 @@ class AdmitBench {
     return same;
   }
 
-  // BOUND is compared as of the last decision on the port, refused ones
-  // included. Mismatches after a refusal are counted apart, because that
-  // reading of the specification is the one most open to doubt.
-  void check_state(bool every_class = false) {
-    if (every_class) {
-      std::set<int> ports;
-      for (const auto& item : touched) ports.insert(item.first);
-      for (int port : ports)
-        for (int c = 0; c < NUM_CLASSES; c++) touched.insert({port, c});
+  void check_class(int port, int cls) {
+    uint32_t bound    = read(RBT_AD_BOUND(port, cls));
+    uint32_t headroom = read(RBT_AD_HEADROOM(port, cls));
+    if (bound != model.bound_register(port, cls)) {
+      if (mismatch_counts["BOUND"] < 6) std::printf("model terms now: %s\n", model.explain(port, cls, 0).c_str());
+      fail(format("BOUND[%d][%d] reads %u, expected %u (section 7.3)", port, cls, bound,
+                  model.bound_register(port, cls)),
+           "BOUND");
     }
-    for (const auto& [port, c] : touched) {
-      uint32_t bound    = read(RBT_AD_BOUND(port, c));
-      uint32_t headroom = read(RBT_AD_HEADROOM(port, c));
-      if (model.bound_known(port) && bound != model.bound_register(port, c)) {
-        fail(format("BOUND[%d][%d] reads %u, expected %u after %s decision (section 7.3)", port, c, bound,
-                    model.bound_register(port, c), last_accepted[port] ? "an accepted" : "a refused"),
-             last_accepted[port] ? "BOUND" : "BOUND after refusal");
-      }
-      if (headroom != model.headroom_register(port, c))
-        fail(format("HEADROOM[%d][%d] reads %u, expected %u (section 7.4)", port, c, headroom,
-                    model.headroom_register(port, c)),
-             "HEADROOM");
-    }
-    touched.clear();
-    if (!every_class) return;
+    if (headroom != model.headroom_register(port, cls))
+      fail(format("HEADROOM[%d][%d] reads %u, expected %u (section 7.4)", port, cls, headroom,
+                  model.headroom_register(port, cls)),
+           "HEADROOM");
+  }
 
-    for (int handle : touched_handles) {
+  // Every class of the ports and every handle met since the last sweep.
+  // Results must all be collected first.
+  void check_state() {
+    for (int port : sweep_ports)
+      for (int c = 0; c < NUM_CLASSES; c++) check_class(port, c);
+    for (int handle : sweep_handles) {
       uint32_t ports = read(RBT_AD_ADMITTED(handle)) & 0xFFu;
       if (ports != model.admitted(handle))
         fail(format("ADMITTED[%d] reads 0x%02x, expected 0x%02x (section 7.4)", handle, ports,
                     model.admitted(handle)),
              "ADMITTED");
     }
-    touched_handles.clear();
+    sweep_ports.clear();
+    sweep_handles.clear();
   }
 
   // The analyzer summaries belong to the scheduler. They are compared so that
@@ -345,9 +340,8 @@ class AdmitBench {
 
   std::deque<std::pair<AdmitRequest, AdmitResult>> pending_results;
   std::deque<std::string>                          explanations;
-  std::set<std::pair<int, int>>                    touched;
-  std::set<int>                                    touched_handles;
-  std::array<bool, NUM_PORTS>                      last_accepted{};
+  std::set<int>                                    sweep_ports;
+  std::set<int>                                    sweep_handles;
   std::array<uint32_t, 6>                          request_regs{};
   std::map<std::string, uint64_t>                  mismatch_counts;
   std::string                                      last_decision_error;
@@ -454,41 +448,51 @@ void test_admission_random(Env& env) {
     if (gated[p]) bench.wait_swap(p);
   bench.check_state();
 
-  // requests
-  int      requests  = 0;
-  int      next_new  = 0;
-  uint64_t probes    = 0;
-  uint64_t swaps     = 0;
-  uint64_t batches   = 0;
-  uint64_t sweeps    = 0;
+  // Requests run through the queue without a break. Up to four wait in the
+  // design while the testbench writes the next one, and the oldest result is
+  // collected when the pipe is full. Settings, list changes and swaps wait
+  // until the pipe is empty.
+  int          requests = 0;
+  int          next_new = 0;
+  int          port     = 0;
+  uint64_t     probes   = 0;
+  uint64_t     swaps    = 0;
+  bool         same     = true;
+  AdmitRequest previous;
+  auto settle = [&](size_t keep) {
+    while (same && bench.pending_results.size() > keep) same = bench.collect_one();
+    return same;
+  };
 
-  while (requests < REQUESTS) {
+  while (requests < REQUESTS && same) {
     // let a change that is nearly due take effect first
     now = env.time.ns();
-    for (int p = 0; p < NUM_PORTS; p++) {
+    for (int p = 0; p < NUM_PORTS && same; p++) {
       if (!bench.model.pending(p) || bench.model.change_time(p) > now + SWAP_GUARD_NS) continue;
+      if (!settle(0)) break;
       bench.wait_swap(p);
       swaps++;
       now = env.time.ns();
     }
 
-    int port = static_cast<int>(rng() % NUM_PORTS);
+    if (rng() % 10 < 5) port = static_cast<int>(rng() % NUM_PORTS);
     int roll = static_cast<int>(rng() % 100);
 
     // list change
     if (roll < 1 && gated[port] && !bench.model.pending(port)) {
+      if (!settle(0)) break;
       uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
-      uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 50000;
+      uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 60000;
       bench.program_list(port, random_list(rng, new_cycle, base));
       bench.request_change(port);
       requests++;
-      if (!bench.collect_all()) break;
-      bench.check_state();
+      settle(0);
       continue;
     }
 
     // locked settings
     if (roll < 2) {
+      if (!settle(0)) break;
       probes++;
       int which = static_cast<int>(rng() % 5);
       // A locked setting that the design takes anyway is copied into the
@@ -532,89 +536,82 @@ void test_admission_random(Env& env) {
       continue;
     }
 
-    // One to four requests queued back to back, often on one port so that
-    // each meets the commit of the one before. A handle is often taken to
-    // a second port right after its first.
-    int          count    = rng() % 10 < 3 ? 1 : 2 + static_cast<int>(rng() % 3);
-    AdmitRequest previous;
-    if (count > 1) batches++;
-    for (int i = 0; i < count && requests < REQUESTS; i++) {
-      if (i && rng() % 10 >= 6) port = static_cast<int>(rng() % NUM_PORTS);
-      AdmitRequest request;
-      request.port = port;
-      const auto& held = bench.model.reservations(port);
+    // one request, often on the port of the one before and often the
+    // handle of the one before taken to a second port
+    AdmitRequest request;
+    request.port = port;
+    const auto& held = bench.model.reservations(port);
 
-      if (i && previous.kind == AdmitKind::add && rng() % 10 < 3) {
-        request        = previous;
-        request.port   = (previous.port + 1 + static_cast<int>(rng() % (NUM_PORTS - 1))) % NUM_PORTS;
-        request.flip   = false;
-      } else if (rng() % 100 < 27) {
-        request.kind = AdmitKind::remove;
-        if (!held.empty() && rng() % 10) {
-          auto item          = std::next(held.begin(), static_cast<long>(rng() % held.size()));
-          request.handle     = item->first;
-          request.params     = item->second;
-        } else {
-          request.handle     = static_cast<int>(rng() % 1024);
-          request.params.cls = static_cast<int>(rng() % 8);
-        }
+    if (requests && previous.kind == AdmitKind::add && rng() % 10 < 3) {
+      request        = previous;
+      request.port   = (previous.port + 1 + static_cast<int>(rng() % (NUM_PORTS - 1))) % NUM_PORTS;
+      request.flip   = false;
+    } else if (rng() % 100 < 18) {
+      request.kind = AdmitKind::remove;
+      if (!held.empty() && rng() % 10) {
+        auto item          = std::next(held.begin(), static_cast<long>(rng() % held.size()));
+        request.handle     = item->first;
+        request.params     = item->second;
       } else {
-        request.kind  = AdmitKind::add;
-        request.flip  = rng() % 8 == 0;
-        int choice    = static_cast<int>(rng() % 100);
-        int other     = -1;
-        for (int tries = 0; tries < 8 && other < 0; tries++) {
-          int q = static_cast<int>(rng() % NUM_PORTS);
-          if (q != port && !bench.model.reservations(q).empty()) {
-            auto item = std::next(bench.model.reservations(q).begin(),
-                                  static_cast<long>(rng() % bench.model.reservations(q).size()));
-            if (!held.count(item->first)) other = item->first;
-          }
-        }
-
-        if (choice < 25 && other >= 0) {
-          // second port of a handle
-          request.handle = other;
-          request.params = *bench.model.params_of(other);
-          if (rng() % 10 == 0) request.params.budget += 1 + static_cast<uint32_t>(rng() % 1000);
-        } else if (choice < 30 && !held.empty()) {
-          auto item      = std::next(held.begin(), static_cast<long>(rng() % held.size()));
-          request.handle = item->first;
-          request.params = item->second;
-        } else {
-          do request.handle = next_new++ % 1024;
-          while (bench.model.has_any(request.handle));
-
-          Reservation& params = request.params;
-          params.cls          = static_cast<int>(rng() % 8);
-          for (int tries = 0; tries < 16 && rng() % 5 && !((bench.model.reserved_classes(port) >> params.cls) & 1); tries++)
-            params.cls = static_cast<int>(rng() % 8);
-          params.max_frame = rng() % 20 == 0 ? 20 + static_cast<uint32_t>(rng() % 40)
-                                             : 64 + static_cast<uint32_t>(rng() % 1459);
-          params.fpi       = rng() % 50 == 0 ? 0 : 1 + static_cast<uint32_t>(rng() % 4);
-          if (rng() % 50 == 0) params.fpi = 5 + static_cast<uint32_t>(rng() % 60);
-          params.acc_lat = static_cast<uint32_t>(rng() % 2000000);
-
-          // Budgets are spread around the bound the request would get, so
-          // that roughly one in four misses its own budget.
-          uint64_t extra = uint64_t(params.fpi) * bench.model.wire(port, params.max_frame);
-          uint64_t bound = bench.model.bounds(port, params.cls, extra).larger();
-          if (bound == INFINITE_BOUND || bound > 200000000) bound = 200000000;
-          params.budget = static_cast<uint32_t>(params.acc_lat + bound * (70 + rng() % 180) / 100);
+        request.handle     = static_cast<int>(rng() % 1024);
+        request.params.cls = static_cast<int>(rng() % 8);
+      }
+    } else {
+      request.kind  = AdmitKind::add;
+      request.flip  = rng() % 8 == 0;
+      int choice    = static_cast<int>(rng() % 100);
+      int other     = -1;
+      for (int tries = 0; tries < 8 && other < 0; tries++) {
+        int q = static_cast<int>(rng() % NUM_PORTS);
+        if (q != port && !bench.model.reservations(q).empty()) {
+          auto item = std::next(bench.model.reservations(q).begin(),
+                                static_cast<long>(rng() % bench.model.reservations(q).size()));
+          if (!held.count(item->first)) other = item->first;
         }
       }
-      bench.push(request);
-      previous = request;
-      requests++;
-    }
-    if (!bench.collect_all()) break;
-    bench.check_state(++sweeps % 50 == 0);
-  }
 
-  bench.check_state(true);
+      if (choice < 25 && other >= 0) {
+        // second port of a handle
+        request.handle = other;
+        request.params = *bench.model.params_of(other);
+        if (rng() % 10 == 0) request.params.budget += 1 + static_cast<uint32_t>(rng() % 1000);
+      } else if (choice < 30 && !held.empty()) {
+        auto item      = std::next(held.begin(), static_cast<long>(rng() % held.size()));
+        request.handle = item->first;
+        request.params = item->second;
+      } else {
+        do request.handle = next_new++ % 1024;
+        while (bench.model.has_any(request.handle));
+
+        Reservation& params = request.params;
+        params.cls          = static_cast<int>(rng() % 8);
+        for (int tries = 0; tries < 16 && rng() % 5 && !((bench.model.reserved_classes(port) >> params.cls) & 1); tries++)
+          params.cls = static_cast<int>(rng() % 8);
+        params.max_frame = rng() % 20 == 0 ? 20 + static_cast<uint32_t>(rng() % 40)
+                                           : 64 + static_cast<uint32_t>(rng() % 1459);
+        params.fpi       = rng() % 50 == 0 ? 0 : 1 + static_cast<uint32_t>(rng() % 4);
+        if (rng() % 50 == 0) params.fpi = 5 + static_cast<uint32_t>(rng() % 60);
+        params.acc_lat = static_cast<uint32_t>(rng() % 2000000);
+
+        // Budgets are spread around the bound the request would get, so
+        // that roughly one in four misses its own budget.
+        uint64_t extra = uint64_t(params.fpi) * bench.model.wire(port, params.max_frame);
+        uint64_t bound = bench.model.bounds(port, params.cls, extra).larger();
+        if (bound == INFINITE_BOUND || bound > 200000000) bound = 200000000;
+        params.budget = static_cast<uint32_t>(params.acc_lat + bound * (70 + rng() % 180) / 100);
+      }
+    }
+    if (!settle(3)) break;
+    bench.push(request);
+    previous = request;
+    requests++;
+    if (requests % 200 == 0 && settle(0)) bench.check_state();
+  }
+  settle(0);
+
+  bench.check_state();
   env.figure("admission_requests", requests, "requests");
   env.figure("admission_swaps", static_cast<double>(swaps), "changes");
-  env.figure("admission_batches", static_cast<double>(batches), "batches");
   env.figure("admission_lock_probes", static_cast<double>(probes), "writes");
   for (int reason = 0; reason <= 8; reason++)
     env.figure("admission_reason_" + reason_name(reason), static_cast<double>(bench.reasons[reason]), "results");
@@ -794,7 +791,7 @@ void case_flip_flag(AdmitBench& bench) {
   wait_copy(bench);
   expect_lookup(bench, second, RBT_ST_CMD_READ_ACTIVE, false, 0, "key of a refused flip after a later FLIP");
   expect_lookup(bench, first, RBT_ST_CMD_READ_ACTIVE, true, 10, "key of the accepted flip after a later FLIP");
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // R4: a swap whose junction closes the class for a whole cycle
@@ -819,7 +816,7 @@ void case_junction(AdmitBench& bench) {
   check_model(parts.junction, 5418320, "junction bound of the repeated list");
   bench.push(add_request(21, port, 7, 100, 1, 0, 6000000));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // R7: Block of an express class is the residue plus lower express frames
@@ -832,7 +829,7 @@ void case_express_residue(AdmitBench& bench) {
   bench.push(add_request(30, port, 7, 200, 1, 0, 10000000));
   bench.push(add_request(31, port, 6, 1000, 2, 0, 10000000));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // R8: shaped classes and the settings locked by a reservation
@@ -868,7 +865,7 @@ void case_shaped(AdmitBench& bench) {
   bench.model.set_shaper(port, 0, 5, false);
   bench.push(add_request(46, port, 5, 300, 1, 0, 10000000));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // R11: another cycle time is refused, the same cycle time accepted
@@ -886,9 +883,10 @@ void case_cycle(AdmitBench& bench) {
   bench.request_change(port);
   bench.collect_all();
   check_model(bench.model.bounds(port, 7, 0).junction, 918320, "junction bound of R11");
+  bench.check_state();
   bench.push(add_request(51, port, 7, 500, 1, 0, 5000000));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // S5: the closed run adds a guard band and a second Block
@@ -899,7 +897,7 @@ void case_second_block(AdmitBench& bench) {
   check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 700400, "bound of S5");
   bench.push(add_request(60, port, 7, 200, 1, 0, 10000000));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // Requests on one port queued back to back, each checked after the other
@@ -918,7 +916,7 @@ void case_same_port(AdmitBench& bench) {
   bench.push(add_request(73, port, 7, 100, 1, 0, 10000000));
   bench.collect_all();
   check(!bench.model.admitted(73), "model: second request of the pair accepted");
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // Request queue full, result FIFO order and the interrupt
@@ -947,7 +945,7 @@ void case_queue_full(AdmitBench& bench) {
   check(bench.read(RBT_AD_ADMITTED(203)) == 0, "the refused fifth request was admitted");
   bench.write_ok(RBT_IRQ_STATUS, RBT_IRQ_ADMIT);
   check(!(bench.read(RBT_IRQ_STATUS) & RBT_IRQ_ADMIT), "IRQ_STATUS ADMIT not cleared by a write of one");
-  bench.check_state(true);
+  bench.check_state();
 }
 
 // Least headroom rescan on removal
@@ -958,14 +956,25 @@ void case_rescan(AdmitBench& bench) {
   bench.push(add_request(81, port, 7, 200, 1, 0, 1000000));
   bench.push(add_request(82, port, 6, 200, 1, 0, 3000000));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
   bench.push(remove_request(81, port, 7));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
   bench.push(remove_request(80, port, 7));
   bench.push(remove_request(80, port, 7));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
+}
+
+// An accepted list change on a port without reservations sets BOUND
+void case_list_change_bound(AdmitBench& bench) {
+  const int port = 5;
+  bench.set_classes(port, 0x80, 0);
+  start_list(bench, port, two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 250000, 0xFF, 200000, 0x7F, 50000));
+  bench.program_list(port, two_entry_list(bench.env.time.ns() + 5000000, 250000, 0x3F, 100000, 0xFF, 150000));
+  bench.request_change(port);
+  bench.collect_all();
+  bench.check_state();
 }
 
 // A finite bound past 32 bits
@@ -974,7 +983,7 @@ void case_saturation(AdmitBench& bench) {
   bench.set_classes(port, 0x80, 0);
   bench.push(add_request(90, port, 7, 1522, 65535, 0, 0xF0000000u));
   bench.collect_all();
-  bench.check_state(true);
+  bench.check_state();
 }
 
 }  // namespace
@@ -990,6 +999,7 @@ void test_admission_directed(Env& env) {
       {"cycle_change", case_cycle},            {"second_block", case_second_block},
       {"same_port_commit", case_same_port},    {"queue_full_order", case_queue_full},
       {"headroom_rescan", case_rescan},        {"saturation", case_saturation},
+      {"list_change_bound", case_list_change_bound},
   };
 
   std::vector<std::string> failed;
