@@ -2,12 +2,6 @@
 # ============================================================================
 # gen_cases.py : stimulus frames for the top-level tests
 # ============================================================================
-"""Writes frames.pcap, bad_frames.pcap and bad_frames.txt into the folder given.
-
-Every payload starts with the test magic 0x5242 and a 32-bit id, which the
-testbench overwrites with its own frame id before sending.
-"""
-
 import random
 import struct
 import sys
@@ -21,6 +15,7 @@ MAGIC = 0x5242
 SEED = 20261220
 
 
+# The testbench writes its own frame id over the zero id before sending.
 def payload(rng, length):
     body = struct.pack("!HI", MAGIC, 0)
     return body + bytes(rng.randrange(256) for _ in range(max(0, length - len(body))))
