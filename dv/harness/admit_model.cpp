@@ -201,11 +201,11 @@ BoundParts AdmitModel::bounds(int port, int cls, uint64_t extra_burst) const {
 }
 
 // Terms behind a decision, printed when the design disagrees
-std::string AdmitModel::explain(int port, int cls, uint64_t extra_burst) const {
+std::string AdmitModel::explain(int port, int cls, uint64_t extra_burst, bool lower_classes) const {
   std::string text = format("port %d gate %d express 0x%02x residue %u pending %d oper cycle %u ext %u", port,
                             int(gate_enable_[port]), express_map_[port], residue_[port], int(pending_[port]),
                             oper_[port].cycle, oper_[port].cycle_ext);
-  for (int k = 0; k <= cls; k++) {
+  for (int k = lower_classes ? 0 : cls; k <= cls; k++) {
     BoundParts parts = bounds(port, k, extra_burst);
     const ListSummary& oper = oper_summary_[port];
     text += format("\n  class %d qmax %u burst %llu block %llu closed %u open %u oper %llu", k, qmax_sdu_[port][k],

@@ -125,7 +125,7 @@ class AdmitModel {
   // decisions
   AdmitResult decide(const AdmitRequest& request, uint64_t now_ns);
   BoundParts  bounds(int port, int cls, uint64_t extra_burst) const;
-  std::string explain(int port, int cls, uint64_t extra_burst) const;
+  std::string explain(int port, int cls, uint64_t extra_burst, bool lower_classes = true) const;
 
   // follow the design after a differing decision
   void force(int port, int handle, const Reservation* params);

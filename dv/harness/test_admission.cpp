@@ -274,7 +274,7 @@ class AdmitBench {
     uint32_t bound    = read(RBT_AD_BOUND(port, cls));
     uint32_t headroom = read(RBT_AD_HEADROOM(port, cls));
     if (bound != model.bound_register(port, cls)) {
-      if (mismatch_counts["BOUND"] < 6) std::printf("model terms now: %s\n", model.explain(port, cls, 0).c_str());
+      if (mismatch_counts["BOUND"] < 6) std::printf("model terms now: %s\n", model.explain(port, cls, 0, false).c_str());
       fail(format("BOUND[%d][%d] reads %u, expected %u (section 7.3)", port, cls, bound,
                   model.bound_register(port, cls)),
            "BOUND");
