@@ -51,9 +51,15 @@ module rbt_buf_data
   logic [   PORT_W-1:0] wr_index;
   logic                 wr_take;
 
+  logic [NUM_PORTS-1:0] wr_first;
+
   assign wr_take = !phase_r;
 
-  // Cut-through lines first, fast ports (lowest index) before slow ones
+  // Cut-through lines first, those of the fast ports ahead of the slow ones
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr_first
+    assign wr_first[p] = i_wr_urgent[p] && is_fast_port(PORT_W'(p));
+  end
+
   rbt_buf_arb #(
       .N(NUM_PORTS)
   ) u_wr_arb (
@@ -61,7 +67,7 @@ module rbt_buf_data
       .i_rst_n (i_rst_n),
       .i_req   (i_wr_req),
       .i_urgent(i_wr_urgent),
-      .i_first ('0),
+      .i_first (wr_first),
       .i_accept(wr_take),
       .o_valid (wr_found),
       .o_grant (wr_onehot),

@@ -4,7 +4,9 @@
 module rbt_buf_rd
   import rbt_pkg::*;
   import rbt_buf_pkg::*;
-(
+#(
+    parameter bit FAST = 1'b0  // the channel sends at 10 Gb/s
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -147,7 +149,7 @@ module rbt_buf_rd
 
   assign o_rd_req    = (state_r == ST_READ) && !need_link_r && credit_ok && may_read
                      && !(desc_r.cut && ((prog.ended && prog.drop) || over_sdu));
-  assign o_rd_first = desc_r.cut && is_fast_port(desc_r.port);
+  assign o_rd_first = desc_r.cut && FAST;
   assign o_rd_urgent = desc_r.cut;
   assign o_rd_addr = {cell_r, line_r[LINE_SEL_W-1:0]};
 

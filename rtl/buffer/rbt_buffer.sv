@@ -581,7 +581,9 @@ module rbt_buffer
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_rd
     localparam logic [PORT_W-1:0] PORT = PORT_W'(ch);
 
-    rbt_buf_rd u_rd (
+    rbt_buf_rd #(
+        .FAST(is_fast_port(PORT))
+    ) u_rd (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_deq_valid   (i_deq_valid[ch]),
