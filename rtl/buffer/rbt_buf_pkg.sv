@@ -108,6 +108,7 @@ package rbt_buf_pkg;
     logic                last;
     logic [WBYTES_W-1:0] bytes;    // valid bytes of the last word
     logic                aborted;
+    logic                discard;  // copy ended before its first word, nothing sent
   } rd_line_t;
 
   // --------------------------------------------------------------------------

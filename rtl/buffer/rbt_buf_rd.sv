@@ -58,6 +58,7 @@ module rbt_buf_rd
 
   localparam int unsigned LINE_DEPTH = 4;
   localparam int unsigned START_LINES = 3;
+  localparam int unsigned CUT_START_LINES = 2;
   localparam int unsigned LCNT_W = 3;
   localparam int unsigned META_W = 1 + 1 + 1 + WBYTES_W + 1;
   localparam int unsigned EDESC_W = $bits(edit_desc_t);
@@ -297,6 +298,8 @@ module rbt_buf_rd
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  // An abort before any line was read leaves nothing for the editor to end,
+  // so the copy is discarded instead of sending a frame of filler bytes.
   always_comb begin
     if ((state_r == ST_ABORT) && meta_empty && !line_full) begin
       line_push = 1'b1;
@@ -306,7 +309,8 @@ module rbt_buf_rd
           first: first_r,
           last: 1'b1,
           bytes: WBYTES_W'(WORD_BYTES),
-          aborted: 1'b1
+          aborted: 1'b1,
+          discard: first_r
       };
     end else begin
       line_push = i_ret_valid;
@@ -316,7 +320,8 @@ module rbt_buf_rd
           first: meta_out[META_W-2],
           last: meta_out[META_W-3],
           bytes: meta_out[WBYTES_W:1],
-          aborted: meta_out[0]
+          aborted: meta_out[0],
+          discard: 1'b0
       };
     end
   end
@@ -374,19 +379,28 @@ module rbt_buf_rd
   logic                    last_word;
   logic                    accept;
   logic                    start_ok;
+  logic                    discard;
   logic       [LCNT_W-1:0] whole_r;  // frames whose last line is buffered
   edit_desc_t              edesc_head;
 
   // A stored frame starts toward the editor only with START_LINES lines in
-  // hand, or all of it, which covers the longest wait for a read slot.
+  // hand, or all of it, which covers the longest wait for a read slot. A
+  // cut-through frame, which the editor starts at once, waits until its
+  // lead of CUT_START_LINES is granted, so that a late read slot or a late
+  // END verdict does not starve the editor. A granted line returns a fixed
+  // three cycles later and counts toward the lead.
   assign edesc_head = edit_desc_t'(edesc_bits);
-  assign start_ok   = (edesc_head.length == '0) || (line_count >= LCNT_W'(START_LINES))
+  assign start_ok   = ((edesc_head.length == '0)
+                       ? ((32'(line_count) + 32'(meta_count)) >= CUT_START_LINES)
+                       : (32'(line_count) >= START_LINES))
                     || (whole_r != '0);
   assign last_word = !line_head.two || word_hi_r;
-  assign o_rd_valid = !line_empty && !edesc_empty && (!line_head.first || word_hi_r || start_ok);
+  assign discard = !line_empty && line_head.discard;
+  assign o_rd_valid = !line_empty && !edesc_empty && !line_head.discard
+                    && (!line_head.first || word_hi_r || start_ok);
   assign accept = o_rd_valid && i_rd_ready;
-  assign line_pop = accept && last_word;
-  assign edesc_pop = accept && last_word && line_head.last;
+  assign line_pop = (accept && last_word) || discard;
+  assign edesc_pop = (accept && last_word && line_head.last) || discard;
 
   always_comb begin
     o_rd_word       = '0;
@@ -433,6 +447,9 @@ module rbt_buf_rd
   a_cut_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      (state_r == ST_READ) && desc_r.cut |-> prog.active && (prog.frame == frame_r));
+  a_discard_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     discard |-> line_head.first && line_head.last && !edesc_empty);
   a_frame_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      i_rd_grant |-> (32'(line_r) < MAX_FRAME_LINES));
