@@ -404,8 +404,6 @@ module rbt_admit
           ctrl_nxt = CT_RESULT;
         end else if (cur_r.kind == KIND_REMOVE) begin
           ctrl_nxt = CT_COMMIT;
-        end else if ((cur_r.kind == KIND_SWAP) && !reserved_at_port) begin
-          ctrl_nxt = CT_RESULT;
         end else begin
           ctrl_nxt = CT_CALC;
         end

@@ -112,6 +112,7 @@ module tb_admit;
 
   rsv_t   model              [NUM_STREAMS];
   int     model_class_new;
+  longint bound_model        [  NUM_PORTS] [NUM_CLASSES];
   int     flip_count = 0;
   int     restore_count = 0;
   longint residue            [  NUM_PORTS];
@@ -204,6 +205,28 @@ module tb_admit;
     for (int h = 0; h < NUM_STREAMS; h++) if (model[h].used && model[h].ports[port]) return 1'b1;
     return 1'b0;
   endfunction
+
+  // --------------------------------------------------------------------------
+  // Bounds in force after an accepted decision
+  // --------------------------------------------------------------------------
+  function automatic void update_bound_model(int port);
+    longint oper, pend;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      bounds(port, c, -1, 0, oper, pend);
+      bound_model[port][c] = force_bound(oper, pend);
+    end
+  endfunction
+
+  task automatic check_bounds(input int port, input string tag);
+    logic [31:0] value;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      rd(16'h0200 + 16'(4 * (8 * port + c)), value);
+      if (longint'(value) != bound_model[port][c]) begin
+        $error("%s: BOUND[%0d][%0d] %0d, expected %0d", tag, port, c, value, bound_model[port][c]);
+        errors++;
+      end
+    end
+  endtask
 
   // --------------------------------------------------------------------------
   // Register access
@@ -337,6 +360,8 @@ module tb_admit;
       model[handle].budget      = budget;
       accepted_count++;
     end
+    if (exp_reason == 0) update_bound_model(port);
+    check_bounds(port, tag);
 
     repeat (2) @(posedge clk);
     if (flip_table && exp_reason == 0 && flip_count != flips_before + 1) begin
@@ -400,6 +425,8 @@ module tb_admit;
       $error("%s: swap ok %0d, expected %0d", tag, seen, expect_ok);
       errors++;
     end
+    if (expect_ok == 1) update_bound_model(port);
+    check_bounds(port, tag);
     checked++;
   endtask
 
@@ -454,6 +481,8 @@ module tb_admit;
       end
     end
     for (int h = 0; h < NUM_STREAMS; h++) model[h] = '{default: 0};
+    for (int p = 0; p < NUM_PORTS; p++)
+    for (int c = 0; c < NUM_CLASSES; c++) bound_model[p][c] = INF;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
