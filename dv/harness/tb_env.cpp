@@ -450,6 +450,15 @@ void Env::finish() {
   figure("free_nodes", free_nodes, "nodes");
   if (free_cells != 2048) throw Failure(format("FREE_CELLS reads %u at the end, expected 2048", free_cells));
   if (free_nodes != 4096) throw Failure(format("FREE_NODES reads %u at the end, expected 4096", free_nodes));
+  for (int c = 0; c < NUM_CLASSES; c++) {
+    uint32_t cells = read_ok(RBT_BUF_CELLS_USED(c));
+    uint32_t nodes = read_ok(RBT_BUF_NODES_USED(c));
+    if (cells || nodes) throw Failure(format("class %d holds %u cells and %u nodes at the end", c, cells, nodes));
+  }
+  for (int q = 0; q < NUM_PORTS * NUM_CLASSES; q++) {
+    uint32_t depth = read_ok(RBT_BUF_QUEUE_DEPTH(q));
+    if (depth) throw Failure(format("queue %d (port %d class %d) holds %u frames at the end", q, q / 8, q % 8, depth));
+  }
 
   for (int p = 0; p < NUM_PORTS; p++) {
     const PortCounters& want = model.counters[p];

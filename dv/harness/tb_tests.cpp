@@ -471,11 +471,6 @@ static void test_overload(Env& env) {
   check(env.scoreboard.dropped_per_class[0] == 7ull * drops_best_effort,
         format("%llu class 0 copies missing on the wire, but CLASS_DROPS[0] counts %u frames of 7 copies",
                (unsigned long long)env.scoreboard.dropped_per_class[0], drops_best_effort));
-  for (int c = 0; c < NUM_CLASSES; c++) {
-    uint32_t cells = env.read_ok(RBT_BUF_CELLS_USED(c));
-    uint32_t nodes = env.read_ok(RBT_BUF_NODES_USED(c));
-    check(cells == 0 && nodes == 0, format("class %d holds %u cells and %u nodes when idle", c, cells, nodes));
-  }
 }
 
 // ----------------------------------------------------------------------------
