@@ -85,6 +85,7 @@ module rbt_buf_rd
   // verilator lint_off UNUSEDSIGNAL
   // Handle, mask and demotion fields of the descriptor are not needed here.
   desc_t                          desc_r;
+  desc_t                          open_desc;
   // verilator lint_on UNUSEDSIGNAL
   logic       [       CELL_W-1:0] cell_r;
   logic                           need_link_r;
@@ -102,6 +103,7 @@ module rbt_buf_rd
   logic                           may_read;
   logic                           over_sdu;
   logic                           credit_ok;
+  logic                           open_now;
 
   // in-flight and buffered lines
   logic                           meta_empty;
@@ -158,8 +160,15 @@ module rbt_buf_rd
                      && (!desc_r.cut || (line_r < prog.lines));
   assign o_link_cell = cell_r;
 
-  assign o_desc_req = (state_r == ST_LOOKUP);
-  assign o_desc_frame = frame_r;
+  // The descriptor is asked for in the dequeue cycle itself.
+  assign o_desc_req = (state_r == ST_LOOKUP) || ((state_r == ST_IDLE) && i_deq_valid);
+  assign o_desc_frame = (state_r == ST_IDLE) ? i_deq_frame : frame_r;
+
+  // A copy opens as its descriptor arrives, or later if the editor still
+  // holds two descriptors.
+  assign open_desc = (state_r == ST_DESC) ? i_desc : desc_r;
+  assign open_now  = !edesc_full && ((state_r == ST_OPEN)
+                  || ((state_r == ST_DESC) && i_desc_valid && (i_desc.cut || i_desc_written)));
 
   assign o_done_req = (state_r == ST_DONE);
   assign o_done = '{frame: frame_r, node: node_r, tclass: class_r};
@@ -193,7 +202,7 @@ module rbt_buf_rd
       case (state_r)
         ST_IDLE: begin
           if (i_deq_valid) begin
-            state_r <= ST_LOOKUP;
+            state_r <= i_desc_grant ? ST_DESC : ST_LOOKUP;
             frame_r <= i_deq_frame;
             node_r  <= i_deq_node;
             class_r <= i_deq_class;
@@ -212,6 +221,8 @@ module rbt_buf_rd
             desc_r <= i_desc;
             if (!i_desc.cut && !i_desc_written) begin
               state_r <= ST_LOOKUP;
+            end else if (open_now) begin
+              state_r <= ST_READ;
             end else begin
               state_r <= ST_OPEN;
             end
@@ -219,14 +230,8 @@ module rbt_buf_rd
         end
 
         ST_OPEN: begin
-          if (!edesc_full) begin
-            state_r     <= ST_READ;
-            cell_r      <= frame_r;
-            need_link_r <= 1'b0;
-            link_wait_r <= 1'b0;
-            line_r      <= '0;
-            lines_r     <= lines_of(desc_r.length);
-            first_r     <= 1'b1;
+          if (open_now) begin
+            state_r <= ST_READ;
           end
         end
 
@@ -274,6 +279,16 @@ module rbt_buf_rd
 
         default: state_r <= ST_IDLE;
       endcase
+
+      // first line of the copy
+      if (open_now) begin
+        cell_r      <= frame_r;
+        need_link_r <= 1'b0;
+        link_wait_r <= 1'b0;
+        line_r      <= '0;
+        lines_r     <= lines_of(open_desc.length);
+        first_r     <= 1'b1;
+      end
     end
   end
 
@@ -343,15 +358,15 @@ module rbt_buf_rd
 
   assign line_head = rd_line_t'(line_bits);
 
-  assign edesc_push = (state_r == ST_OPEN) && !edesc_full;
+  assign edesc_push = open_now;
   assign edesc_in = '{
-          length: desc_r.cut ? '0 : desc_r.length,
-          vid: desc_r.vid,
-          pcp: desc_r.pcp,
-          dei: desc_r.dei,
+          length: open_desc.cut ? '0 : open_desc.length,
+          vid: open_desc.vid,
+          pcp: open_desc.pcp,
+          dei: open_desc.dei,
           tclass: class_r,
-          seq_valid: desc_r.seq_valid,
-          seq: desc_r.seq
+          seq_valid: open_desc.seq_valid,
+          seq: open_desc.seq
       };
 
   // Fill counts and flags not needed here are left open.
