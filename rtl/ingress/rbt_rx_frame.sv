@@ -72,6 +72,7 @@ module rbt_rx_frame
   // Identification result
   // --------------------------------------------------------------------------
   logic                      res_apply;
+  logic                      res_now;
   logic                      res_hit;
   logic      [  CLASS_W-1:0] res_class;
   logic      [NUM_PORTS-1:0] res_mask;
@@ -92,7 +93,10 @@ module rbt_rx_frame
   // --------------------------------------------------------------------------
   // Context sequencing
   // --------------------------------------------------------------------------
-  assign push_start = start_due_r && !queue_full;
+  // A lookup result goes into the queue in its own cycle when there is room.
+  // A frame without a lookup waits a cycle for its header to be registered.
+  assign res_now    = i_res_valid && !queue_full;
+  assign push_start = (start_due_r && !queue_full) || res_now;
   assign push_end   = !start_due_r && start_done_r && end_due_r && !queue_full;
 
   always_ff @(posedge i_clk) begin
@@ -106,17 +110,22 @@ module rbt_rx_frame
     end else begin
       if (i_hdr_valid) begin
         ctx_valid_r <= 1'b1;
-        lk_req_r    <= i_hdr.lookup;
+        lk_req_r    <= i_hdr.lookup && !i_lk_grant;
       end else if (push_end) begin
         ctx_valid_r <= 1'b0;
       end
 
       if (i_lk_grant) begin
-        lk_req_r  <= 1'b0;
+        if (!i_hdr_valid) begin
+          lk_req_r <= 1'b0;
+        end
         lk_wait_r <= 1'b1;
       end
 
-      if (res_apply) begin
+      if (res_now) begin
+        lk_wait_r    <= 1'b0;
+        start_done_r <= 1'b1;
+      end else if (res_apply) begin
         lk_wait_r   <= 1'b0;
         start_due_r <= 1'b1;
       end else if (push_start) begin
@@ -149,11 +158,12 @@ module rbt_rx_frame
     end
   end
 
+  // The lookup is asked for in the header cycle itself.
   assign o_hdr_ready = !ctx_valid_r;
-  assign o_lk_req    = lk_req_r;
-  assign o_lk_da     = hdr_r.da;
-  assign o_lk_sa     = hdr_r.sa;
-  assign o_lk_vid    = hdr_r.vid;
+  assign o_lk_req    = lk_req_r || (i_hdr_valid && i_hdr.lookup);
+  assign o_lk_da     = i_hdr_valid ? i_hdr.da : hdr_r.da;
+  assign o_lk_sa     = i_hdr_valid ? i_hdr.sa : hdr_r.sa;
+  assign o_lk_vid    = i_hdr_valid ? i_hdr.vid : hdr_r.vid;
 
   // Express hint before the mask is known: the class is express on some port
   logic hint_express;
@@ -172,19 +182,19 @@ module rbt_rx_frame
     end
   end
 
-  assign o_lk_express = lk_express_r;
+  assign o_lk_express = i_hdr_valid ? hint_express : lk_express_r;
 
   // --------------------------------------------------------------------------
   // Event queue
   // --------------------------------------------------------------------------
   always_comb begin
     push_evt            = '0;
-    push_evt.express    = push_start && express_r;
+    push_evt.express    = push_start && (res_now ? res_express : express_r);
     push_evt.evt.kind   = push_start ? EVT_START : EVT_END;
     push_evt.evt.port   = PORT_W'(PORT);
-    push_evt.evt.hit    = hit_r;
-    push_evt.evt.handle = handle_r;
-    push_evt.evt.mask   = mask_r;
+    push_evt.evt.hit    = res_now ? res_hit : hit_r;
+    push_evt.evt.handle = res_now ? (res_hit ? i_res_info.handle : '0) : handle_r;
+    push_evt.evt.mask   = res_now ? res_mask : mask_r;
     push_evt.evt.vid    = hdr_r.vid;
     push_evt.evt.pcp    = hdr_r.pcp;
     push_evt.evt.dei    = hdr_r.dei;
@@ -223,7 +233,7 @@ module rbt_rx_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_end_valid |-> (ctx_valid_r || i_hdr_valid) && !end_due_r);
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lk_grant |-> lk_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lk_grant |-> o_lk_req);
   a_result_awaited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_res_valid |-> lk_wait_r && !i_hdr_valid);
