@@ -48,7 +48,8 @@ void BridgeModel::reset() {
   key_lo = key_hi = entry = last_result = 0;
   counters = {};
   filters_enabled_.clear();
-  frer_selected_.clear();
+  frer_sel_.clear();
+  gen_next = {};
 }
 
 // ----------------------------------------------------------------------------
@@ -79,8 +80,10 @@ void BridgeModel::on_write(uint32_t address, uint32_t data) {
     case RBT_FRER_BASE:
       if (offset < 0x1000) {
         int handle = static_cast<int>(offset >> 2);
-        if (data & ((1u << 8) | (1u << 24))) frer_selected_.insert(handle);
-        else frer_selected_.erase(handle);
+        if (data & ((1u << 8) | (1u << 24))) frer_sel_[handle] = data;
+        else frer_sel_.erase(handle);
+      } else if (offset < 0x1400) {
+        gen_next[(offset - 0x1000) >> 2] = static_cast<uint16_t>(data);
       }
       break;
 
@@ -274,14 +277,23 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
 
   if (result.handle >= 0 && filters_enabled_.count(result.handle))
     throw Failure(format("not modelled: stream filter %d is enabled", result.handle));
-  if (frer_en && result.handle >= 0 && frer_selected_.count(result.handle))
-    throw Failure(format("not modelled: replication or recovery for handle %d", result.handle));
+  // sequence generation, numbered in the order frames end
+  uint32_t sel = 0;
+  if (frer_en && result.handle >= 0 && frer_sel_.count(result.handle)) sel = frer_sel_[result.handle];
+  if (sel & (1u << 24))
+    throw Failure(format("not modelled: recovery function for handle %d", result.handle));
+  bool numbered = (sel & (1u << 8)) && result.error == RxError::none && mask != 0;
+  if (numbered) {
+    uint16_t& next = gen_next[sel & 0xFFu];
+    header.seq     = next;
+    next           = static_cast<uint16_t>(next + 1);
+  }
 
   // stored frame and copies
   Bytes stored(bytes.begin(), bytes.begin() + std::min<size_t>(12, bytes.size()));
   if (bytes.size() >= header.ether_offset)
     stored.insert(stored.end(), bytes.begin() + header.ether_offset, bytes.end());
-  bool keep_rtag = frer_en && header.rtag;
+  bool keep_rtag = frer_en && (header.rtag || numbered);
 
   bool cut = (buf_ctrl & RBT_BUF_CUT_THROUGH_EN) != 0 && mask != 0;
   for (int egress = 0; egress < NUM_PORTS; egress++) {

@@ -105,6 +105,7 @@ class BridgeModel {
   uint32_t   last_result = 0;
 
   std::array<PortCounters, NUM_PORTS> counters{};
+  std::array<uint16_t, 256>           gen_next{};
 
   bool frer_en;
   bool preempt_en;
@@ -115,7 +116,7 @@ class BridgeModel {
                       int cls, bool with_rtag) const;
   int         copy_class(int port, int cls, int handle) const;
   std::set<int> filters_enabled_;
-  std::set<int> frer_selected_;
+  std::map<int, uint32_t> frer_sel_;
 };
 
 const char* rx_error_name(RxError error);

@@ -794,6 +794,44 @@ static void test_edit_rewrite(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// frer_generation
+// ----------------------------------------------------------------------------
+static void test_frer_generation(Env& env) {
+  start(env);
+  if (!env.frer_en) {
+    int resp = env.write(RBT_FRER_SEL(50), RBT_FRER_SEL_VAL(1, 3, 0, 0));
+    check(resp == RESP_SLVERR, format("FRER_SEL write answered %d in the build without FRER", resp));
+    env.finish();
+    return;
+  }
+
+  const uint64_t command   = port_mac(1, 0xC0);
+  const uint64_t telemetry = port_mac(2, 0xC1);
+  table_insert(env, StreamKey{command, 10, RBT_ST_KIND_DA}, 50, 0x06);
+  table_insert(env, StreamKey{telemetry, 10, RBT_ST_KIND_DA}, 51, 0x02);
+  table_flip(env);
+  env.write_ok(RBT_FRER_SEL(50), RBT_FRER_SEL_VAL(1, 3, 0, 0));
+  env.write_ok(RBT_FRER_GEN_SEQ(3), 65530);
+
+  // numbers wrap past 65,535, an incoming R-TAG is renumbered
+  for (int i = 0; i < 24; i++) {
+    FrameSpec spec;
+    spec.da     = i % 4 == 3 ? telemetry : command;
+    spec.sa     = port_mac(0, 0xC2);
+    spec.vid    = 10;
+    spec.pcp    = 6;
+    spec.seq    = i % 3 == 0 ? 1000 + i : -1;
+    spec.length = 64 + env.rng() % 300;
+    env.send(0, spec);
+  }
+  env.finish();
+
+  uint32_t next = env.read_ok(RBT_FRER_GEN_SEQ(3)) & 0xFFFFu;
+  env.figure("generation_next", next, "");
+  check(next == env.model.gen_next[3], format("GEN_SEQ reads %u, expected %u", next, env.model.gen_next[3]));
+}
+
+// ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
@@ -813,6 +851,7 @@ const std::vector<TestInfo>& test_list() {
       {"regs_basic", 500000, test_regs_basic},
       {"cut_through_latency", 3000000, test_cut_through_latency},
       {"edit_rewrite", 1000000, test_edit_rewrite},
+      {"frer_generation", 1000000, test_frer_generation},
       {"admission_random", 2000000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
   };

@@ -217,6 +217,8 @@ class AdmitBench {
     longest_wait = std::max(longest_wait, last_wait);
     uint32_t oper   = want.has_bounds ? read(RBT_AD_RES_BOUND_OPER) : 0;
     uint32_t admin  = want.has_bounds && want.has_pending ? read(RBT_AD_RES_BOUND_ADMIN) : 0;
+    oper_bounds += want.has_bounds;
+    admin_bounds += want.has_bounds && want.has_pending;
     write_ok(RBT_AD_RES_POP, 1);
     decisions++;
     reasons[std::min(want.reason, 8)]++;
@@ -274,10 +276,10 @@ class AdmitBench {
     uint32_t bound    = read(RBT_AD_BOUND(port, cls));
     uint32_t headroom = read(RBT_AD_HEADROOM(port, cls));
     if (bound != model.bound_register(port, cls)) {
-      if (mismatch_counts["BOUND"] < 6) std::printf("model terms now: %s\n", model.explain(port, cls, 0, false).c_str());
+      if (mismatch_counts["BOUND"] + mismatch_counts["BOUND without reservations"] < 6) std::printf("model terms now: %s\n", model.explain(port, cls, 0, false).c_str());
       fail(format("BOUND[%d][%d] reads %u, expected %u (section 7.3)", port, cls, bound,
                   model.bound_register(port, cls)),
-           "BOUND");
+           model.locked(port) ? "BOUND" : "BOUND without reservations");
     }
     if (headroom != model.headroom_register(port, cls))
       fail(format("HEADROOM[%d][%d] reads %u, expected %u (section 7.4)", port, cls, headroom,
@@ -348,6 +350,8 @@ class AdmitBench {
   uint64_t                                         summary_checks = 0;
   uint64_t                                         followed       = 0;
   uint64_t                                         polls          = 0;
+  uint64_t                                         oper_bounds    = 0;
+  uint64_t                                         admin_bounds   = 0;
   uint64_t                                         wait_cycles    = 0;
   uint64_t                                         last_wait      = 0;
   uint64_t                                         longest_wait   = 0;
@@ -617,6 +621,8 @@ void test_admission_random(Env& env) {
     env.figure("admission_reason_" + reason_name(reason), static_cast<double>(bench.reasons[reason]), "results");
   for (const auto& [kind, count] : bench.mismatch_counts)
     env.figure("mismatches " + kind, static_cast<double>(count), "registers");
+  env.figure("admission_oper_bounds", static_cast<double>(bench.oper_bounds), "compared");
+  env.figure("admission_admin_bounds", static_cast<double>(bench.admin_bounds), "compared");
   env.figure("admission_followed", static_cast<double>(bench.followed), "decisions");
   env.figure("cycles", static_cast<double>(env.cycle), "cycles");
   env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
