@@ -492,6 +492,9 @@ void Env::finish() {
   uint64_t stalls = 0;
   for (uint64_t value : rx_stall_cycles) stalls += value;
   figure("rx_stall_cycles", static_cast<double>(stalls), "cycles");
+  uint64_t preemptions = 0;
+  for (const auto& mac : tx) preemptions += mac.preemptions;
+  figure("preemptions", static_cast<double>(preemptions), "frames");
   figure("frames_sent", static_cast<double>(frames_sent), "frames");
   figure("frames_delivered", static_cast<double>(scoreboard.delivered), "copies");
   figure("frames_dropped", static_cast<double>(scoreboard.dropped), "copies");

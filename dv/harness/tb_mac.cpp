@@ -115,11 +115,31 @@ void TxMac::drive(uint64_t now, bool hold, bool& ready_express, bool& ready_pree
   if (stopped || (paced && now < wire_)) return;
   if (backpressure_percent && static_cast<int>(rng_() % 100) < backpressure_percent) return;
 
-  // The merge model never preempts. An idle wire goes to express first.
-  if (owner_ == 0) ready_express = true;
-  else if (owner_ == 1) ready_preempt = true;
-  else if (channel_[0].last_valid || !channel_[1].last_valid || hold || !preempt_en_) ready_express = true;
-  else ready_preempt = true;
+  // An express frame waiting preempts a preemptable frame once it has sent
+  // 64 bytes. The fragment end and the resume cost a gap on the wire.
+  if (owner_ == 1 && preempting && channel_[0].last_valid && channel_[1].frame.bytes.size() >= 64) {
+    owner_  = -1;
+    paused_ = true;
+    preemptions++;
+    wire_ += (4 + 20) * byte_units_;
+    if (paced && now < wire_) return;
+  }
+
+  // An idle wire goes to express first. Preemptable frames neither start nor
+  // resume while hold is high.
+  if (owner_ == 0) {
+    ready_express = true;
+  } else if (owner_ == 1) {
+    ready_preempt = true;
+  } else if (channel_[0].last_valid || !channel_[1].last_valid || hold || !preempt_en_) {
+    ready_express = true;
+  } else {
+    ready_preempt = true;
+    if (paused_) {
+      owner_  = 1;
+      paused_ = false;
+    }
+  }
 }
 
 void TxMac::sample(int index, const Beat& beat, bool ready, uint64_t now, uint64_t cycle,
@@ -179,8 +199,9 @@ void TxMac::cut() {
     if (channel.in_frame) frames_cut++;
     channel = Channel{};
   }
-  owner_ = -1;
-  wire_  = 0;
+  owner_  = -1;
+  paused_ = false;
+  wire_   = 0;
 }
 
 }  // namespace tb

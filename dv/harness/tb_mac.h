@@ -57,8 +57,8 @@ class RxMac {
 };
 
 // ----------------------------------------------------------------------------
-// Transmit MAC: one wire per port shared by the two channels, checks the
-// client rules and collects frames
+// Transmit MAC with a simple merge sublayer: one wire per port shared by the
+// two channels, checks the client rules and collects frames
 // ----------------------------------------------------------------------------
 struct TxCollected {
   int   port    = 0;
@@ -75,10 +75,12 @@ class TxMac {
   void cut();
   bool idle() const { return !channel_[0].in_frame && !channel_[1].in_frame; }
 
-  int  backpressure_percent = 0;
-  bool stopped              = false;
-  bool paced                = true;
-  uint64_t frames_cut       = 0;
+  int      backpressure_percent = 0;
+  bool     stopped              = false;
+  bool     paced                = true;
+  bool     preempting           = true;
+  uint64_t frames_cut           = 0;
+  uint64_t preemptions          = 0;
 
  private:
   struct Channel {
@@ -94,6 +96,7 @@ class TxMac {
   uint64_t        byte_units_ = UNITS_PER_BYTE_10;
   uint64_t        wire_       = 0;
   int             owner_      = -1;
+  bool            paused_     = false;
   Channel         channel_[2];
   std::mt19937_64 rng_;
 };
