@@ -12,6 +12,7 @@ module tb_sched
   localparam int WATCHDOG = 1_500_000;
   localparam longint START_LAT_NS = 64;
   localparam int MAX_SEGS = 8;
+  localparam int DEQ_LAT_MAX = 32;
 
   // --------------------------------------------------------------------------
   // DUT
@@ -413,6 +414,7 @@ module tb_sched
   frame_t queue_m       [  NUM_QUEUES] [          $];
   int     reload        [  NUM_QUEUES];
   int     busy_cnt      [NUM_CHANNELS];
+  bit     busy_hold     [NUM_CHANNELS];
   bit     guard_check_en[   NUM_PORTS];
   bit     prio_check_en [   NUM_PORTS];
   int     deq_count     [   NUM_PORTS] [NUM_CLASSES];
@@ -539,7 +541,7 @@ module tb_sched
           head[q].valid <= 1'b0;
         end
         if (busy_cnt[ch] > 0) busy_cnt[ch]--;
-        rd_busy[ch] <= (busy_cnt[ch] > 0) || deq_valid[ch];
+        rd_busy[ch] <= (busy_cnt[ch] > 0) || deq_valid[ch] || busy_hold[ch];
         tx_done[ch] <= 1'b0;
         if (done_at[ch].size() > 0 && done_at[ch][0] <= now() * 1000) begin
           void'(done_at[ch].pop_front());
@@ -818,6 +820,61 @@ module tb_sched
     wr(padr(5, 'h040), 32'hFF);
   endtask
 
+  // Ports 3 and 5 each have the other's express reader at NUM_PORTS - p, so
+  // a preemptable channel that reads the wrong busy line shows on either.
+  task automatic test_reader_busy();
+    int ports[2] = '{3, 5};
+    int held[2];
+    if (!PREEMPT_EN) return;
+    $display("[%0d] preemptable readers busy on ports 3 and 5", cycles);
+    foreach (ports[i]) wr(padr(ports[i], 'h040), 32'hC0);
+
+    // own reader busy, express readers idle
+    foreach (ports[i]) busy_hold[NUM_PORTS+ports[i]] = 1'b1;
+    repeat (2) @(posedge clk);
+    foreach (ports[i]) push_frame(ports[i], 2, 300);
+    held = '{0, 0};
+    repeat (200) begin
+      @(posedge clk);
+      foreach (ports[i]) begin
+        `CHECK(!rd_busy[ports[i]], ("express reader of port %0d busy", ports[i]))
+        if (deq_valid[NUM_PORTS+ports[i]]) held[i]++;
+      end
+    end
+    foreach (ports[i]) begin
+      `CHECK(held[i] == 0,
+             ("port %0d dequeued %0d frames to its busy preemptable reader", ports[i], held[i]))
+    end
+    @(negedge clk);
+    foreach (ports[i]) busy_hold[NUM_PORTS+ports[i]] = 1'b0;
+    wait_ns(10_000);
+    foreach (ports[i]) begin
+      `CHECK(queue_m[ports[i]*NUM_CLASSES+2].size() == 0,
+             ("port %0d frame left after its preemptable reader freed", ports[i]))
+    end
+
+    // express readers busy, own readers free
+    foreach (ports[i]) busy_hold[ports[i]] = 1'b1;
+    repeat (2) @(posedge clk);
+    foreach (ports[i]) push_frame(ports[i], 4, 300);
+    held = '{-1, -1};
+    for (int waited = 0; waited < 1000 && (held[0] < 0 || held[1] < 0); waited++) begin
+      @(posedge clk);
+      foreach (ports[i]) if (held[i] < 0 && deq_valid[NUM_PORTS+ports[i]]) held[i] = waited;
+    end
+    foreach (ports[i]) begin
+      `CHECK(held[i] >= 0 && held[i] <= DEQ_LAT_MAX,
+             ("port %0d preemptable frame dequeued after %0d cycles with the express reader busy",
+              ports[i], held[i]))
+    end
+
+    @(negedge clk);
+    foreach (ports[i]) busy_hold[ports[i]] = 1'b0;
+    foreach (ports[i]) queue_m[ports[i]*NUM_CLASSES+4].delete();
+    wait_ns(10_000);
+    foreach (ports[i]) wr(padr(ports[i], 'h040), 32'hFF);
+  endtask
+
   task automatic test_gates();
     logic   [7:0] g1[] = '{8'h81, 8'h42, 8'h24, 8'hFF};
     longint       i1[] = '{3000, 2500, 1500, 3000};
@@ -972,6 +1029,48 @@ module tb_sched
     wait_ns(20_000);
   endtask
 
+  // Negative credit left by a burst returns to 0 while no frame waits, so a
+  // frame offered after the recovery time starts without a credit wait.
+  task automatic test_cbs_recovery();
+    longint idle_slope = 8533;
+    longint send_slope = 76800;
+    longint lo_credit = 50_000_000;
+    longint wire_units;
+    longint deficit;
+    longint recover_ps;
+    longint ready_ps;
+    int     waited;
+    $display("[%0d] credit recovery without a waiting frame on port 0", cycles);
+    wr(padr(0, 'h084), 32'(idle_slope));
+    wr(padr(0, 'h088), 32'(send_slope));
+    wr(padr(0, 'h08C), 32'd4_000_000);
+    wr(padr(0, 'h090), 32'(-lo_credit));
+    wr(padr(0, 'h080), 32'h105);
+
+    for (int i = 0; i < 3; i++) push_frame(0, 5, 1500);
+    while (queue_m[0*8+5].size() > 0) @(posedge clk);
+
+    // The last frame starts at a credit of 0 or more and spends the send
+    // slope for each cycle of its wire time, in units of 1/60 ns.
+    wire_units = wire_bytes(0, '{length: 1500, vid: 12'd1, seq: 1'b0, cut: 1'b0, id: 0}, 5) * 48;
+    deficit    = send_slope * ((wire_units + 124) / 125);
+    if (deficit > lo_credit) deficit = lo_credit;
+    recover_ps = ((deficit + idle_slope - 1) / idle_slope) * (CYCLE_FS / 1000);
+    ready_ps   = wire_free[0] + recover_ps + 200_000;
+    $display("  credit down to -%0d, back to 0 by %0d ns", deficit, ready_ps / 1000);
+    while (now() * 1000 < ready_ps) @(posedge clk);
+
+    push_frame(0, 5, 200);
+    waited = 0;
+    while (queue_m[0*8+5].size() > 0 && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    `CHECK(waited <= DEQ_LAT_MAX, ("frame after credit recovery waited %0d cycles", waited))
+    wait_ns(5000);
+    wr(padr(0, 'h080), 32'h0);
+  endtask
+
   // A random list and random traffic on a 1 Gb/s port, drawn from the seed.
   task automatic test_random();
     logic   [7:0] gates [];
@@ -1107,10 +1206,12 @@ module tb_sched
     test_registers();
     test_priority();
     test_preempt();
+    test_reader_busy();
     test_gates();
     test_guard_swap();
     test_steps();
     test_cbs();
+    test_cbs_recovery();
     test_random();
 
     `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
