@@ -53,7 +53,7 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # ----------------------------------------------------------------------------
 TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
-             frer_generation \
+             frer_generation time_step \
              admission_random admission_directed
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top

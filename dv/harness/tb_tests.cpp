@@ -832,6 +832,48 @@ static void test_frer_generation(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
+// time_step
+// ----------------------------------------------------------------------------
+static void test_time_step(Env& env) {
+  start(env);
+  set_default_masks(env, PAIRED_MASKS);
+
+  // sampled time, high word latched by the low word
+  uint64_t before = env.time.ns();
+  uint32_t low    = env.read_ok(RBT_SCH_TIME_LO);
+  uint32_t high   = env.read_ok(RBT_SCH_TIME_HI);
+  uint64_t after  = env.time.ns();
+  uint64_t seen   = (uint64_t(high) << 32) | low;
+  env.figure("time_read_offset", static_cast<double>(seen) - static_cast<double>(before), "ns");
+  check(seen >= before && seen <= after,
+        format("TIME reads %llu ns, outside the %llu to %llu ns of the access", (unsigned long long)seen,
+               (unsigned long long)before, (unsigned long long)after));
+
+  // steps under traffic, the threshold decides
+  struct Step {
+    int64_t  delta;
+    uint32_t threshold;
+    bool     declared;
+  };
+  const Step steps[] = {
+      {-5000, 1000, true}, {2000, 1000, true}, {500, 1000, false}, {5000, 10000, false}, {20000, 10000, true},
+  };
+  uint32_t expected = 0;
+  for (const Step& step : steps) {
+    env.write_ok(RBT_SCH_TIME_STEP_THRESH, step.threshold);
+    for (int i = 0; i < 4; i++) env.send(i % 2, random_spec(env.rng, i % 2, i));
+    env.run(300 + env.rng() % 500);
+    env.time.step(step.delta);
+    env.run(50);
+    if (step.declared) expected++;
+    uint32_t count = env.read_ok(RBT_SCH_STEP_COUNT);
+    check(count == expected, format("STEP_COUNT reads %u after a step of %lld ns with threshold %u, expected %u",
+                                    count, (long long)step.delta, step.threshold, expected));
+  }
+  env.finish();
+}
+
+// ----------------------------------------------------------------------------
 // Registry
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
@@ -852,6 +894,7 @@ const std::vector<TestInfo>& test_list() {
       {"cut_through_latency", 3000000, test_cut_through_latency},
       {"edit_rewrite", 1000000, test_edit_rewrite},
       {"frer_generation", 1000000, test_frer_generation},
+      {"time_step", 1000000, test_time_step},
       {"admission_random", 2000000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
   };
