@@ -658,11 +658,12 @@ static void test_regs_basic(Env& env) {
   check(!env.top_irq(), "o_irq high although IRQ_ENABLE masks the set bit");
   env.write_ok(RBT_IRQ_STATUS, RBT_IRQ_TABLE);
   env.write_ok(RBT_IRQ_ENABLE, 0);
+
   // unit windows last, because an unserved access stops the test
   for (uint32_t address : {RBT_ST_CMD, RBT_AD_REQ_PUSH, RBT_AD_RES_POP}) {
-    uint32_t value = env.read(address, &resp);
-    check(resp == RESP_OKAY && value == 0,
-          format("read of write-only 0x%05x answered %d with 0x%08x, expected 0", address, resp, value));
+    uint32_t word = env.read(address, &resp);
+    check(resp == RESP_OKAY && word == 0,
+          format("read of write-only 0x%05x answered %d with 0x%08x, expected 0", address, resp, word));
   }
   resp = env.write(RBT_ST_CMD, 9);
   check(resp == RESP_SLVERR, format("stream table command 9 answered %d", resp));
