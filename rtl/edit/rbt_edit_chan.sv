@@ -165,6 +165,7 @@ module rbt_edit_chan
 
   logic                     out_free;
   logic                     start_ok;
+  logic                     start_now;
   logic                     emit;
   half_t                    beat;
   logic   [KCNT_W-1:0]      beat_cnt;
@@ -188,8 +189,12 @@ module rbt_edit_chan
     end
   endfunction
 
-  assign out_free = !out_valid_r || i_tready;
-  assign start_ok = head.cut || (fifo_count >= CNT_W'(START_WORDS)) || (lasts_r != '0);
+  assign out_free  = !out_valid_r || i_tready;
+  assign start_ok  = head.cut || (fifo_count >= CNT_W'(START_WORDS)) || (lasts_r != '0);
+
+  // A cut-through word that finds the FIFO empty gives its first beat at
+  // once. It is still pushed, because the next header beats come from it.
+  assign start_now = fifo_empty && fifo_push && in_word.first && in_word.cut;
 
   // tag bytes in wire order
   always_comb begin
@@ -261,6 +266,10 @@ module rbt_edit_chan
         if (!fifo_empty && start_ok) begin
           emit      = 1'b1;
           beat      = head.data[7:0];
+          state_nxt = ST_HEAD1;
+        end else if (start_now) begin
+          emit      = 1'b1;
+          beat      = in_word.data[7:0];
           state_nxt = ST_HEAD1;
         end
       end
