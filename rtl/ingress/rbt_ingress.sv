@@ -52,6 +52,9 @@ module rbt_ingress
   logic          [  NUM_PORTS-1:0][  NUM_PORTS-1:0]              default_mask;
   logic          [  NUM_PORTS-1:0][NUM_CLASSES-1:0][CLASS_W-1:0] pcp_map;
 
+  logic          [  NUM_PORTS-1:0]                               key_valid;
+  rx_hdr_t       [  NUM_PORTS-1:0]                               key;
+  logic          [  NUM_PORTS-1:0]                               key_ready;
   logic          [  NUM_PORTS-1:0]                               hdr_valid;
   rx_hdr_t       [  NUM_PORTS-1:0]                               hdr;
   logic          [  NUM_PORTS-1:0]                               hdr_ready;
@@ -115,6 +118,9 @@ module rbt_ingress
         .i_default_vid(default_vid[p]),
         .i_default_pcp(default_pcp[p]),
         .i_pcp_map    (pcp_map[p]),
+        .i_key_ready  (key_ready[p]),
+        .o_key_valid  (key_valid[p]),
+        .o_key        (key[p]),
         .i_hdr_ready  (hdr_ready[p]),
         .o_hdr_valid  (hdr_valid[p]),
         .o_hdr        (hdr[p]),
@@ -127,6 +133,9 @@ module rbt_ingress
     ) u_frame (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
+        .i_key_valid   (key_valid[p]),
+        .i_key         (key[p]),
+        .o_key_ready   (key_ready[p]),
         .i_hdr_valid   (hdr_valid[p]),
         .i_hdr         (hdr[p]),
         .o_hdr_ready   (hdr_ready[p]),

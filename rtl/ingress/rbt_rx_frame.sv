@@ -12,6 +12,9 @@ module rbt_rx_frame
     input logic i_rst_n,
 
     // from the parser
+    input  logic                i_key_valid,
+    input  rx_hdr_t             i_key,
+    output logic                o_key_ready,
     input  logic                i_hdr_valid,
     input  rx_hdr_t             i_hdr,
     output logic                o_hdr_ready,
@@ -47,6 +50,9 @@ module rbt_rx_frame
   // Context state
   // --------------------------------------------------------------------------
   logic                      ctx_valid_r;
+  logic                      keyed_r;  // looked up from the early key
+  logic                      hdr_have_r;
+  logic                      res_held_r;  // result waits for the header
   logic                      lk_req_r;
   logic                      lk_wait_r;
   logic                      start_due_r;
@@ -71,6 +77,11 @@ module rbt_rx_frame
   // --------------------------------------------------------------------------
   // Identification result
   // --------------------------------------------------------------------------
+  logic                      lk_new;
+  logic      [    MAC_W-1:0] lk_da;
+  logic      [    MAC_W-1:0] lk_sa;
+  logic      [    VID_W-1:0] lk_vid;
+  logic      [  CLASS_W-1:0] lk_class;
   logic                      res_apply;
   logic                      res_now;
   logic                      res_hit;
@@ -93,40 +104,62 @@ module rbt_rx_frame
   // --------------------------------------------------------------------------
   // Context sequencing
   // --------------------------------------------------------------------------
-  // A lookup result goes into the queue in its own cycle when there is room.
-  // A frame without a lookup waits a cycle for its header to be registered.
-  assign res_now    = i_res_valid && !queue_full;
+  // A lookup result goes into the queue in its own cycle when the header is
+  // in and there is room. A tagged frame is looked up from its early key, so
+  // its result may come first and then waits for the header.
+  assign res_now    = i_res_valid && hdr_have_r && !queue_full;
   assign push_start = (start_due_r && !queue_full) || res_now;
   assign push_end   = !start_due_r && start_done_r && end_due_r && !queue_full;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctx_valid_r  <= 1'b0;
+      keyed_r      <= 1'b0;
+      hdr_have_r   <= 1'b0;
+      res_held_r   <= 1'b0;
       lk_req_r     <= 1'b0;
       lk_wait_r    <= 1'b0;
       start_due_r  <= 1'b0;
       start_done_r <= 1'b0;
       end_due_r    <= 1'b0;
     end else begin
-      if (i_hdr_valid) begin
+      if (i_key_valid || i_hdr_valid) begin
         ctx_valid_r <= 1'b1;
-        lk_req_r    <= i_hdr.lookup && !i_lk_grant;
       end else if (push_end) begin
         ctx_valid_r <= 1'b0;
       end
 
+      if (i_key_valid) begin
+        keyed_r <= 1'b1;
+      end else if (push_end) begin
+        keyed_r <= 1'b0;
+      end
+
+      if (i_hdr_valid) begin
+        hdr_have_r <= 1'b1;
+      end else if (push_end) begin
+        hdr_have_r <= 1'b0;
+      end
+
+      if (lk_new) begin
+        lk_req_r <= !i_lk_grant;
+      end else if (i_lk_grant) begin
+        lk_req_r <= 1'b0;
+      end
+
       if (i_lk_grant) begin
-        if (!i_hdr_valid) begin
-          lk_req_r <= 1'b0;
-        end
         lk_wait_r <= 1'b1;
       end
 
       if (res_now) begin
         lk_wait_r    <= 1'b0;
         start_done_r <= 1'b1;
-      end else if (res_apply) begin
+      end else if (i_res_valid && !hdr_have_r && !i_hdr_valid) begin
+        lk_wait_r  <= 1'b0;
+        res_held_r <= 1'b1;
+      end else if (res_apply || (i_hdr_valid && res_held_r)) begin
         lk_wait_r   <= 1'b0;
+        res_held_r  <= 1'b0;
         start_due_r <= 1'b1;
       end else if (push_start) begin
         start_due_r  <= 1'b0;
@@ -142,7 +175,11 @@ module rbt_rx_frame
     end
   end
 
+  // The early key holds the lookup fields until the header replaces it.
   always_ff @(posedge i_clk) begin
+    if (i_key_valid) begin
+      hdr_r <= i_key;
+    end
     if (i_hdr_valid) begin
       hdr_r <= i_hdr;
     end
@@ -158,12 +195,18 @@ module rbt_rx_frame
     end
   end
 
-  // The lookup is asked for in the header cycle itself.
-  assign o_hdr_ready = !ctx_valid_r;
-  assign o_lk_req    = lk_req_r || (i_hdr_valid && i_hdr.lookup);
-  assign o_lk_da     = i_hdr_valid ? i_hdr.da : hdr_r.da;
-  assign o_lk_sa     = i_hdr_valid ? i_hdr.sa : hdr_r.sa;
-  assign o_lk_vid    = i_hdr_valid ? i_hdr.vid : hdr_r.vid;
+  // The lookup is asked for in the key or header cycle itself.
+  assign o_key_ready = !ctx_valid_r;
+  assign o_hdr_ready = !ctx_valid_r || (keyed_r && !hdr_have_r);
+  assign lk_new      = i_key_valid || (i_hdr_valid && i_hdr.lookup && !keyed_r);
+  assign lk_da       = i_key_valid ? i_key.da : i_hdr.da;
+  assign lk_sa       = i_key_valid ? i_key.sa : i_hdr.sa;
+  assign lk_vid      = i_key_valid ? i_key.vid : i_hdr.vid;
+  assign lk_class    = i_key_valid ? i_key.tclass : i_hdr.tclass;
+  assign o_lk_req    = lk_req_r || lk_new;
+  assign o_lk_da     = lk_new ? lk_da : hdr_r.da;
+  assign o_lk_sa     = lk_new ? lk_sa : hdr_r.sa;
+  assign o_lk_vid    = lk_new ? lk_vid : hdr_r.vid;
 
   // Express hint before the mask is known: the class is express on some port
   logic hint_express;
@@ -172,17 +215,17 @@ module rbt_rx_frame
   always_comb begin
     hint_express = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      hint_express = hint_express || i_express_map[p][i_hdr.tclass];
+      hint_express = hint_express || i_express_map[p][lk_class];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_hdr_valid) begin
+    if (lk_new) begin
       lk_express_r <= hint_express;
     end
   end
 
-  assign o_lk_express = i_hdr_valid ? hint_express : lk_express_r;
+  assign o_lk_express = lk_new ? hint_express : lk_express_r;
 
   // --------------------------------------------------------------------------
   // Event queue
@@ -227,16 +270,24 @@ module rbt_rx_frame
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_key_into_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_key_valid |-> !ctx_valid_r);
   a_hdr_into_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hdr_valid |-> !ctx_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hdr_valid |-> !ctx_valid_r || (keyed_r && !hdr_have_r));
+  a_keyed_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hdr_valid && keyed_r |-> i_hdr.lookup);
   a_end_after_hdr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_end_valid |-> (ctx_valid_r || i_hdr_valid) && !end_due_r);
+      i_end_valid |-> (hdr_have_r || i_hdr_valid) && !end_due_r);
+  a_held_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      res_held_r |-> keyed_r && !hdr_have_r && !start_due_r && !start_done_r);
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lk_grant |-> o_lk_req);
   a_result_awaited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_res_valid |-> lk_wait_r && !i_hdr_valid);
+      i_res_valid |-> lk_wait_r && (!i_hdr_valid || keyed_r));
   a_lookup_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lk_req_r || lk_wait_r |-> hdr_r.lookup);
   a_pop_nonempty :

@@ -27,7 +27,10 @@ module rbt_rx_parser
     input logic [      PCP_W-1:0]              i_default_pcp,
     input logic [NUM_CLASSES-1:0][CLASS_W-1:0] i_pcp_map,
 
-    // header and end of frame to the frame context
+    // lookup key, header and end of frame to the frame context
+    input  logic    i_key_ready,
+    output logic    o_key_valid,
+    output rx_hdr_t o_key,
     input  logic    i_hdr_ready,
     output logic    o_hdr_valid,
     output rx_hdr_t o_hdr,
@@ -151,6 +154,8 @@ module rbt_rx_parser
   logic                    flush_r;
   logic                    wr_valid_r;
   wr_word_t                wr_word_r;
+  logic                    key_valid_r;
+  rx_hdr_t                 key_r;
   logic                    hdr_valid_r;
   rx_hdr_t                 hdr_r;
   logic                    end_valid_r;
@@ -172,6 +177,11 @@ module rbt_rx_parser
   logic     [ TOTAL_W-1:0] total;
   logic                    hdr_now;
   logic                    hdr_block;
+  logic                    key_now;
+  logic                    key_block;
+  logic     [   VID_W-1:0] tci_vid;
+  logic     [   VID_W-1:0] key_vid;
+  logic     [   PCP_W-1:0] key_pcp;
   logic                    out_free;
   logic     [  RX_LEN_W:0] rx_sum;
   logic     [  RX_LEN_W:0] st_sum;
@@ -240,9 +250,17 @@ module rbt_rx_parser
               ((beat_r == BEAT_SA) && !tag_vlan && !tag_rtag));
   end
 
-  assign out_free  = !wr_valid_r || i_wr_ready;
+  // The lookup key of a tagged frame is complete on its SA beat, a beat
+  // before the header, which still waits for an R-TAG behind the VLAN tag.
+  always_comb begin
+    key_now = !hdr_sent_r && !beat_last && (beat_r == BEAT_SA) && (tag_vlan || tag_rtag);
+  end
+
+  assign out_free = !wr_valid_r || i_wr_ready;
   assign hdr_block = hdr_valid_r || !i_hdr_ready;
-  assign consume   = beat_valid && out_free && !flush_r && !(hdr_now && hdr_block);
+  assign key_block = key_valid_r || !i_key_ready;
+  assign consume   = beat_valid && out_free && !flush_r && !(hdr_now && hdr_block)
+                   && !(key_now && key_block);
 
   // --------------------------------------------------------------------------
   // Header fields
@@ -256,6 +274,19 @@ module rbt_rx_parser
       pcp_now = tci_now[15:13];
       if (tci_now[VID_W-1:0] != '0) begin
         vid_now = tci_now[VID_W-1:0];
+      end
+    end
+  end
+
+  // VID and PCP as the header will give them
+  always_comb begin
+    tci_vid = {beat_data[51:48], beat_data[63:56]};
+    key_vid = i_default_vid;
+    key_pcp = i_default_pcp;
+    if (tag_vlan) begin
+      key_pcp = beat_data[55:53];
+      if (tci_vid != '0) begin
+        key_vid = tci_vid;
       end
     end
   end
@@ -387,13 +418,30 @@ module rbt_rx_parser
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      key_valid_r <= 1'b0;
       hdr_valid_r <= 1'b0;
       end_valid_r <= 1'b0;
     end else begin
+      key_valid_r <= consume && key_now;
       hdr_valid_r <= consume && hdr_now;
       end_valid_r <= consume && beat_last;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (consume && key_now) begin
+      key_r        <= '0;
+      key_r.lookup <= 1'b1;
+      key_r.da     <= da_r;
+      key_r.sa     <= {sa_hi_r, be16(beat_data, 0), be16(beat_data, 2)};
+      key_r.vid    <= key_vid;
+      key_r.pcp    <= key_pcp;
+      key_r.tclass <= i_pcp_map[key_pcp];
+    end
+  end
+
+  assign o_key_valid = key_valid_r;
+  assign o_key       = key_r;
 
   always_ff @(posedge i_clk) begin
     if (consume && hdr_now) begin
@@ -442,6 +490,8 @@ module rbt_rx_parser
   a_wr_full_unless_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_valid && !o_wr_word.last |-> o_wr_word.bytes == WBYTES_W'(WORD_BYTES));
+  a_key_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_key_valid |-> i_key_ready);
   a_hdr_not_dropped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |-> i_hdr_ready);
   a_flush_only_after_last :
