@@ -479,14 +479,18 @@ void test_admission_random(Env& env) {
       now = env.time.ns();
     }
 
+    // ports with a pending list are drawn more often
     if (rng() % 10 < 5) port = static_cast<int>(rng() % NUM_PORTS);
+    if (rng() % 4 == 0)
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (bench.model.pending(p)) port = p;
     int roll = static_cast<int>(rng() % 100);
 
     // list change
     if (roll < 1 && gated[port] && !bench.model.pending(port)) {
       if (!settle(0)) break;
       uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
-      uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 60000;
+      uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 200000;
       bench.program_list(port, random_list(rng, new_cycle, base));
       bench.request_change(port);
       requests++;
