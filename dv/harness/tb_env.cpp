@@ -267,6 +267,9 @@ void Env::set_reset(bool asserted) {
     axil          = AxiLite{};
     reset_cycles_ = 0;
     scoreboard.void_pending();
+    scoreboard.delivered_per_port = {};
+    scoreboard.octets_per_port    = {};
+    scoreboard.aborts_per_port    = {};
     model.reset();
   }
   if (!asserted && in_reset) {

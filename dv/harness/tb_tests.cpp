@@ -548,6 +548,7 @@ static void test_reset_midtraffic(Env& env) {
           format("STATUS read at the end of initialization answered %d with 0x%08x", read_resp, status));
     uint32_t scratch = env.read_ok(RBT_SCRATCH);
     check(scratch == marker, format("SCRATCH reads 0x%08x after the first write, expected 0x%08x", scratch, marker));
+    if (env.options.store_only) env.write_ok(RBT_BUF_CTRL, 0);
     env.figure(format("init_cycles_round%d", round), static_cast<double>(env.init_cycles), "cycles");
     wait_delivered(env, 400000);
   }
