@@ -38,6 +38,8 @@ module rbt_psfp_count
   count_wr_t                      wr_last_r;
   logic                           sweep_r;
   logic        [    HANDLE_W-1:0] sweep_index_r;
+  logic                           hit_wr_r;
+  logic                           hit_last_r;
 
   // --------------------------------------------------------------------------
   // Counter table
@@ -61,10 +63,12 @@ module rbt_psfp_count
   // --------------------------------------------------------------------------
   // Increment with forwarding
   // --------------------------------------------------------------------------
+  // The forwarding selects compare the request with the writes one cycle
+  // ahead, so the increment starts straight from registers.
   always_comb begin
     current = rd_data;
-    if (wr_last_r.valid && wr_last_r.handle == inc_handle_r) current = wr_last_r.count;
-    if (wr_r.valid && wr_r.handle == inc_handle_r) current = wr_r.count;
+    if (hit_last_r) current = wr_last_r.count;
+    if (hit_wr_r) current = wr_r.count;
 
     wr_nxt = '0;
     if (sweep_r) begin
@@ -97,6 +101,8 @@ module rbt_psfp_count
     end
     inc_handle_r <= i_req_handle;
     inc_mask_r <= i_req_mask;
+    hit_wr_r <= wr_nxt.valid && wr_nxt.handle == i_req_handle;
+    hit_last_r <= wr_r.valid && wr_r.handle == i_req_handle;
     wr_r.handle <= wr_nxt.handle;
     wr_r.count <= wr_nxt.count;
     wr_last_r.handle <= wr_r.handle;
@@ -113,6 +119,12 @@ module rbt_psfp_count
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_r |-> !i_req_valid);
   a_ctl_read_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctl_read |-> !i_req_valid);
+  a_hit_wr_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inc_valid_r |-> hit_wr_r == (wr_r.valid && wr_r.handle == inc_handle_r));
+  a_hit_last_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      inc_valid_r |-> hit_last_r == (wr_last_r.valid && wr_last_r.handle == inc_handle_r));
   a_increment_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       inc_valid_r |=> wr_r.valid && wr_r.handle == $past(
