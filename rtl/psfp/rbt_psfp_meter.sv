@@ -160,7 +160,9 @@ module rbt_psfp_meter
   logic       [         31:0] s2_high_less_r;
   logic       [ELAPSED_W-1:0] elapsed_r;
   logic                       s2_found_r;
-  logic       [  STAMP_W-1:0] s2_prev_r;
+  logic       [          2:0] s2_found_age_r;
+  logic                       s2_found_fill_r;
+  logic                       wr_frame_r;
   prep_t                      prep_r;
   sizes_t                     sizes_r;
   logic                       patch_hit_r;
@@ -261,24 +263,31 @@ module rbt_psfp_meter
   // --------------------------------------------------------------------------
   // Stage 1: last update of the same meter still in flight
   // --------------------------------------------------------------------------
-  logic               found;
-  logic [STAMP_W-1:0] found_stamp;
+  // The stamp steps once a cycle, so a frame found in flight at stage k was
+  // stamped k - 1 cycles before the request, and the write stage six. Fill
+  // writes stamp 0. The age alone is carried, which keeps the subtract of
+  // stage 2 on the table read.
+  logic       found;
+  logic [2:0] found_age;
+  logic       found_fill;
 
   always_comb begin
-    found       = 1'b1;
-    found_stamp = s2_r.stamp;
+    found      = 1'b1;
+    found_age  = 3'd1;
+    found_fill = 1'b0;
     if (s2_valid_r && s2_r.meter == i_req_meter) begin
-      found_stamp = s2_r.stamp;
+      found_age = 3'd1;
     end else if (s3_valid_r && s3_r.meter == i_req_meter) begin
-      found_stamp = s3_r.stamp;
+      found_age = 3'd2;
     end else if (s4_valid_r && s4_r.meter == i_req_meter) begin
-      found_stamp = s4_r.stamp;
+      found_age = 3'd3;
     end else if (s5_valid_r && s5_r.meter == i_req_meter) begin
-      found_stamp = s5_r.stamp;
+      found_age = 3'd4;
     end else if (s6_valid_r && s6_r.meter == i_req_meter) begin
-      found_stamp = s6_r.stamp;
+      found_age = 3'd5;
     end else if (wr_r.valid && wr_r.en_stamp && wr_r.meter == i_req_meter) begin
-      found_stamp = wr_r.stamp;
+      found_age  = 3'd6;
+      found_fill = !wr_frame_r;
     end else begin
       found = 1'b0;
     end
@@ -290,28 +299,30 @@ module rbt_psfp_meter
     end else begin
       s2_valid_r <= i_req_valid;
     end
-    s2_r.meter     <= i_req_meter;
-    s2_r.charge    <= i_req_charge;
-    s2_r.length    <= i_req_length;
-    s2_r.dei       <= i_req_dei;
-    s2_r.stamp     <= {stamp_high_r, stamp_low_r};
-    s2_r.cfg       <= '0;
-    s2_r.committed <= '0;
-    s2_r.excess    <= '0;
-    s2_r.red       <= 1'b0;
-    s2_high_less_r <= stamp_high_less_r;
-    s2_found_r     <= found;
-    s2_prev_r      <= found_stamp;
+    s2_r.meter      <= i_req_meter;
+    s2_r.charge     <= i_req_charge;
+    s2_r.length     <= i_req_length;
+    s2_r.dei        <= i_req_dei;
+    s2_r.stamp      <= {stamp_high_r, stamp_low_r};
+    s2_r.cfg        <= '0;
+    s2_r.committed  <= '0;
+    s2_r.excess     <= '0;
+    s2_r.red        <= 1'b0;
+    s2_high_less_r  <= stamp_high_less_r;
+    s2_found_r      <= found;
+    s2_found_age_r  <= found_age;
+    s2_found_fill_r <= found_fill;
   end
 
   // --------------------------------------------------------------------------
   // Stage 2: read data, elapsed cycles
   // --------------------------------------------------------------------------
-  stage_t               s2_data;
-  logic   [STAMP_W-1:0] prev_stamp;
-  logic   [       32:0] low_diff;
-  logic                 same_high;
-  logic                 next_high;
+  stage_t                 s2_data;
+  logic   [         32:0] low_diff;
+  logic                   same_high;
+  logic                   next_high;
+  logic   [ELAPSED_W-1:0] read_elapsed;
+  logic   [ELAPSED_W-1:0] found_elapsed;
 
   always_comb begin
     s2_data = s2_r;
@@ -323,11 +334,19 @@ module rbt_psfp_meter
 
     // A gap of 2^32 cycles or more saturates, which fills any bucket whose
     // rate brings it from empty to full within 8.9 s.
-    prev_stamp = s2_found_r ? s2_prev_r : stamp_rd;
-    low_diff = {1'b0, s2_r.stamp[31:0]} - {1'b0, prev_stamp[31:0]};
-    same_high = (s2_r.stamp[63:32] == prev_stamp[63:32]);
-    next_high = (s2_high_less_r == prev_stamp[63:32]) && low_diff[32];
-    elapsed = (same_high || next_high) ? low_diff[31:0] : '1;
+    low_diff = {1'b0, s2_r.stamp[31:0]} - {1'b0, stamp_rd[31:0]};
+    same_high = (s2_r.stamp[63:32] == stamp_rd[63:32]);
+    next_high = (s2_high_less_r == stamp_rd[63:32]) && low_diff[32];
+    read_elapsed = (same_high || next_high) ? low_diff[31:0] : '1;
+
+    if (!s2_found_fill_r) begin
+      found_elapsed = ELAPSED_W'(s2_found_age_r);
+    end else if (s2_r.stamp[63:32] == '0) begin
+      found_elapsed = s2_r.stamp[31:0];
+    end else begin
+      found_elapsed = '1;
+    end
+    elapsed = s2_found_r ? found_elapsed : read_elapsed;
   end
 
   rbt_psfp_mul u_mul_committed (
@@ -521,9 +540,11 @@ module rbt_psfp_meter
     if (!i_rst_n) begin
       wr_r.valid      <= 1'b0;
       wr_last_r.valid <= 1'b0;
+      wr_frame_r      <= 1'b0;
     end else begin
       wr_r.valid      <= wr_nxt.valid;
       wr_last_r.valid <= wr_r.valid;
+      wr_frame_r      <= s6_valid_r;
     end
     wr_r[$bits(state_wr_t)-2:0]      <= wr_nxt[$bits(state_wr_t)-2:0];
     patch_hit_r                      <= wr_nxt.valid && (wr_nxt.meter == s5_r.meter);
@@ -681,6 +702,12 @@ module rbt_psfp_meter
   a_write_after_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s6_valid_r |=> wr_r.valid && wr_r.en_stamp);
+  a_fill_stamp_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_r.valid && wr_r.en_stamp && !wr_frame_r |-> wr_r.stamp == '0);
+  a_frame_stamp_age :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_r.valid && wr_frame_r |-> wr_r.stamp == {stamp_high_r, stamp_low_r} - STAMP_W'(6));
   a_buckets_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s6_valid_r && s6_data.committed <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)})
