@@ -197,7 +197,9 @@ BoundParts AdmitModel::bounds(int port, int cls, uint64_t extra_burst) const {
   uint64_t bursts   = junction_run <= 10 * uint64_t(oper_[port].cycle) ? 2 : 3;
   uint64_t junction = bursts * burst_sum + block_term + (junction_run ? junction_run + guard + block_term : 0) +
                       BRIDGE_DELAY;
-  return combine(parts.oper, one_bound(admin, port, cls, burst_sum), junction);
+  BoundParts pending = combine(parts.oper, one_bound(admin, port, cls, burst_sum), junction);
+  pending.bursts     = static_cast<int>(bursts);
+  return pending;
 }
 
 // Terms behind a decision, printed when the design disagrees
@@ -302,6 +304,8 @@ AdmitResult AdmitModel::decide_add(const AdmitRequest& request) {
   result.has_pending = own.has_pending;
   result.bound_oper  = own.oper;
   result.bound_admin = own.pending;
+  result.bursts      = own.bursts;
+  result.junction    = own.has_pending && own.admin != INFINITE_BOUND && own.junction > own.admin;
   if (own.oper == INFINITE_BOUND || (own.has_pending && own.pending == INFINITE_BOUND))
     return refuse(RBT_AD_INFINITE_BW);
   if (params.acc_lat + own.oper > params.budget ||

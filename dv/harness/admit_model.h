@@ -76,15 +76,18 @@ struct AdmitResult {
   bool      has_pending = false;
   uint64_t  bound_oper  = 0;
   uint64_t  bound_admin = 0;
+  int       bursts      = 0;
+  bool      junction    = false;
 
   uint32_t status_image() const;
 };
 
 struct BoundParts {
-  uint64_t oper     = 0;
-  uint64_t admin    = 0;
-  uint64_t junction = 0;
-  uint64_t pending  = 0;
+  uint64_t oper        = 0;
+  uint64_t admin       = 0;
+  uint64_t junction    = 0;
+  uint64_t pending     = 0;
+  int      bursts      = 0;
   bool     has_pending = false;
   uint64_t larger() const;
 };

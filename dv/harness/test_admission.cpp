@@ -219,6 +219,8 @@ class AdmitBench {
     uint32_t admin  = want.has_bounds && want.has_pending ? read(RBT_AD_RES_BOUND_ADMIN) : 0;
     oper_bounds += want.has_bounds;
     admin_bounds += want.has_bounds && want.has_pending;
+    junction_bounds += want.has_bounds && want.junction;
+    three_bursts += want.has_bounds && want.has_pending && want.bursts == 3;
     write_ok(RBT_AD_RES_POP, 1);
     decisions++;
     reasons[std::min(want.reason, 8)]++;
@@ -347,17 +349,19 @@ class AdmitBench {
   std::array<uint32_t, 6>                          request_regs{};
   std::map<std::string, uint64_t>                  mismatch_counts;
   std::string                                      last_decision_error;
-  uint64_t                                         summary_checks = 0;
-  uint64_t                                         followed       = 0;
-  uint64_t                                         polls          = 0;
-  uint64_t                                         oper_bounds    = 0;
-  uint64_t                                         admin_bounds   = 0;
-  uint64_t                                         wait_cycles    = 0;
-  uint64_t                                         last_wait      = 0;
-  uint64_t                                         longest_wait   = 0;
+  uint64_t                                         summary_checks  = 0;
+  uint64_t                                         followed        = 0;
+  uint64_t                                         polls           = 0;
+  uint64_t                                         oper_bounds     = 0;
+  uint64_t                                         admin_bounds    = 0;
+  uint64_t                                         junction_bounds = 0;
+  uint64_t                                         three_bursts    = 0;
+  uint64_t                                         wait_cycles     = 0;
+  uint64_t                                         last_wait       = 0;
+  uint64_t                                         longest_wait    = 0;
   std::array<uint64_t, 3>                          wait_by_kind{};
-  int                                              explained      = 0;
-  bool                                             follow_design  = false;
+  int                                              explained       = 0;
+  bool                                             follow_design   = false;
 };
 
 GateList random_list(std::mt19937_64& rng, uint32_t cycle, uint64_t base) {
@@ -627,6 +631,8 @@ void test_admission_random(Env& env) {
     env.figure("mismatches " + kind, static_cast<double>(count), "registers");
   env.figure("admission_oper_bounds", static_cast<double>(bench.oper_bounds), "compared");
   env.figure("admission_admin_bounds", static_cast<double>(bench.admin_bounds), "compared");
+  env.figure("admission_junction_larger", static_cast<double>(bench.junction_bounds), "compared");
+  env.figure("admission_junction_three_bursts", static_cast<double>(bench.three_bursts), "compared");
   env.figure("admission_followed", static_cast<double>(bench.followed), "decisions");
   env.figure("cycles", static_cast<double>(env.cycle), "cycles");
   env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
