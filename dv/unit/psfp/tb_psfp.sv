@@ -1331,6 +1331,72 @@ module tb_psfp;
     end
   endtask
 
+  // A stream gate that runs a list when reset comes is disabled, open and
+  // idle in the first cycle after initialization, and closes again once set.
+  task automatic test_gate_reset();
+    sg_entry_t   list[$];
+    evt_t        e;
+    logic [31:0] data;
+    logic [15:0] at;
+    at   = A_GATE + 16'd30 * 256;
+    list = '{'{0, 0, 3'd0, 4000}, '{1, 1, 3'd5, 1000}};
+    handles.delete();
+    set_filter(710, 1, 1, 30, 0, 0, 0, 0);
+    handles = '{710};
+    sg_ctrl(30, 1, 0, 0, 0);
+    sg_list(30, list, longint'(time_ns) + 2_000, 5_000);
+    traffic(2000, 50, 1518);
+    sg_retire(30);
+    rd(at + 16'h18, data);
+    if (data[0] || data[1]) begin
+      $error("gate 30 status %h before reset, expected its list running", data);
+      errors++;
+    end
+    fork
+      traffic(100_000, 60, 1518);
+    join_none
+    repeat (777) @(posedge clk);
+    disable fork;
+    do_reset(3);
+
+    // a status read waiting from reset, and a frame in the first cycle after initialization
+    fork
+      rd_check(at + 16'h18, 32'h4, "SG_STATUS after reset");
+      begin
+        while (!init_done) @(posedge clk);
+        #0.2;
+        e        = '0;
+        e.kind   = EVT_START;
+        e.port   = 3;
+        e.hit    = 1'b1;
+        e.handle = 710;
+        send(e);
+        e.kind   = EVT_END;
+        e.length = 500;
+        send(e);
+      end
+    join
+    rd_check(at, 32'h4, "SG_CTRL after reset");
+    rd_check(at + 16'h14, 32'h0, "SG_LEN after reset");
+    rd_check(at + 16'h1C, 32'h0, "SG_OPER_CYCLE after reset");
+    rd_check(at + 16'h20, 32'h0, "SG_CHANGE_LO after reset");
+    rd_check(at + 16'h80, 32'h0, "SG_OPER[0] after reset");
+    drain();
+
+    set_filter(710, 1, 1, 30, 0, 0, 0, 0);
+    traffic(400, 50, 1518);
+    sg_ctrl(30, 1, 0, 0, 0);
+    traffic(400, 50, 1518);
+    finish_frames();
+    check_counters(710);
+    if (f_count[710][C_GATE_DROP] == 0 || f_count[710][C_PASSING] == 0) begin
+      $error("gate 30 after reset: %0d passed, %0d dropped", f_count[710][C_PASSING],
+             f_count[710][C_GATE_DROP]);
+      errors++;
+    end
+    sg_ctrl(30, 0, 1, 0, 0);
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -1375,6 +1441,8 @@ module tb_psfp;
     test_many_gates();
     $display("reset");
     test_reset();
+    $display("gate reset");
+    test_gate_reset();
     $display("counter wrap");
     test_counter_wrap();
 
