@@ -202,6 +202,7 @@ module tb_buffer;
   int release_batch;
   int frames_out;
   int frames_aborted;
+  int frames_vanished;
   int cut_frames;
 
   // buffer settings mirrored by the model
@@ -366,6 +367,37 @@ module tb_buffer;
     f.copies_left = $countones(f.out_mask);
   endtask
 
+  // A cut-through copy whose END drop is known before its first line is read
+  // leaves nothing on its channel.
+  function automatic bit may_vanish(frame_c f);
+    return f.cut && (f.end_drop != DROP_NONE);
+  endfunction
+
+  function automatic bit starts_like(int ch, frame_c f);
+    int n;
+    n = ed_data[ch].size();
+    if (n > 12) n = 12;
+    if (n > f.len) n = f.len;
+    for (int i = 0; i < n; i++) begin
+      if (ed_data[ch][i] != f.data[i]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit skip_head(int ch, int q);
+    frame_c f;
+    f = frames[exp_q[q][0]];
+    return may_vanish(f) && !starts_like(ch, f);
+  endfunction
+
+  task automatic vanish(int q);
+    frame_c f;
+    f = frames[exp_q[q].pop_front()];
+    frames_vanished++;
+    f.copies_left--;
+    if (f.copies_left == 0) cell_owner[f.frame_cell] = -1;
+  endtask
+
   task automatic check_frame(int ch);
     int     port;
     int     q;
@@ -382,6 +414,7 @@ module tb_buffer;
       errors++;
       return;
     end
+    while (exp_q[q].size() > 1 && skip_head(ch, q)) vanish(q);
     id = exp_q[q].pop_front();
     f = frames[id];
     expect_abort = f.cut && ((f.end_drop != DROP_NONE) || (f.len > qmax_sdu[port][f.qclass[port]]));
@@ -801,8 +834,11 @@ module tb_buffer;
       if (port_q[p].size() != 0 || drv_frame[p] != null) return 1'b1;
     end
     for (int k = 0; k < EVT_LATENCY; k++) if (frer_pipe_v[k]) return 1'b1;
-    for (int q = 0; q < NUM_QUEUES; q++) if (exp_q[q].size() != 0) return 1'b1;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) if (ed_busy[ch] || rd_busy[ch]) return 1'b1;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (head[q].valid) return 1'b1;
+      foreach (exp_q[q][i]) if (!may_vanish(frames[exp_q[q][i]])) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -814,6 +850,12 @@ module tb_buffer;
     while (quiet < 50 && cycle < limit) begin
       @(posedge clk);
       quiet = traffic_left() ? 0 : quiet + 1;
+    end
+    // copies that left nothing
+    if (!traffic_left()) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        while (exp_q[q].size() != 0) vanish(q);
+      end
     end
     if (traffic_left()) begin
       $error("%s: traffic did not drain", name);
@@ -836,8 +878,9 @@ module tb_buffer;
     for (int q = 0; q < NUM_QUEUES; q += 9) begin
       cfg_expect(R_DEPTH + 4 * q, 0, $sformatf("%s: QUEUE_DEPTH[%0d]", name, q));
     end
-    $display("%s: done at cycle %0d, %0d copies out, %0d aborted, %0d cut through", name, cycle,
-             frames_out, frames_aborted, cut_frames);
+    $display(
+        "%s: done at cycle %0d, %0d copies out, %0d aborted, %0d left nothing, %0d cut through",
+        name, cycle, frames_out, frames_aborted, frames_vanished, cut_frames);
   endtask
 
   function automatic int rand_len();
@@ -877,6 +920,7 @@ module tb_buffer;
     next_id         = 1;
     frames_out      = 0;
     frames_aborted  = 0;
+    frames_vanished = 0;
     cut_frames      = 0;
     dry_events      = 0;
     dry_cut         = 0;
@@ -1217,6 +1261,27 @@ module tb_buffer;
     end
     drain("cut-through oversize, unaligned limit");
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(1518);
+
+    // A cut-through copy dropped at END before its reader starts is discarded
+    // without a word to the editor.
+    begin
+      frame_c f;
+      int     vanished;
+      vanished     = frames_vanished;
+      gate_open[1] = 1'b0;
+      f            = make_frame(0, 200, 7, 8'h02, 0, 1'b0);
+      f.end_drop   = DROP_RX_ERR;
+      port_q[0].push_back(f);
+      while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
+      repeat (200) @(posedge clk);
+      gate_open[1] = 1'b1;
+      drain("cut-through dropped before its reader");
+      if (!f.cut || frames_vanished != vanished + 1) begin
+        $error("dropped cut-through copy: cut %0d, %0d copies left nothing", f.cut,
+               frames_vanished - vanished);
+        errors++;
+      end
+    end
     check_idle("cut-through");
 
     // ---------------- cut-through at line rate ----------------
