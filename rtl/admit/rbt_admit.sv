@@ -150,6 +150,9 @@ module rbt_admit
   logic                                                              calc_ran_r;
   logic                                                              calc_done;
   logic      [        NUM_CLASSES-1:0][      LAT_W-1:0]              calc_burst_sum;
+  logic      [        NUM_CLASSES-1:0][      LAT_W-1:0]              calc_burst_sum_r;
+  logic      [              LAT_W-1:0]                               calc_new_burst;
+  logic      [              LAT_W-1:0]                               calc_new_burst_r;
   bound_t    [        NUM_CLASSES-1:0]                               calc_oper;
   bound_t    [        NUM_CLASSES-1:0]                               calc_pend;
   bound_t    [        NUM_CLASSES-1:0]                               calc_force;
@@ -621,11 +624,20 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Bound calculator
   // --------------------------------------------------------------------------
+  // The port's burst sums and the new burst are registered ahead of the
+  // bound pipeline. Neither changes while it runs, and it reads them first
+  // ten cycles after its start.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       calc_burst_sum[c] = (burst_sum_r[cur_r.port][c] > SUM_W'(LAT_MAX)) ?
           LAT_MAX : burst_sum_r[cur_r.port][c][LAT_W-1:0];
     end
+    calc_new_burst = (product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    calc_burst_sum_r <= calc_burst_sum;
+    calc_new_burst_r <= calc_new_burst;
   end
 
   assign calc_start = (ctrl_r == CT_CALC) && !calc_busy_r && !calc_done;
@@ -657,10 +669,10 @@ module rbt_admit
       .i_qmax_sdu  (i_qmax_sdu[cur_r.port]),
       .i_express   (i_express_map[cur_r.port]),
       .i_residue   (residue_r[cur_r.port]),
-      .i_burst_sum (calc_burst_sum),
+      .i_burst_sum (calc_burst_sum_r),
       .i_new_valid (cur_r.kind == KIND_ADD),
       .i_new_class (class_r),
-      .i_new_burst ((product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0]),
+      .i_new_burst (calc_new_burst_r),
       .i_sum_oper  (sum_oper_r),
       .i_sum_admin (sum_admin_r),
       .o_done      (calc_done),
@@ -893,6 +905,9 @@ module rbt_admit
       result_push |-> 32'(result_count) < RES_DEPTH);
   a_cfg_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cfg_rsp.ready |=> !o_cfg_rsp.ready);
+  a_calc_inputs_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      calc_busy_r |-> calc_burst_sum_r == calc_burst_sum && calc_new_burst_r == calc_new_burst);
 `endif
 
 endmodule

@@ -45,37 +45,40 @@ module rbt_admit_calc
 
   localparam int unsigned WIDE_W = LAT_W + 6;
 
-  state_e                               state_r;
-  state_e                               state_nxt;
-  logic   [    CLASS_W-1:0]             class_r;
-  logic   [    CLASS_W-1:0]             class_nxt;
+  state_e                                  state_r;
+  state_e                                  state_nxt;
+  logic      [    CLASS_W-1:0]             class_r;
+  logic      [    CLASS_W-1:0]             class_nxt;
 
-  logic   [NUM_CLASSES-1:0][WIRE_W-1:0] guard_r;
-  logic   [     WIRE_W-1:0]             residue_wire_r;
-  logic   [NUM_CLASSES-1:0][WIRE_W-1:0] block_all_r;
-  logic   [NUM_CLASSES-1:0][WIRE_W-1:0] block_express_r;
-  logic                                 any_preemptable;
-  logic   [     WIDE_W-1:0]             cycle10_r;
+  logic      [NUM_CLASSES-1:0][WIRE_W-1:0] guard_r;
+  logic      [     WIRE_W-1:0]             residue_wire_r;
+  logic      [NUM_CLASSES-1:0][WIRE_W-1:0] block_all_r;
+  logic      [NUM_CLASSES-1:0][WIRE_W-1:0] block_express_r;
+  logic                                    any_preemptable;
+  logic      [     WIDE_W-1:0]             cycle10_r;
+  list_sum_t                               oper_sel_r;
+  list_sum_t                               admin_sel_r;
+  logic      [     WIRE_W-1:0]             guard_sel_r;
 
-  logic   [     WIDE_W-1:0]             burst_r;
-  logic   [     WIDE_W-1:0]             block_r;
-  logic   [     WIDE_W-1:0]             closed_oper_r;
-  logic   [     WIDE_W-1:0]             closed_admin_r;
-  logic   [     WIDE_W-1:0]             open_oper_r;
-  logic   [     WIDE_W-1:0]             open_admin_r;
-  logic   [     WIDE_W-1:0]             junction_r;
-  logic   [     WIDE_W-1:0]             gate_oper_r;
-  logic   [     WIDE_W-1:0]             gate_admin_r;
-  logic   [     WIDE_W-1:0]             base_r;
-  logic   [     WIDE_W-1:0]             total_oper_r;
-  logic   [     WIDE_W-1:0]             total_admin_r;
-  logic   [     WIDE_W-1:0]             total_junction_r;
-  logic                                 inf_oper_r;
-  logic                                 inf_admin_r;
+  logic      [     WIDE_W-1:0]             burst_r;
+  logic      [     WIDE_W-1:0]             block_r;
+  logic      [     WIDE_W-1:0]             closed_oper_r;
+  logic      [     WIDE_W-1:0]             closed_admin_r;
+  logic      [     WIDE_W-1:0]             open_oper_r;
+  logic      [     WIDE_W-1:0]             open_admin_r;
+  logic      [     WIDE_W-1:0]             junction_r;
+  logic      [     WIDE_W-1:0]             gate_oper_r;
+  logic      [     WIDE_W-1:0]             gate_admin_r;
+  logic      [     WIDE_W-1:0]             base_r;
+  logic      [     WIDE_W-1:0]             total_oper_r;
+  logic      [     WIDE_W-1:0]             total_admin_r;
+  logic      [     WIDE_W-1:0]             total_junction_r;
+  logic                                    inf_oper_r;
+  logic                                    inf_admin_r;
 
-  bound_t [NUM_CLASSES-1:0]             bound_oper_r;
-  bound_t [NUM_CLASSES-1:0]             bound_pend_r;
-  logic                                 done_r;
+  bound_t    [NUM_CLASSES-1:0]             bound_oper_r;
+  bound_t    [NUM_CLASSES-1:0]             bound_pend_r;
+  logic                                    done_r;
 
   function automatic logic [WIRE_W-1:0] wire_time(input logic [LEN_W:0] bytes, input logic fast);
     logic [LEN_W+1:0] padded;
@@ -195,23 +198,24 @@ module rbt_admit_calc
         end else begin
           block_r <= WIDE_W'(block_all_r[class_r]);
         end
+        oper_sel_r  <= i_sum_oper[class_r];
+        admin_sel_r <= i_sum_admin[class_r];
+        guard_sel_r <= guard_r[class_r];
       end
       ST_SCALE: begin
-        closed_oper_r <= times10(i_sum_oper[class_r].closed_max);
-        closed_admin_r <= times10(i_sum_admin[class_r].closed_max);
-        open_oper_r <= times10(i_sum_oper[class_r].open_min);
-        open_admin_r <= times10(i_sum_admin[class_r].open_min);
-        junction_r     <= WIDE_W'(i_sum_oper[class_r].trail_closed) + WIDE_W'(i_sum_oper[class_r].cycle_ext);
-        base_r <= burst_r + block_r;
+        closed_oper_r  <= times10(oper_sel_r.closed_max);
+        closed_admin_r <= times10(admin_sel_r.closed_max);
+        open_oper_r    <= times10(oper_sel_r.open_min);
+        open_admin_r   <= times10(admin_sel_r.open_min);
+        junction_r     <= WIDE_W'(oper_sel_r.trail_closed) + WIDE_W'(oper_sel_r.cycle_ext);
+        base_r         <= burst_r + block_r;
       end
       ST_GATE: begin
-        gate_oper_r  <= (i_sum_oper[class_r].closed_max != '0) ?
-            closed_oper_r + WIDE_W'(guard_r[class_r]) : '0;
-        gate_admin_r <= (i_sum_admin[class_r].closed_max != '0) ?
-            closed_admin_r + WIDE_W'(guard_r[class_r]) : '0;
-        junction_r <= junction_r + WIDE_W'(i_sum_admin[class_r].lead_closed);
-        inf_oper_r <= i_sum_oper[class_r].gated && (open_oper_r < base_r);
-        inf_admin_r <= i_sum_admin[class_r].gated && (open_admin_r < base_r);
+        gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper_r + WIDE_W'(guard_sel_r) : '0;
+        gate_admin_r <= (admin_sel_r.closed_max != '0) ? closed_admin_r + WIDE_W'(guard_sel_r) : '0;
+        junction_r <= junction_r + WIDE_W'(admin_sel_r.lead_closed);
+        inf_oper_r <= oper_sel_r.gated && (open_oper_r < base_r);
+        inf_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
       end
       ST_SUM: begin
         gate_oper_r <= (gate_oper_r != '0) ? gate_oper_r + block_r : '0;
@@ -228,12 +232,12 @@ module rbt_admit_calc
       end
       ST_JUNCTION: begin
         if (junction_r != '0) begin
-          total_junction_r <= total_junction_r + junction_r + WIDE_W'(guard_r[class_r]) + block_r;
+          total_junction_r <= total_junction_r + junction_r + WIDE_W'(guard_sel_r) + block_r;
         end
       end
       ST_STORE: begin
         bound_oper_r[class_r] <= saturate(total_oper_r, inf_oper_r);
-        if (!i_sum_admin[class_r].valid) begin
+        if (!admin_sel_r.valid) begin
           bound_pend_r[class_r] <= '0;
         end else if (total_admin_r > total_junction_r) begin
           bound_pend_r[class_r] <= saturate(total_admin_r, inf_admin_r);
@@ -255,6 +259,11 @@ module rbt_admit_calc
 `ifndef SYNTHESIS
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  a_selection_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r inside {ST_SCALE, ST_GATE, ST_SUM, ST_TOTAL, ST_JUNCTION, ST_STORE}
+      |-> oper_sel_r == i_sum_oper[class_r] && admin_sel_r == i_sum_admin[class_r]
+          && guard_sel_r == guard_r[class_r]);
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_STORE |-> !burst_r[WIDE_W-1]);
