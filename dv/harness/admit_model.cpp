@@ -150,11 +150,12 @@ uint64_t AdmitModel::burst(int port, int cls) const {
   return sum;
 }
 
+// The residue applies to an express class 0 as well, because a preemptable
+// frame of any class can hold it for the residue.
 uint64_t AdmitModel::block(int port, int cls) const {
-  if (cls == 0) return 0;
-  uint8_t map         = express_map_[port];
-  bool    residue_rule = ((map >> cls) & 1) && preempt_en_ && map != 0xFF;
-  uint64_t longest = 0;
+  uint8_t  map          = express_map_[port];
+  bool     residue_rule = ((map >> cls) & 1) && preempt_en_ && map != 0xFF;
+  uint64_t longest      = 0;
   for (int k = 0; k < cls; k++) {
     if (residue_rule && !((map >> k) & 1)) continue;
     longest = std::max(longest, wire(port, qmax_sdu_[port][k] + 10));

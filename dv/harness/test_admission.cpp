@@ -846,6 +846,15 @@ void case_express_residue(AdmitBench& bench) {
   bench.push(add_request(31, port, 6, 1000, 2, 0, 10000000));
   bench.collect_all();
   bench.check_state();
+
+  // an express class 0 waits for the residue too
+  const int other = 2;
+  bench.set_express_map(other, 0xC1);
+  bench.set_classes(other, 0xC0, 0);
+  bench.push(add_request(32, other, 7, 200, 1, 0, 10000000));
+  bench.collect_all();
+  check_model(bench.model.bounds(other, 0, 0).oper, bench.env.preempt_en ? 41280 : 27920, "class 0 bound of R7");
+  bench.check_state();
 }
 
 // R8: shaped classes and the settings locked by a reservation
