@@ -101,13 +101,21 @@ dv-run-one: $(call DV_BIN,$(DV_ONE_VARIANT))
 run-top-test-%: $(call DV_BIN,full)
 	$(call dv_run,$*,full)
 
-top-tests:
+# Builds every variant first, so that make -jN runs the tests in parallel.
+top-tests: dv-build
+	@mkdir -p $(DV_BUILD)/results && rm -f $(DV_BUILD)/results/*
+	@$(MAKE) --no-print-directory -f $(DV_HARNESS_DIR)/harness.mk $(addprefix dv-result-,$(TOP_TESTS))
 	@failed=""; \
 	for test in $(TOP_TESTS); do \
-	  $(MAKE) --no-print-directory -f $(DV_HARNESS_DIR)/harness.mk run-top-test-$$test > /dev/null 2>&1 \
-	    && echo "passed  $$test" || { echo "failed  $$test"; failed="$$failed $$test"; }; \
+	  result=$$(cat $(DV_BUILD)/results/$$test); echo "$$result  $$test"; \
+	  [ "$$result" = passed ] || failed="$$failed $$test"; \
 	done; \
 	if [ -z "$$failed" ]; then echo "TEST PASSED"; else echo "TEST FAILED:$$failed"; exit 1; fi
+
+dv-result-%:
+	@$(MAKE) --no-print-directory -f $(DV_HARNESS_DIR)/harness.mk run-top-test-$* \
+	  > $(DV_BUILD)/results/$*.log 2>&1 && echo passed > $(DV_BUILD)/results/$* \
+	  || echo failed > $(DV_BUILD)/results/$*
 
 dv-cases:
 	$(DV_PYTHON) $(DV_CASES)/gen_cases.py $(DV_CASES)
