@@ -119,8 +119,8 @@ void Env::tick() {
 
   if (in_reset || initializing) check_reset_outputs();
 
-  // No test enables a gate control list, so every gate stays open.
-  if (!in_reset && !initializing) {
+  // Until a test enables a gate control list, every gate stays open.
+  if (!in_reset && !initializing && !gate_lists_used) {
     if (top->o_gate_state != ~0ull)
       throw Failure(format("o_gate_state 0x%016llx with every GATE_ENABLE clear",
                            (unsigned long long)top->o_gate_state));
@@ -191,6 +191,9 @@ void Env::tick() {
     if (w_fire) axil.w_done = true;
     if (ar_fire) axil.ar_done = true;
     if (b_fire) {
+      uint32_t local = axil.write_addr - RBT_SCHED_BASE;
+      if (local < 0x8000 && (local & 0xFFFu) == 0 && (axil.write_data & (RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE)))
+        gate_lists_used = true;
       axil.write_resp = bresp;
       axil.write_done = true;
       axil.write_busy = false;
@@ -264,8 +267,9 @@ void Env::set_reset(bool asserted) {
   if (asserted && !in_reset) {
     for (auto& mac : rx) mac.cut();
     for (auto& mac : tx) mac.cut();
-    axil          = AxiLite{};
-    reset_cycles_ = 0;
+    axil            = AxiLite{};
+    reset_cycles_   = 0;
+    gate_lists_used = false;
     scoreboard.void_pending();
     scoreboard.delivered_per_port = {};
     scoreboard.octets_per_port    = {};

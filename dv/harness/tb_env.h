@@ -118,6 +118,7 @@ class Env {
 
   uint8_t  droppable_classes = 0;
   bool     forbid_rx_stall   = false;
+  bool     gate_lists_used   = false;
   std::array<uint64_t, NUM_PORTS> rx_stall_cycles{};
   bool     in_reset          = false;
   bool     initializing      = false;
