@@ -26,8 +26,13 @@ module rbt_sched_cbs
 
   logic signed [CREDIT_W-1:0] credit_r;
   logic signed [CREDIT_W-1:0] credit_nxt;
-  logic signed [CREDIT_W-1:0] hi;
-  logic signed [CREDIT_W-1:0] lo;
+  logic signed [CREDIT_W-1:0] idle_r;
+  logic signed [CREDIT_W-1:0] send_slope_r;
+  logic signed [CREDIT_W-1:0] hi_r;
+  logic signed [CREDIT_W-1:0] lo_r;
+  logic signed [CREDIT_W-1:0] up_limit_r;
+  logic signed [CREDIT_W-1:0] down_limit_r;
+  logic signed [CREDIT_W-1:0] zero_limit_r;
   logic signed [CREDIT_W-1:0] up;
   logic signed [CREDIT_W-1:0] down;
   logic        [   OCC_W-1:0] send_r;
@@ -37,16 +42,40 @@ module rbt_sched_cbs
   logic                       sending;
 
   // --------------------------------------------------------------------------
+  // Slopes and clamp limits
+  // --------------------------------------------------------------------------
+  // The settings are registered with the limits that the clamps compare the
+  // credit against, so each clamp decides beside its sum rather than after
+  // it. A setting takes effect one cycle after it is written.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      idle_r       <= '0;
+      send_slope_r <= '0;
+      hi_r         <= '0;
+      lo_r         <= '0;
+      up_limit_r   <= '0;
+      down_limit_r <= '0;
+      zero_limit_r <= '0;
+    end else begin
+      idle_r       <= CREDIT_W'(i_idle_slope);
+      send_slope_r <= CREDIT_W'(i_send_slope);
+      hi_r         <= CREDIT_W'(signed'(i_hi_credit));
+      lo_r         <= CREDIT_W'(signed'(i_lo_credit));
+      up_limit_r   <= CREDIT_W'(signed'(i_hi_credit)) - CREDIT_W'(i_idle_slope);
+      down_limit_r <= CREDIT_W'(signed'(i_lo_credit)) + CREDIT_W'(i_send_slope);
+      zero_limit_r <= -CREDIT_W'(i_idle_slope);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Credit
   // --------------------------------------------------------------------------
   // A dequeued frame waits for the wire that the frames before it hold, then
   // counts as transmitting for its own wire time. The class takes no further
   // frame until then, so the credit sees one frame at a time.
   always_comb begin
-    hi = CREDIT_W'(signed'(i_hi_credit));
-    lo = CREDIT_W'(signed'(i_lo_credit));
-    up = credit_r + CREDIT_W'(i_idle_slope);
-    down = credit_r - CREDIT_W'(i_send_slope);
+    up = credit_r + idle_r;
+    down = credit_r - send_slope_r;
 
     sending = (wait_r == '0) && (send_r != '0);
     send_nxt = send_r;
@@ -70,13 +99,13 @@ module rbt_sched_cbs
     end else if (!i_gate_open) begin
       credit_nxt = credit_r;
     end else if (sending) begin
-      credit_nxt = (down < lo) ? lo : down;
+      credit_nxt = (credit_r < down_limit_r) ? lo_r : down;
     end else if (i_waiting || wait_r != '0) begin
-      credit_nxt = (up > hi) ? hi : up;
+      credit_nxt = (credit_r > up_limit_r) ? hi_r : up;
     end else if (credit_r > 0) begin
       credit_nxt = '0;
     end else if (credit_r < 0) begin
-      credit_nxt = (up > 0) ? '0 : up;
+      credit_nxt = (credit_r > zero_limit_r) ? '0 : up;
     end
   end
 
@@ -95,6 +124,10 @@ module rbt_sched_cbs
   assign o_credit_ok = !i_enable || (credit_r >= 0 && send_r == '0 && !i_deq);
 
 `ifndef SYNTHESIS
+  a_clamps_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (credit_r > up_limit_r) == (up > hi_r) && (credit_r < down_limit_r) == (down < lo_r)
+      && (credit_r > zero_limit_r) == (up > 0));
   a_one_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable && i_deq |-> send_r == '0);
 `endif
