@@ -76,11 +76,15 @@ read_sdc $opt(-sdc)
 # ----------------------------------------------------------------------------
 # Build and report
 # ----------------------------------------------------------------------------
-synthesize
+# High effort builds the sums of the scheduler and meter loops as fast adders.
+# At the default effort they came out as ripple chains, and the whole design
+# missed the clock by about 170 ps in the layout estimate.
+synthesize -effort high
 
 file mkdir $opt(-out)
 write_netlist $opt(-out)/rbt_top.v
 report_results
+report_estimate -path_count 4
 report_memories
 report_cell_usage
 report_checks -path_count 20 -format full
