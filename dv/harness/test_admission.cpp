@@ -1012,6 +1012,28 @@ void case_rescan(AdmitBench& bench) {
   bench.check_state();
 }
 
+// A junction longer than the oper cycle counts three bursts
+void case_three_bursts(AdmitBench& bench) {
+  const int port = 1;
+  bench.set_classes(port, 0x80, 0);
+  GateList first = two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 100000, 0xFF, 10000, 0x7F, 90000);
+  first.cycle_ext = 20000;
+  start_list(bench, port, first);
+  bench.push(add_request(95, port, 7, 200, 1, 0, 10000000));
+  bench.collect_all();
+
+  bench.program_list(port, two_entry_list(bench.env.time.ns() + 5000000, 100000, 0x7F, 30000, 0xFF, 70000));
+  bench.request_change(port);
+  bench.collect_all();
+  BoundParts parts = bench.model.bounds(port, 7, 0);
+  check_model(parts.bursts, 3, "bursts of the junction");
+  check_model(parts.junction, 1452624, "junction bound with three bursts");
+  check_model(parts.admin, 349040, "admin bound");
+  bench.push(add_request(96, port, 7, 100, 1, 0, 10000000));
+  bench.collect_all();
+  bench.check_state();
+}
+
 // An accepted list change on a port without reservations sets BOUND
 void case_list_change_bound(AdmitBench& bench) {
   const int port = 5;
@@ -1040,12 +1062,18 @@ void test_admission_directed(Env& env) {
     void (*run)(AdmitBench&);
   };
   static const Case cases[] = {
-      {"flip_flag", case_flip_flag},           {"junction", case_junction},
-      {"express_residue", case_express_residue}, {"shaped", case_shaped},
-      {"cycle_change", case_cycle},            {"second_block", case_second_block},
-      {"same_port_commit", case_same_port},    {"queue_full_order", case_queue_full},
-      {"headroom_rescan", case_rescan},        {"saturation", case_saturation},
+      {"flip_flag", case_flip_flag},
+      {"junction", case_junction},
+      {"three_bursts", case_three_bursts},
+      {"express_residue", case_express_residue},
+      {"shaped", case_shaped},
+      {"cycle_change", case_cycle},
+      {"second_block", case_second_block},
+      {"same_port_commit", case_same_port},
+      {"queue_full_order", case_queue_full},
+      {"headroom_rescan", case_rescan},
       {"list_change_bound", case_list_change_bound},
+      {"saturation", case_saturation},
   };
 
   std::vector<std::string> failed;
