@@ -297,8 +297,9 @@ QMAX_SDU.
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
 at SEND_SLOPE while it transmits, is limited to HI_CREDIT and LO_CREDIT, and
-is frozen while the class gate is closed. Without a frame waiting, positive
-credit is reset to 0.
+is frozen while the class gate is closed. Without a frame waiting and while
+the class does not transmit, positive credit is reset to 0 and negative
+credit rises at IDLE_SLOPE up to 0.
 
 4.7 Cut-Through
 ---------------
