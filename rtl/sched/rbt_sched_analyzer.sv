@@ -43,6 +43,7 @@ module rbt_sched_analyzer
 
   localparam int unsigned OFF_W = INTERVAL_W + 2;
   localparam int unsigned SCRATCH_W = NUM_CLASSES + SAT_W;
+  localparam int unsigned HALF_W = INTERVAL_W / 2;
   localparam logic [INTERVAL_W-1:0] RUN_MAX = '1;
   localparam logic [SAT_W-1:0] SAT_MAX = '1;
 
@@ -54,6 +55,7 @@ module rbt_sched_analyzer
     ST_DUR,
     ST_RUN,
     ST_FIN_SUM,
+    ST_FIN_CARRY,
     ST_FIN,
     ST_BACK_READ,
     ST_BACK_WRITE,
@@ -76,6 +78,7 @@ module rbt_sched_analyzer
   logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] cur_len_r;
   logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_len_r;
   logic   [NUM_CLASSES-1:0][  INTERVAL_W:0] merged_r;
+  logic   [NUM_CLASSES-1:0][      HALF_W:0] merged_low_r;
   logic   [NUM_CLASSES-1:0][     SAT_W-1:0] run_r;
   logic                                     scratch_we;
   logic   [  SCRATCH_W-1:0]                 scratch_rdata;
@@ -158,7 +161,8 @@ module rbt_sched_analyzer
             state_r <= ST_READ;
           end
         end
-        ST_FIN_SUM:   state_r <= ST_FIN;
+        ST_FIN_SUM:   state_r <= ST_FIN_CARRY;
+        ST_FIN_CARRY: state_r <= ST_FIN;
         ST_FIN:       state_r <= ST_BACK_READ;
         ST_BACK_READ: state_r <= ST_BACK_WRITE;
         ST_BACK_WRITE: begin
@@ -236,9 +240,20 @@ module rbt_sched_analyzer
           end
         end
       end
+      // The wrapped run is summed in halves over two cycles, so that its
+      // carry chain fits the clock beside the run sum of ST_RUN.
       ST_FIN_SUM: begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          merged_r[c] <= {1'b0, lead_len_r[c]} + {1'b0, cur_len_r[c]};
+          merged_low_r[c] <= {1'b0, lead_len_r[c][HALF_W-1:0]} + {1'b0, cur_len_r[c][HALF_W-1:0]};
+        end
+      end
+      ST_FIN_CARRY: begin
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          merged_r[c] <= {
+            {1'b0, lead_len_r[c][INTERVAL_W-1:HALF_W]} + {1'b0, cur_len_r[c][INTERVAL_W-1:HALF_W]}
+                + (HALF_W + 1)'(merged_low_r[c][HALF_W]),
+            merged_low_r[c][HALF_W-1:0]
+          };
         end
       end
       ST_FIN: begin
@@ -332,6 +347,12 @@ module rbt_sched_analyzer
   a_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     i_start |-> i_len != '0 && 32'(i_len) <= LIST_LEN);
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_merged_check
+    a_merged_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_FIN && !in_first_r[c]
+        |-> merged_r[c] == {1'b0, lead_len_r[c]} + {1'b0, cur_len_r[c]});
+  end
   a_no_swap_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |-> !o_busy);
 `endif
