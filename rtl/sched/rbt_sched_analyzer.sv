@@ -68,6 +68,7 @@ module rbt_sched_analyzer
   logic   [      OFF_W-1:0]                 sum_r;
   logic   [      OFF_W-1:0]                 end_r;
   logic   [ INTERVAL_W-1:0]                 dur_r;
+  logic                                     dur_valid_r;
   logic   [ INTERVAL_W-1:0]                 dur_value;
   logic   [NUM_CLASSES-1:0]                 gates_r;
   logic                                     last_r;
@@ -94,13 +95,6 @@ module rbt_sched_analyzer
   logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] o_lead_closed_r;
   logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] o_trail_closed_r;
   logic   [NUM_CLASSES-1:0][     SAT_W-1:0] o_lead_open_r;
-
-  function automatic logic [INTERVAL_W-1:0] run_sum(input logic [INTERVAL_W-1:0] a,
-                                                    input logic [INTERVAL_W-1:0] b);
-    logic [INTERVAL_W:0] s;
-    s = {1'b0, a} + {1'b0, b};
-    return s[INTERVAL_W] ? RUN_MAX : s[INTERVAL_W-1:0];
-  endfunction
 
   function automatic logic [SAT_W-1:0] sat_add(input logic [SAT_W-1:0] a,
                                                input logic [SAT_W-1:0] b);
@@ -186,6 +180,7 @@ module rbt_sched_analyzer
   // Forward pass: durations clipped to the cycle, runs per class
   // --------------------------------------------------------------------------
   // The last entry holds to the cycle end, and entries past the end are empty.
+  // A run lies within one cycle, so its sum stays below 2^32 unsaturated.
   always_ff @(posedge i_clk) begin
     case (state_r)
       ST_IDLE: begin
@@ -212,11 +207,12 @@ module rbt_sched_analyzer
         end
       end
       ST_DUR: begin
-        dur_r <= dur_value;
-        cum_r <= (end_r > cum_r) ? end_r : cum_r;
+        dur_r       <= dur_value;
+        dur_valid_r <= (end_r > cum_r);
+        cum_r       <= (end_r > cum_r) ? end_r : cum_r;
       end
       ST_RUN: begin
-        if (dur_r != '0) begin
+        if (dur_valid_r) begin
           first_r <= 1'b0;
           for (int c = 0; c < NUM_CLASSES; c++) begin
             if (first_r) begin
@@ -224,7 +220,7 @@ module rbt_sched_analyzer
               first_state_r[c] <= gates_r[c];
               cur_len_r[c]     <= dur_r;
             end else if (gates_r[c] == cur_state_r[c]) begin
-              cur_len_r[c] <= run_sum(cur_len_r[c], dur_r);
+              cur_len_r[c] <= cur_len_r[c] + dur_r;
             end else begin
               if (in_first_r[c]) begin
                 lead_len_r[c] <= cur_len_r[c];
@@ -347,7 +343,14 @@ module rbt_sched_analyzer
   a_len_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     i_start |-> i_len != '0 && 32'(i_len) <= LIST_LEN);
+  a_dur_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_RUN |-> dur_valid_r == (dur_r != '0));
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_merged_check
+    a_run_in_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_RUN && dur_valid_r && !first_r && gates_r[c] == cur_state_r[c]
+        |-> ({1'b0, cur_len_r[c]} + {1'b0, dur_r}) <= {1'b0, RUN_MAX});
     a_merged_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_FIN && !in_first_r[c]
