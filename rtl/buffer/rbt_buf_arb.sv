@@ -17,70 +17,61 @@ module rbt_buf_arb #(
 );
 
   logic [IDX_W-1:0] next_r;
-  logic [    N-1:0] tier_first;
-  logic [    N-1:0] tier_urgent;
+  logic [    N-1:0] from_next;
+  logic [    N-1:0] grant_first;
+  logic [    N-1:0] grant_urgent;
+  logic [    N-1:0] grant_any;
   logic             found;
-  logic             found_first;
-  logic             found_urgent;
-  logic             found_any;
   logic [IDX_W-1:0] pick;
-  logic [IDX_W-1:0] pick_first;
-  logic [IDX_W-1:0] pick_urgent;
-  logic [IDX_W-1:0] pick_any;
-  logic [  IDX_W:0] sum;
-  logic [IDX_W-1:0] candidate;
 
-  assign tier_first  = i_req & i_first;
-  assign tier_urgent = i_req & i_urgent;
+  // Lowest request at or after the pointer, else the lowest one, as a
+  // one-hot vector. Masks and a carry chain keep the depth logarithmic.
+  function automatic logic [N-1:0] first_from(input logic [N-1:0] req, input logic [N-1:0] upper);
+    logic [N-1:0] high;
+    logic [N-1:0] pool;
+    high = req & upper;
+    pool = (high != '0) ? high : req;
+    return pool & (~pool + 1'b1);
+  endfunction
+
+  function automatic logic [IDX_W-1:0] index_of(input logic [N-1:0] onehot);
+    logic [IDX_W-1:0] index;
+    index = '0;
+    for (int k = 0; k < N; k++) begin
+      if (onehot[k]) begin
+        index = index | IDX_W'(k);
+      end
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      from_next[k] = (IDX_W'(k) >= next_r);
+    end
+  end
 
   // Every tier is served from the pointer on. A fixed order inside a tier
   // would let one urgent reader with credit take slot after slot while
   // another urgent reader runs dry.
-  always_comb begin
-    found_first  = 1'b0;
-    found_urgent = 1'b0;
-    found_any    = 1'b0;
-    pick_first   = '0;
-    pick_urgent  = '0;
-    pick_any     = '0;
-    sum          = '0;
-    candidate    = '0;
-    for (int offset = N - 1; offset >= 0; offset--) begin
-      sum       = (IDX_W + 1)'(next_r) + (IDX_W + 1)'(offset);
-      candidate = (32'(sum) >= N) ? IDX_W'(32'(sum) - N) : IDX_W'(sum);
-      if (tier_first[candidate]) begin
-        found_first = 1'b1;
-        pick_first  = candidate;
-      end
-      if (tier_urgent[candidate]) begin
-        found_urgent = 1'b1;
-        pick_urgent  = candidate;
-      end
-      if (i_req[candidate]) begin
-        found_any = 1'b1;
-        pick_any  = candidate;
-      end
-    end
+  assign grant_first  = first_from(i_req & i_first, from_next);
+  assign grant_urgent = first_from(i_req & i_urgent, from_next);
+  assign grant_any    = first_from(i_req, from_next);
 
-    found = found_first || found_urgent || found_any;
-    if (found_first) begin
-      pick = pick_first;
-    end else if (found_urgent) begin
-      pick = pick_urgent;
+  always_comb begin
+    if (grant_first != '0) begin
+      o_grant = grant_first;
+    end else if (grant_urgent != '0) begin
+      o_grant = grant_urgent;
     end else begin
-      pick = pick_any;
+      o_grant = grant_any;
     end
   end
 
+  assign found   = (i_req != '0);
+  assign pick    = index_of(o_grant);
   assign o_valid = found;
   assign o_index = pick;
-
-  always_comb begin
-    o_grant = '0;
-    if (found) begin
-      o_grant[pick] = 1'b1;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
