@@ -117,7 +117,6 @@ void AdmitModel::reset() {
     pending_list_[p]     = GateList{};
     oper_summary_[p]     = ListSummary{};
     pending_summary_[p]  = ListSummary{};
-    oper_running_[p]     = false;
     pending_[p]          = false;
     change_time_[p]      = 0;
     reservations_[p].clear();
@@ -393,7 +392,6 @@ void AdmitModel::force(int port, int handle, const Reservation* params) {
 void AdmitModel::swap(int port) {
   oper_[port]         = pending_list_[port];
   oper_summary_[port] = pending_summary_[port];
-  oper_running_[port] = true;
   pending_[port]      = false;
 }
 

@@ -123,7 +123,6 @@ class AdmitModel {
   const GateList&    oper_list(int port) const { return oper_[port]; }
   const ListSummary& oper_summary(int port) const { return oper_summary_[port]; }
   const ListSummary& pending_summary(int port) const { return pending_summary_[port]; }
-  bool oper_running(int port) const { return oper_running_[port]; }
 
   // decisions
   AdmitResult decide(const AdmitRequest& request, uint64_t now_ns);
@@ -171,7 +170,6 @@ class AdmitModel {
   std::array<GateList, NUM_PORTS>    pending_list_{};
   std::array<ListSummary, NUM_PORTS> oper_summary_{};
   std::array<ListSummary, NUM_PORTS> pending_summary_{};
-  std::array<bool, NUM_PORTS>        oper_running_{};
   std::array<bool, NUM_PORTS>        pending_{};
   std::array<uint64_t, NUM_PORTS>    change_time_{};
 

@@ -59,7 +59,6 @@ class AdmitBench {
   bool        soft = false;
   std::vector<std::string> errors;
   std::array<uint64_t, 9> reasons{};
-  uint64_t    decisions = 0;
 
   // after a reset of the design
   void restart() {
@@ -231,7 +230,6 @@ class AdmitBench {
     junction_bounds += want.has_bounds && want.junction;
     three_bursts += want.has_bounds && want.has_pending && want.bursts == 3;
     write_ok(RBT_AD_RES_POP, 1);
-    decisions++;
     reasons[std::min(want.reason, 8)]++;
 
     bool same_decision = RBT_AD_RES_ACCEPTED(status) == uint32_t(want.accepted);
@@ -965,6 +963,22 @@ void case_same_port(AdmitBench& bench) {
   bench.check_state();
 }
 
+// Admission registers after reset
+void case_reset_values(AdmitBench& bench) {
+  uint32_t delay = bench.read(RBT_AD_BRIDGE_DELAY);
+  check(delay == AdmitModel::BRIDGE_DELAY, format("BRIDGE_DELAY reads %u, expected %llu", delay,
+                                                  (unsigned long long)AdmitModel::BRIDGE_DELAY));
+  uint32_t status = bench.read(RBT_AD_RES_STATUS);
+  check(status == 0, format("RES_STATUS reads 0x%08x after reset, expected 0", status));
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint32_t residue = bench.read(RBT_AD_RESIDUE(p)) & 0x7FFu;
+    check(residue == 143, format("RESIDUE[%d] reads %u after reset, expected 143", p, residue));
+    bench.sweep_ports.insert(p);
+  }
+  for (int h = 0; h < 1024; h += 97) bench.sweep_handles.insert(h);
+  bench.check_state();
+}
+
 // Request queue full, result FIFO order and the interrupt
 void case_queue_full(AdmitBench& bench) {
   const int port = 0;
@@ -1062,6 +1076,7 @@ void test_admission_directed(Env& env) {
     void (*run)(AdmitBench&);
   };
   static const Case cases[] = {
+      {"reset_values", case_reset_values},
       {"flip_flag", case_flip_flag},
       {"junction", case_junction},
       {"three_bursts", case_three_bursts},
