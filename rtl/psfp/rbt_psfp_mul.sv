@@ -10,35 +10,47 @@ module rbt_psfp_mul
     output logic [ REFILL_W-1:0] o_product
 );
 
-  localparam int unsigned HALF_W = 16;
-  localparam int unsigned HIGH_W = REFILL_W - 32;  // product bits above 31
+  localparam int unsigned DIGIT_W = 8;
+  localparam int unsigned NUM_DIGITS = ELAPSED_W / DIGIT_W;
+  localparam int unsigned HALF_W = RATE_W / 2;
+  localparam int unsigned PART_W = DIGIT_W + HALF_W;
+  localparam int unsigned FULL_W = ELAPSED_W + RATE_W;
   localparam int unsigned SUM_W = REFILL_W + 5;
 
   // --------------------------------------------------------------------------
   // Partial products
   // --------------------------------------------------------------------------
-  logic [31:0] pp_ll_r;
-  logic [31:0] pp_lh_r;
-  logic [31:0] pp_hl_r;
-  logic [31:0] pp_hh_r;
+  // Bytes of the elapsed time times halves of the rate keep this stage well
+  // inside the clock, and the sum below takes their eight rows at once.
+  logic [NUM_DIGITS-1:0][1:0][PART_W-1:0] part_r;
 
   always_ff @(posedge i_clk) begin
-    pp_ll_r <= i_elapsed[HALF_W-1:0] * i_rate[HALF_W-1:0];
-    pp_lh_r <= i_elapsed[HALF_W-1:0] * i_rate[31:HALF_W];
-    pp_hl_r <= i_elapsed[31:HALF_W] * i_rate[HALF_W-1:0];
-    pp_hh_r <= i_elapsed[31:HALF_W] * i_rate[31:HALF_W];
+    for (int d = 0; d < NUM_DIGITS; d++) begin
+      for (int h = 0; h < 2; h++) begin
+        part_r[d][h] <= i_elapsed[d*DIGIT_W+:DIGIT_W] * i_rate[h*HALF_W+:HALF_W];
+      end
+    end
   end
 
   // --------------------------------------------------------------------------
-  // One carry-save sum of the four partial products
+  // One carry-save sum of the partial products
   // --------------------------------------------------------------------------
+  // Bits from REFILL_W up only saturate, so each row adds its lower bits and
+  // flags its upper ones.
   logic [SUM_W-1:0] sum;
   logic             big;
 
   always_comb begin
-    sum = SUM_W'(pp_ll_r) + (SUM_W'(pp_lh_r) << HALF_W) + (SUM_W'(pp_hl_r) << HALF_W)
-        + (SUM_W'(pp_hh_r[HIGH_W-1:0]) << 32);
-    big = |pp_hh_r[31:HIGH_W];
+    sum = '0;
+    big = 1'b0;
+    for (int d = 0; d < NUM_DIGITS; d++) begin
+      for (int h = 0; h < 2; h++) begin
+        logic [FULL_W-1:0] row;
+        row = FULL_W'(part_r[d][h]) << (d * DIGIT_W + h * HALF_W);
+        sum = sum + SUM_W'(row[REFILL_W-1:0]);
+        big = big || (|row[FULL_W-1:REFILL_W]);
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
