@@ -44,9 +44,11 @@ module rbt_admit_calc
   } state_e;
 
   localparam int unsigned WIDE_W = LAT_W + 6;
+  localparam int unsigned NUM_STATES = int'(ST_STORE) + 1;
 
   state_e                                  state_r;
   state_e                                  state_nxt;
+  logic      [ NUM_STATES-1:0]             step_r;
   logic      [    CLASS_W-1:0]             class_r;
   logic      [    CLASS_W-1:0]             class_nxt;
 
@@ -147,10 +149,12 @@ module rbt_admit_calc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
+      step_r  <= NUM_STATES'(1) << ST_IDLE;
       class_r <= '0;
       done_r  <= 1'b0;
     end else begin
       state_r <= state_nxt;
+      step_r  <= NUM_STATES'(1) << state_nxt;
       class_r <= class_nxt;
       done_r  <= (state_r == ST_STORE) && (class_r == '0);
     end
@@ -185,12 +189,14 @@ module rbt_admit_calc
   // --------------------------------------------------------------------------
   // Per-class bound, descending classes so Burst accumulates
   // --------------------------------------------------------------------------
+  // The steps are decoded from a one-hot copy of the state, which keeps the
+  // decode out of the sums.
   always_ff @(posedge i_clk) begin
-    unique case (state_r)
-      ST_PREFIX: begin
+    unique case (1'b1)
+      step_r[ST_PREFIX]: begin
         burst_r <= '0;
       end
-      ST_BURST: begin
+      step_r[ST_BURST]: begin
         burst_r <= burst_r + WIDE_W'(i_burst_sum[class_r])
                  + ((i_new_valid && (i_new_class == class_r)) ? WIDE_W'(i_new_burst) : '0);
         if (i_express[class_r] && any_preemptable) begin
@@ -202,7 +208,7 @@ module rbt_admit_calc
         admin_sel_r <= i_sum_admin[class_r];
         guard_sel_r <= guard_r[class_r];
       end
-      ST_SCALE: begin
+      step_r[ST_SCALE]: begin
         closed_oper_r  <= times10(oper_sel_r.closed_max);
         closed_admin_r <= times10(admin_sel_r.closed_max);
         open_oper_r    <= times10(oper_sel_r.open_min);
@@ -210,32 +216,32 @@ module rbt_admit_calc
         junction_r     <= WIDE_W'(oper_sel_r.trail_closed) + WIDE_W'(oper_sel_r.cycle_ext);
         base_r         <= burst_r + block_r;
       end
-      ST_GATE: begin
+      step_r[ST_GATE]: begin
         gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper_r + WIDE_W'(guard_sel_r) : '0;
         gate_admin_r <= (admin_sel_r.closed_max != '0) ? closed_admin_r + WIDE_W'(guard_sel_r) : '0;
         junction_r <= junction_r + WIDE_W'(admin_sel_r.lead_closed);
         inf_oper_r <= oper_sel_r.gated && (open_oper_r < base_r);
         inf_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
       end
-      ST_SUM: begin
+      step_r[ST_SUM]: begin
         gate_oper_r <= (gate_oper_r != '0) ? gate_oper_r + block_r : '0;
         gate_admin_r <= (gate_admin_r != '0) ? gate_admin_r + block_r : '0;
         junction_r <= times10((|junction_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_r[INTERVAL_W-1:0]);
         base_r <= base_r + WIDE_W'(BRIDGE_DELAY);
       end
-      ST_TOTAL: begin
+      step_r[ST_TOTAL]: begin
         total_oper_r <= base_r + gate_oper_r;
         total_admin_r <= base_r + gate_admin_r;
         // m bursts across the junction, twice or three times Burst
         total_junction_r <= ((junction_r <= cycle10_r) ? (burst_r << 1) : ((burst_r << 1) + burst_r))
                           + block_r + WIDE_W'(BRIDGE_DELAY);
       end
-      ST_JUNCTION: begin
+      step_r[ST_JUNCTION]: begin
         if (junction_r != '0) begin
           total_junction_r <= total_junction_r + junction_r + WIDE_W'(guard_sel_r) + block_r;
         end
       end
-      ST_STORE: begin
+      step_r[ST_STORE]: begin
         bound_oper_r[class_r] <= saturate(total_oper_r, inf_oper_r);
         if (!admin_sel_r.valid) begin
           bound_pend_r[class_r] <= '0;
@@ -264,6 +270,8 @@ module rbt_admit_calc
       state_r inside {ST_SCALE, ST_GATE, ST_SUM, ST_TOTAL, ST_JUNCTION, ST_STORE}
       |-> oper_sel_r == i_sum_oper[class_r] && admin_sel_r == i_sum_admin[class_r]
           && guard_sel_r == guard_r[class_r]);
+  a_step_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r == NUM_STATES'(1) << state_r);
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_STORE |-> !burst_r[WIDE_W-1]);
