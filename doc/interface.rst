@@ -86,8 +86,10 @@ A frame arrives as consecutive beats from DA to the end of the payload,
 without preamble and without FCS. The MAC has already checked the FCS and
 marks a bad frame by asserting tuser with tlast. tdata[7:0] carries the first
 byte of the beat. tkeep is all ones on every beat but the last, and on the
-last beat it has 1 to 8 ones contiguous from bit 0. The MAC may leave gaps
-(tvalid low) between beats of a frame.
+last beat it has 1 to 8 ones contiguous from bit 0. Within a frame the MAC
+presents beats at its line rate, and a beat may be late by at most one beat
+time. Gaps of any length can occur between frames. A cut-through copy relies
+on this pace, because the bridge sends the copy while the frame arrives.
 
 The bridge asserts o_rx_tready while it is out of reset and initialized. It
 deasserts it only while the port write FIFO is full, which cannot happen at
@@ -122,7 +124,9 @@ Each port has an express channel (o_txe_*) and a preemptable channel
 first beat to the last, without preamble and without FCS. tkeep follows the
 receive rules. A frame shorter than 60 bytes after editing is padded with zero
 bytes to 60. tuser on the last beat tells the MAC to send the frame with a bad
-FCS (abort). The MAC may hold tready low at any time.
+FCS (abort). The MAC may hold tready low at any time, and it accepts beats no
+faster than its line rate, one beat per 6.4 ns at 10 Gb/s and per 64 ns at
+1 Gb/s on average over a frame.
 
 A frame of a class that is express on its egress port (EXPRESS_MAP) leaves on
 the express channel and any other frame on the preemptable channel. The MAC
@@ -178,7 +182,9 @@ A frame with an empty mask is dropped without a count.
 The table has an active bank, used by frames, and a shadow bank, written by
 software. Commands (section 6.3) insert and delete keys in the shadow bank,
 read either bank and flip the banks. A flip makes the shadow bank active for
-every frame whose header completes after the flip. Right after the flip the
+every frame whose lookup starts after the flip. A frame is looked up at its
+second beat, so a frame whose second beat arrives after the FLIP write
+response uses the new bank. Right after the flip the
 hardware copies the new active bank into the new shadow bank, and commands
 wait for the copy to finish. The table holds at most 1,024 keys per bank. An
 insert may fail with FULL below that number only when both candidate buckets
@@ -311,7 +317,8 @@ every egress port is no faster than the ingress port, and its handle has no
 recovery function. Its first beat leaves within 48 cycles of its first beat
 in when it comes from a 10 Gb/s port and no other cut-through frame competes.
 If the frame then fails at its end (receive error, SDU, meter), every copy
-ends with tuser set and is counted as aborted. A copy also ends with tuser
+ends with tuser set and is counted as aborted. A copy that has not sent its
+first beat by then is discarded without a beat and is not counted. A copy also ends with tuser
 as soon as it has sent QMAX_SDU bytes of its class without reaching its end,
 so an oversize cut-through frame never overruns its gate.
 
