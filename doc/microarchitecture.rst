@@ -106,8 +106,15 @@ A reader passes rd_word_t words to rbt_edit, the first with the descriptor
 and the last with the byte count and the abort flag. A store-and-forward
 frame is delivered at least as fast as its egress rate once started. A
 cut-through reader never passes the progress published by the writer of its
-frame and keeps a lead of at least 21 cycles of data. It ends its copy with
-abort once it has passed the class QMAX_SDU without reaching the end.
+frame and passes its first word to the editor only once two lines are granted
+or the last line is in. A copy aborted before its first line is read is
+discarded without a word. A reader ends its copy with abort once it has
+passed the class QMAX_SDU without reaching the end.
+
+Both the write slot and the read slot serve requests in tiers, round robin
+within each tier. The first write tier holds cut-through writes of 10 Gb/s
+ports, and the first read tier cut-through reads for 10 Gb/s egress channels.
+Other cut-through lines come next, then the rest.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
 the MAC. o_chan_idle[ch] is high while the channel has no frame dequeued,
