@@ -756,12 +756,15 @@ module rbt_admit
 
   always_comb begin
     res_status        = '0;
-    res_status[0]     = !result_empty;
-    res_status[1]     = result_head.accepted;
-    res_status[7:4]   = result_head.reason;
-    res_status[9:8]   = result_head.kind;
-    res_status[22:12] = result_head.id;
     res_status[27:24] = 4'(queue_count);
+    // result storage is not reset, so an empty FIFO shows zeros
+    if (!result_empty) begin
+      res_status[0]     = 1'b1;
+      res_status[1]     = result_head.accepted;
+      res_status[7:4]   = result_head.reason;
+      res_status[9:8]   = result_head.kind;
+      res_status[22:12] = result_head.id;
+    end
   end
 
   // A push that meets a swap request in the same cycle waits one cycle.
@@ -794,8 +797,8 @@ module rbt_admit
         A_REQ_PUSH: cfg_rdata = '0;
         A_RES_POP: cfg_rdata = '0;
         A_RES_STATUS: cfg_rdata = res_status;
-        A_RES_BOUND_OP: cfg_rdata = result_head.bound_oper;
-        A_RES_BOUND_AD: cfg_rdata = result_head.bound_pend;
+        A_RES_BOUND_OP: cfg_rdata = result_empty ? '0 : result_head.bound_oper;
+        A_RES_BOUND_AD: cfg_rdata = result_empty ? '0 : result_head.bound_pend;
         A_BRIDGE_DELAY: cfg_rdata = 32'(BRIDGE_DELAY);
         default: begin
           if (hit_residue) begin
