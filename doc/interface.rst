@@ -397,8 +397,11 @@ When a list is committed (CONFIG_CHANGE approved), its summaries per class
 are readable in the analysis registers. CLOSED_MAX is the longest run in
 which the class gate is closed, OPEN_MIN the shortest open run, and
 LEAD_CLOSED and TRAIL_CLOSED the closed runs at the start and the end of the
-cycle. Runs wrap from the end of the cycle to its start, and a class whose
-gate never closes has CLOSED_MAX 0. All values are in ns. The admin
+cycle. Runs wrap from the end of the cycle to its start. A class whose gate
+never closes has CLOSED_MAX 0 and OPEN_MIN 0xFFFFFFFF, and a class whose gate
+never opens has CLOSED_MAX 0xFFFFFFFF and OPEN_MIN 0. A port with GATE_ENABLE
+set and no oper list yet reports OPEN_MIN 0, so admissions on it are refused
+as INFINITE until its first list change. All values are in ns. The admin
 summaries read 0 while no change is pending.
 
 5.5 Time Steps
@@ -786,6 +789,10 @@ counts only in TX_ABORTS.
    0x600 + 4h      ADMITTED        RO    0      handle h: [7:0] admitted ports
    ==============  ==============  ====  =====  ===========================================
 
+RES_BOUND_OPER and RES_BOUND_ADMIN hold the bounds of the request class for
+an add that reached the bound check and for an accepted removal (after the
+removal), and 0 otherwise, as do every field of RES_STATUS but the queue count
+while no result is held. A finite bound saturates at 0xFFFFFFFE.
 REQ_PUSH answers SLVERR when four requests are already queued. A write to
 RESIDUE of a port that holds admitted reservations answers SLVERR. The result
 FIFO holds eight results. A request is not taken from the queue while the
@@ -809,6 +816,10 @@ result FIFO is full. RES_STATUS shows the oldest result.
    8       BAD_REQUEST      class at or below PORT_BE_CLASS or outside
                             RESERVED_CLASSES, or zero frames
    ======  ===============  =======================================================
+
+When several reasons apply, the checks run in the order BAD_REQUEST,
+SHAPED, DUPLICATE, INFINITE, BUDGET, BREAKS, and the first that fails is
+reported.
 
 7 Admission Arithmetic
 ======================
