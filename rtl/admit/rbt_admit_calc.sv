@@ -190,9 +190,10 @@ module rbt_admit_calc
   // Per-class bound, descending classes so Burst accumulates
   // --------------------------------------------------------------------------
   // The steps are decoded from a one-hot copy of the state, which keeps the
-  // decode out of the sums.
+  // decode out of the sums. The case is not unique, because the copy holds
+  // any value until the reset has been applied.
   always_ff @(posedge i_clk) begin
-    unique case (1'b1)
+    case (1'b1)
       step_r[ST_PREFIX]: begin
         burst_r <= '0;
       end
