@@ -75,6 +75,8 @@ module rbt_admit_calc
   logic      [     WIDE_W-1:0]             total_oper_r;
   logic      [     WIDE_W-1:0]             total_admin_r;
   logic      [     WIDE_W-1:0]             total_junction_r;
+  logic      [     WIDE_W-1:0]             junction_two_r;
+  logic      [     WIDE_W-1:0]             junction_three_r;
   logic                                    inf_oper_r;
   logic                                    inf_admin_r;
 
@@ -223,6 +225,9 @@ module rbt_admit_calc
         junction_r <= junction_r + WIDE_W'(admin_sel_r.lead_closed);
         inf_oper_r <= oper_sel_r.gated && (open_oper_r < base_r);
         inf_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
+        // m bursts across the junction, twice or three times Burst
+        junction_two_r <= (burst_r << 1) + block_r + WIDE_W'(BRIDGE_DELAY);
+        junction_three_r <= (burst_r << 1) + burst_r + block_r + WIDE_W'(BRIDGE_DELAY);
       end
       step_r[ST_SUM]: begin
         gate_oper_r <= (gate_oper_r != '0) ? gate_oper_r + block_r : '0;
@@ -233,9 +238,7 @@ module rbt_admit_calc
       step_r[ST_TOTAL]: begin
         total_oper_r <= base_r + gate_oper_r;
         total_admin_r <= base_r + gate_admin_r;
-        // m bursts across the junction, twice or three times Burst
-        total_junction_r <= ((junction_r <= cycle10_r) ? (burst_r << 1) : ((burst_r << 1) + burst_r))
-                          + block_r + WIDE_W'(BRIDGE_DELAY);
+        total_junction_r <= (junction_r <= cycle10_r) ? junction_two_r : junction_three_r;
       end
       step_r[ST_JUNCTION]: begin
         if (junction_r != '0) begin
