@@ -39,7 +39,8 @@ module rbt_sched_cbs
   logic        [   OCC_W-1:0] send_nxt;
   logic        [   OCC_W-1:0] wait_r;
   logic        [   OCC_W-1:0] wait_nxt;
-  logic                       sending;
+  logic                       sending_r;
+  logic                       waiting_r;
 
   // --------------------------------------------------------------------------
   // Slopes and clamp limits
@@ -77,7 +78,6 @@ module rbt_sched_cbs
     up = credit_r + idle_r;
     down = credit_r - send_slope_r;
 
-    sending = (wait_r == '0) && (send_r != '0);
     send_nxt = send_r;
     wait_nxt = wait_r;
     if (i_deq) begin
@@ -98,9 +98,9 @@ module rbt_sched_cbs
       credit_nxt = '0;
     end else if (!i_gate_open) begin
       credit_nxt = credit_r;
-    end else if (sending) begin
+    end else if (sending_r) begin
       credit_nxt = (credit_r < down_limit_r) ? lo_r : down;
-    end else if (i_waiting || wait_r != '0) begin
+    end else if (i_waiting || waiting_r) begin
       credit_nxt = (credit_r > up_limit_r) ? hi_r : up;
     end else if (credit_r > 0) begin
       credit_nxt = '0;
@@ -111,19 +111,26 @@ module rbt_sched_cbs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      credit_r <= '0;
-      send_r   <= '0;
-      wait_r   <= '0;
+      credit_r  <= '0;
+      send_r    <= '0;
+      wait_r    <= '0;
+      sending_r <= 1'b0;
+      waiting_r <= 1'b0;
     end else begin
-      credit_r <= credit_nxt;
-      send_r   <= send_nxt;
-      wait_r   <= wait_nxt;
+      credit_r  <= credit_nxt;
+      send_r    <= send_nxt;
+      wait_r    <= wait_nxt;
+      sending_r <= (wait_nxt == '0) && (send_nxt != '0);
+      waiting_r <= (wait_nxt != '0);
     end
   end
 
   assign o_credit_ok = !i_enable || (credit_r >= 0 && send_r == '0 && !i_deq);
 
 `ifndef SYNTHESIS
+  a_phase_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sending_r == ((wait_r == '0) && (send_r != '0)) && waiting_r == (wait_r != '0));
   a_clamps_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (credit_r > up_limit_r) == (up > hi_r) && (credit_r < down_limit_r) == (down < lo_r)
