@@ -249,6 +249,8 @@ module rbt_gcl_engine
   logic                   neg_nxt;
   logic  [INTERVAL_W-1:0] pos_r;
   logic  [INTERVAL_W-1:0] pos_nxt;
+  logic  [INTERVAL_W-1:0] wrap_pos_r;
+  logic                   rem_zero_r;
   logic  [    TIME_W-1:0] delta_r;
   logic  [    TIME_W-1:0] delta_nxt;
   logic                   delta_neg_r;
@@ -363,6 +365,8 @@ module rbt_gcl_engine
     snap_hi_dec_r <= decrement(snap_r[TIME_W-1:HALF_W]);
     cs_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
     ch_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
+    wrap_pos_r <= oper_cycle_r - div_remainder;
+    rem_zero_r <= (div_remainder == '0);
     ch_fwd_r <= {1'b0, change_r[HALF_W-1:0]} + {1'b0, pend_cycle_r};
     change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
     ce_add_r <= {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
@@ -773,8 +777,8 @@ module rbt_gcl_engine
         end
       end
       CALC_RS_POS: begin
-        if (neg_r && div_remainder != '0) begin
-          pos_nxt = oper_cycle_r - div_remainder;
+        if (neg_r && !rem_zero_r) begin
+          pos_nxt = wrap_pos_r;
         end else begin
           pos_nxt = div_remainder;
         end
@@ -1044,6 +1048,10 @@ module rbt_gcl_engine
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_wrap_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      calc_r == CALC_RS_POS
+      |-> wrap_pos_r == oper_cycle_r - div_remainder && rem_zero_r == (div_remainder == '0));
   a_mem_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_busy_r |-> i_mem_req);
   a_no_oper_write :
