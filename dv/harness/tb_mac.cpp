@@ -21,6 +21,7 @@ void RxMac::start_frame(uint64_t now) {
   queue_.pop_front();
   active_ = true;
   beat_   = 0;
+  jitter_ = 0;
   start_  = std::max(now, next_frame_);
   beats_.clear();
 
@@ -63,7 +64,7 @@ void RxMac::start_frame(uint64_t now) {
 Beat RxMac::drive(uint64_t now) {
   if (!active_ && !queue_.empty() && now >= next_frame_) start_frame(now);
   if (!active_) return Beat{};
-  if (now < start_ + 8 * beat_ * byte_units_) return Beat{};
+  if (now < start_ + 8 * beat_ * byte_units_ + jitter_) return Beat{};
   return beats_[beat_];
 }
 
@@ -79,11 +80,11 @@ bool RxMac::advance(bool accepted, uint64_t now, uint64_t cycle, Frame& done) {
   }
   if (beat_ == 0) current_.first_cycle = cycle;
   beat_++;
-  if (beat_gap_percent && beat_ < beats_.size() && static_cast<int>(rng_() % 100) < beat_gap_percent) {
-    uint64_t gap = (1 + rng_() % 2) * 8 * byte_units_;
-    start_ += gap;
-    next_frame_ += gap;
-  }
+  // Within a frame a beat may be late by up to one beat time, and the frame
+  // keeps its line-rate schedule (Interface Specification, section 3.1).
+  jitter_ = 0;
+  if (beat_gap_percent && beat_ < beats_.size() && static_cast<int>(rng_() % 100) < beat_gap_percent)
+    jitter_ = 1 + rng_() % (8 * byte_units_);
   if (beat_ < beats_.size()) return false;
 
   current_.last_cycle = cycle;

@@ -53,6 +53,7 @@ class RxMac {
   size_t             beat_       = 0;
   uint64_t           start_      = 0;
   uint64_t           next_frame_ = 0;
+  uint64_t           jitter_     = 0;
   std::mt19937_64    rng_;
 };
 
