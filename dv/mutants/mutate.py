@@ -145,7 +145,7 @@ def is_control(code):
 
 def rhs_start(code):
     """Index after the assignment operator, so that <= is not a compare."""
-    match = re.match(r"\s*(assign\s+)?[\w\.\[\]\{\}:, ]+?\s*(<=|=)(?!=)", code)
+    match = re.match(r"\s*(assign\s+)?[\w\.\[\]\{\}:, !~+\-*']+?\s*(<=|=)(?!=)", code)
     return match.end() if match else 0
 
 
@@ -285,16 +285,22 @@ def draw(unit):
     if unit not in SHARES:
         sys.exit(f"no share for {unit}; units with shares: {', '.join(SHARES)}")
     rows = read_table()
-    if any(row["Unit"] == unit for row in rows):
-        sys.exit(f"{unit} has been drawn already; its rows stay as they are")
 
+    # A unit drawn before only gets the rows that pruning took away.
     want = dict(zip(("control", "data"), SHARES[unit]))
+    taken = set()
+    for row in rows:
+        if row["Unit"] == unit:
+            want[row["Logic"]] -= 1
+            taken.add(row["Line"].rpartition(":")[0] + ":" + row["Old text"])
+    if not any(count > 0 for count in want.values()):
+        sys.exit(f"{unit} holds its whole share already; its rows stay as they are")
     number = max((int(row["Id"][1:]) for row in rows), default=0)
     added = []
     for path, line_number, line in seeded_shuffle(candidate_lines(unit), unit):
         code = code_of(line).strip()
         logic = "control" if is_control(code) else "data"
-        if want[logic] == 0:
+        if want[logic] <= 0 or f"{path.relative_to(ROOT)}:{code}" in taken:
             continue
         number += 1
         ident = f"m{number:03d}"
