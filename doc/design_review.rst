@@ -25,55 +25,58 @@ dv/README.rst.
    R1    64-byte best-effort floods use all 4,096    high      Queue nodes get per-class reserved     top test ``overload``
          nodes after about 585 frames and the next             and shared limits like cells,
          admitted frame is dropped at its start.               checked at START with the copy count.
-   R2    A frame refused by the buffer at START      high      Event order is ingress, filtering,     not covered yet
+   R2    A frame refused by the buffer at START      high      Event order is ingress, filtering,     no test yet
          still reached recovery, consumed its                  buffer admission, FRER, enqueue.
          number, and the good copy on the other
          path was discarded.
-   R3    Request A (flip) and B are staged in one    high      Shadow writes are refused while a      ``tb_admit`` (flip pending,
-         shadow bank. A's flip makes B's key live              flipping request is queued or          restore on refusal),
-         before B is checked.                                  committing, and a refused request      stream table part not covered
-                                                               restores the shadow bank.              yet
-   R4    Oper list open 0 to 500 us and admin list   high      The pending bound covers the junction  ``tb_admit`` (junction swap
-         closed 0 to 500 us. The swap junction is              of the swap and counts the bursts      refused)
+   R3    Request A (flip) and B are staged in one    high      Shadow writes are refused while a      ``admission_directed``
+         shadow bank. A's flip makes B's key live              flipping request is queued or          (flip_flag), ``tb_admit``,
+         before B is checked.                                  committing, and a refused request      ``tb_ingress`` (refusal and
+                                                               restores the shadow bank.              restore)
+   R4    Oper list open 0 to 500 us and admin list   high      The pending bound covers the junction  ``admission_directed``
+         closed 0 to 500 us. The swap junction is              of the swap and counts the bursts      (junction), ``tb_admit``
          closed for 1 ms.                                      that arrive during it.
    R5    1,024 random keys in 1,024 slots overflow   high      Two sub-tables of 256 four-way         top test ``table_1024``
-         the stash from about 850 streams.                     buckets and a 16-entry stash.
+         the stash from about 850 streams.                     buckets and a 16-entry stash.          and ``tb_ingress``
    R6    Reset at beat 40 of a frame. The MAC        high      The MACs share the reset and drop a    top test ``reset_midtraffic``
          resumes with beat 41, parsed as a new                 frame that reset cuts (Interface
          frame, and transmit splices frames.                   Specification, section 3.3).
-   R7    Express class 7 waits behind a class 6      high      Block for an express class is the      ``tb_admit`` (express block)
+   R7    Express class 7 waits behind a class 6      high      Block for an express class is the      ``admission_directed``
+                                                                                                      (express_residue),
+                                                                                                      ``tb_admit``
          frame of 1,522 bytes that cannot be                   residue plus the longest lower-class
          preempted.                                            express frame.
-   R8    An unadmitted class 7 stream, or a shaped   high      Unadmitted copies in reserved classes  ``tb_admit`` (shaped above);
-         class above an admitted one, delays the               are demoted; requests at or below a    demotion not covered yet
+   R8    An unadmitted class 7 stream, or a shaped   high      Unadmitted copies in reserved classes  ``admission_directed``
+         class above an admitted one, delays the               are demoted; requests at or below a    (shaped), ``tb_buffer``
+                                                                                                      (demotion)
          admitted stream.                                      shaped class are refused.
-   R9    Path A drops number 5 and path B lags.      high      In-order release stage per recovery    not covered yet
+   R9    Path A drops number 5 and path B lags.      high      In-order release stage per recovery    ``tb_frer``, ``make model``
          Vector recovery alone sends 4, 6, 5.                  function with a hold timeout.
-   R10   Cut-through lines wait behind seven other   high      Cut-through priority at every shared   top test
-         ports at the write and read slots and the             slot, minimum reader lead. From a      ``cut_through_latency``
-         reader runs dry.                                      1 Gb/s port the target cannot be met.
-   R11   A swap from a 250 us to a 1 ms cycle makes  high      A swap to another cycle time is        ``tb_admit`` (cycle change
-         the per-cycle bursts four times larger.               refused while the port holds           refused)
+   R10   Cut-through lines wait behind seven other   high      Cut-through priority at every shared   ``cut_through_latency``,
+         ports at the write and read slots and the             slot, minimum reader lead. From a      which still misses the 48-cycle
+         reader runs dry.                                      1 Gb/s port the target cannot be met.  target (known issue)
+   R11   A swap from a 250 us to a 1 ms cycle makes  high      A swap to another cycle time is        ``admission_directed``
+         the per-cycle bursts four times larger.               refused while the port holds           (cycle_change), ``tb_admit``
                                                                reservations.
-   S1    Unadmitted class 7 traffic with no          high      Every unadmitted copy at or above the  not covered yet
+   S1    Unadmitted class 7 traffic with no          high      Every unadmitted copy at or above the  ``tb_buffer`` (demotion)
          reservation in class 7 starves an admitted            lowest class in RESERVED_CLASSES is
          class 5 stream.                                       demoted, and PORT_BE_CLASS lies below
                                                                it.
-   S2    Eight simultaneous cut-through frames wait  high      10 Gb/s cut-through lines are served   not covered yet
+   S2    Eight simultaneous cut-through frames wait  high      10 Gb/s cut-through lines are served   no test yet
          14 cycles at each slot, so latency reaches            before 1 Gb/s ones at both slots, so
          56 cycles and the reader runs dry.                    a 10 Gb/s line waits at most one
                                                                other 10 Gb/s line per slot.
-   S3    Demoted frames were charged to the          high      Demotion is decided before admission   not covered yet
+   S3    Demoted frames were charged to the          high      Demotion is decided before admission   ``tb_buffer`` (class limits)
          reserved class, so best effort took                   and demoted copies are charged to
          reserved cells.                                       their best-effort class.
-   S4    The first or last reservation of a class    medium    Demotion follows RESERVED_CLASSES,     not covered yet
+   S4    The first or last reservation of a class    medium    Demotion follows RESERVED_CLASSES,     ``tb_buffer`` (register lock)
          changes demotion and reorders an                      which cannot change while the port
          untouched stream.                                     holds reservations. A stream whose
                                                                own admission changes may reorder.
-   S5    A closed gate allows a second blocking      high      Gate adds a second Block when the      ``tb_admit`` (every bound
-         frame after it opens, so a frame is late              class has a closed run.                against the reference)
+   S5    A closed gate allows a second blocking      high      Gate adds a second Block when the      ``admission_directed``
+         frame after it opens, so a frame is late              class has a closed run.                (second_block), ``tb_admit``
          by up to one frame time.
-   S6    An oversize cut-through frame is checked    high      A cut-through copy ends with tuser     not covered yet
+   S6    An oversize cut-through frame is checked    high      A cut-through copy ends with tuser     ``tb_buffer`` (QMAX_SDU edges)
          at its class QMAX_SDU by the guard band               once it passes QMAX_SDU.
          and then overruns the gate close.
    ====  ==========================================  ========  =====================================  ==============================
