@@ -276,6 +276,7 @@ module tb_edit;
   longint beats_seen[NUM_CHANNELS];
   longint done_seen [NUM_CHANNELS];
   longint lasts_seen[NUM_CHANNELS];
+  longint good_seen [NUM_CHANNELS];
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_mac
     logic                tvalid;
@@ -346,6 +347,7 @@ module tb_edit;
           in_frame   = !tlast;
           last_taken = tlast;
           if (tlast) lasts_seen[ch]++;
+          if (tlast && !tuser) good_seen[ch]++;
         end
         tready_tb[ch] <= ($urandom_range(
             0, 99
@@ -569,6 +571,7 @@ module tb_edit;
 
     // carry into the high words
     force_counter_carry();
+    check_frames_latch();
 
     // reset in mid-traffic, then an access in the first cycle after it
     mac_prob    = 60;
@@ -659,6 +662,96 @@ module tb_edit;
     end
     exp_frames[0] += 64'h7_0000_0000;
     cfg_check(16'h000C, 32'(exp_frames[0] >> 32), 1'b0);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // TX_FRAMES high word latch
+  // --------------------------------------------------------------------------
+  function automatic longint good_frames(int port);
+    return good_seen[port] + (PREEMPT_EN ? good_seen[NUM_PORTS+port] : 0);
+  endfunction
+
+  task automatic send_good_frame(int ch);
+    frame_c f;
+    f       = random_frame();
+    f.abort = 1'b0;
+    model_frame(ch, f);
+    frames_q[ch].push_back(f);
+  endtask
+
+  task automatic check_frames_latch();
+    localparam int unsigned LATCH_PORT = 2;
+    localparam int unsigned MOVING_PORT = 1;
+    localparam int unsigned MOVING_FRAMES = 60;
+    localparam logic [31:0] MOVING_START = 32'hFFFF_FFFF - 32'd24;
+    logic   [15:0] base;
+    logic   [31:0] high;
+    longint        value;
+    longint        origin;
+    longint        seen_origin;
+    longint        lower;
+    longint        upper;
+    int            pairs;
+    int            wrapped;
+    bit            busy;
+
+    // High word read before its low word, with the counter idle
+    base = 16'(LATCH_PORT * 'h40);
+    cfg_check(base + 16'h0C, 32'(exp_frames[LATCH_PORT] >> 32), 1'b0);
+
+    // Low word latched, then the counter carries before the high word is read
+    @(negedge clk);
+    force dut.g_stats[LATCH_PORT].u_frames.low_r = 32'hFFFF_FFFF;
+    release dut.g_stats[LATCH_PORT].u_frames.low_r;
+    exp_frames[LATCH_PORT] = {exp_frames[LATCH_PORT][63:32], 32'hFFFF_FFFF};
+    cfg_check(base + 16'h08, 32'hFFFF_FFFF, 1'b0);
+    send_good_frame(LATCH_PORT);
+    drain("carry after a low read");
+    cfg_check(base + 16'h0C, 32'(exp_frames[LATCH_PORT] >> 32) - 32'd1, 1'b0);
+    cfg_read64(base + 16'h08, value);
+    if (value != exp_frames[LATCH_PORT]) begin
+      $error("TX_FRAMES after the carry: %h, expected %h", value, exp_frames[LATCH_PORT]);
+      errors++;
+    end
+
+    // Pairs read while the counter moves across a carry. Each pair must fall
+    // between the good frames seen before the low read and after the high read.
+    base = 16'(MOVING_PORT * 'h40);
+    @(negedge clk);
+    force dut.g_stats[MOVING_PORT].u_frames.low_r = MOVING_START;
+    release dut.g_stats[MOVING_PORT].u_frames.low_r;
+    origin = {exp_frames[MOVING_PORT][63:32], MOVING_START};
+    exp_frames[MOVING_PORT] = origin;
+    seen_origin = good_frames(MOVING_PORT);
+    for (int i = 0; i < MOVING_FRAMES; i++) begin
+      send_good_frame(PREEMPT_EN ? MOVING_PORT + NUM_PORTS * (i % 2) : MOVING_PORT);
+    end
+    pairs   = 0;
+    wrapped = 0;
+    do begin
+      lower = origin + good_frames(MOVING_PORT) - seen_origin;
+      cfg_read64(base + 16'h08, value);
+      upper = origin + good_frames(MOVING_PORT) - seen_origin;
+      pairs++;
+      if (value[63:32] != origin[63:32]) wrapped++;
+      if (value < lower || value > upper) begin
+        $error("TX_FRAMES read while counting: %h, expected %h to %h", value, lower, upper);
+        errors++;
+      end
+      busy = !readers_idle[MOVING_PORT] || !readers_idle[MOVING_PORT+NUM_PORTS]
+          || (expect_q[MOVING_PORT].size() != 0) || (expect_q[MOVING_PORT+NUM_PORTS].size() != 0);
+    end while (busy);
+    drain("counting across a carry");
+    $display("TX_FRAMES latch: %0d pairs read while counting, %0d past the carry", pairs, wrapped);
+    if (wrapped == 0) begin
+      $error("no TX_FRAMES pair was read past the carry");
+      errors++;
+    end
+    cfg_read64(base + 16'h08, value);
+    if (value != exp_frames[MOVING_PORT]) begin
+      $error("TX_FRAMES after counting: %h, expected %h", value, exp_frames[MOVING_PORT]);
+      errors++;
+    end
   endtask
 
 endmodule

@@ -1009,6 +1009,40 @@ module tb_ingress;
     if ({hi, lo} != exp_octets[3]) fail("octets latch lost by a read of another counter");
   endtask
 
+  // Runs straight after a reset, so that no low word has been read yet. A
+  // high word read then returns the live counter, here just past a carry.
+  task automatic test_high_before_low();
+    logic [31:0] lo, hi;
+    $display("test: high words read before any low word");
+    @(negedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      u_dut.u_regs.frames_lo_r[p] = 32'hFFFF_FFFF - 32'(p % 2);
+      u_dut.u_regs.frames_hi_r[p] = 32'(2 * p + 2);
+      u_dut.u_regs.octets_lo_r[p] = 32'hFFFF_FF80;
+      u_dut.u_regs.octets_hi_r[p] = 32'(5 * p + 1);
+      exp_frames[p] = {32'(2 * p + 2), 32'hFFFF_FFFF - 32'(p % 2)};
+      exp_octets[p] = {32'(5 * p + 1), 32'hFFFF_FF80};
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < 4; i++) begin
+        tx_queue[p].push_back(build({8'h02, 40'(i)}, {8'h04, 40'(i)}, 0, 0, 0, 100));
+      end
+    end
+    wait_drained();
+
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      logic [15:0] base = 16'(p * 64);
+      check_reg(base + A_FRAMES_HI, exp_frames[p][63:32], "RX_FRAMES_HI before any low read");
+      check_reg(base + A_OCTETS_HI, exp_octets[p][63:32], "RX_OCTETS_HI before any low read");
+    end
+    check_counters();
+
+    // the pair read again returns the same value
+    cfg_read(A_FRAMES_LO, lo);
+    cfg_read(A_FRAMES_HI, hi);
+    if ({hi, lo} != exp_frames[0]) fail("RX_FRAMES of port 0 changed while idle");
+  endtask
+
   task automatic test_table_fill(int seed);
     key_t keys[$];
     key_t key;
@@ -1292,6 +1326,7 @@ module tb_ingress;
     test_boundaries();
     test_counter_carry();
     apply_reset();
+    test_high_before_low();
     test_line_rate();
     apply_reset();
     test_table_fill(1);
