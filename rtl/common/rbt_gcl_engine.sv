@@ -250,6 +250,7 @@ module rbt_gcl_engine
   logic  [INTERVAL_W-1:0] pos_r;
   logic  [INTERVAL_W-1:0] pos_nxt;
   logic  [INTERVAL_W-1:0] wrap_pos_r;
+  logic                   next_in_cycle_r;
   logic                   rem_zero_r;
   logic  [    TIME_W-1:0] delta_r;
   logic  [    TIME_W-1:0] delta_nxt;
@@ -366,6 +367,7 @@ module rbt_gcl_engine
     cs_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
     ch_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
     wrap_pos_r <= oper_cycle_r - div_remainder;
+    next_in_cycle_r <= has_next_r && (end_off_r < OFF_W'(oper_cycle_r));
     rem_zero_r <= (div_remainder == '0);
     ch_fwd_r <= {1'b0, change_r[HALF_W-1:0]} + {1'b0, pend_cycle_r};
     change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
@@ -695,7 +697,7 @@ module rbt_gcl_engine
           ent_edge_nxt = {
             su_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], su_lo_r[HALF_W-1:0]
           };
-          ent_vld_nxt = has_next_r && (end_off_r < OFF_W'(oper_cycle_r));
+          ent_vld_nxt = next_in_cycle_r;
           su_nxt = SU_IDLE;
         end
         default: ;
@@ -1048,6 +1050,9 @@ module rbt_gcl_engine
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_next_in_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < OFF_W'(oper_cycle_r))));
   a_wrap_position :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       calc_r == CALC_RS_POS
