@@ -433,8 +433,11 @@ datapath. The bridge serves one access at a time. When a write and a read are
 both waiting, the write is served first. No transfer is accepted while the
 bridge is in reset or initializing.
 
-A 64-bit counter is read low word first. Reading the low word latches the high
-word, which the next read of the high word returns. Counters wrap. Counters
+A 64-bit counter is read low word first. Reading the low word of a counter
+latches its high word, and each window keeps this one latch until the next
+low-word read of any of its counters. A read of a high word returns the
+latched word when the latch belongs to that counter, and the live high word
+otherwise, including before any low-word read after reset. Counters wrap. Counters
 count from reset and are not cleared by software.
 
 .. table:: Register windows

@@ -213,25 +213,26 @@ module rbt_edit
     CFG_RSP  = 2'd2
   } cfg_state_e;
 
-  cfg_state_e                       cfg_state_r;
-  cfg_state_e                       cfg_state_nxt;
-  cfg_req_t                         req_r;
-  logic                             rsp_err_r;
-  logic                             rsp_err_nxt;
-  logic       [         31:0]       rsp_data_r;
-  logic       [         31:0]       rsp_data_nxt;
-  logic                             init_done_r;
-  logic       [NUM_PORTS-1:0][31:0] frames_latch_r;
-  logic       [NUM_PORTS-1:0][31:0] octets_latch_r;
+  cfg_state_e              cfg_state_r;
+  cfg_state_e              cfg_state_nxt;
+  cfg_req_t                req_r;
+  logic                    rsp_err_r;
+  logic                    rsp_err_nxt;
+  logic       [      31:0] rsp_data_r;
+  logic       [      31:0] rsp_data_nxt;
+  logic                    init_done_r;
+  logic       [      31:0] latch_r;
+  logic       [  PORT_W:0] latch_tag_r;  // port and octets flag
+  logic                    latch_valid_r;
 
-  logic       [   PORT_W-1:0]       req_port;
-  reg_e                             req_reg;
-  logic                             req_mapped;
-  logic                             req_stall;
-  logic                             wr_untag;
-  logic                             wr_pcp_map;
-  logic                             latch_frames;
-  logic                             latch_octets;
+  logic       [PORT_W-1:0] req_port;
+  reg_e                    req_reg;
+  logic                    req_mapped;
+  logic                    req_stall;
+  logic                    wr_untag;
+  logic                    wr_pcp_map;
+  logic                    latch_frames;
+  logic                    latch_octets;
 
   assign req_port = req_r.addr[PORT_STRIDE_LG+:PORT_W];
   assign req_reg = reg_e'(req_r.addr[2+:REG_W]);
@@ -286,19 +287,23 @@ module rbt_edit
               rsp_data_nxt[VID_W-1:0]    = untag_vid_r[req_port];
               rsp_data_nxt[UNTAG_EN_BIT] = untag_en_r[req_port];
             end
-            REG_PCP_MAP:   rsp_data_nxt[PCP_MAP_W-1:0] = pcp_map_r[req_port];
+            REG_PCP_MAP: rsp_data_nxt[PCP_MAP_W-1:0] = pcp_map_r[req_port];
             REG_FRAMES_LO: begin
               rsp_data_nxt = frames_lo[req_port];
               latch_frames = 1'b1;
             end
-            REG_FRAMES_HI: rsp_data_nxt = frames_latch_r[req_port];
+            REG_FRAMES_HI:
+            rsp_data_nxt = (latch_valid_r && (latch_tag_r == {1'b0, req_port})) ?
+                latch_r : frames_hi[req_port];
             REG_OCTETS_LO: begin
               rsp_data_nxt = octets_lo[req_port];
               latch_octets = 1'b1;
             end
-            REG_OCTETS_HI: rsp_data_nxt = octets_latch_r[req_port];
-            REG_ABORTS:    rsp_data_nxt = aborts_r[req_port];
-            default:       rsp_err_nxt = 1'b1;
+            REG_OCTETS_HI:
+            rsp_data_nxt = (latch_valid_r && (latch_tag_r == {1'b1, req_port})) ?
+                latch_r : octets_hi[req_port];
+            REG_ABORTS: rsp_data_nxt = aborts_r[req_port];
+            default: rsp_err_nxt = 1'b1;
           endcase
         end
         cfg_state_nxt = CFG_RSP;
@@ -323,13 +328,14 @@ module rbt_edit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cfg_state_r    <= CFG_IDLE;
-      req_r          <= '0;
-      rsp_err_r      <= 1'b0;
-      rsp_data_r     <= '0;
-      init_done_r    <= 1'b0;
-      frames_latch_r <= '0;
-      octets_latch_r <= '0;
+      cfg_state_r   <= CFG_IDLE;
+      req_r         <= '0;
+      rsp_err_r     <= 1'b0;
+      rsp_data_r    <= '0;
+      init_done_r   <= 1'b0;
+      latch_r       <= '0;
+      latch_tag_r   <= '0;
+      latch_valid_r <= 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         untag_en_r[p]  <= UNTAG_RESET[UNTAG_EN_BIT];
         untag_vid_r[p] <= UNTAG_RESET[VID_W-1:0];
@@ -350,11 +356,16 @@ module rbt_edit
       if (wr_pcp_map) begin
         pcp_map_r[req_port] <= req_r.wdata[PCP_MAP_W-1:0];
       end
+      // one latch for the window, taken by the last low-word read
       if (latch_frames) begin
-        frames_latch_r[req_port] <= frames_hi[req_port];
+        latch_r       <= frames_hi[req_port];
+        latch_tag_r   <= {1'b0, req_port};
+        latch_valid_r <= 1'b1;
       end
       if (latch_octets) begin
-        octets_latch_r[req_port] <= octets_hi[req_port];
+        latch_r       <= octets_hi[req_port];
+        latch_tag_r   <= {1'b1, req_port};
+        latch_valid_r <= 1'b1;
       end
     end
   end
