@@ -104,7 +104,10 @@ a cycle.
 
 A reader passes rd_word_t words to rbt_edit, the first with the descriptor
 and the last with the byte count and the abort flag. A store-and-forward
-frame is delivered at least as fast as its egress rate once started. A
+frame is delivered at least as fast as its egress rate once started. When no
+other reader and no enqueue compete, the first word of a stored frame is
+offered within 12 cycles of its dequeue, because a reader asks for its
+descriptor only in the cycle of the dequeue. A
 cut-through reader never passes the progress published by the writer of its
 frame and passes its first word to the editor only once two lines are granted
 or the last line is in. A copy aborted before its first line is read is

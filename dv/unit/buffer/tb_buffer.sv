@@ -132,6 +132,7 @@ module tb_buffer;
     int           qclass                                          [NUM_PORTS];
     int           copies_left;
     int           first_in;
+    int           enqueued;  // cycle of the enqueue event
   endclass
 
   frame_c frames  [int];
@@ -198,7 +199,14 @@ module tb_buffer;
   int dry_events;
   int dry_cut;
   int overload_drops;
+  // Microarchitecture, Queues and Readers: first word of a stored frame
+  localparam int FIRST_WORD_LIMIT = 12;
   int cut_latency_max;
+  int deq_cycle[NUM_CHANNELS];
+  bit deq_alone[NUM_CHANNELS];
+  int first_word_max;
+  int first_word_samples;
+  int first_word_late;
   int release_batch;
   int frames_out;
   int frames_aborted;
@@ -658,6 +666,7 @@ module tb_buffer;
         // enqueue order is the order seen here
         if (f.admitted) begin
           if ((e.kind == EVT_START && f.cut) || (e.kind == EVT_END && !f.cut && e.drop == DROP_NONE && !e.held)) begin
+            f.enqueued = cycle;
             enqueue_copies(f);
           end
           if (e.kind == EVT_END && !f.cut && e.drop != DROP_NONE) begin
@@ -705,12 +714,31 @@ module tb_buffer;
             deq_valid[ch] <= 1'b1;
             deq_class[ch] <= CLASS_W'(pick);
             deq_block[ch] = 1'b1;
+            deq_cycle[ch] = cycle;
+            // every line of the frame is long written by then
+            deq_alone[ch] = (rd_busy == '0) && (deq_valid == '0) && (rd_valid == '0)
+                && (exp_q[port*NUM_CLASSES+pick].size() != 0)
+                && (cycle - frames[exp_q[port*NUM_CLASSES+pick][0]].enqueued > 100);
+            for (int other = 0; other < NUM_CHANNELS; other++) begin
+              if (ed_busy[other] || (other != ch && deq_block[other])) deq_alone[ch] = 1'b0;
+            end
           end
         end
         chan_idle[ch] <= !rd_busy[ch] && !deq_block[ch] && !ed_busy[ch] && !rd_valid[ch];
       end
 
       // ---------------- editor ----------------
+      // first word offered for a stored frame after a lone dequeue
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (deq_alone[ch] && rd_valid[ch] && rd_word[ch].first) begin
+          if (rd_word[ch].desc.length != 0) begin
+            first_word_samples++;
+            if (cycle - deq_cycle[ch] > first_word_max) first_word_max = cycle - deq_cycle[ch];
+            if (cycle - deq_cycle[ch] > FIRST_WORD_LIMIT) first_word_late++;
+          end
+          deq_alone[ch] = 1'b0;
+        end
+      end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (rd_valid[ch] && rd_ready[ch]) begin
           rd_word_t w;
@@ -722,6 +750,7 @@ module tb_buffer;
             end
             ed_busy[ch] = 1'b1;
             ed_desc[ch] = w.desc;
+
             ed_data[ch].delete();
             // first-word latency of a cut-through frame from a fast port
             if (w.desc.length == 0) begin
@@ -915,32 +944,35 @@ module tb_buffer;
   initial begin
     int rdata;
     int drops_before;
-    errors          = 0;
-    cycle           = 0;
-    next_id         = 1;
-    frames_out      = 0;
-    frames_aborted  = 0;
-    frames_vanished = 0;
-    cut_frames      = 0;
-    dry_events      = 0;
-    dry_cut         = 0;
-    cut_latency_max = 0;
-    release_batch   = 0;
-    ready_pct       = 100;
-    rst_n           = 1'b0;
-    wr_valid        = '0;
-    wr_word         = '0;
-    adm_in_valid    = 1'b0;
-    adm_in          = '0;
-    sel_recovery    = 1'b0;
-    sel_admitted    = '0;
-    enq_valid       = 1'b0;
-    enq             = '0;
-    deq_valid       = '0;
-    deq_class       = '0;
-    rd_ready        = '0;
-    chan_idle       = '1;
-    cfg_req         = '0;
+    errors             = 0;
+    cycle              = 0;
+    next_id            = 1;
+    frames_out         = 0;
+    frames_aborted     = 0;
+    frames_vanished    = 0;
+    cut_frames         = 0;
+    dry_events         = 0;
+    dry_cut            = 0;
+    cut_latency_max    = 0;
+    first_word_max     = 0;
+    first_word_samples = 0;
+    first_word_late    = 0;
+    release_batch      = 0;
+    ready_pct          = 100;
+    rst_n              = 1'b0;
+    wr_valid           = '0;
+    wr_word            = '0;
+    adm_in_valid       = 1'b0;
+    adm_in             = '0;
+    sel_recovery       = 1'b0;
+    sel_admitted       = '0;
+    enq_valid          = 1'b0;
+    enq                = '0;
+    deq_valid          = '0;
+    deq_class          = '0;
+    rd_ready           = '0;
+    chan_idle          = '1;
+    cfg_req            = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         express_map[p][c] = (c >= 6);
@@ -1302,6 +1334,17 @@ module tb_buffer;
     drain("cut-through at line rate");
     $display("cut-through: worst first-word latency from a fast port %0d cycles, %0d dry words",
              cut_latency_max, dry_cut);
+    $display(
+        "store-and-forward: first word after a lone dequeue late in %0d of %0d, worst %0d cycles",
+        first_word_late, first_word_samples, first_word_max);
+    if (first_word_samples < 50) begin
+      $error("only %0d lone dequeues were measured", first_word_samples);
+      errors++;
+    end else if (first_word_late * 20 > first_word_samples) begin
+      $error("%0d of %0d lone dequeues took over %0d cycles to the first word", first_word_late,
+             first_word_samples, FIRST_WORD_LIMIT);
+      errors++;
+    end
     if (dry_cut != 0) begin
       $error("a cut-through frame ran dry %0d times at line rate", dry_cut);
       errors++;
