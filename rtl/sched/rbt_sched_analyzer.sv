@@ -69,6 +69,9 @@ module rbt_sched_analyzer
   logic   [      OFF_W-1:0]                 end_r;
   logic   [ INTERVAL_W-1:0]                 dur_r;
   logic                                     dur_valid_r;
+  logic   [NUM_CLASSES-1:0]                 continues_r;
+  logic   [NUM_CLASSES-1:0]                 shorter_r;
+  logic   [NUM_CLASSES-1:0]                 longer_r;
   logic   [ INTERVAL_W-1:0]                 dur_value;
   logic   [NUM_CLASSES-1:0]                 gates_r;
   logic                                     last_r;
@@ -210,7 +213,14 @@ module rbt_sched_analyzer
         dur_r       <= dur_value;
         dur_valid_r <= (end_r > cum_r);
         cum_r       <= (end_r > cum_r) ? end_r : cum_r;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          continues_r[c] <= (gates_r[c] == cur_state_r[c]);
+          shorter_r[c]   <= (cur_len_r[c] < a_open_min_r[c]);
+          longer_r[c]    <= (cur_len_r[c] > a_closed_max_r[c]);
+        end
       end
+      // The run decisions are taken in ST_DUR, which leaves their inputs
+      // as they are.
       ST_RUN: begin
         if (dur_valid_r) begin
           first_r <= 1'b0;
@@ -219,16 +229,16 @@ module rbt_sched_analyzer
               cur_state_r[c]   <= gates_r[c];
               first_state_r[c] <= gates_r[c];
               cur_len_r[c]     <= dur_r;
-            end else if (gates_r[c] == cur_state_r[c]) begin
+            end else if (continues_r[c]) begin
               cur_len_r[c] <= cur_len_r[c] + dur_r;
             end else begin
               if (in_first_r[c]) begin
                 lead_len_r[c] <= cur_len_r[c];
                 in_first_r[c] <= 1'b0;
               end else if (cur_state_r[c]) begin
-                if (cur_len_r[c] < a_open_min_r[c]) a_open_min_r[c] <= cur_len_r[c];
+                if (shorter_r[c]) a_open_min_r[c] <= cur_len_r[c];
               end else begin
-                if (cur_len_r[c] > a_closed_max_r[c]) a_closed_max_r[c] <= cur_len_r[c];
+                if (longer_r[c]) a_closed_max_r[c] <= cur_len_r[c];
               end
               cur_state_r[c] <= gates_r[c];
               cur_len_r[c]   <= dur_r;
@@ -347,6 +357,11 @@ module rbt_sched_analyzer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_RUN |-> dur_valid_r == (dur_r != '0));
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_merged_check
+    a_run_decisions :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_RUN && !first_r |-> continues_r[c] == (gates_r[c] == cur_state_r[c])
+            && shorter_r[c] == (cur_len_r[c] < a_open_min_r[c])
+            && longer_r[c] == (cur_len_r[c] > a_closed_max_r[c]));
     a_run_in_cycle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_RUN && dur_valid_r && !first_r && gates_r[c] == cur_state_r[c]
