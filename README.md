@@ -78,7 +78,7 @@ the results.
 | Setup by the synthesis estimate of the layout (wires, clock tree, buffers) | slack at least 0 | +6 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -31.8 ps before the clock tree and hold repair, into macro data pins | `make synth` |
 | Cells, full design | reported | 904,158, of them 216,771 registers | `make synth` |
-| `make ci` run time on 8 cores | about 10 minutes | 9.5 minutes | `.ci/run` |
+| `make ci` run time on 8 cores | about 10 minutes | 8.2 minutes | `.ci/run` |
 
 
 ## Known issues
