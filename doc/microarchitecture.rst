@@ -123,6 +123,34 @@ rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
 the MAC. o_chan_idle[ch] is high while the channel has no frame dequeued,
 read or in transmission.
 
+2.5 Cut-Through Latency
+-----------------------
+
+The table gives the cycles that an express frame from a 10 Gb/s port spends
+in each step on its way to an idle egress, as measured in the unit and
+top-level testbenches. With cut-through lines of 10 Gb/s ports served first
+at both slots, such a line waits at most for the line of the other 10 Gb/s
+port, one slot of 2 cycles, at the write slot and at the read slot.
+
+.. table:: Cut-through latency by step
+
+   ==================================  ======
+   Step                                Cycles
+   ==================================  ======
+   receive to START                    about 14
+   rbt_psfp                            7
+   buffer admission                    4
+   rbt_frer                            6
+   enqueue to valid head               4
+   head to dequeue                     8
+   reader and editor to first beat     7
+   ==================================  ======
+
+The sum is about 50 cycles against the 48 allowed, because the event
+pipeline takes 21 cycles where the plan gave it 6. From a 1 Gb/s port the
+reader lead of two lines alone takes about 246 cycles, so that target cannot
+be met.
+
 3 Control Path
 ==============
 
