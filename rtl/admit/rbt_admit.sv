@@ -181,13 +181,6 @@ module rbt_admit
   logic                  req_full;
   logic                  cfg_pop;
 
-  function automatic logic [WIRE_W-1:0] wire_time(input logic [LEN_W-1:0] bytes, input logic fast);
-    logic [LEN_W:0] padded;
-    padded = (bytes < LEN_W'(MIN_TX_LEN)) ? (LEN_W + 1)'(MIN_TX_LEN) : (LEN_W + 1)'(bytes);
-    padded = padded + (LEN_W + 1)'(WIRE_OVERHEAD);
-    return fast ? (WIRE_W'(padded) << 3) : ((WIRE_W'(padded) << 6) + (WIRE_W'(padded) << 4));
-  endfunction
-
   function automatic logic [NUM_CLASSES-1:0] at_or_above(input logic [CLASS_W-1:0] tclass);
     return ~((NUM_CLASSES'(1) << tclass) - 1'b1);
   endfunction
@@ -488,12 +481,12 @@ module rbt_admit
           if (cur_r.kind == KIND_REMOVE) begin
             class_r <= entry_r.rsv.tclass;
             multiplicand_r <= (WIRE_W + FPI_W)'(wire_time(
-                entry_r.rsv.max_frame, is_fast_port(cur_r.port)
+                (LEN_W + 1)'(entry_r.rsv.max_frame), is_fast_port(cur_r.port)
             ));
             multiplier_r <= entry_r.rsv.fpi;
           end else begin
             multiplicand_r <= (WIRE_W + FPI_W)'(wire_time(
-                cur_r.max_frame, is_fast_port(cur_r.port)
+                (LEN_W + 1)'(cur_r.max_frame), is_fast_port(cur_r.port)
             ));
             multiplier_r <= cur_r.fpi;
           end

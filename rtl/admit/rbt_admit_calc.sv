@@ -84,14 +84,6 @@ module rbt_admit_calc
   bound_t    [NUM_CLASSES-1:0]             bound_pend_r;
   logic                                    done_r;
 
-  function automatic logic [WIRE_W-1:0] wire_time(input logic [LEN_W:0] bytes, input logic fast);
-    logic [LEN_W+1:0] padded;
-    padded = (bytes < (LEN_W + 1)'(MIN_TX_LEN)) ? (LEN_W + 2)'(MIN_TX_LEN) : (LEN_W + 2)'(bytes);
-    padded = padded + (LEN_W + 2)'(WIRE_OVERHEAD);
-    // 8 units per byte at 10 Gb/s, 80 at 1 Gb/s
-    return fast ? (WIRE_W'(padded) << 3) : ((WIRE_W'(padded) << 6) + (WIRE_W'(padded) << 4));
-  endfunction
-
   function automatic logic [WIDE_W-1:0] times10(input logic [INTERVAL_W-1:0] ns);
     return (WIDE_W'(ns) << 3) + (WIDE_W'(ns) << 1);
   endfunction

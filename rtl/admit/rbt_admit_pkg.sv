@@ -14,6 +14,15 @@ package rbt_admit_pkg;
   localparam int unsigned QUEUE_DEPTH = REQ_DEPTH + NUM_PORTS;
   localparam int unsigned RES_DEPTH = 8;
 
+  // Wire time of a frame in 0.1 ns units, with padding, preamble, FCS and
+  // gap: 8 units per byte at 10 Gb/s, 80 at 1 Gb/s.
+  function automatic logic [WIRE_W-1:0] wire_time(input logic [LEN_W:0] bytes, input logic fast);
+    logic [LEN_W+1:0] padded;
+    padded = (bytes < (LEN_W + 1)'(MIN_TX_LEN)) ? (LEN_W + 2)'(MIN_TX_LEN) : (LEN_W + 2)'(bytes);
+    padded = padded + (LEN_W + 2)'(WIRE_OVERHEAD);
+    return fast ? (WIRE_W'(padded) << 3) : ((WIRE_W'(padded) << 6) + (WIRE_W'(padded) << 4));
+  endfunction
+
   typedef enum logic [1:0] {
     KIND_ADD    = 2'd0,
     KIND_REMOVE = 2'd1,
