@@ -3,6 +3,7 @@
 // ============================================================================
 module rbt_gcl_engine
   import rbt_pkg::*;
+  import rbt_gcl_pkg::*;
 #(
     parameter int unsigned LEN       = 128,
     parameter int unsigned PAYLOAD_W = 10,
@@ -66,8 +67,6 @@ module rbt_gcl_engine
     output logic              o_cycle_end_swap
 );
 
-  localparam int unsigned HALF_W = TIME_W / 2;
-  localparam int unsigned ENTRY_W = PAYLOAD_W + INTERVAL_W;
   localparam int unsigned OFF_W = INTERVAL_W + 2;
 
   typedef enum logic [1:0] {
@@ -76,28 +75,6 @@ module rbt_gcl_engine
     MODE_RUN,
     MODE_RESTART
   } mode_e;
-
-  typedef enum logic [4:0] {
-    CALC_IDLE,
-    CALC_RS_SUB,
-    CALC_RS_SUB_HI,
-    CALC_RS_DIV_GO,
-    CALC_RS_DIV,
-    CALC_RS_POS,
-    CALC_RS_CS_LO,
-    CALC_RS_CS_HI,
-    CALC_RS_WALK_RD,
-    CALC_RS_WALK_ADD,
-    CALC_RS_WALK_CMP,
-    CALC_CH_SUB,
-    CALC_CH_SUB_HI,
-    CALC_CH_DIV_GO,
-    CALC_CH_DIV,
-    CALC_CH_BACK_LO,
-    CALC_CH_BACK_HI,
-    CALC_CH_FWD_LO,
-    CALC_CH_FWD_HI
-  } calc_e;
 
   typedef enum logic [2:0] {
     SU_IDLE,
@@ -121,26 +98,10 @@ module rbt_gcl_engine
   // --------------------------------------------------------------------------
   mode_e                  mode_r;
   mode_e                  mode_nxt;
-  calc_e                  calc_r;
-  calc_e                  calc_nxt;
   su_e                    su_r;
   su_e                    su_nxt;
   ce_e                    ce_r;
   ce_e                    ce_nxt;
-
-  // lists
-  logic                   oper_bank_r;
-  logic                   oper_bank_nxt;
-  logic  [     IDX_W-1:0] init_idx_r;
-  logic  [     IDX_W-1:0] init_idx_nxt;
-  logic  [ PAYLOAD_W-1:0] e0_oper_pay_r;
-  logic  [ PAYLOAD_W-1:0] e0_oper_pay_nxt;
-  logic  [INTERVAL_W-1:0] e0_oper_intv_r;
-  logic  [INTERVAL_W-1:0] e0_oper_intv_nxt;
-  logic  [ PAYLOAD_W-1:0] e0_admin_pay_r;
-  logic  [ PAYLOAD_W-1:0] e0_admin_pay_nxt;
-  logic  [INTERVAL_W-1:0] e0_admin_intv_r;
-  logic  [INTERVAL_W-1:0] e0_admin_intv_nxt;
 
   // oper and pending parameters
   logic  [    TIME_W-1:0] oper_base_r;
@@ -162,12 +123,6 @@ module rbt_gcl_engine
   logic  [     NUM_W-1:0] pend_len_nxt;
   logic                   pending_r;
   logic                   pending_nxt;
-  logic  [    TIME_W-1:0] change_r;
-  logic  [    TIME_W-1:0] change_nxt;
-  logic                   ch_req_r;
-  logic                   ch_req_nxt;
-  logic                   rs_req_r;
-  logic                   rs_req_nxt;
 
   // walker
   logic  [     IDX_W-1:0] idx_r;
@@ -189,32 +144,21 @@ module rbt_gcl_engine
   logic  [     OFF_W-1:0] sum_r;
   logic  [     OFF_W-1:0] sum_nxt;
   logic  [    TIME_W-1:0] cs_r;
+  logic  [    TIME_W-1:0] cs_nxt;
   logic  [    HALF_W-1:0] cs_hi_inc_r;
-
-  // free-running arithmetic
-  logic  [    TIME_W-1:0] base_sel_r;
-  logic  [    TIME_W-1:0] now_q_r;
-  logic  [    TIME_W-1:0] now_a_r;
-  logic  [      HALF_W:0] dlo_a_r;
-  logic  [      HALF_W:0] alo_a_r;
-  logic  [    TIME_W-1:0] snap_b_r;
-  logic                   neg_b_r;
-  logic  [    HALF_W-1:0] dhi_b_r;
-  logic  [    HALF_W-1:0] dlo_b_r;
-  logic  [    HALF_W-1:0] ahi_b_r;
-  logic  [    HALF_W-1:0] alo_b_r;
-  logic  [    HALF_W-1:0] snap_hi_dec_r;
-  logic  [      HALF_W:0] cs_back_r;
-  logic  [      HALF_W:0] ch_back_r;
-  logic  [      HALF_W:0] ch_fwd_r;
-  logic  [    HALF_W-1:0] change_hi_inc_r;
+  logic                   next_in_cycle_r;
   logic  [      HALF_W:0] ce_add_r;
   logic  [      HALF_W:0] ce_sub_r;
-  logic  [    TIME_W-1:0] cs_nxt;
   logic                   entry_start_r;
   logic                   entry_start_nxt;
   logic                   swap_r;
   logic                   swap_nxt;
+  logic  [    TIME_W-1:0] delta_r;
+  logic  [    TIME_W-1:0] delta_nxt;
+  logic                   delta_neg_r;
+  logic                   delta_neg_nxt;
+  logic  [      HALF_W:0] su_lo_r;
+  logic  [      HALF_W:0] su_lo_nxt;
 
   // edges and their compare pipeline
   logic  [    TIME_W-1:0] ent_edge_r;
@@ -241,136 +185,41 @@ module rbt_gcl_engine
   logic                   cyc_flush;
   logic                   ent_hit;
   logic                   cyc_hit;
+  logic                   swap_event;
+  logic                   restart;
 
-  // split arithmetic
-  logic  [    TIME_W-1:0] snap_r;
-  logic  [    TIME_W-1:0] snap_nxt;
-  logic                   neg_r;
-  logic                   neg_nxt;
-  logic  [INTERVAL_W-1:0] pos_r;
-  logic  [INTERVAL_W-1:0] pos_nxt;
-  logic  [INTERVAL_W-1:0] wrap_pos_r;
-  logic                   next_in_cycle_r;
-  logic                   rem_zero_r;
-  logic  [    TIME_W-1:0] delta_r;
-  logic  [    TIME_W-1:0] delta_nxt;
-  logic                   delta_neg_r;
-  logic                   delta_neg_nxt;
-  logic  [      HALF_W:0] su_lo_r;
-  logic  [      HALF_W:0] su_lo_nxt;
-
-  // restart walk
-  logic  [     IDX_W-1:0] walk_idx_r;
-  logic  [     IDX_W-1:0] walk_idx_nxt;
-  logic  [     OFF_W-1:0] walk_acc_r;
-  logic  [     OFF_W-1:0] walk_acc_nxt;
-  logic  [     OFF_W-1:0] walk_sum_r;
-  logic  [     OFF_W-1:0] walk_sum_nxt;
-  logic  [ PAYLOAD_W-1:0] walk_pay_r;
-  logic  [ PAYLOAD_W-1:0] walk_pay_nxt;
-  logic  [INTERVAL_W-1:0] walk_intv_r;
-  logic  [INTERVAL_W-1:0] walk_intv_nxt;
-
-  // divider
-  logic                   div_start;
-  logic  [    TIME_W-1:0] div_dividend;
-  logic  [INTERVAL_W-1:0] div_divisor;
-  logic                   div_done;
-  // Only the remainder is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   div_busy;
-  logic  [    TIME_W-1:0] div_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [INTERVAL_W-1:0] div_remainder;
-
-  // copy of the new oper list into the admin bank after a change
-  logic                   copy_r;
-  logic                   copy_nxt;
-  logic  [     IDX_W-1:0] copy_idx_r;
-  logic  [     IDX_W-1:0] copy_idx_nxt;
-  logic                   copy_wr_r;
-  logic                   copy_wr_nxt;
-  logic  [     IDX_W-1:0] copy_wr_idx_r;
-  logic  [     IDX_W-1:0] copy_wr_idx_nxt;
-  logic                   copy_rd;
-
-  // memory access
-  logic                   mem_busy_r;
-  logic                   mem_busy_nxt;
-  logic                   mem_ready_r;
-  logic                   mem_ready_nxt;
-  logic                   mem_rd_bank_r;
-  logic                   mem_rd_bank_nxt;
-  logic                   mem_grant;
-  logic                   mem_phys;
-  logic                   scan_phys_r;
-
-  // RAM ports, physical banks 0 and 1
-  logic  [           1:0] ram_we;
-  logic  [     IDX_W-1:0] ram_waddr         [2];
-  logic  [   ENTRY_W-1:0] ram_wdata         [2];
-  logic  [           1:0] ram_re;
-  logic  [     IDX_W-1:0] ram_raddr         [2];
-  logic  [   ENTRY_W-1:0] ram_rdata         [2];
-
-  // walker reads of the oper bank
+  // banks
+  logic                   init_last;
   logic                   walk_rd;
   logic  [     IDX_W-1:0] walk_rd_idx;
-  logic  [   ENTRY_W-1:0] oper_rdata;
   logic  [ PAYLOAD_W-1:0] oper_rpay;
   logic  [INTERVAL_W-1:0] oper_rintv;
-  logic                   admin_phys;
-
+  logic  [ PAYLOAD_W-1:0] e0_oper_pay;
+  logic  [INTERVAL_W-1:0] e0_oper_intv;
+  logic  [ PAYLOAD_W-1:0] e0_admin_pay;
+  logic  [INTERVAL_W-1:0] e0_admin_intv;
   logic                   next_exists;
-  logic                   at_last;
 
-  // Carries come from prefix ANDs, which keeps the increment of the high half
-  // shallow.
-  function automatic logic [HALF_W-1:0] increment(input logic [HALF_W-1:0] value);
-    logic [HALF_W-1:0] carry;
-    carry[0] = 1'b1;
-    for (int i = 1; i < HALF_W; i++) begin
-      carry[i] = &(value | ~((HALF_W'(1) << i) - 1'b1));
-    end
-    return value ^ carry;
-  endfunction
-
-  function automatic logic [HALF_W-1:0] decrement(input logic [HALF_W-1:0] value);
-    logic [HALF_W-1:0] borrow;
-    borrow[0] = 1'b1;
-    for (int i = 1; i < HALF_W; i++) begin
-      borrow[i] = ~|(value & ((HALF_W'(1) << i) - 1'b1));
-    end
-    return value ^ borrow;
-  endfunction
+  // change time and restart
+  logic                   calc_walk_rd;
+  logic  [     IDX_W-1:0] calc_walk_idx;
+  logic                   calc_start_load;
+  logic  [    TIME_W-1:0] calc_start;
+  logic                   calc_restart_done;
+  logic  [     IDX_W-1:0] calc_restart_idx;
+  logic  [ PAYLOAD_W-1:0] calc_restart_pay;
+  logic  [INTERVAL_W-1:0] calc_restart_intv;
+  logic  [     OFF_W-1:0] calc_restart_off;
+  logic                   calc_computing;
+  logic                   calc_pending_set;
+  logic  [    TIME_W-1:0] change_r;
+  logic  [    TIME_W-1:0] change_nxt;
 
   // --------------------------------------------------------------------------
   // Free-running arithmetic
   // --------------------------------------------------------------------------
-  // Every sum below is computed each cycle from registers, and the sequencers
-  // wait for the stage they need. No adder sits behind a state decode.
   always_ff @(posedge i_clk) begin
-    if (calc_r == CALC_IDLE) begin
-      base_sel_r <= rs_req_r ? oper_base_r : pend_base_r;
-    end
-    now_q_r <= i_time_ns;
-    now_a_r <= now_q_r;
-    dlo_a_r <= {1'b0, now_q_r[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
-    alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, now_q_r[HALF_W-1:0]};
-    snap_b_r <= now_a_r;
-    {neg_b_r, dhi_b_r} <= {1'b0, now_a_r[TIME_W-1:HALF_W]} - {1'b0, base_sel_r[TIME_W-1:HALF_W]}
-                          - (HALF_W + 1)'(dlo_a_r[HALF_W]);
-    ahi_b_r <= base_sel_r[TIME_W-1:HALF_W] - now_a_r[TIME_W-1:HALF_W] - HALF_W'(alo_a_r[HALF_W]);
-    dlo_b_r <= dlo_a_r[HALF_W-1:0];
-    alo_b_r <= alo_a_r[HALF_W-1:0];
-    snap_hi_dec_r <= decrement(snap_r[TIME_W-1:HALF_W]);
-    cs_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
-    ch_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
-    wrap_pos_r <= oper_cycle_r - div_remainder;
     next_in_cycle_r <= has_next_r && (end_off_r < OFF_W'(oper_cycle_r));
-    rem_zero_r <= (div_remainder == '0);
-    ch_fwd_r <= {1'b0, change_r[HALF_W-1:0]} + {1'b0, pend_cycle_r};
-    change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
     ce_add_r <= {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
     ce_sub_r <= {1'b0, change_r[HALF_W-1:0]} - {1'b0, cs_r[HALF_W-1:0]};
   end
@@ -405,113 +254,88 @@ module rbt_gcl_engine
 
   assign ent_hit = ent_cmp_vld_r && ent_vld_r && (ent_hi_gt_r || (ent_hi_eq_r && ent_lo_ge_r));
   assign cyc_hit = cyc_cmp_vld_r && cyc_vld_r && (cyc_hi_gt_r || (cyc_hi_eq_r && cyc_lo_ge_r));
+  assign swap_event = cyc_hit && cyc_swap_r && (mode_r == MODE_RUN || mode_r == MODE_IDLE);
 
   // --------------------------------------------------------------------------
-  // Divider
+  // Banks
   // --------------------------------------------------------------------------
-  rbt_divider #(
-      .DIVIDEND_W(TIME_W),
-      .DIVISOR_W (INTERVAL_W)
-  ) u_divider (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (div_start),
-      .i_dividend (div_dividend),
-      .i_divisor  (div_divisor),
-      .o_busy     (div_busy),
-      .o_done     (div_done),
-      .o_quotient (div_quotient),
-      .o_remainder(div_remainder)
+  rbt_gcl_banks #(
+      .LEN      (LEN),
+      .PAYLOAD_W(PAYLOAD_W),
+      .IDX_W    (IDX_W)
+  ) u_banks (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_init                (mode_r == MODE_INIT),
+      .o_init_last           (init_last),
+      .i_swap                (swap_event),
+      .o_copying             (o_copying),
+      .i_mem_req             (i_mem_req),
+      .i_mem_write           (i_mem_write),
+      .i_mem_bank            (i_mem_bank),
+      .i_mem_idx             (i_mem_idx),
+      .i_mem_wpayload        (i_mem_wpayload),
+      .i_mem_winterval       (i_mem_winterval),
+      .o_mem_ready           (o_mem_ready),
+      .o_mem_rpayload        (o_mem_rpayload),
+      .o_mem_rinterval       (o_mem_rinterval),
+      .i_scan_rd             (i_scan_rd),
+      .i_scan_idx            (i_scan_idx),
+      .o_scan_payload        (o_scan_payload),
+      .o_scan_interval       (o_scan_interval),
+      .i_walk_rd             (walk_rd),
+      .i_walk_idx            (walk_rd_idx),
+      .o_oper_payload        (oper_rpay),
+      .o_oper_interval       (oper_rintv),
+      .o_oper_first_payload  (e0_oper_pay),
+      .o_oper_first_interval (e0_oper_intv),
+      .o_admin_first_payload (e0_admin_pay),
+      .o_admin_first_interval(e0_admin_intv)
   );
 
   // --------------------------------------------------------------------------
-  // RAM banks
+  // Change time and restart
   // --------------------------------------------------------------------------
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    rbt_ram_1r1w #(
-        .DEPTH(LEN),
-        .WIDTH(ENTRY_W)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_wr_en  (ram_we[b]),
-        .i_wr_addr(ram_waddr[b]),
-        .i_wr_data(ram_wdata[b]),
-        .i_rd_en  (ram_re[b]),
-        .i_rd_addr(ram_raddr[b]),
-        .o_rd_data(ram_rdata[b])
-    );
-  end
-
-  assign admin_phys = !oper_bank_r;
-  assign oper_rdata = ram_rdata[oper_bank_r];
-  assign oper_rpay  = oper_rdata[ENTRY_W-1:INTERVAL_W];
-  assign oper_rintv = oper_rdata[INTERVAL_W-1:0];
-  assign mem_phys   = (i_mem_bank == BANK_OPER) ? oper_bank_r : admin_phys;
-
-  // Port use: the walker owns the oper read port when it needs it, then the
-  // copy, then register reads. The scan owns the admin read port, and the
-  // copy owns the admin write port.
-  always_comb begin
-    copy_rd   = copy_r && !walk_rd;
-    mem_grant = 1'b0;
-    if (i_mem_req && !mem_busy_r && !mem_ready_r && mode_r != MODE_INIT) begin
-      if (i_mem_write) begin
-        mem_grant = (i_mem_bank == BANK_ADMIN) && !copy_r && !copy_wr_r;
-      end else if (i_mem_bank == BANK_OPER) begin
-        mem_grant = !walk_rd && !copy_rd;
-      end else begin
-        mem_grant = !i_scan_rd;
-      end
-    end
-
-    for (int b = 0; b < 2; b++) begin
-      ram_we[b]    = 1'b0;
-      ram_waddr[b] = i_mem_idx;
-      ram_wdata[b] = {i_mem_wpayload, i_mem_winterval};
-      ram_re[b]    = 1'b0;
-      ram_raddr[b] = i_mem_idx;
-    end
-
-    // writes
-    if (mode_r == MODE_INIT) begin
-      for (int b = 0; b < 2; b++) begin
-        ram_we[b]    = 1'b1;
-        ram_waddr[b] = init_idx_r;
-        ram_wdata[b] = '0;
-      end
-    end else if (copy_wr_r) begin
-      ram_we[admin_phys]    = 1'b1;
-      ram_waddr[admin_phys] = copy_wr_idx_r;
-      ram_wdata[admin_phys] = oper_rdata;
-    end else if (mem_grant && i_mem_write) begin
-      ram_we[admin_phys] = 1'b1;
-    end
-
-    // oper read port
-    if (walk_rd) begin
-      ram_re[oper_bank_r]    = 1'b1;
-      ram_raddr[oper_bank_r] = walk_rd_idx;
-    end else if (copy_rd) begin
-      ram_re[oper_bank_r]    = 1'b1;
-      ram_raddr[oper_bank_r] = copy_idx_r;
-    end else if (mem_grant && !i_mem_write && i_mem_bank == BANK_OPER) begin
-      ram_re[oper_bank_r] = 1'b1;
-    end
-
-    // admin read port
-    if (i_scan_rd) begin
-      ram_re[admin_phys]    = 1'b1;
-      ram_raddr[admin_phys] = i_scan_idx;
-    end else if (mem_grant && !i_mem_write && i_mem_bank == BANK_ADMIN) begin
-      ram_re[admin_phys] = 1'b1;
-    end
-  end
+  rbt_gcl_calc #(
+      .LEN      (LEN),
+      .PAYLOAD_W(PAYLOAD_W),
+      .IDX_W    (IDX_W),
+      .NUM_W    (NUM_W),
+      .OFF_W    (OFF_W)
+  ) u_calc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_time_ns         (i_time_ns),
+      .i_step            (i_time_step && mode_r != MODE_INIT),
+      .i_restart         (restart),
+      .i_commit          (i_commit),
+      .i_pending         (pending_r),
+      .i_oper_base       (oper_base_r),
+      .i_oper_cycle      (oper_cycle_r),
+      .i_oper_len        (oper_len_r),
+      .i_pend_base       (pend_base_r),
+      .i_pend_cycle      (pend_cycle_r),
+      .o_walk_rd         (calc_walk_rd),
+      .o_walk_idx        (calc_walk_idx),
+      .i_oper_payload    (oper_rpay),
+      .i_oper_interval   (oper_rintv),
+      .o_start_load      (calc_start_load),
+      .o_start           (calc_start),
+      .o_restart_done    (calc_restart_done),
+      .o_restart_idx     (calc_restart_idx),
+      .o_restart_payload (calc_restart_pay),
+      .o_restart_interval(calc_restart_intv),
+      .o_restart_offset  (calc_restart_off),
+      .o_computing       (calc_computing),
+      .o_pending_set     (calc_pending_set),
+      .o_change_time     (change_r),
+      .o_change_next     (change_nxt)
+  );
 
   // --------------------------------------------------------------------------
   // Walker reads
   // --------------------------------------------------------------------------
   assign next_exists = (NUM_W'(idx_r) + 1'b1) < oper_len_r;
-  assign at_last     = (NUM_W'(walk_idx_r) + 1'b1) >= oper_len_r;
 
   always_comb begin
     walk_rd     = 1'b0;
@@ -519,9 +343,9 @@ module rbt_gcl_engine
     if (su_r == SU_SUM && next_exists) begin
       walk_rd = 1'b1;
     end
-    if (calc_r == CALC_RS_WALK_RD) begin
+    if (calc_walk_rd) begin
       walk_rd     = 1'b1;
-      walk_rd_idx = walk_idx_r;
+      walk_rd_idx = calc_walk_idx;
     end
   end
 
@@ -529,90 +353,46 @@ module rbt_gcl_engine
   // Main control
   // --------------------------------------------------------------------------
   always_comb begin
-    mode_nxt          = mode_r;
-    calc_nxt          = calc_r;
-    su_nxt            = su_r;
-    ce_nxt            = ce_r;
-    oper_bank_nxt     = oper_bank_r;
-    init_idx_nxt      = init_idx_r;
-    e0_oper_pay_nxt   = e0_oper_pay_r;
-    e0_oper_intv_nxt  = e0_oper_intv_r;
-    e0_admin_pay_nxt  = e0_admin_pay_r;
-    e0_admin_intv_nxt = e0_admin_intv_r;
-    oper_base_nxt     = oper_base_r;
-    oper_cycle_nxt    = oper_cycle_r;
-    oper_ext_nxt      = oper_ext_r;
-    oper_len_nxt      = oper_len_r;
-    pend_base_nxt     = pend_base_r;
-    pend_cycle_nxt    = pend_cycle_r;
-    pend_ext_nxt      = pend_ext_r;
-    pend_len_nxt      = pend_len_r;
-    pending_nxt       = pending_r;
-    change_nxt        = change_r;
-    ch_req_nxt        = ch_req_r;
-    rs_req_nxt        = rs_req_r;
-    idx_nxt           = idx_r;
-    payload_nxt       = payload_r;
-    cur_intv_nxt      = cur_intv_r;
-    next_pay_nxt      = next_pay_r;
-    next_intv_nxt     = next_intv_r;
-    has_next_nxt      = has_next_r;
-    start_off_nxt     = start_off_r;
-    end_off_nxt       = end_off_r;
-    sum_nxt           = sum_r;
-    cs_nxt            = cs_r;
-    entry_start_nxt   = 1'b0;
-    swap_nxt          = 1'b0;
-    ent_edge_nxt      = ent_edge_r;
-    ent_vld_nxt       = ent_vld_r;
-    cyc_edge_nxt      = cyc_edge_r;
-    cyc_vld_nxt       = cyc_vld_r;
-    cyc_swap_nxt      = cyc_swap_r;
-    cyc_norm_nxt      = cyc_norm_r;
-    snap_nxt          = snap_r;
-    neg_nxt           = neg_r;
-    pos_nxt           = pos_r;
-    delta_nxt         = delta_r;
-    delta_neg_nxt     = delta_neg_r;
-    su_lo_nxt         = su_lo_r;
-    walk_idx_nxt      = walk_idx_r;
-    walk_acc_nxt      = walk_acc_r;
-    walk_sum_nxt      = walk_sum_r;
-    walk_pay_nxt      = walk_pay_r;
-    walk_intv_nxt     = walk_intv_r;
-    copy_nxt          = copy_r;
-    copy_idx_nxt      = copy_idx_r;
-    copy_wr_nxt       = copy_rd;
-    copy_wr_idx_nxt   = copy_idx_r;
-    mem_busy_nxt      = mem_grant;
-    mem_ready_nxt     = mem_busy_r;
-    mem_rd_bank_nxt   = mem_grant ? mem_phys : mem_rd_bank_r;
-    div_start         = 1'b0;
-    div_dividend      = neg_b_r ? {ahi_b_r, alo_b_r} : {dhi_b_r, dlo_b_r};
-    div_divisor       = oper_cycle_r;
-    flush             = 1'b0;
-    cyc_flush         = 1'b0;
+    mode_nxt        = mode_r;
+    su_nxt          = su_r;
+    ce_nxt          = ce_r;
+    oper_base_nxt   = oper_base_r;
+    oper_cycle_nxt  = oper_cycle_r;
+    oper_ext_nxt    = oper_ext_r;
+    oper_len_nxt    = oper_len_r;
+    pend_base_nxt   = pend_base_r;
+    pend_cycle_nxt  = pend_cycle_r;
+    pend_ext_nxt    = pend_ext_r;
+    pend_len_nxt    = pend_len_r;
+    pending_nxt     = pending_r;
+    idx_nxt         = idx_r;
+    payload_nxt     = payload_r;
+    cur_intv_nxt    = cur_intv_r;
+    next_pay_nxt    = next_pay_r;
+    next_intv_nxt   = next_intv_r;
+    has_next_nxt    = has_next_r;
+    start_off_nxt   = start_off_r;
+    end_off_nxt     = end_off_r;
+    sum_nxt         = sum_r;
+    cs_nxt          = cs_r;
+    entry_start_nxt = 1'b0;
+    swap_nxt        = 1'b0;
+    ent_edge_nxt    = ent_edge_r;
+    ent_vld_nxt     = ent_vld_r;
+    cyc_edge_nxt    = cyc_edge_r;
+    cyc_vld_nxt     = cyc_vld_r;
+    cyc_swap_nxt    = cyc_swap_r;
+    cyc_norm_nxt    = cyc_norm_r;
+    delta_nxt       = delta_r;
+    delta_neg_nxt   = delta_neg_r;
+    su_lo_nxt       = su_lo_r;
+    flush           = 1'b0;
+    cyc_flush       = 1'b0;
+    restart         = 1'b0;
 
     // ---- initialization sweep -------------------------------------------
-    if (mode_r == MODE_INIT) begin
-      init_idx_nxt = init_idx_r + 1'b1;
-      if (32'(init_idx_r) == LEN - 1) begin
-        mode_nxt = MODE_IDLE;
-      end
-    end
-
-    // ---- admin entry 0 shadow -------------------------------------------
-    if (mem_grant && i_mem_write && i_mem_idx == '0) begin
-      e0_admin_pay_nxt  = i_mem_wpayload;
-      e0_admin_intv_nxt = i_mem_winterval;
-    end
-
-    // ---- copy after a change --------------------------------------------
-    if (copy_rd) begin
-      copy_idx_nxt = copy_idx_r + 1'b1;
-      if (32'(copy_idx_r) == LEN - 1) begin
-        copy_nxt = 1'b0;
-      end
+    if (mode_r == MODE_INIT && init_last) begin
+      mode_nxt = MODE_IDLE;
     end
 
     // ---- requests -------------------------------------------------------
@@ -621,40 +401,34 @@ module rbt_gcl_engine
       pend_cycle_nxt = i_admin_cycle;
       pend_ext_nxt   = i_admin_ext;
       pend_len_nxt   = i_admin_len;
-      ch_req_nxt     = 1'b1;
     end
 
     // ---- events ---------------------------------------------------------
-    if (cyc_hit && cyc_swap_r && (mode_r == MODE_RUN || mode_r == MODE_IDLE)) begin
-      flush            = 1'b1;
-      mode_nxt         = MODE_RUN;
-      oper_bank_nxt    = !oper_bank_r;
-      oper_base_nxt    = pend_base_r;
-      oper_cycle_nxt   = pend_cycle_r;
-      oper_ext_nxt     = pend_ext_r;
-      oper_len_nxt     = pend_len_r;
-      e0_oper_pay_nxt  = e0_admin_pay_r;
-      e0_oper_intv_nxt = e0_admin_intv_r;
-      pending_nxt      = 1'b0;
-      swap_nxt         = 1'b1;
-      copy_nxt         = 1'b1;
-      copy_idx_nxt     = '0;
-      cs_nxt           = cyc_edge_r;
-      idx_nxt          = '0;
-      payload_nxt      = e0_admin_pay_r;
-      cur_intv_nxt     = e0_admin_intv_r;
-      start_off_nxt    = '0;
-      entry_start_nxt  = 1'b1;
-      ent_vld_nxt      = 1'b0;
-      cyc_vld_nxt      = 1'b0;
-      su_nxt           = SU_SUM;
-      ce_nxt           = CE_ADD_LO;
+    if (swap_event) begin
+      flush           = 1'b1;
+      mode_nxt        = MODE_RUN;
+      oper_base_nxt   = pend_base_r;
+      oper_cycle_nxt  = pend_cycle_r;
+      oper_ext_nxt    = pend_ext_r;
+      oper_len_nxt    = pend_len_r;
+      pending_nxt     = 1'b0;
+      swap_nxt        = 1'b1;
+      cs_nxt          = cyc_edge_r;
+      idx_nxt         = '0;
+      payload_nxt     = e0_admin_pay;
+      cur_intv_nxt    = e0_admin_intv;
+      start_off_nxt   = '0;
+      entry_start_nxt = 1'b1;
+      ent_vld_nxt     = 1'b0;
+      cyc_vld_nxt     = 1'b0;
+      su_nxt          = SU_SUM;
+      ce_nxt          = CE_ADD_LO;
     end else if (cyc_hit && mode_r == MODE_RUN) begin
       flush           = 1'b1;
       cs_nxt          = cyc_edge_r;
       idx_nxt         = '0;
-      payload_nxt     = e0_oper_pay_r;
-      cur_intv_nxt    = e0_oper_intv_r;
+      payload_nxt     = e0_oper_pay;
+      cur_intv_nxt    = e0_oper_intv;
       start_off_nxt   = '0;
       entry_start_nxt = 1'b1;
       ent_vld_nxt     = 1'b0;
@@ -750,135 +524,23 @@ module rbt_gcl_engine
       endcase
     end
 
-    // ---- change time and restart ----------------------------------------
-    case (calc_r)
-      CALC_IDLE: begin
-        if (rs_req_r) begin
-          calc_nxt = CALC_RS_SUB;
-        end else if (ch_req_r && !pending_r) begin
-          calc_nxt = CALC_CH_SUB;
-        end
-      end
-
-      // restart: position = (now - base) mod cycle
-      CALC_RS_SUB: begin
-        calc_nxt = CALC_RS_SUB_HI;
-      end
-      CALC_RS_SUB_HI: begin
-        calc_nxt = CALC_RS_DIV_GO;
-      end
-      CALC_RS_DIV_GO: begin
-        snap_nxt  = snap_b_r;
-        neg_nxt   = neg_b_r;
-        div_start = 1'b1;
-        calc_nxt  = CALC_RS_DIV;
-      end
-      CALC_RS_DIV: begin
-        if (div_done) begin
-          calc_nxt = CALC_RS_POS;
-        end
-      end
-      CALC_RS_POS: begin
-        if (neg_r && !rem_zero_r) begin
-          pos_nxt = wrap_pos_r;
-        end else begin
-          pos_nxt = div_remainder;
-        end
-        calc_nxt = CALC_RS_CS_LO;
-      end
-      CALC_RS_CS_LO: begin
-        calc_nxt = CALC_RS_CS_HI;
-      end
-      CALC_RS_CS_HI: begin
-        cs_nxt = {
-          cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
-        };
-        walk_idx_nxt = '0;
-        walk_acc_nxt = '0;
-        calc_nxt = CALC_RS_WALK_RD;
-      end
-      CALC_RS_WALK_RD: begin
-        calc_nxt = CALC_RS_WALK_ADD;
-      end
-      CALC_RS_WALK_ADD: begin
-        walk_sum_nxt  = walk_acc_r + OFF_W'(oper_rintv);
-        walk_pay_nxt  = oper_rpay;
-        walk_intv_nxt = oper_rintv;
-        calc_nxt      = CALC_RS_WALK_CMP;
-      end
-      CALC_RS_WALK_CMP: begin
-        if (walk_sum_r > OFF_W'(pos_r) || at_last || walk_sum_r >= OFF_W'(oper_cycle_r)) begin
-          idx_nxt         = walk_idx_r;
-          payload_nxt     = walk_pay_r;
-          cur_intv_nxt    = walk_intv_r;
-          start_off_nxt   = walk_acc_r;
-          entry_start_nxt = 1'b1;
-          su_nxt          = SU_SUM;
-          ce_nxt          = CE_ADD_LO;
-          mode_nxt        = MODE_RUN;
-          rs_req_nxt      = 1'b0;
-          calc_nxt        = CALC_IDLE;
-        end else begin
-          walk_idx_nxt = walk_idx_r + 1'b1;
-          walk_acc_nxt = walk_sum_r;
-          calc_nxt     = CALC_RS_WALK_RD;
-        end
-      end
-
-      // change time: base if in the future, else the next cycle boundary
-      CALC_CH_SUB: begin
-        calc_nxt = CALC_CH_SUB_HI;
-      end
-      CALC_CH_SUB_HI: begin
-        calc_nxt = CALC_CH_DIV_GO;
-      end
-      CALC_CH_DIV_GO: begin
-        snap_nxt = snap_b_r;
-        if (neg_b_r || {dhi_b_r, dlo_b_r} == '0) begin
-          change_nxt  = pend_base_r;
-          pending_nxt = 1'b1;
-          ch_req_nxt  = 1'b0;
-          calc_nxt    = CALC_IDLE;
-        end else begin
-          div_divisor = pend_cycle_r;
-          div_start   = 1'b1;
-          calc_nxt    = CALC_CH_DIV;
-        end
-      end
-      CALC_CH_DIV: begin
-        if (div_done) begin
-          calc_nxt = CALC_CH_BACK_LO;
-        end
-      end
-      CALC_CH_BACK_LO: begin
-        pos_nxt  = div_remainder;
-        calc_nxt = CALC_CH_BACK_HI;
-      end
-      CALC_CH_BACK_HI: begin
-        change_nxt = {
-          ch_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], ch_back_r[HALF_W-1:0]
-        };
-        if (pos_r == '0) begin
-          pending_nxt = 1'b1;
-          ch_req_nxt  = 1'b0;
-          calc_nxt    = CALC_IDLE;
-        end else begin
-          calc_nxt = CALC_CH_FWD_LO;
-        end
-      end
-      CALC_CH_FWD_LO: begin
-        calc_nxt = CALC_CH_FWD_HI;
-      end
-      CALC_CH_FWD_HI: begin
-        change_nxt = {
-          ch_fwd_r[HALF_W] ? change_hi_inc_r : change_r[TIME_W-1:HALF_W], ch_fwd_r[HALF_W-1:0]
-        };
-        pending_nxt = 1'b1;
-        ch_req_nxt = 1'b0;
-        calc_nxt = CALC_IDLE;
-      end
-      default: calc_nxt = CALC_IDLE;
-    endcase
+    // ---- change time and restart results --------------------------------
+    if (calc_start_load) begin
+      cs_nxt = calc_start;
+    end
+    if (calc_restart_done) begin
+      idx_nxt         = calc_restart_idx;
+      payload_nxt     = calc_restart_pay;
+      cur_intv_nxt    = calc_restart_intv;
+      start_off_nxt   = calc_restart_off;
+      entry_start_nxt = 1'b1;
+      su_nxt          = SU_SUM;
+      ce_nxt          = CE_ADD_LO;
+      mode_nxt        = MODE_RUN;
+    end
+    if (calc_pending_set) begin
+      pending_nxt = 1'b1;
+    end
 
     // A new pending change is placed against the running cycle.
     if (pending_nxt && !pending_r) begin
@@ -895,13 +557,9 @@ module rbt_gcl_engine
     // The list restarts from its new position. The change time is kept, but
     // a change time still being computed is computed again.
     if (i_time_step && mode_r != MODE_INIT) begin
-      if (calc_r != CALC_IDLE && !(calc_nxt == CALC_IDLE && pending_nxt)) begin
-        calc_nxt = CALC_IDLE;
-      end
       if (mode_nxt == MODE_RUN || mode_nxt == MODE_RESTART) begin
+        restart     = 1'b1;
         mode_nxt    = MODE_RESTART;
-        rs_req_nxt  = 1'b1;
-        calc_nxt    = CALC_IDLE;
         su_nxt      = SU_IDLE;
         ce_nxt      = CE_IDLE;
         ent_vld_nxt = 1'b0;
@@ -916,105 +574,64 @@ module rbt_gcl_engine
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mode_r          <= MODE_INIT;
-      calc_r          <= CALC_IDLE;
-      su_r            <= SU_IDLE;
-      ce_r            <= CE_IDLE;
-      oper_bank_r     <= 1'b0;
-      init_idx_r      <= '0;
-      e0_oper_pay_r   <= '0;
-      e0_oper_intv_r  <= '0;
-      e0_admin_pay_r  <= '0;
-      e0_admin_intv_r <= '0;
-      oper_base_r     <= '0;
-      oper_cycle_r    <= '0;
-      oper_ext_r      <= '0;
-      oper_len_r      <= '0;
-      oper_reach_r    <= '0;
-      pending_r       <= 1'b0;
-      change_r        <= '0;
-      ch_req_r        <= 1'b0;
-      rs_req_r        <= 1'b0;
-      idx_r           <= '0;
-      payload_r       <= '0;
-      has_next_r      <= 1'b0;
-      entry_start_r   <= 1'b0;
-      swap_r          <= 1'b0;
-      ent_vld_r       <= 1'b0;
-      cyc_vld_r       <= 1'b0;
-      cyc_swap_r      <= 1'b0;
-      copy_r          <= 1'b0;
-      copy_idx_r      <= '0;
-      copy_wr_r       <= 1'b0;
-      mem_busy_r      <= 1'b0;
-      mem_ready_r     <= 1'b0;
+      mode_r        <= MODE_INIT;
+      su_r          <= SU_IDLE;
+      ce_r          <= CE_IDLE;
+      oper_base_r   <= '0;
+      oper_cycle_r  <= '0;
+      oper_ext_r    <= '0;
+      oper_len_r    <= '0;
+      oper_reach_r  <= '0;
+      pending_r     <= 1'b0;
+      idx_r         <= '0;
+      payload_r     <= '0;
+      has_next_r    <= 1'b0;
+      entry_start_r <= 1'b0;
+      swap_r        <= 1'b0;
+      ent_vld_r     <= 1'b0;
+      cyc_vld_r     <= 1'b0;
+      cyc_swap_r    <= 1'b0;
     end else begin
-      mode_r          <= mode_nxt;
-      calc_r          <= calc_nxt;
-      su_r            <= su_nxt;
-      ce_r            <= ce_nxt;
-      oper_bank_r     <= oper_bank_nxt;
-      init_idx_r      <= init_idx_nxt;
-      e0_oper_pay_r   <= e0_oper_pay_nxt;
-      e0_oper_intv_r  <= e0_oper_intv_nxt;
-      e0_admin_pay_r  <= e0_admin_pay_nxt;
-      e0_admin_intv_r <= e0_admin_intv_nxt;
-      oper_base_r     <= oper_base_nxt;
-      oper_cycle_r    <= oper_cycle_nxt;
-      oper_ext_r      <= oper_ext_nxt;
-      oper_len_r      <= oper_len_nxt;
-      oper_reach_r    <= {1'b0, oper_cycle_r} + {1'b0, oper_ext_r};
-      pending_r       <= pending_nxt;
-      change_r        <= change_nxt;
-      ch_req_r        <= ch_req_nxt;
-      rs_req_r        <= rs_req_nxt;
-      idx_r           <= idx_nxt;
-      payload_r       <= payload_nxt;
-      has_next_r      <= has_next_nxt;
-      entry_start_r   <= entry_start_nxt;
-      swap_r          <= swap_nxt;
-      ent_vld_r       <= ent_vld_nxt;
-      cyc_vld_r       <= cyc_vld_nxt;
-      cyc_swap_r      <= cyc_swap_nxt;
-      copy_r          <= copy_nxt;
-      copy_idx_r      <= copy_idx_nxt;
-      copy_wr_r       <= copy_wr_nxt;
-      mem_busy_r      <= mem_busy_nxt;
-      mem_ready_r     <= mem_ready_nxt;
+      mode_r        <= mode_nxt;
+      su_r          <= su_nxt;
+      ce_r          <= ce_nxt;
+      oper_base_r   <= oper_base_nxt;
+      oper_cycle_r  <= oper_cycle_nxt;
+      oper_ext_r    <= oper_ext_nxt;
+      oper_len_r    <= oper_len_nxt;
+      oper_reach_r  <= {1'b0, oper_cycle_r} + {1'b0, oper_ext_r};
+      pending_r     <= pending_nxt;
+      idx_r         <= idx_nxt;
+      payload_r     <= payload_nxt;
+      has_next_r    <= has_next_nxt;
+      entry_start_r <= entry_start_nxt;
+      swap_r        <= swap_nxt;
+      ent_vld_r     <= ent_vld_nxt;
+      cyc_vld_r     <= cyc_vld_nxt;
+      cyc_swap_r    <= cyc_swap_nxt;
     end
   end
 
   // Datapath registers need no reset: every use is qualified by reset state.
   always_ff @(posedge i_clk) begin
-    pend_base_r   <= pend_base_nxt;
-    pend_cycle_r  <= pend_cycle_nxt;
-    pend_ext_r    <= pend_ext_nxt;
-    pend_len_r    <= pend_len_nxt;
-    cur_intv_r    <= cur_intv_nxt;
-    next_pay_r    <= next_pay_nxt;
-    next_intv_r   <= next_intv_nxt;
-    start_off_r   <= start_off_nxt;
-    end_off_r     <= end_off_nxt;
-    sum_r         <= sum_nxt;
-    cs_r          <= cs_nxt;
-    cs_hi_inc_r   <= increment(cs_r[TIME_W-1:HALF_W]);
-    ent_edge_r    <= ent_edge_nxt;
-    cyc_edge_r    <= cyc_edge_nxt;
-    cyc_norm_r    <= cyc_norm_nxt;
-    snap_r        <= snap_nxt;
-    neg_r         <= neg_nxt;
-    pos_r         <= pos_nxt;
-    delta_r       <= delta_nxt;
-    delta_neg_r   <= delta_neg_nxt;
-    su_lo_r       <= su_lo_nxt;
-    walk_idx_r    <= walk_idx_nxt;
-    walk_acc_r    <= walk_acc_nxt;
-    walk_sum_r    <= walk_sum_nxt;
-    walk_pay_r    <= walk_pay_nxt;
-    walk_intv_r   <= walk_intv_nxt;
-    copy_wr_idx_r <= copy_wr_idx_nxt;
-    mem_rd_bank_r <= mem_rd_bank_nxt;
-    scan_phys_r   <= admin_phys;
+    pend_base_r  <= pend_base_nxt;
+    pend_cycle_r <= pend_cycle_nxt;
+    pend_ext_r   <= pend_ext_nxt;
+    pend_len_r   <= pend_len_nxt;
+    cur_intv_r   <= cur_intv_nxt;
+    next_pay_r   <= next_pay_nxt;
+    next_intv_r  <= next_intv_nxt;
+    start_off_r  <= start_off_nxt;
+    end_off_r    <= end_off_nxt;
+    sum_r        <= sum_nxt;
+    cs_r         <= cs_nxt;
+    cs_hi_inc_r  <= increment(cs_r[TIME_W-1:HALF_W]);
+    ent_edge_r   <= ent_edge_nxt;
+    cyc_edge_r   <= cyc_edge_nxt;
+    cyc_norm_r   <= cyc_norm_nxt;
+    delta_r      <= delta_nxt;
+    delta_neg_r  <= delta_neg_nxt;
+    su_lo_r      <= su_lo_nxt;
   end
 
   // --------------------------------------------------------------------------
@@ -1026,20 +643,14 @@ module rbt_gcl_engine
   assign o_entry_start = entry_start_r;
   assign o_running = (mode_r == MODE_RUN || mode_r == MODE_RESTART);
   assign o_restarting = (mode_r == MODE_RESTART);
-  assign o_computing = ch_req_r;
+  assign o_computing = calc_computing;
   assign o_pending = pending_r;
   assign o_change_time = change_r;
   assign o_swap = swap_r;
-  assign o_copying = copy_r || copy_wr_r;
   assign o_oper_base = oper_base_r;
   assign o_oper_cycle = oper_cycle_r;
   assign o_oper_ext = oper_ext_r;
   assign o_oper_len = oper_len_r;
-  assign o_mem_ready = mem_ready_r;
-  assign o_mem_rpayload = ram_rdata[mem_rd_bank_r][ENTRY_W-1:INTERVAL_W];
-  assign o_mem_rinterval = ram_rdata[mem_rd_bank_r][INTERVAL_W-1:0];
-  assign o_scan_payload = ram_rdata[scan_phys_r][ENTRY_W-1:INTERVAL_W];
-  assign o_scan_interval = ram_rdata[scan_phys_r][INTERVAL_W-1:0];
   assign o_entry_end_valid = ent_vld_r && (mode_r == MODE_RUN);
   assign o_entry_end = ent_edge_r;
   assign o_cycle_end_valid = cyc_vld_r;
@@ -1053,17 +664,9 @@ module rbt_gcl_engine
   a_next_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < OFF_W'(oper_cycle_r))));
-  a_wrap_position :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      calc_r == CALC_RS_POS
-      |-> wrap_pos_r == oper_cycle_r - div_remainder && rem_zero_r == (div_remainder == '0));
-  a_mem_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_busy_r |-> i_mem_req);
-  a_no_oper_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      i_mem_req && i_mem_write |-> i_mem_bank == BANK_ADMIN);
   a_commit_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !pending_r && !ch_req_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    i_commit |-> !pending_r && !calc_computing);
   a_commit_params :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       i_commit |-> i_admin_cycle != '0 && i_admin_len != '0

@@ -1,0 +1,405 @@
+// ============================================================================
+// rbt_gcl_calc.sv : gate list change time and restart walk
+// ============================================================================
+module rbt_gcl_calc
+  import rbt_pkg::*;
+  import rbt_gcl_pkg::*;
+#(
+    parameter int unsigned LEN       = 128,
+    parameter int unsigned PAYLOAD_W = 10,
+    parameter int unsigned IDX_W     = $clog2(LEN),
+    parameter int unsigned NUM_W     = $clog2(LEN + 1),
+    parameter int unsigned OFF_W     = INTERVAL_W + 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TIME_W-1:0] i_time_ns,
+    input logic              i_step,
+    input logic              i_restart,
+
+    // list parameters
+    input logic                  i_commit,
+    input logic                  i_pending,
+    input logic [    TIME_W-1:0] i_oper_base,
+    input logic [INTERVAL_W-1:0] i_oper_cycle,
+    input logic [     NUM_W-1:0] i_oper_len,
+    input logic [    TIME_W-1:0] i_pend_base,
+    input logic [INTERVAL_W-1:0] i_pend_cycle,
+
+    // walk reads of the oper bank, data one cycle after the read
+    output logic                  o_walk_rd,
+    output logic [     IDX_W-1:0] o_walk_idx,
+    input  logic [ PAYLOAD_W-1:0] i_oper_payload,
+    input  logic [INTERVAL_W-1:0] i_oper_interval,
+
+    // restart results
+    output logic                  o_start_load,
+    output logic [    TIME_W-1:0] o_start,
+    output logic                  o_restart_done,
+    output logic [     IDX_W-1:0] o_restart_idx,
+    output logic [ PAYLOAD_W-1:0] o_restart_payload,
+    output logic [INTERVAL_W-1:0] o_restart_interval,
+    output logic [     OFF_W-1:0] o_restart_offset,
+
+    // change time results
+    output logic              o_computing,
+    output logic              o_pending_set,
+    output logic [TIME_W-1:0] o_change_time,
+    output logic [TIME_W-1:0] o_change_next
+);
+
+  typedef enum logic [4:0] {
+    CALC_IDLE,
+    CALC_RS_SUB,
+    CALC_RS_SUB_HI,
+    CALC_RS_DIV_GO,
+    CALC_RS_DIV,
+    CALC_RS_POS,
+    CALC_RS_CS_LO,
+    CALC_RS_CS_HI,
+    CALC_RS_WALK_RD,
+    CALC_RS_WALK_ADD,
+    CALC_RS_WALK_CMP,
+    CALC_CH_SUB,
+    CALC_CH_SUB_HI,
+    CALC_CH_DIV_GO,
+    CALC_CH_DIV,
+    CALC_CH_BACK_LO,
+    CALC_CH_BACK_HI,
+    CALC_CH_FWD_LO,
+    CALC_CH_FWD_HI
+  } calc_e;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  calc_e                  calc_r;
+  calc_e                  calc_nxt;
+  logic                   ch_req_r;
+  logic                   ch_req_nxt;
+  logic                   rs_req_r;
+  logic                   rs_req_nxt;
+  logic  [    TIME_W-1:0] change_r;
+  logic  [    TIME_W-1:0] change_nxt;
+
+  // split arithmetic
+  logic  [    TIME_W-1:0] snap_r;
+  logic  [    TIME_W-1:0] snap_nxt;
+  logic                   neg_r;
+  logic                   neg_nxt;
+  logic  [INTERVAL_W-1:0] pos_r;
+  logic  [INTERVAL_W-1:0] pos_nxt;
+  logic  [INTERVAL_W-1:0] wrap_pos_r;
+  logic                   rem_zero_r;
+
+  // restart walk
+  logic  [     IDX_W-1:0] walk_idx_r;
+  logic  [     IDX_W-1:0] walk_idx_nxt;
+  logic  [     OFF_W-1:0] walk_acc_r;
+  logic  [     OFF_W-1:0] walk_acc_nxt;
+  logic  [     OFF_W-1:0] walk_sum_r;
+  logic  [     OFF_W-1:0] walk_sum_nxt;
+  logic  [ PAYLOAD_W-1:0] walk_pay_r;
+  logic  [ PAYLOAD_W-1:0] walk_pay_nxt;
+  logic  [INTERVAL_W-1:0] walk_intv_r;
+  logic  [INTERVAL_W-1:0] walk_intv_nxt;
+  logic                   at_last;
+
+  // free-running arithmetic
+  logic  [    TIME_W-1:0] base_sel_r;
+  logic  [    TIME_W-1:0] now_q_r;
+  logic  [    TIME_W-1:0] now_a_r;
+  logic  [      HALF_W:0] dlo_a_r;
+  logic  [      HALF_W:0] alo_a_r;
+  logic  [    TIME_W-1:0] snap_b_r;
+  logic                   neg_b_r;
+  logic  [    HALF_W-1:0] dhi_b_r;
+  logic  [    HALF_W-1:0] dlo_b_r;
+  logic  [    HALF_W-1:0] ahi_b_r;
+  logic  [    HALF_W-1:0] alo_b_r;
+  logic  [    HALF_W-1:0] snap_hi_dec_r;
+  logic  [      HALF_W:0] cs_back_r;
+  logic  [      HALF_W:0] ch_back_r;
+  logic  [      HALF_W:0] ch_fwd_r;
+  logic  [    HALF_W-1:0] change_hi_inc_r;
+
+  // divider
+  logic                   div_start;
+  logic  [    TIME_W-1:0] div_dividend;
+  logic  [INTERVAL_W-1:0] div_divisor;
+  logic                   div_done;
+  // Only the remainder is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   div_busy;
+  logic  [    TIME_W-1:0] div_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic  [INTERVAL_W-1:0] div_remainder;
+
+  // --------------------------------------------------------------------------
+  // Free-running arithmetic
+  // --------------------------------------------------------------------------
+  // Every sum below is computed each cycle from registers, and the sequencer
+  // waits for the stage it needs. No adder sits behind a state decode.
+  always_ff @(posedge i_clk) begin
+    if (calc_r == CALC_IDLE) begin
+      base_sel_r <= rs_req_r ? i_oper_base : i_pend_base;
+    end
+    now_q_r <= i_time_ns;
+    now_a_r <= now_q_r;
+    dlo_a_r <= {1'b0, now_q_r[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
+    alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, now_q_r[HALF_W-1:0]};
+    snap_b_r <= now_a_r;
+    {neg_b_r, dhi_b_r} <= {1'b0, now_a_r[TIME_W-1:HALF_W]} - {1'b0, base_sel_r[TIME_W-1:HALF_W]}
+                          - (HALF_W + 1)'(dlo_a_r[HALF_W]);
+    ahi_b_r <= base_sel_r[TIME_W-1:HALF_W] - now_a_r[TIME_W-1:HALF_W] - HALF_W'(alo_a_r[HALF_W]);
+    dlo_b_r <= dlo_a_r[HALF_W-1:0];
+    alo_b_r <= alo_a_r[HALF_W-1:0];
+    snap_hi_dec_r <= decrement(snap_r[TIME_W-1:HALF_W]);
+    cs_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
+    ch_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
+    wrap_pos_r <= i_oper_cycle - div_remainder;
+    rem_zero_r <= (div_remainder == '0);
+    ch_fwd_r <= {1'b0, change_r[HALF_W-1:0]} + {1'b0, i_pend_cycle};
+    change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
+  end
+
+  // --------------------------------------------------------------------------
+  // Divider
+  // --------------------------------------------------------------------------
+  rbt_divider #(
+      .DIVIDEND_W(TIME_W),
+      .DIVISOR_W (INTERVAL_W)
+  ) u_divider (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (div_start),
+      .i_dividend (div_dividend),
+      .i_divisor  (div_divisor),
+      .o_busy     (div_busy),
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_remainder(div_remainder)
+  );
+
+  // --------------------------------------------------------------------------
+  // Change time and restart
+  // --------------------------------------------------------------------------
+  assign at_last = (NUM_W'(walk_idx_r) + 1'b1) >= i_oper_len;
+
+  always_comb begin
+    calc_nxt       = calc_r;
+    ch_req_nxt     = ch_req_r;
+    rs_req_nxt     = rs_req_r;
+    change_nxt     = change_r;
+    snap_nxt       = snap_r;
+    neg_nxt        = neg_r;
+    pos_nxt        = pos_r;
+    walk_idx_nxt   = walk_idx_r;
+    walk_acc_nxt   = walk_acc_r;
+    walk_sum_nxt   = walk_sum_r;
+    walk_pay_nxt   = walk_pay_r;
+    walk_intv_nxt  = walk_intv_r;
+    div_start      = 1'b0;
+    div_dividend   = neg_b_r ? {ahi_b_r, alo_b_r} : {dhi_b_r, dlo_b_r};
+    div_divisor    = i_oper_cycle;
+    o_start_load   = 1'b0;
+    o_restart_done = 1'b0;
+    o_pending_set  = 1'b0;
+
+    if (i_commit) begin
+      ch_req_nxt = 1'b1;
+    end
+
+    case (calc_r)
+      CALC_IDLE: begin
+        if (rs_req_r) begin
+          calc_nxt = CALC_RS_SUB;
+        end else if (ch_req_r && !i_pending) begin
+          calc_nxt = CALC_CH_SUB;
+        end
+      end
+
+      // restart: position = (now - base) mod cycle
+      CALC_RS_SUB: begin
+        calc_nxt = CALC_RS_SUB_HI;
+      end
+      CALC_RS_SUB_HI: begin
+        calc_nxt = CALC_RS_DIV_GO;
+      end
+      CALC_RS_DIV_GO: begin
+        snap_nxt  = snap_b_r;
+        neg_nxt   = neg_b_r;
+        div_start = 1'b1;
+        calc_nxt  = CALC_RS_DIV;
+      end
+      CALC_RS_DIV: begin
+        if (div_done) begin
+          calc_nxt = CALC_RS_POS;
+        end
+      end
+      CALC_RS_POS: begin
+        if (neg_r && !rem_zero_r) begin
+          pos_nxt = wrap_pos_r;
+        end else begin
+          pos_nxt = div_remainder;
+        end
+        calc_nxt = CALC_RS_CS_LO;
+      end
+      CALC_RS_CS_LO: begin
+        calc_nxt = CALC_RS_CS_HI;
+      end
+      CALC_RS_CS_HI: begin
+        o_start_load = 1'b1;
+        walk_idx_nxt = '0;
+        walk_acc_nxt = '0;
+        calc_nxt     = CALC_RS_WALK_RD;
+      end
+      CALC_RS_WALK_RD: begin
+        calc_nxt = CALC_RS_WALK_ADD;
+      end
+      CALC_RS_WALK_ADD: begin
+        walk_sum_nxt  = walk_acc_r + OFF_W'(i_oper_interval);
+        walk_pay_nxt  = i_oper_payload;
+        walk_intv_nxt = i_oper_interval;
+        calc_nxt      = CALC_RS_WALK_CMP;
+      end
+      CALC_RS_WALK_CMP: begin
+        if (walk_sum_r > OFF_W'(pos_r) || at_last || walk_sum_r >= OFF_W'(i_oper_cycle)) begin
+          o_restart_done = 1'b1;
+          rs_req_nxt     = 1'b0;
+          calc_nxt       = CALC_IDLE;
+        end else begin
+          walk_idx_nxt = walk_idx_r + 1'b1;
+          walk_acc_nxt = walk_sum_r;
+          calc_nxt     = CALC_RS_WALK_RD;
+        end
+      end
+
+      // change time: base if in the future, else the next cycle boundary
+      CALC_CH_SUB: begin
+        calc_nxt = CALC_CH_SUB_HI;
+      end
+      CALC_CH_SUB_HI: begin
+        calc_nxt = CALC_CH_DIV_GO;
+      end
+      CALC_CH_DIV_GO: begin
+        snap_nxt = snap_b_r;
+        if (neg_b_r || {dhi_b_r, dlo_b_r} == '0) begin
+          change_nxt    = i_pend_base;
+          o_pending_set = 1'b1;
+          ch_req_nxt    = 1'b0;
+          calc_nxt      = CALC_IDLE;
+        end else begin
+          div_divisor = i_pend_cycle;
+          div_start   = 1'b1;
+          calc_nxt    = CALC_CH_DIV;
+        end
+      end
+      CALC_CH_DIV: begin
+        if (div_done) begin
+          calc_nxt = CALC_CH_BACK_LO;
+        end
+      end
+      CALC_CH_BACK_LO: begin
+        pos_nxt  = div_remainder;
+        calc_nxt = CALC_CH_BACK_HI;
+      end
+      CALC_CH_BACK_HI: begin
+        change_nxt = {
+          ch_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], ch_back_r[HALF_W-1:0]
+        };
+        if (pos_r == '0) begin
+          o_pending_set = 1'b1;
+          ch_req_nxt    = 1'b0;
+          calc_nxt      = CALC_IDLE;
+        end else begin
+          calc_nxt = CALC_CH_FWD_LO;
+        end
+      end
+      CALC_CH_FWD_LO: begin
+        calc_nxt = CALC_CH_FWD_HI;
+      end
+      CALC_CH_FWD_HI: begin
+        change_nxt = {
+          ch_fwd_r[HALF_W] ? change_hi_inc_r : change_r[TIME_W-1:HALF_W], ch_fwd_r[HALF_W-1:0]
+        };
+        o_pending_set = 1'b1;
+        ch_req_nxt = 1'b0;
+        calc_nxt = CALC_IDLE;
+      end
+      default: calc_nxt = CALC_IDLE;
+    endcase
+
+    // A time step abandons the calculation under way, which a change time
+    // finished in this cycle survives. A restart then comes first.
+    if (i_step && calc_r != CALC_IDLE) begin
+      calc_nxt = CALC_IDLE;
+    end
+    if (i_restart) begin
+      rs_req_nxt = 1'b1;
+      calc_nxt   = CALC_IDLE;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      calc_r   <= CALC_IDLE;
+      ch_req_r <= 1'b0;
+      rs_req_r <= 1'b0;
+      change_r <= '0;
+    end else begin
+      calc_r   <= calc_nxt;
+      ch_req_r <= ch_req_nxt;
+      rs_req_r <= rs_req_nxt;
+      change_r <= change_nxt;
+    end
+  end
+
+  // Datapath registers need no reset: every use is qualified by reset state.
+  always_ff @(posedge i_clk) begin
+    snap_r      <= snap_nxt;
+    neg_r       <= neg_nxt;
+    pos_r       <= pos_nxt;
+    walk_idx_r  <= walk_idx_nxt;
+    walk_acc_r  <= walk_acc_nxt;
+    walk_sum_r  <= walk_sum_nxt;
+    walk_pay_r  <= walk_pay_nxt;
+    walk_intv_r <= walk_intv_nxt;
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_walk_rd = (calc_r == CALC_RS_WALK_RD);
+  assign o_walk_idx = walk_idx_r;
+  assign o_start = {
+    cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
+  };
+  assign o_restart_idx = walk_idx_r;
+  assign o_restart_payload = walk_pay_r;
+  assign o_restart_interval = walk_intv_r;
+  assign o_restart_offset = walk_acc_r;
+  assign o_computing = ch_req_r;
+  assign o_change_time = change_r;
+  assign o_change_next = change_nxt;
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_wrap_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      calc_r == CALC_RS_POS
+      |-> wrap_pos_r == i_oper_cycle - div_remainder && rem_zero_r == (div_remainder == '0));
+  a_walk_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      calc_r == CALC_RS_WALK_RD |-> NUM_W'(walk_idx_r) < i_oper_len);
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_restart_done && o_pending_set));
+`endif
+
+endmodule
