@@ -56,6 +56,9 @@ edit/rbt_edit_chan.sv
 edit/rbt_edit.sv
 admit/rbt_admit_pkg.sv
 admit/rbt_admit_calc.sv
+admit/rbt_admit_regs.sv
+admit/rbt_admit_queue.sv
+admit/rbt_admit_commit.sv
 admit/rbt_admit.sv
 regs/rbt_regs.sv
 top/rbt_top.sv

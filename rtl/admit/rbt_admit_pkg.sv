@@ -13,6 +13,10 @@ package rbt_admit_pkg;
   localparam int unsigned REQ_DEPTH = 4;
   localparam int unsigned QUEUE_DEPTH = REQ_DEPTH + NUM_PORTS;
   localparam int unsigned RES_DEPTH = 8;
+  localparam int unsigned SUM_W = 44;
+  localparam int unsigned COUNT_W = HANDLE_W + 1;
+  localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned RCOUNT_W = $clog2(RES_DEPTH + 1);
 
   // Wire time of a frame in 0.1 ns units, with padding, preamble, FCS and
   // gap: 8 units per byte at 10 Gb/s, 80 at 1 Gb/s.
@@ -66,6 +70,12 @@ package rbt_admit_pkg;
     logic [LAT_W-1:0]   acc_lat;
     logic [LAT_W-1:0]   budget;
   } reservation_t;
+
+  // Admitted ports and reservation of one handle
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] mask;
+    reservation_t         rsv;
+  } entry_t;
 
   typedef struct packed {
     kind_e             kind;
