@@ -18,7 +18,9 @@ psfp/rbt_psfp_mul.sv
 psfp/rbt_psfp_meter.sv
 psfp/rbt_psfp_count.sv
 psfp/rbt_psfp_filter.sv
+psfp/rbt_psfp_sgate_pkg.sv
 psfp/rbt_psfp_sgate_edge.sv
+psfp/rbt_psfp_sgate_time.sv
 psfp/rbt_psfp_sgate.sv
 psfp/rbt_psfp_gates.sv
 psfp/rbt_psfp_regs.sv

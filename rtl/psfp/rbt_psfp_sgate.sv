@@ -4,6 +4,7 @@
 module rbt_psfp_sgate
   import rbt_pkg::*;
   import rbt_psfp_pkg::*;
+  import rbt_psfp_sgate_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,64 +33,7 @@ module rbt_psfp_sgate
     output logic      [    TIME_W-1:0] o_job_change
 );
 
-  localparam int unsigned HALF_W = TIME_W / 2;
-  localparam int unsigned OFF_W = INTERVAL_W + 1;
   localparam int unsigned ENTRY_ADDR_W = SGATE_W + SG_SLOT_W;
-
-  typedef enum logic [2:0] {
-    JOB_NONE,
-    JOB_NEXT,
-    JOB_RESTART,
-    JOB_COPY,
-    JOB_REG
-  } job_e;
-
-  typedef enum logic [5:0] {
-    SQ_SWEEP,
-    SQ_IDLE,
-    SQ_START,
-    SQ_CTX,
-    SQ_GAP,
-    SQ_END,
-    SQ_CE_LO,
-    SQ_CE_HI,
-    SQ_CH_LO,
-    SQ_CH_HI,
-    SQ_CH_DECIDE,
-    SQ_EE_LO,
-    SQ_EE_HI,
-    SQ_PICK,
-    SQ_PAY,
-    SQ_RS_LO,
-    SQ_RS_HI,
-    SQ_RS_DIV,
-    SQ_RS_POS,
-    SQ_RS_CS_LO,
-    SQ_RS_CS_HI,
-    SQ_WALK_RD,
-    SQ_WALK_ADD,
-    SQ_WALK_CMP,
-    SQ_CM_LO,
-    SQ_CM_HI,
-    SQ_CM_DIV,
-    SQ_CM_BACK_LO,
-    SQ_CM_BACK_HI,
-    SQ_CM_FWD,
-    SQ_CM_PLACE,
-    SQ_COPY,
-    SQ_REG_DATA
-  } seq_e;
-
-  // list context of one gate
-  typedef struct packed {
-    sg_admin_t         oper;
-    sg_admin_t         pend;
-    logic [TIME_W-1:0] change;
-    logic [TIME_W-1:0] start;       // current cycle start
-    logic [OFF_W-1:0]  fin;         // current entry end in the cycle
-    logic [TIME_W-1:0] cycle_end;   // end of the current cycle, or the change
-    logic              cycle_swap;  // the current cycle ends with the change
-  } ctx_t;
 
   // --------------------------------------------------------------------------
   // Declarations
@@ -117,51 +61,26 @@ module rbt_psfp_sgate
   logic        [     SGATE_W-1:0] gate_nxt;
   sg_edge_e                       kind_r;
   sg_edge_e                       kind_nxt;
-  ctx_t                           ctx_r;
-  ctx_t                           ctx_nxt;
   logic                           locked;
   logic        [   SG_SLOT_W-1:0] slot_r;
   logic        [   SG_SLOT_W-1:0] slot_nxt;
-  logic        [       OFF_W-1:0] fin_r;
-  logic        [       OFF_W-1:0] fin_nxt;
-  logic        [      TIME_W-1:0] start_r;
-  logic        [      TIME_W-1:0] start_nxt;
-  logic        [      TIME_W-1:0] cend_r;
-  logic        [      TIME_W-1:0] cend_nxt;
-  logic                           cswap_r;
-  logic                           cswap_nxt;
-  logic        [       OFF_W-1:0] sum_r;
-  logic        [       OFF_W-1:0] sum_nxt;
-  logic        [       OFF_W-1:0] acc_r;
-  logic        [       OFF_W-1:0] acc_nxt;
-  logic        [       OFF_W-1:0] reach_r;
-  logic        [       OFF_W-1:0] reach_nxt;
-  logic        [        HALF_W:0] lo_r;
-  logic        [        HALF_W:0] lo_nxt;
-  logic        [        HALF_W:0] alt_r;
-  logic        [        HALF_W:0] alt_nxt;
-  logic        [      TIME_W-1:0] snap_r;
-  logic        [      TIME_W-1:0] snap_nxt;
-  logic        [      TIME_W-1:0] diff_r;
-  logic        [      TIME_W-1:0] diff_nxt;
-  logic                           neg_r;
-  logic                           neg_nxt;
-  logic        [  INTERVAL_W-1:0] pos_r;
-  logic        [  INTERVAL_W-1:0] pos_nxt;
-  logic                           has_next_r;
-  logic                           has_next_nxt;
-  logic        [      TIME_W-1:0] edge_at_r;
-  logic        [      TIME_W-1:0] edge_at_nxt;
-  gate_state_t                    walk_state_r;
-  gate_state_t                    walk_state_nxt;
   logic        [     SGATE_W-1:0] sweep_r;
   logic                           init_done_r;
   logic                           gate_swap;
 
+  // edge times
+  logic                           entry_first;
+  logic                           cycle_swap;
+  logic        [      TIME_W-1:0] edge_at;
+  gate_state_t                    walk_state;
+  logic                           walk_stop;
+  logic                           change_now;
+  logic                           div_done;
+  logic                           pos_zero;
+
   // job results
   logic                           done;
   logic                           set_nxt;
-  logic        [      TIME_W-1:0] set_edge;
   sg_edge_e                       set_kind;
   sg_slot_t                       set_slot;
   logic                           set_cur;
@@ -182,28 +101,16 @@ module rbt_psfp_sgate
   logic                           ctx_en;
   logic                           ctx_we;
   logic        [     SGATE_W-1:0] ctx_addr;
-  ctx_t                           ctx_wdata;
-  ctx_t                           ctx_rdata;
+  sg_ctx_t                        ctx_wdata;
+  sg_ctx_t                        ctx_rdata;
   logic        [             1:0] ent_en;
   logic        [             1:0] ent_we;
-  logic        [ENTRY_ADDR_W-1:0] ent_addr       [2];
-  sg_entry_t                      ent_wdata      [2];
-  sg_entry_t                      ent_rdata      [2];
+  logic        [ENTRY_ADDR_W-1:0] ent_addr      [2];
+  sg_entry_t                      ent_wdata     [2];
+  sg_entry_t                      ent_rdata     [2];
   logic                           rd_bank_r;
   logic                           rd_bank_nxt;
   sg_entry_t                      entry;
-
-  // divider
-  logic                           div_start;
-  logic        [      TIME_W-1:0] div_dividend;
-  logic        [  INTERVAL_W-1:0] div_divisor;
-  logic                           div_done;
-  logic        [  INTERVAL_W-1:0] div_remainder;
-  // Only the remainder is used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                           div_busy;
-  logic        [      TIME_W-1:0] div_quotient;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Sampled time
@@ -229,12 +136,12 @@ module rbt_psfp_sgate
       .i_locked       (locked),
       .i_gate         (gate_r),
       .i_set_next     (set_nxt),
-      .i_next_edge    (set_edge),
+      .i_next_edge    (edge_at),
       .i_next_kind    (set_kind),
       .i_next_slot    (set_slot),
       .i_next_state   (entry.state),
       .i_set_current  (set_cur),
-      .i_current_state(walk_state_r),
+      .i_current_state(walk_state),
       .i_current_slot (slot_r),
       .i_set_pending  (set_pending),
       .i_clear_need   (clear_need),
@@ -299,7 +206,7 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   rbt_ram_1p #(
       .DEPTH(NUM_SGATES),
-      .WIDTH($bits(ctx_t))
+      .WIDTH($bits(sg_ctx_t))
   ) u_ctx_ram (
       .i_clk  (i_clk),
       .i_en   (ctx_en),
@@ -325,19 +232,33 @@ module rbt_psfp_sgate
 
   assign entry = ent_rdata[rd_bank_r];
 
-  rbt_divider #(
-      .DIVIDEND_W(TIME_W),
-      .DIVISOR_W (INTERVAL_W)
-  ) u_divider (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (div_start),
-      .i_dividend (div_dividend),
-      .i_divisor  (div_divisor),
-      .o_busy     (div_busy),
-      .o_done     (div_done),
-      .o_quotient (div_quotient),
-      .o_remainder(div_remainder)
+  // --------------------------------------------------------------------------
+  // Edge times
+  // --------------------------------------------------------------------------
+  rbt_psfp_sgate_time u_time (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_time_ns    (time_r),
+      .i_seq        (seq_r),
+      .i_job        (job_r),
+      .i_kind       (kind_r),
+      .i_slot       (slot_r),
+      .i_pending    (gate_pending[gate_r]),
+      .i_need       (gate_need[gate_r]),
+      .i_mode       (gate_mode[gate_r]),
+      .i_job_kind   (i_job_kind),
+      .i_job_admin  (i_job_admin),
+      .i_ctx        (ctx_rdata),
+      .o_ctx        (ctx_wdata),
+      .i_entry      (entry),
+      .o_entry_first(entry_first),
+      .o_cycle_swap (cycle_swap),
+      .o_edge       (edge_at),
+      .o_walk_state (walk_state),
+      .o_walk_stop  (walk_stop),
+      .o_change_now (change_now),
+      .o_div_done   (div_done),
+      .o_pos_zero   (pos_zero)
   );
 
   // --------------------------------------------------------------------------
@@ -351,70 +272,43 @@ module rbt_psfp_sgate
   endfunction
 
   always_comb begin
-    logic              oper_bank;
-    logic [HALF_W-1:0] hi_diff;
-    ctx_t              loaded;
+    logic oper_bank;
 
-    seq_nxt        = seq_r;
-    job_nxt        = job_r;
-    gate_nxt       = gate_r;
-    kind_nxt       = kind_r;
-    ctx_nxt        = ctx_r;
-    slot_nxt       = slot_r;
-    fin_nxt        = fin_r;
-    start_nxt      = start_r;
-    cend_nxt       = cend_r;
-    cswap_nxt      = cswap_r;
-    sum_nxt        = sum_r;
-    acc_nxt        = acc_r;
-    reach_nxt      = reach_r;
-    lo_nxt         = lo_r;
-    alt_nxt        = alt_r;
-    snap_nxt       = snap_r;
-    diff_nxt       = diff_r;
-    neg_nxt        = neg_r;
-    pos_nxt        = pos_r;
-    has_next_nxt   = has_next_r;
-    edge_at_nxt    = edge_at_r;
-    walk_state_nxt = walk_state_r;
-    rd_bank_nxt    = rd_bank_r;
+    seq_nxt       = seq_r;
+    job_nxt       = job_r;
+    gate_nxt      = gate_r;
+    kind_nxt      = kind_r;
+    slot_nxt      = slot_r;
+    rd_bank_nxt   = rd_bank_r;
 
-    ctx_en         = 1'b0;
-    ctx_we         = 1'b0;
-    ctx_addr       = gate_r;
-    ctx_wdata      = ctx_r;
-    ent_en         = '0;
-    ent_we         = '0;
-    ent_addr[0]    = slot_addr(gate_r, slot_r);
-    ent_addr[1]    = slot_addr(gate_r, slot_r);
-    ent_wdata[0]   = i_job_entry;
-    ent_wdata[1]   = i_job_entry;
-    div_start      = 1'b0;
-    div_dividend   = diff_r;
-    div_divisor    = ctx_r.oper.cycle;
+    ctx_en        = 1'b0;
+    ctx_we        = 1'b0;
+    ctx_addr      = gate_r;
+    ent_en        = '0;
+    ent_we        = '0;
+    ent_addr[0]   = slot_addr(gate_r, slot_r);
+    ent_addr[1]   = slot_addr(gate_r, slot_r);
+    ent_wdata[0]  = i_job_entry;
+    ent_wdata[1]  = i_job_entry;
 
-    done           = 1'b0;
-    set_nxt        = 1'b0;
-    set_edge       = cend_r;
-    set_kind       = SG_EDGE_CYCLE;
-    set_slot       = '0;
-    set_cur        = 1'b0;
-    set_pending    = 1'b0;
-    clear_need     = 1'b0;
-    clear_restart  = 1'b0;
-    clear_copy     = 1'b0;
-    locked         = 1'b0;
+    done          = 1'b0;
+    set_nxt       = 1'b0;
+    set_kind      = SG_EDGE_CYCLE;
+    set_slot      = '0;
+    set_cur       = 1'b0;
+    set_pending   = 1'b0;
+    clear_need    = 1'b0;
+    clear_restart = 1'b0;
+    clear_copy    = 1'b0;
+    locked        = 1'b0;
 
-    oper_bank      = gate_bank[gate_r];
-    loaded         = ctx_rdata;
-    hi_diff        = '0;
+    oper_bank     = gate_bank[gate_r];
 
     case (seq_r)
       SQ_SWEEP: begin
         ctx_en       = 1'b1;
         ctx_we       = 1'b1;
         ctx_addr     = sweep_r;
-        ctx_wdata    = '0;
         ent_en       = '1;
         ent_we       = '1;
         ent_addr[0]  = {sweep_r, slot_r};
@@ -474,15 +368,10 @@ module rbt_psfp_sgate
 
       // ---- context loaded ---------------------------------------------------
       SQ_CTX: begin
-        if (job_r == JOB_NEXT && kind_r == SG_EDGE_SWAP) begin
-          loaded.oper = loaded.pend;
-        end
-        ctx_nxt = loaded;
         case (job_r)
           JOB_NEXT: begin
-            locked    = 1'b1;
-            slot_nxt  = gate_slot[gate_r];
-            start_nxt = (kind_r == SG_EDGE_ENTRY) ? loaded.start : loaded.cycle_end;
+            locked = 1'b1;
+            slot_nxt = gate_slot[gate_r];
             ent_en[oper_bank] = 1'b1;
             ent_addr[oper_bank] = slot_addr(gate_r, gate_slot[gate_r]);
             rd_bank_nxt = oper_bank;
@@ -494,7 +383,6 @@ module rbt_psfp_sgate
           end
           default: begin
             if (i_job_kind == SG_JOB_COMMIT) begin
-              ctx_nxt.pend = i_job_admin;
               seq_nxt = SQ_CM_LO;
             end else begin
               done    = 1'b1;
@@ -507,159 +395,100 @@ module rbt_psfp_sgate
       // ---- next edge after an applied one ----------------------------------
       SQ_GAP: begin
         locked  = 1'b1;
-        sum_nxt = ((kind_r == SG_EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(entry.gap);
         seq_nxt = SQ_END;
       end
       SQ_END: begin
-        locked  = 1'b1;
-        fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+        locked = 1'b1;
         if (kind_r == SG_EDGE_ENTRY && !gate_pending[gate_r]) begin
-          cend_nxt  = ctx_r.cycle_end;
-          cswap_nxt = ctx_r.cycle_swap;
-          seq_nxt   = SQ_EE_LO;
+          seq_nxt = SQ_EE_LO;
         end else begin
           seq_nxt = SQ_CE_LO;
         end
       end
-
-      // cycle end from the cycle start, or the change when it falls in reach
       SQ_CE_LO: begin
-        locked    = 1'b1;
-        lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
-        reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
-        seq_nxt   = SQ_CE_HI;
+        locked  = 1'b1;
+        seq_nxt = SQ_CE_HI;
       end
       SQ_CE_HI: begin
-        locked    = 1'b1;
-        cend_nxt  = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
-        cswap_nxt = 1'b0;
-        seq_nxt   = gate_pending[gate_r] ? SQ_CH_LO : SQ_EE_LO;
+        locked  = 1'b1;
+        seq_nxt = gate_pending[gate_r] ? SQ_CH_LO : SQ_EE_LO;
       end
       SQ_CH_LO: begin
         locked  = 1'b1;
-        lo_nxt  = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
         seq_nxt = SQ_CH_HI;
       end
       SQ_CH_HI: begin
-        locked = 1'b1;
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+        locked  = 1'b1;
         seq_nxt = SQ_CH_DECIDE;
       end
       SQ_CH_DECIDE: begin
-        // The change cuts this cycle short, or extends it when the next
-        // cycle would start no more than the extension before the change. A
-        // change at the cycle end swaps there without starting a new cycle.
-        locked = 1'b1;
-        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0 && {1'b0, diff_r[HALF_W-1:0]} <= reach_r)) begin
-          cend_nxt  = ctx_r.change;
-          cswap_nxt = 1'b1;
-        end
+        locked  = 1'b1;
         seq_nxt = SQ_EE_LO;
       end
-
-      // entry end as an absolute time
       SQ_EE_LO: begin
-        locked = 1'b1;
-        has_next_nxt = ({1'b0, slot_r} + 1'b1 < ctx_r.oper.len) && (fin_r < OFF_W'(ctx_r.oper.cycle));
-        lo_nxt = {1'b0, start_r[HALF_W-1:0]} + {1'b0, fin_r[HALF_W-1:0]};
+        locked  = 1'b1;
         seq_nxt = SQ_EE_HI;
       end
       SQ_EE_HI: begin
-        locked = 1'b1;
-        edge_at_nxt = {
-          start_r[TIME_W-1:HALF_W] + HALF_W'(fin_r[OFF_W-1:HALF_W]) + HALF_W'(lo_r[HALF_W]),
-          lo_r[HALF_W-1:0]
-        };
+        locked  = 1'b1;
         seq_nxt = SQ_PICK;
       end
 
       // the earlier of the entry end and the cycle end
       SQ_PICK: begin
         locked = 1'b1;
-        if (has_next_r && (edge_at_r[TIME_W-1:HALF_W] < cend_r[TIME_W-1:HALF_W]
-                           || (edge_at_r[TIME_W-1:HALF_W] == cend_r[TIME_W-1:HALF_W]
-                               && edge_at_r[HALF_W-1:0] < cend_r[HALF_W-1:0]))) begin
+        if (entry_first) begin
           kind_nxt = SG_EDGE_ENTRY;
           ent_en[oper_bank] = 1'b1;
           ent_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
           rd_bank_nxt = oper_bank;
         end else begin
-          kind_nxt = cswap_r ? SG_EDGE_SWAP : SG_EDGE_CYCLE;
-          edge_at_nxt = cend_r;
-          ent_en[oper_bank^cswap_r] = 1'b1;
-          ent_addr[oper_bank^cswap_r] = slot_addr(gate_r, '0);
-          rd_bank_nxt = oper_bank ^ cswap_r;
+          kind_nxt = cycle_swap ? SG_EDGE_SWAP : SG_EDGE_CYCLE;
+          ent_en[oper_bank^cycle_swap] = 1'b1;
+          ent_addr[oper_bank^cycle_swap] = slot_addr(gate_r, '0);
+          rd_bank_nxt = oper_bank ^ cycle_swap;
         end
         seq_nxt = SQ_PAY;
       end
       SQ_PAY: begin
-        locked               = 1'b1;
-        set_nxt              = 1'b1;
-        set_edge             = edge_at_r;
-        set_kind             = kind_r;
-        set_slot             = (kind_r == SG_EDGE_ENTRY) ? slot_r + 1'b1 : '0;
-        ctx_en               = 1'b1;
-        ctx_we               = 1'b1;
-        ctx_wdata            = ctx_r;
-        ctx_wdata.start      = start_r;
-        ctx_wdata.fin        = fin_r;
-        ctx_wdata.cycle_end  = cend_r;
-        ctx_wdata.cycle_swap = cswap_r;
-        clear_need           = (job_r == JOB_NEXT);
-        clear_restart        = (job_r == JOB_RESTART);
-        seq_nxt              = SQ_IDLE;
+        locked        = 1'b1;
+        set_nxt       = 1'b1;
+        set_kind      = kind_r;
+        set_slot      = (kind_r == SG_EDGE_ENTRY) ? slot_r + 1'b1 : '0;
+        ctx_en        = 1'b1;
+        ctx_we        = 1'b1;
+        clear_need    = (job_r == JOB_NEXT);
+        clear_restart = (job_r == JOB_RESTART);
+        seq_nxt       = SQ_IDLE;
       end
 
       // ---- restart: position in the cycle from the time --------------------
       SQ_RS_LO: begin
-        locked   = 1'b1;
-        snap_nxt = time_r;
-        lo_nxt   = {1'b0, time_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
-        alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, time_r[HALF_W-1:0]};
-        seq_nxt  = SQ_RS_HI;
+        locked  = 1'b1;
+        seq_nxt = SQ_RS_HI;
       end
       SQ_RS_HI: begin
-        locked = 1'b1;
-        {neg_nxt, hi_diff} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.oper.base[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_r[HALF_W]);
-        diff_nxt = {hi_diff, lo_r[HALF_W-1:0]};
-        if (neg_nxt) begin
-          diff_nxt = {
-            ctx_r.oper.base[TIME_W-1:HALF_W] - snap_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]),
-            alt_r[HALF_W-1:0]
-          };
-        end
+        locked  = 1'b1;
         seq_nxt = SQ_RS_DIV;
       end
       SQ_RS_DIV: begin
         locked = 1'b1;
-        if (!div_busy && !div_done) begin
-          div_start = 1'b1;
-        end
         if (div_done) begin
           seq_nxt = SQ_RS_POS;
         end
       end
       SQ_RS_POS: begin
-        locked = 1'b1;
-        pos_nxt = (neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder : div_remainder;
+        locked  = 1'b1;
         seq_nxt = SQ_RS_CS_LO;
       end
       SQ_RS_CS_LO: begin
         locked  = 1'b1;
-        lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
         seq_nxt = SQ_RS_CS_HI;
       end
       SQ_RS_CS_HI: begin
-        locked    = 1'b1;
-        start_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
-        slot_nxt  = '0;
-        acc_nxt   = '0;
-        seq_nxt   = SQ_WALK_RD;
+        locked   = 1'b1;
+        slot_nxt = '0;
+        seq_nxt  = SQ_WALK_RD;
       end
       SQ_WALK_RD: begin
         locked = 1'b1;
@@ -669,20 +498,15 @@ module rbt_psfp_sgate
         seq_nxt = SQ_WALK_ADD;
       end
       SQ_WALK_ADD: begin
-        locked         = 1'b1;
-        sum_nxt        = acc_r + OFF_W'(entry.gap);
-        walk_state_nxt = entry.state;
-        seq_nxt        = SQ_WALK_CMP;
+        locked  = 1'b1;
+        seq_nxt = SQ_WALK_CMP;
       end
       SQ_WALK_CMP: begin
         locked = 1'b1;
-        if (sum_r > OFF_W'(pos_r) || ({1'b0, slot_r} + 1'b1 >= ctx_r.oper.len)
-            || sum_r >= OFF_W'(ctx_r.oper.cycle)) begin
-          fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+        if (walk_stop) begin
           set_cur = 1'b1;
           seq_nxt = SQ_CE_LO;
         end else begin
-          acc_nxt  = sum_r;
           slot_nxt = slot_r + 1'b1;
           seq_nxt  = SQ_WALK_RD;
         end
@@ -690,43 +514,25 @@ module rbt_psfp_sgate
 
       // ---- change time: base if ahead, else the next cycle boundary --------
       SQ_CM_LO: begin
-        snap_nxt = time_r;
-        lo_nxt   = {1'b0, time_r[HALF_W-1:0]} - {1'b0, ctx_r.pend.base[HALF_W-1:0]};
-        seq_nxt  = SQ_CM_HI;
+        seq_nxt = SQ_CM_HI;
       end
       SQ_CM_HI: begin
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.pend.base[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
         seq_nxt = SQ_CM_DIV;
       end
       SQ_CM_DIV: begin
-        div_divisor = ctx_r.pend.cycle;
-        if (neg_r || diff_r == '0) begin
-          ctx_nxt.change = ctx_r.pend.base;
+        if (change_now) begin
           seq_nxt = SQ_CM_PLACE;
-        end else begin
-          if (!div_busy && !div_done) begin
-            div_start = 1'b1;
-          end
-          if (div_done) begin
-            seq_nxt = SQ_CM_BACK_LO;
-          end
+        end else if (div_done) begin
+          seq_nxt = SQ_CM_BACK_LO;
         end
       end
       SQ_CM_BACK_LO: begin
-        lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
-        pos_nxt = div_remainder;
         seq_nxt = SQ_CM_BACK_HI;
       end
       SQ_CM_BACK_HI: begin
-        ctx_nxt.change = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
-        lo_nxt = {1'b0, lo_r[HALF_W-1:0]} + {1'b0, ctx_r.pend.cycle};
-        seq_nxt = (pos_r == '0) ? SQ_CM_PLACE : SQ_CM_FWD;
+        seq_nxt = pos_zero ? SQ_CM_PLACE : SQ_CM_FWD;
       end
       SQ_CM_FWD: begin
-        ctx_nxt.change = {ctx_r.change[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         seq_nxt = SQ_CM_PLACE;
       end
       SQ_CM_PLACE: begin
@@ -737,26 +543,15 @@ module rbt_psfp_sgate
         set_pending = 1'b1;
         ctx_en      = 1'b1;
         ctx_we      = 1'b1;
-        ctx_wdata   = ctx_r;
         if (gate_mode[gate_r] == SG_IDLE) begin
-          locked               = 1'b1;
-          ctx_wdata.cycle_end  = ctx_r.change;
-          ctx_wdata.cycle_swap = 1'b1;
-          ctx_nxt              = ctx_wdata;
-          cend_nxt             = ctx_r.change;
-          cswap_nxt            = 1'b1;
-          start_nxt            = ctx_r.start;
-          fin_nxt              = ctx_r.fin;
-          has_next_nxt         = 1'b0;
-          job_nxt              = JOB_NEXT;
-          seq_nxt              = SQ_PICK;
+          locked  = 1'b1;
+          job_nxt = JOB_NEXT;
+          seq_nxt = SQ_PICK;
         end else if (gate_mode[gate_r] == SG_RUN && !gate_need[gate_r]) begin
-          locked    = 1'b1;
-          start_nxt = ctx_r.start;
-          fin_nxt   = ctx_r.fin;
-          slot_nxt  = gate_slot[gate_r];
-          job_nxt   = JOB_NEXT;
-          seq_nxt   = SQ_CE_LO;
+          locked   = 1'b1;
+          slot_nxt = gate_slot[gate_r];
+          job_nxt  = JOB_NEXT;
+          seq_nxt  = SQ_CE_LO;
         end else begin
           seq_nxt = SQ_IDLE;
         end
@@ -824,26 +619,9 @@ module rbt_psfp_sgate
   end
 
   always_ff @(posedge i_clk) begin
-    gate_r       <= gate_nxt;
-    kind_r       <= kind_nxt;
-    ctx_r        <= ctx_nxt;
-    fin_r        <= fin_nxt;
-    start_r      <= start_nxt;
-    cend_r       <= cend_nxt;
-    cswap_r      <= cswap_nxt;
-    sum_r        <= sum_nxt;
-    acc_r        <= acc_nxt;
-    reach_r      <= reach_nxt;
-    lo_r         <= lo_nxt;
-    alt_r        <= alt_nxt;
-    snap_r       <= snap_nxt;
-    diff_r       <= diff_nxt;
-    neg_r        <= neg_nxt;
-    pos_r        <= pos_nxt;
-    has_next_r   <= has_next_nxt;
-    edge_at_r    <= edge_at_nxt;
-    walk_state_r <= walk_state_nxt;
-    rd_bank_r    <= rd_bank_nxt;
+    gate_r    <= gate_nxt;
+    kind_r    <= kind_nxt;
+    rd_bank_r <= rd_bank_nxt;
   end
 
   // --------------------------------------------------------------------------

@@ -7,7 +7,9 @@ rtl/psfp/rbt_psfp_count.sv
 rtl/psfp/rbt_psfp_filter.sv
 rtl/common/rbt_ram_1p.sv
 rtl/common/rbt_divider.sv
+rtl/psfp/rbt_psfp_sgate_pkg.sv
 rtl/psfp/rbt_psfp_sgate_edge.sv
+rtl/psfp/rbt_psfp_sgate_time.sv
 rtl/psfp/rbt_psfp_sgate.sv
 rtl/psfp/rbt_psfp_gates.sv
 rtl/psfp/rbt_psfp_regs.sv

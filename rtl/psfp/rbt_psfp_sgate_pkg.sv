@@ -1,0 +1,66 @@
+// ============================================================================
+// rbt_psfp_sgate_pkg.sv : stream gate sequencer states and list context
+// ============================================================================
+package rbt_psfp_sgate_pkg;
+  import rbt_pkg::*;
+  import rbt_psfp_pkg::*;
+
+  localparam int unsigned SQ_HALF_W = TIME_W / 2;
+  localparam int unsigned SQ_OFF_W = INTERVAL_W + 1;
+
+  typedef enum logic [2:0] {
+    JOB_NONE,
+    JOB_NEXT,
+    JOB_RESTART,
+    JOB_COPY,
+    JOB_REG
+  } job_e;
+
+  typedef enum logic [5:0] {
+    SQ_SWEEP,
+    SQ_IDLE,
+    SQ_START,
+    SQ_CTX,
+    SQ_GAP,
+    SQ_END,
+    SQ_CE_LO,
+    SQ_CE_HI,
+    SQ_CH_LO,
+    SQ_CH_HI,
+    SQ_CH_DECIDE,
+    SQ_EE_LO,
+    SQ_EE_HI,
+    SQ_PICK,
+    SQ_PAY,
+    SQ_RS_LO,
+    SQ_RS_HI,
+    SQ_RS_DIV,
+    SQ_RS_POS,
+    SQ_RS_CS_LO,
+    SQ_RS_CS_HI,
+    SQ_WALK_RD,
+    SQ_WALK_ADD,
+    SQ_WALK_CMP,
+    SQ_CM_LO,
+    SQ_CM_HI,
+    SQ_CM_DIV,
+    SQ_CM_BACK_LO,
+    SQ_CM_BACK_HI,
+    SQ_CM_FWD,
+    SQ_CM_PLACE,
+    SQ_COPY,
+    SQ_REG_DATA
+  } seq_e;
+
+  // list context of one gate
+  typedef struct packed {
+    sg_admin_t           oper;
+    sg_admin_t           pend;
+    logic [TIME_W-1:0]   change;
+    logic [TIME_W-1:0]   start;       // current cycle start
+    logic [SQ_OFF_W-1:0] fin;         // current entry end in the cycle
+    logic [TIME_W-1:0]   cycle_end;   // end of the current cycle, or the change
+    logic                cycle_swap;  // the current cycle ends with the change
+  } sg_ctx_t;
+
+endpackage

@@ -1,0 +1,378 @@
+// ============================================================================
+// rbt_psfp_sgate_time.sv : stream gate edge times and divider
+// ============================================================================
+module rbt_psfp_sgate_time
+  import rbt_pkg::*;
+  import rbt_psfp_pkg::*;
+  import rbt_psfp_sgate_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [TIME_W-1:0] i_time_ns,
+
+    // sequencer state and the gate under way
+    input seq_e      i_seq,
+    input job_e      i_job,
+    input sg_edge_e  i_kind,
+    input sg_slot_t  i_slot,
+    input logic      i_pending,
+    input logic      i_need,
+    input sg_mode_e  i_mode,
+    input sg_job_e   i_job_kind,
+    input sg_admin_t i_job_admin,
+
+    // table data
+    input  sg_ctx_t   i_ctx,
+    output sg_ctx_t   o_ctx,
+    input  sg_entry_t i_entry,
+
+    // results
+    output logic                     o_entry_first,
+    output logic                     o_cycle_swap,
+    output logic        [TIME_W-1:0] o_edge,
+    output gate_state_t              o_walk_state,
+    output logic                     o_walk_stop,
+    output logic                     o_change_now,
+    output logic                     o_div_done,
+    output logic                     o_pos_zero
+);
+
+  localparam int unsigned HALF_W = SQ_HALF_W;
+  localparam int unsigned OFF_W = SQ_OFF_W;
+
+  // --------------------------------------------------------------------------
+  // Declarations
+  // --------------------------------------------------------------------------
+  sg_ctx_t                      ctx_r;
+  sg_ctx_t                      ctx_nxt;
+  logic        [     OFF_W-1:0] fin_r;
+  logic        [     OFF_W-1:0] fin_nxt;
+  logic        [    TIME_W-1:0] start_r;
+  logic        [    TIME_W-1:0] start_nxt;
+  logic        [    TIME_W-1:0] cend_r;
+  logic        [    TIME_W-1:0] cend_nxt;
+  logic                         cswap_r;
+  logic                         cswap_nxt;
+  logic        [     OFF_W-1:0] sum_r;
+  logic        [     OFF_W-1:0] sum_nxt;
+  logic        [     OFF_W-1:0] acc_r;
+  logic        [     OFF_W-1:0] acc_nxt;
+  logic        [     OFF_W-1:0] reach_r;
+  logic        [     OFF_W-1:0] reach_nxt;
+  logic        [      HALF_W:0] lo_r;
+  logic        [      HALF_W:0] lo_nxt;
+  logic        [      HALF_W:0] alt_r;
+  logic        [      HALF_W:0] alt_nxt;
+  logic        [    TIME_W-1:0] snap_r;
+  logic        [    TIME_W-1:0] snap_nxt;
+  logic        [    TIME_W-1:0] diff_r;
+  logic        [    TIME_W-1:0] diff_nxt;
+  logic                         neg_r;
+  logic                         neg_nxt;
+  logic        [INTERVAL_W-1:0] pos_r;
+  logic        [INTERVAL_W-1:0] pos_nxt;
+  logic                         has_next_r;
+  logic                         has_next_nxt;
+  logic        [    TIME_W-1:0] edge_at_r;
+  logic        [    TIME_W-1:0] edge_at_nxt;
+  gate_state_t                  walk_state_r;
+  gate_state_t                  walk_state_nxt;
+
+  // divider
+  logic                         div_start;
+  logic        [    TIME_W-1:0] div_dividend;
+  logic        [INTERVAL_W-1:0] div_divisor;
+  logic                         div_done;
+  logic        [INTERVAL_W-1:0] div_remainder;
+  logic                         div_busy;
+  // Only the remainder is used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [    TIME_W-1:0] div_quotient;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  rbt_divider #(
+      .DIVIDEND_W(TIME_W),
+      .DIVISOR_W (INTERVAL_W)
+  ) u_divider (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (div_start),
+      .i_dividend (div_dividend),
+      .i_divisor  (div_divisor),
+      .o_busy     (div_busy),
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_remainder(div_remainder)
+  );
+
+  // --------------------------------------------------------------------------
+  // Edge arithmetic by sequencer state
+  // --------------------------------------------------------------------------
+  always_comb begin
+    logic    [HALF_W-1:0] hi_diff;
+    sg_ctx_t              loaded;
+
+    ctx_nxt        = ctx_r;
+    fin_nxt        = fin_r;
+    start_nxt      = start_r;
+    cend_nxt       = cend_r;
+    cswap_nxt      = cswap_r;
+    sum_nxt        = sum_r;
+    acc_nxt        = acc_r;
+    reach_nxt      = reach_r;
+    lo_nxt         = lo_r;
+    alt_nxt        = alt_r;
+    snap_nxt       = snap_r;
+    diff_nxt       = diff_r;
+    neg_nxt        = neg_r;
+    pos_nxt        = pos_r;
+    has_next_nxt   = has_next_r;
+    edge_at_nxt    = edge_at_r;
+    walk_state_nxt = walk_state_r;
+
+    o_ctx          = ctx_r;
+    o_edge         = cend_r;
+    div_start      = 1'b0;
+    div_dividend   = diff_r;
+    div_divisor    = ctx_r.oper.cycle;
+
+    loaded         = i_ctx;
+    hi_diff        = '0;
+
+    case (i_seq)
+      SQ_SWEEP: begin
+        o_ctx = '0;
+      end
+
+      // ---- context loaded ---------------------------------------------------
+      SQ_CTX: begin
+        if (i_job == JOB_NEXT && i_kind == SG_EDGE_SWAP) begin
+          loaded.oper = loaded.pend;
+        end
+        ctx_nxt = loaded;
+        case (i_job)
+          JOB_NEXT: begin
+            start_nxt = (i_kind == SG_EDGE_ENTRY) ? loaded.start : loaded.cycle_end;
+          end
+          JOB_RESTART: ;
+          default: begin
+            if (i_job_kind == SG_JOB_COMMIT) begin
+              ctx_nxt.pend = i_job_admin;
+            end
+          end
+        endcase
+      end
+
+      // ---- next edge after an applied one ----------------------------------
+      SQ_GAP: begin
+        sum_nxt = ((i_kind == SG_EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(i_entry.gap);
+      end
+      SQ_END: begin
+        fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+        if (i_kind == SG_EDGE_ENTRY && !i_pending) begin
+          cend_nxt  = ctx_r.cycle_end;
+          cswap_nxt = ctx_r.cycle_swap;
+        end
+      end
+
+      // cycle end from the cycle start, or the change when it falls in reach
+      SQ_CE_LO: begin
+        lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
+        reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
+      end
+      SQ_CE_HI: begin
+        cend_nxt  = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        cswap_nxt = 1'b0;
+      end
+      SQ_CH_LO: begin
+        lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
+      end
+      SQ_CH_HI: begin
+        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
+            {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(lo_r[HALF_W]);
+        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+      end
+      SQ_CH_DECIDE: begin
+        // The change cuts this cycle short, or extends it when the next
+        // cycle would start no more than the extension before the change. A
+        // change at the cycle end swaps there without starting a new cycle.
+        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0 && {1'b0, diff_r[HALF_W-1:0]} <= reach_r)) begin
+          cend_nxt  = ctx_r.change;
+          cswap_nxt = 1'b1;
+        end
+      end
+
+      // entry end as an absolute time
+      SQ_EE_LO: begin
+        has_next_nxt = ({1'b0, i_slot} + 1'b1 < ctx_r.oper.len) && (fin_r < OFF_W'(ctx_r.oper.cycle));
+        lo_nxt = {1'b0, start_r[HALF_W-1:0]} + {1'b0, fin_r[HALF_W-1:0]};
+      end
+      SQ_EE_HI: begin
+        edge_at_nxt = {
+          start_r[TIME_W-1:HALF_W] + HALF_W'(fin_r[OFF_W-1:HALF_W]) + HALF_W'(lo_r[HALF_W]),
+          lo_r[HALF_W-1:0]
+        };
+      end
+
+      // the earlier of the entry end and the cycle end
+      SQ_PICK: begin
+        if (!o_entry_first) begin
+          edge_at_nxt = cend_r;
+        end
+      end
+      SQ_PAY: begin
+        o_edge           = edge_at_r;
+        o_ctx.start      = start_r;
+        o_ctx.fin        = fin_r;
+        o_ctx.cycle_end  = cend_r;
+        o_ctx.cycle_swap = cswap_r;
+      end
+
+      // ---- restart: position in the cycle from the time --------------------
+      SQ_RS_LO: begin
+        snap_nxt = i_time_ns;
+        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
+        alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+      end
+      SQ_RS_HI: begin
+        {neg_nxt, hi_diff} =
+            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.oper.base[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(lo_r[HALF_W]);
+        diff_nxt = {hi_diff, lo_r[HALF_W-1:0]};
+        if (neg_nxt) begin
+          diff_nxt = {
+            ctx_r.oper.base[TIME_W-1:HALF_W] - snap_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]),
+            alt_r[HALF_W-1:0]
+          };
+        end
+      end
+      SQ_RS_DIV: begin
+        if (!div_busy && !div_done) begin
+          div_start = 1'b1;
+        end
+      end
+      SQ_RS_POS: begin
+        pos_nxt = (neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder : div_remainder;
+      end
+      SQ_RS_CS_LO: begin
+        lo_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
+      end
+      SQ_RS_CS_HI: begin
+        start_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        acc_nxt   = '0;
+      end
+      SQ_WALK_ADD: begin
+        sum_nxt        = acc_r + OFF_W'(i_entry.gap);
+        walk_state_nxt = i_entry.state;
+      end
+      SQ_WALK_CMP: begin
+        if (o_walk_stop) begin
+          fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+        end else begin
+          acc_nxt = sum_r;
+        end
+      end
+
+      // ---- change time: base if ahead, else the next cycle boundary --------
+      SQ_CM_LO: begin
+        snap_nxt = i_time_ns;
+        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.pend.base[HALF_W-1:0]};
+      end
+      SQ_CM_HI: begin
+        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
+            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.pend.base[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(lo_r[HALF_W]);
+        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+      end
+      SQ_CM_DIV: begin
+        div_divisor = ctx_r.pend.cycle;
+        if (o_change_now) begin
+          ctx_nxt.change = ctx_r.pend.base;
+        end else if (!div_busy && !div_done) begin
+          div_start = 1'b1;
+        end
+      end
+      SQ_CM_BACK_LO: begin
+        lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
+        pos_nxt = div_remainder;
+      end
+      SQ_CM_BACK_HI: begin
+        ctx_nxt.change = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        lo_nxt = {1'b0, lo_r[HALF_W-1:0]} + {1'b0, ctx_r.pend.cycle};
+      end
+      SQ_CM_FWD: begin
+        ctx_nxt.change = {ctx_r.change[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+      end
+      SQ_CM_PLACE: begin
+        // An idle list swaps at the change. A running list places the change
+        // against its current cycle from the stored cycle start.
+        if (i_mode == SG_IDLE) begin
+          o_ctx.cycle_end  = ctx_r.change;
+          o_ctx.cycle_swap = 1'b1;
+          ctx_nxt          = o_ctx;
+          cend_nxt         = ctx_r.change;
+          cswap_nxt        = 1'b1;
+          start_nxt        = ctx_r.start;
+          fin_nxt          = ctx_r.fin;
+          has_next_nxt     = 1'b0;
+        end else if (i_mode == SG_RUN && !i_need) begin
+          start_nxt = ctx_r.start;
+          fin_nxt   = ctx_r.fin;
+        end
+      end
+
+      default: ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    ctx_r        <= ctx_nxt;
+    fin_r        <= fin_nxt;
+    start_r      <= start_nxt;
+    cend_r       <= cend_nxt;
+    cswap_r      <= cswap_nxt;
+    sum_r        <= sum_nxt;
+    acc_r        <= acc_nxt;
+    reach_r      <= reach_nxt;
+    lo_r         <= lo_nxt;
+    alt_r        <= alt_nxt;
+    snap_r       <= snap_nxt;
+    diff_r       <= diff_nxt;
+    neg_r        <= neg_nxt;
+    pos_r        <= pos_nxt;
+    has_next_r   <= has_next_nxt;
+    edge_at_r    <= edge_at_nxt;
+    walk_state_r <= walk_state_nxt;
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs
+  // --------------------------------------------------------------------------
+  assign o_entry_first = has_next_r && (edge_at_r[TIME_W-1:HALF_W] < cend_r[TIME_W-1:HALF_W]
+                                        || (edge_at_r[TIME_W-1:HALF_W] == cend_r[TIME_W-1:HALF_W]
+                                            && edge_at_r[HALF_W-1:0] < cend_r[HALF_W-1:0]));
+  assign o_walk_stop = sum_r > OFF_W'(pos_r) || ({1'b0, i_slot} + 1'b1 >= ctx_r.oper.len)
+                     || sum_r >= OFF_W'(ctx_r.oper.cycle);
+  assign o_change_now = neg_r || diff_r == '0;
+  assign o_cycle_swap = cswap_r;
+  assign o_walk_state = walk_state_r;
+  assign o_div_done = div_done;
+  assign o_pos_zero = (pos_r == '0);
+
+  // --------------------------------------------------------------------------
+  // Assertions
+  // --------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_div_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
+  a_fin_in_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seq == SQ_EE_LO |-> fin_r <= OFF_W'(ctx_r.oper.cycle));
+`endif
+
+endmodule
