@@ -5,7 +5,8 @@
 """Deliberate one-line faults in the RTL, each run against one test.
 
   mutate.py draw UNIT   add the unit's share of mutants to the table
-  mutate.py run         run every mutant in the table and record results
+  mutate.py run [ID..]  run every mutant in the table, or the named ones,
+                        and record results
   mutate.py prune       drop rows whose line is gone or that do not build
 """
 
@@ -198,8 +199,11 @@ unit's own files, skipping comments, blank lines, declarations and
 assertions, and each fault comes from a fixed list of operators. A mutant is
 killed when its test fails by an assertion, a check or the testbench
 watchdog. A build error, a line that is gone and a wall-clock time-out are
-not kills. A row leaves the table only when its mutant does not build or its
-line is gone, and later draws only add rows.
+not kills. A row whose test is a proof script (.sby) is run as a SymbiYosys
+proof on the mutated copy, and its waiver holds only while that proof
+completes. A refuted or undecided proof fails the run. A row leaves the table
+only when its mutant does not build or its line is gone, and later draws only
+add rows.
 
 The table below lists each mutant with the test that must catch it.
 
@@ -347,14 +351,46 @@ def copy_tree(target):
 
 
 def test_kind(root, test):
+    if test.endswith(".sby"):
+        return "proof", test
     found = sorted((root / "dv" / "unit").glob(f"*/{test}.sv"))
     if found:
         return "unit", f"{found[0].parent.name}/{test}"
     return "top", test
 
 
+def run_proof(root, proof, result):
+    """Run a SymbiYosys proof of the tree at root. Only a full proof passes."""
+    script = root / proof
+    work = result.with_suffix(".sby.d")
+    result.parent.mkdir(parents=True, exist_ok=True)
+    if not script.is_file():
+        words = f"build no proof script {proof}"
+    else:
+        limit = int(os.environ.get("PROOF_TIMEOUT", "900"))
+        try:
+            done = subprocess.run(["sby", "-f", script.name, "-d", str(work)], cwd=script.parent,
+                                  capture_output=True, text=True, timeout=limit, check=False)
+            log = done.stdout + done.stderr
+            result.with_suffix(".log").write_text(log, encoding="utf-8")
+            if re.search(r"DONE \(PASS", log):
+                words = "pass"
+            elif re.search(r"DONE \(FAIL", log):
+                words = "fail property refuted"
+            elif re.search(r"DONE \(UNKNOWN", log):
+                words = "undecided proof not complete"
+            else:
+                words = "build proof did not run"
+        except subprocess.TimeoutExpired:
+            words = f"timeout after {limit} s"
+    result.write_text(words + "\n", encoding="utf-8")
+    return words.split(" ", 1)[0], words
+
+
 def run_one(root, test, result):
     kind, name = test_kind(root, test)
+    if kind == "proof":
+        return run_proof(root, name, result)
     subprocess.run([str(RUN_TEST), kind, name, str(result), str(root)], check=False)
     words = result.read_text(encoding="utf-8").strip()
     status = words.split(" ", 1)[0]
@@ -386,15 +422,24 @@ def run_mutant(row, baseline):
 
     status, _ = run_one(copy, row["Test"], WORK / "results" / f"{ident}.result")
     shutil.rmtree(copy, ignore_errors=True)
+    # A proof row passes when the mutant is proved equivalent to the design.
+    if row["Test"].endswith(".sby"):
+        return {"pass": "proved", "fail": "not equivalent", "undecided": "undecided",
+                "build": "no build", "timeout": "timeout"}.get(status, status)
     return {"pass": "survived", "fail": "killed", "build": "no build",
             "timeout": "timeout"}.get(status, status)
 
 
-def run():
+def run(only=()):
     rows = read_table()
     if not rows:
         print("no unit has drawn its share of mutants yet, so there is nothing to run")
         return 0
+    all_rows = rows
+    if only:
+        rows = [row for row in rows if row["Id"] in only]
+        if len(rows) != len(set(only)):
+            sys.exit("unknown mutant id among: " + " ".join(only))
     WORK.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("JOBS", os.cpu_count() or 2))
 
@@ -410,13 +455,14 @@ def run():
     failed = 0
     for row, outcome in zip(rows, outcomes):
         waived = row["Result"].startswith("waived")
-        if outcome == "survived" and waived:
+        if outcome == "proved" and waived:
             outcome = row["Result"]
-        elif outcome in ("survived", "timeout", "baseline fails"):
+        elif outcome in ("survived", "timeout", "baseline fails", "proved", "not equivalent",
+                         "undecided"):
             failed += 1
         row["Result"] = outcome
         print(f"{row['Id']}  {row['Unit']:12s} {row['Line']:40s} {outcome}")
-    write_table(rows)
+    write_table(all_rows)
 
     counts = {}
     for row in rows:
@@ -440,8 +486,8 @@ def main():
     if len(sys.argv) == 3 and sys.argv[1] == "draw":
         draw(sys.argv[2])
         return 0
-    if len(sys.argv) == 2 and sys.argv[1] == "run":
-        return run()
+    if len(sys.argv) >= 2 and sys.argv[1] == "run":
+        return run(tuple(sys.argv[2:]))
     if len(sys.argv) == 2 and sys.argv[1] == "prune":
         return prune()
     print(__doc__)
