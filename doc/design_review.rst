@@ -42,14 +42,11 @@ dv/README.rst.
          resumes with beat 41, parsed as a new                 frame that reset cuts (Interface
          frame, and transmit splices frames.                   Specification, section 3.3).
    R7    Express class 7 waits behind a class 6      high      Block for an express class is the      ``admission_directed``
-                                                                                                      (express_residue),
-                                                                                                      ``tb_admit``
-         frame of 1,522 bytes that cannot be                   residue plus the longest lower-class
-         preempted.                                            express frame.
+         frame of 1,522 bytes that cannot be                   residue plus the longest lower-class   (express_residue),
+         preempted.                                            express frame.                         ``tb_admit``
    R8    An unadmitted class 7 stream, or a shaped   high      Unadmitted copies in reserved classes  ``admission_directed``
-         class above an admitted one, delays the               are demoted; requests at or below a    (shaped), ``tb_buffer``
-                                                                                                      (demotion)
-         admitted stream.                                      shaped class are refused.
+         class above an admitted one, delays the               are demoted, and requests at or below  (shaped), ``tb_buffer``
+         admitted stream.                                      a shaped class are refused.            (demotion)
    R9    Path A drops number 5 and path B lags.      high      In-order release stage per recovery    ``tb_frer``, ``make model``
          Vector recovery alone sends 4, 6, 5.                  function with a hold timeout.
    R10   Cut-through lines wait behind seven other   high      Cut-through priority at every shared   ``cut_through_latency``,
