@@ -897,7 +897,16 @@ const std::vector<TestInfo>& test_list() {
       {"edit_rewrite", 1000000, test_edit_rewrite},
       {"frer_generation", 1000000, test_frer_generation},
       {"time_step", 1000000, test_time_step},
-      {"admission_random", 2000000, test_admission_random},
+      {"admission_random_0", 400000, test_admission_random},
+      {"admission_random_1", 400000, test_admission_random},
+      {"admission_random_2", 400000, test_admission_random},
+      {"admission_random_3", 400000, test_admission_random},
+      {"admission_random_4", 400000, test_admission_random},
+      {"admission_random_5", 400000, test_admission_random},
+      {"admission_random_6", 400000, test_admission_random},
+      {"admission_random_7", 400000, test_admission_random},
+      {"admission_random_8", 400000, test_admission_random},
+      {"admission_random_9", 400000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
   };
   return tests;

@@ -3,6 +3,7 @@
 // ============================================================================
 #include <algorithm>
 #include <array>
+#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -29,6 +30,11 @@ constexpr uint64_t FIRST_LEAD_NS   = 10000;
 constexpr uint64_t SWAP_LEAD_NS    = 20000;
 constexpr uint64_t SWAP_GUARD_NS   = 15000;
 constexpr uint64_t MIN_INTERVAL_NS = 500;
+
+// The random requests are split over parts that run side by side. The
+// harness make include lists one test per part.
+constexpr int ADMIT_RANDOM_REQUESTS = 10000;
+constexpr int ADMIT_RANDOM_PARTS    = 10;
 
 std::string describe(const AdmitRequest& request) {
   const char* kinds[] = {"add", "remove", "list change"};
@@ -411,14 +417,22 @@ uint32_t pick_cycle(std::mt19937_64& rng, int port) {
 }  // namespace
 
 // ----------------------------------------------------------------------------
-// admission_random
+// admission_random_N
 // ----------------------------------------------------------------------------
-void test_admission_random(Env& env) {
-  int         requests_wanted = 10000;
+namespace {
+
+void run_random(Env& env, int part) {
+  int         requests_wanted = ADMIT_RANDOM_REQUESTS / ADMIT_RANDOM_PARTS;
   const char* count_arg       = env.context->commandArgsPlusMatch("admit_requests=");
   if (count_arg[0]) requests_wanted = std::atoi(count_arg + std::strlen("+admit_requests="));
+  if (!count_arg[0] && part < ADMIT_RANDOM_REQUESTS % ADMIT_RANDOM_PARTS) requests_wanted++;
   const int REQUESTS = requests_wanted;
-  const int PHASES   = 4;
+
+  // Each part draws its own port settings and requests from its own seed.
+  uint64_t seed = env.options.seed * 1000003ull + 7919ull * static_cast<uint64_t>(part + 1);
+  env.rng.seed(seed);
+  env.figure(format("admission_part_of_%d", ADMIT_RANDOM_PARTS), part, "");
+  env.figure("admission_seed", static_cast<double>(seed), "");
 
   AdmitBench bench(env);
   bench.soft = true;
@@ -429,14 +443,11 @@ void test_admission_random(Env& env) {
   // behind the first one. The test still fails.
   bench.follow_design = env.context->commandArgsPlusMatch("admit_follow")[0] != '\0';
 
-  // The run falls into phases, each from reset with new port settings, so
-  // that more settings meet the same number of requests.
   int          requests = 0;
   int          next_new = 0;
   int          port     = 0;
   uint64_t     probes   = 0;
   uint64_t     swaps    = 0;
-  uint64_t     accesses = 0;
   bool         same     = true;
   AdmitRequest previous;
   auto settle = [&](size_t keep) {
@@ -444,202 +455,197 @@ void test_admission_random(Env& env) {
     return same;
   };
 
-  for (int phase = 0; phase < PHASES && same; phase++) {
-    int phase_end = REQUESTS * (phase + 1) / PHASES;
-    accesses += env.axil.accesses;
-    env.reset();
-    bench.restart();
-    previous = AdmitRequest{};
+  env.reset();
+  bench.restart();
 
-    // port settings
-    std::array<bool, NUM_PORTS>    gated{};
-    std::array<uint32_t, NUM_PORTS> cycle{};
-    for (int p = 0; p < NUM_PORTS; p++) {
-      gated[p] = p == 0 || p == 3 || (p != 1 && p != 2 && rng() % 2);
-      if (rng() % 2) {
-        for (int c = 0; c < NUM_CLASSES; c++) bench.set_qmax_sdu(p, c, 64 + static_cast<uint32_t>(rng() % 1455));
-      }
-      uint8_t map = 0xFF;
-      if (rng() % 3) map = static_cast<uint8_t>(0xFFu << (1 + rng() % 6));
-      if (rng() % 5 == 0) map = static_cast<uint8_t>(rng());
-      bench.set_express_map(p, map);
-      if (rng() % 2) bench.set_residue(p, 60 + static_cast<uint32_t>(rng() % 300));
-
-      int     lowest   = 2 + static_cast<int>(rng() % 5);
-      uint8_t reserved = static_cast<uint8_t>(0xFFu << lowest);
-      if (rng() % 3 == 0) reserved &= static_cast<uint8_t>(~(1u << (lowest + 1 + rng() % (7 - lowest))));
-      reserved |= static_cast<uint8_t>(1u << lowest);
-      bench.set_classes(p, reserved, static_cast<int>(rng() % lowest));
-      if (rng() % 10 < 3) bench.set_shaper(p, 0, static_cast<int>(rng() % 7), true);
+  // port settings
+  std::array<bool, NUM_PORTS>    gated{};
+  std::array<uint32_t, NUM_PORTS> cycle{};
+  for (int p = 0; p < NUM_PORTS; p++) {
+    gated[p] = p == 0 || p == 3 || (p != 1 && p != 2 && rng() % 2);
+    if (rng() % 2) {
+      for (int c = 0; c < NUM_CLASSES; c++) bench.set_qmax_sdu(p, c, 64 + static_cast<uint32_t>(rng() % 1455));
     }
+    uint8_t map = 0xFF;
+    if (rng() % 3) map = static_cast<uint8_t>(0xFFu << (1 + rng() % 6));
+    if (rng() % 5 == 0) map = static_cast<uint8_t>(rng());
+    bench.set_express_map(p, map);
+    if (rng() % 2) bench.set_residue(p, 60 + static_cast<uint32_t>(rng() % 300));
 
-    // first lists
-    uint64_t now = env.time.ns();
-    for (int p = 0; p < NUM_PORTS; p++) {
-      if (!gated[p]) continue;
-      cycle[p] = pick_cycle(rng, p);
-      bench.program_list(p, random_list(rng, cycle[p], now + FIRST_LEAD_NS));
-      bench.request_change(p);
-    }
-    bench.collect_all();
-    for (int p = 0; p < NUM_PORTS; p++)
-      if (gated[p]) bench.wait_swap(p);
-    bench.check_state();
+    int     lowest   = 2 + static_cast<int>(rng() % 5);
+    uint8_t reserved = static_cast<uint8_t>(0xFFu << lowest);
+    if (rng() % 3 == 0) reserved &= static_cast<uint8_t>(~(1u << (lowest + 1 + rng() % (7 - lowest))));
+    reserved |= static_cast<uint8_t>(1u << lowest);
+    bench.set_classes(p, reserved, static_cast<int>(rng() % lowest));
+    if (rng() % 10 < 3) bench.set_shaper(p, 0, static_cast<int>(rng() % 7), true);
+  }
 
-    // Requests run through the queue without a break. Up to four wait in the
-    // design while the testbench writes the next one, and the oldest result
-    // is collected when the pipe is full. Settings, list changes and swaps
-    // wait until the pipe is empty.
-    while (requests < phase_end && same) {
-      // let a change that is nearly due take effect first
+  // first lists
+  uint64_t now = env.time.ns();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (!gated[p]) continue;
+    cycle[p] = pick_cycle(rng, p);
+    bench.program_list(p, random_list(rng, cycle[p], now + FIRST_LEAD_NS));
+    bench.request_change(p);
+  }
+  bench.collect_all();
+  for (int p = 0; p < NUM_PORTS; p++)
+    if (gated[p]) bench.wait_swap(p);
+  bench.check_state();
+
+  // Requests run through the queue without a break. Up to four wait in the
+  // design while the testbench writes the next one, and the oldest result
+  // is collected when the pipe is full. Settings, list changes and swaps
+  // wait until the pipe is empty.
+  while (requests < REQUESTS && same) {
+    // let a change that is nearly due take effect first
+    now = env.time.ns();
+    for (int p = 0; p < NUM_PORTS && same; p++) {
+      if (!bench.model.pending(p) || bench.model.change_time(p) > now + SWAP_GUARD_NS) continue;
+      if (!settle(0)) break;
+      bench.wait_swap(p);
+      swaps++;
       now = env.time.ns();
-      for (int p = 0; p < NUM_PORTS && same; p++) {
-        if (!bench.model.pending(p) || bench.model.change_time(p) > now + SWAP_GUARD_NS) continue;
-        if (!settle(0)) break;
-        bench.wait_swap(p);
-        swaps++;
-        now = env.time.ns();
-      }
+    }
 
-      // ports with a pending list are drawn more often
-      if (rng() % 10 < 5) port = static_cast<int>(rng() % NUM_PORTS);
-      if (rng() % 4 == 0)
-        for (int p = 0; p < NUM_PORTS; p++)
-          if (bench.model.pending(p)) port = p;
-      int roll = static_cast<int>(rng() % 100);
+    // ports with a pending list are drawn more often
+    if (rng() % 10 < 5) port = static_cast<int>(rng() % NUM_PORTS);
+    if (rng() % 4 == 0)
+      for (int p = 0; p < NUM_PORTS; p++)
+        if (bench.model.pending(p)) port = p;
+    int roll = static_cast<int>(rng() % 100);
 
-      // list change
-      if (roll < 1 && gated[port] && !bench.model.pending(port)) {
-        if (!settle(0)) break;
-        uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
-        uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 200000;
-        bench.program_list(port, random_list(rng, new_cycle, base));
-        bench.request_change(port);
-        requests++;
-        settle(0);
-        continue;
-      }
+    // list change
+    if (roll < 1 && gated[port] && !bench.model.pending(port)) {
+      if (!settle(0)) break;
+      uint32_t new_cycle = rng() % 5 == 0 ? pick_cycle(rng, port) : bench.model.oper_list(port).cycle;
+      uint64_t base      = env.time.ns() + SWAP_LEAD_NS + rng() % 200000;
+      bench.program_list(port, random_list(rng, new_cycle, base));
+      bench.request_change(port);
+      requests++;
+      settle(0);
+      continue;
+    }
 
-      // locked settings
-      if (roll < 2) {
-        if (!settle(0)) break;
-        probes++;
-        int which = static_cast<int>(rng() % 5);
-        // A locked setting that the design takes anyway is copied into the
-        // model, so that one missing lock does not spoil every later bound.
-        if (bench.model.locked(port)) {
-          int cls = static_cast<int>(rng() % 8);
-          switch (which) {
-            case 0:
-              if (!bench.write_refused(RBT_SCH_QMAX_SDU(port, cls), 700, "QMAX_SDU while reserved"))
-                bench.model.set_qmax_sdu(port, cls, 700);
-              break;
-            case 1:
-              if (!bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x0F, "EXPRESS_MAP while reserved"))
-                bench.model.set_express_map(port, 0x0F);
-              break;
-            case 2:
-              if (!bench.write_refused(RBT_AD_RESIDUE(port), 200, "RESIDUE while reserved"))
-                bench.model.set_residue(port, 200);
-              break;
-            case 3:
-              if (!bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved"))
-                bench.model.set_be_class(port, 0);
-              break;
-            default:
-              if (!bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved"))
-                bench.model.set_reserved_classes(port, 0xFF);
-              break;
-          }
-        } else {
-          switch (which) {
-            case 0: bench.set_qmax_sdu(port, static_cast<int>(rng() % 8), 64 + static_cast<uint32_t>(rng() % 1455)); break;
-            case 1: bench.set_express_map(port, static_cast<uint8_t>(0xFFu << (rng() % 7))); break;
-            case 2: bench.set_residue(port, 60 + static_cast<uint32_t>(rng() % 300)); break;
-            default: {
-              int lowest = 2 + static_cast<int>(rng() % 5);
-              bench.set_classes(port, static_cast<uint8_t>(0xFFu << lowest), static_cast<int>(rng() % lowest));
-              break;
-            }
-          }
-        }
-        continue;
-      }
-
-      // one request, often on the port of the one before and often the
-      // handle of the one before taken to a second port
-      AdmitRequest request;
-      request.port = port;
-      const auto& held = bench.model.reservations(port);
-
-      if (requests && previous.kind == AdmitKind::add && rng() % 10 < 3) {
-        request        = previous;
-        request.port   = (previous.port + 1 + static_cast<int>(rng() % (NUM_PORTS - 1))) % NUM_PORTS;
-        request.flip   = false;
-      } else if (rng() % 100 < 18) {
-        request.kind = AdmitKind::remove;
-        if (!held.empty() && rng() % 10) {
-          auto item          = std::next(held.begin(), static_cast<long>(rng() % held.size()));
-          request.handle     = item->first;
-          request.params     = item->second;
-        } else {
-          request.handle     = static_cast<int>(rng() % 1024);
-          request.params.cls = static_cast<int>(rng() % 8);
+    // locked settings
+    if (roll < 2) {
+      if (!settle(0)) break;
+      probes++;
+      int which = static_cast<int>(rng() % 5);
+      // A locked setting that the design takes anyway is copied into the
+      // model, so that one missing lock does not spoil every later bound.
+      if (bench.model.locked(port)) {
+        int cls = static_cast<int>(rng() % 8);
+        switch (which) {
+          case 0:
+            if (!bench.write_refused(RBT_SCH_QMAX_SDU(port, cls), 700, "QMAX_SDU while reserved"))
+              bench.model.set_qmax_sdu(port, cls, 700);
+            break;
+          case 1:
+            if (!bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x0F, "EXPRESS_MAP while reserved"))
+              bench.model.set_express_map(port, 0x0F);
+            break;
+          case 2:
+            if (!bench.write_refused(RBT_AD_RESIDUE(port), 200, "RESIDUE while reserved"))
+              bench.model.set_residue(port, 200);
+            break;
+          case 3:
+            if (!bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved"))
+              bench.model.set_be_class(port, 0);
+            break;
+          default:
+            if (!bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved"))
+              bench.model.set_reserved_classes(port, 0xFF);
+            break;
         }
       } else {
-        request.kind  = AdmitKind::add;
-        request.flip  = rng() % 8 == 0;
-        int choice    = static_cast<int>(rng() % 100);
-        int other     = -1;
-        for (int tries = 0; tries < 8 && other < 0; tries++) {
-          int q = static_cast<int>(rng() % NUM_PORTS);
-          if (q != port && !bench.model.reservations(q).empty()) {
-            auto item = std::next(bench.model.reservations(q).begin(),
-                                  static_cast<long>(rng() % bench.model.reservations(q).size()));
-            if (!held.count(item->first)) other = item->first;
+        switch (which) {
+          case 0: bench.set_qmax_sdu(port, static_cast<int>(rng() % 8), 64 + static_cast<uint32_t>(rng() % 1455)); break;
+          case 1: bench.set_express_map(port, static_cast<uint8_t>(0xFFu << (rng() % 7))); break;
+          case 2: bench.set_residue(port, 60 + static_cast<uint32_t>(rng() % 300)); break;
+          default: {
+            int lowest = 2 + static_cast<int>(rng() % 5);
+            bench.set_classes(port, static_cast<uint8_t>(0xFFu << lowest), static_cast<int>(rng() % lowest));
+            break;
           }
         }
+      }
+      continue;
+    }
 
-        if (choice < 25 && other >= 0) {
-          // second port of a handle
-          request.handle = other;
-          request.params = *bench.model.params_of(other);
-          if (rng() % 10 == 0) request.params.budget += 1 + static_cast<uint32_t>(rng() % 1000);
-        } else if (choice < 30 && !held.empty()) {
-          auto item      = std::next(held.begin(), static_cast<long>(rng() % held.size()));
-          request.handle = item->first;
-          request.params = item->second;
-        } else {
-          do request.handle = next_new++ % 1024;
-          while (bench.model.has_any(request.handle));
+    // one request, often on the port of the one before and often the
+    // handle of the one before taken to a second port
+    AdmitRequest request;
+    request.port = port;
+    const auto& held = bench.model.reservations(port);
 
-          Reservation& params = request.params;
-          params.cls          = static_cast<int>(rng() % 8);
-          for (int tries = 0; tries < 16 && rng() % 5 && !((bench.model.reserved_classes(port) >> params.cls) & 1); tries++)
-            params.cls = static_cast<int>(rng() % 8);
-          params.max_frame = rng() % 20 == 0 ? 20 + static_cast<uint32_t>(rng() % 40)
-                                             : 64 + static_cast<uint32_t>(rng() % 1459);
-          params.fpi       = rng() % 50 == 0 ? 0 : 1 + static_cast<uint32_t>(rng() % 4);
-          if (rng() % 50 == 0) params.fpi = 5 + static_cast<uint32_t>(rng() % 60);
-          params.acc_lat = static_cast<uint32_t>(rng() % 2000000);
-
-          // Budgets are spread around the bound the request would get, so
-          // that roughly one in four misses its own budget.
-          uint64_t extra = uint64_t(params.fpi) * bench.model.wire(port, params.max_frame);
-          uint64_t bound = bench.model.bounds(port, params.cls, extra).larger();
-          if (bound == INFINITE_BOUND || bound > 200000000) bound = 200000000;
-          params.budget = static_cast<uint32_t>(params.acc_lat + bound * (70 + rng() % 180) / 100);
+    if (requests && previous.kind == AdmitKind::add && rng() % 10 < 3) {
+      request        = previous;
+      request.port   = (previous.port + 1 + static_cast<int>(rng() % (NUM_PORTS - 1))) % NUM_PORTS;
+      request.flip   = false;
+    } else if (rng() % 100 < 18) {
+      request.kind = AdmitKind::remove;
+      if (!held.empty() && rng() % 10) {
+        auto item          = std::next(held.begin(), static_cast<long>(rng() % held.size()));
+        request.handle     = item->first;
+        request.params     = item->second;
+      } else {
+        request.handle     = static_cast<int>(rng() % 1024);
+        request.params.cls = static_cast<int>(rng() % 8);
+      }
+    } else {
+      request.kind  = AdmitKind::add;
+      request.flip  = rng() % 8 == 0;
+      int choice    = static_cast<int>(rng() % 100);
+      int other     = -1;
+      for (int tries = 0; tries < 8 && other < 0; tries++) {
+        int q = static_cast<int>(rng() % NUM_PORTS);
+        if (q != port && !bench.model.reservations(q).empty()) {
+          auto item = std::next(bench.model.reservations(q).begin(),
+                                static_cast<long>(rng() % bench.model.reservations(q).size()));
+          if (!held.count(item->first)) other = item->first;
         }
       }
-      if (!settle(3)) break;
-      bench.push(request);
-      previous = request;
-      requests++;
-      if (requests % 200 == 0 && settle(0)) bench.check_state();
+
+      if (choice < 25 && other >= 0) {
+        // second port of a handle
+        request.handle = other;
+        request.params = *bench.model.params_of(other);
+        if (rng() % 10 == 0) request.params.budget += 1 + static_cast<uint32_t>(rng() % 1000);
+      } else if (choice < 30 && !held.empty()) {
+        auto item      = std::next(held.begin(), static_cast<long>(rng() % held.size()));
+        request.handle = item->first;
+        request.params = item->second;
+      } else {
+        do request.handle = next_new++ % 1024;
+        while (bench.model.has_any(request.handle));
+
+        Reservation& params = request.params;
+        params.cls          = static_cast<int>(rng() % 8);
+        for (int tries = 0; tries < 16 && rng() % 5 && !((bench.model.reserved_classes(port) >> params.cls) & 1); tries++)
+          params.cls = static_cast<int>(rng() % 8);
+        params.max_frame = rng() % 20 == 0 ? 20 + static_cast<uint32_t>(rng() % 40)
+                                           : 64 + static_cast<uint32_t>(rng() % 1459);
+        params.fpi       = rng() % 50 == 0 ? 0 : 1 + static_cast<uint32_t>(rng() % 4);
+        if (rng() % 50 == 0) params.fpi = 5 + static_cast<uint32_t>(rng() % 60);
+        params.acc_lat = static_cast<uint32_t>(rng() % 2000000);
+
+        // Budgets are spread around the bound the request would get, so
+        // that roughly one in four misses its own budget.
+        uint64_t extra = uint64_t(params.fpi) * bench.model.wire(port, params.max_frame);
+        uint64_t bound = bench.model.bounds(port, params.cls, extra).larger();
+        if (bound == INFINITE_BOUND || bound > 200000000) bound = 200000000;
+        params.budget = static_cast<uint32_t>(params.acc_lat + bound * (70 + rng() % 180) / 100);
+      }
     }
-    settle(0);
-    bench.check_state();
+    if (!settle(3)) break;
+    bench.push(request);
+    previous = request;
+    requests++;
+    if (requests % 200 == 0 && settle(0)) bench.check_state();
   }
+  settle(0);
+  bench.check_state();
 
   env.figure("admission_requests", requests, "requests");
   env.figure("admission_swaps", static_cast<double>(swaps), "changes");
@@ -653,8 +659,7 @@ void test_admission_random(Env& env) {
   env.figure("admission_junction_larger", static_cast<double>(bench.junction_bounds), "compared");
   env.figure("admission_junction_three_bursts", static_cast<double>(bench.three_bursts), "compared");
   env.figure("admission_followed", static_cast<double>(bench.followed), "decisions");
-  env.figure("cycles", static_cast<double>(env.cycle), "cycles");
-  env.figure("register_accesses", static_cast<double>(accesses + env.axil.accesses), "accesses");
+  env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
   env.figure("result_polls", static_cast<double>(bench.polls), "reads");
   env.figure("result_wait", static_cast<double>(bench.wait_cycles), "cycles");
   env.figure("result_wait_add", static_cast<double>(bench.wait_by_kind[0]), "cycles");
@@ -674,6 +679,31 @@ void test_admission_random(Env& env) {
                          bench.errors.front().c_str()));
 }
 
+}  // namespace
+
+// The part is the number at the end of the test name.
+void test_admission_random(Env& env) {
+  const std::string& name   = env.options.test;
+  size_t             digits = name.find_last_not_of("0123456789") + 1;
+  if (digits == name.size()) throw Failure(format("testbench: test name %s has no part number", name.c_str()));
+  int part = std::atoi(name.c_str() + digits);
+  if (part >= ADMIT_RANDOM_PARTS)
+    throw Failure(format("testbench: part %d of %d admission parts", part, ADMIT_RANDOM_PARTS));
+
+  auto started = std::chrono::steady_clock::now();
+  auto report  = [&] {
+    std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
+    env.figure("cycles", static_cast<double>(env.cycle), "cycles");
+    env.figure("wall_time", wall.count(), "s");
+  };
+  try {
+    run_random(env, part);
+  } catch (const Failure&) {
+    report();
+    throw;
+  }
+  report();
+}
 
 // ----------------------------------------------------------------------------
 // admission_directed
