@@ -205,7 +205,9 @@ and checked in this order:
    set.
 4. If the filter names a flow meter, the frame is metered with its stored
    length. A red frame is dropped (red drop counter). A yellow frame is
-   dropped if DROP_YELLOW is set and otherwise leaves with DEI set.
+   dropped if DROP_YELLOW is set and otherwise leaves with DEI set. A
+   cut-through copy has sent its tag before the color is known, so it keeps
+   its received DEI, and a red or dropped yellow copy is aborted.
 5. A frame that passes every check counts as passing.
 
 Frames without a handle, or whose filter is disabled, skip filtering.
