@@ -598,7 +598,7 @@ Stream gate g (0 to 63) starts at 0xC000 + g x 0x100.
    0x0C    SG_CYCLE          RW    0      admin cycle time, ns
    0x10    SG_CYCLE_EXT      RW    0      admin cycle extension, ns
    0x14    SG_LEN            RW    0      [4:0] admin list length, 1 to 16
-   0x18    SG_STATUS         RO    0      [0] pending, [1] restarting,
+   0x18    SG_STATUS         RO    0x4    [0] pending, [1] restarting,
                                           [2] oper gate state, [6:3] oper IPV,
                                           [11:8] oper entry
    0x1C    SG_OPER_CYCLE     RO    0      oper cycle time, ns
@@ -616,28 +616,28 @@ A disabled stream gate is open with no IPV.
 
 .. table:: FRER registers
 
-   ===================  ==========  ====  =====  =====================================
-   Offset               Name        Type  Reset  Fields
-   ===================  ==========  ====  =====  =====================================
-   0x0000 + 4h          FRER_SEL    RW    0      handle h: [7:0] generation function,
-                                                 [8] generation used, [23:16] recovery
-                                                 function, [24] recovery used
-   0x1000 + 4n          GEN_SEQ     RW    0      function n: [15:0] next number
-   0x4000 + 0x40n       RCV_CFG     RW    0x2    function n: [5:0] history length
-                                                 2 to 32, [8] IN_ORDER
-   0x4004 + 0x40n       RCV_RESET   RW    0      [15:0] RESET_TIMEOUT, microseconds,
-                                                 0 for none
-   0x4008 + 0x40n       RCV_HOLD    RW    0      [15:0] HOLD_TIMEOUT, microseconds
-   0x400C + 0x40n       RCV_STATUS  RO    0      [15:0] highest number passed,
-                                                 [16] TakeAny, [29:24] frames held
-   0x4010 + 0x40n       PASSED      RO    0      counters, 32-bit
+   ===================  ==========  ====  =======  =====================================
+   Offset               Name        Type  Reset    Fields
+   ===================  ==========  ====  =======  =====================================
+   0x0000 + 4h          FRER_SEL    RW    0        handle h: [7:0] generation function,
+                                                   [8] generation used, [23:16] recovery
+                                                   function, [24] recovery used
+   0x1000 + 4n          GEN_SEQ     RW    0        function n: [15:0] next number
+   0x4000 + 0x40n       RCV_CFG     RW    0x2      function n: [5:0] history length
+                                                   2 to 32, [8] IN_ORDER
+   0x4004 + 0x40n       RCV_RESET   RW    0        [15:0] RESET_TIMEOUT, microseconds,
+                                                   0 for none
+   0x4008 + 0x40n       RCV_HOLD    RW    0        [15:0] HOLD_TIMEOUT, microseconds
+   0x400C + 0x40n       RCV_STATUS  RO    0x10000  [15:0] highest number passed,
+                                                   [16] TakeAny, [29:24] frames held
+   0x4010 + 0x40n       PASSED      RO    0        counters, 32-bit
    0x4014 + 0x40n       DISCARDED   RO    0
    0x4018 + 0x40n       OUT_OF_ORD  RO    0
    0x401C + 0x40n       ROGUE       RO    0
    0x4020 + 0x40n       LOST        RO    0
    0x4024 + 0x40n       TAGLESS     RO    0
    0x4028 + 0x40n       RESETS      RO    0
-   ===================  ==========  ====  =====  =====================================
+   ===================  ==========  ====  =======  =====================================
 
 A write to RCV_CFG resets the function. A history length outside 2 to 32
 answers SLVERR.
