@@ -54,7 +54,8 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              frer_generation time_step \
-             $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) admission_directed
+             $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) admission_directed \
+             admission_latency
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 

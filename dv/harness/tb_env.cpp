@@ -420,6 +420,7 @@ void Env::on_tx_frame(const TxCollected& collected) {
                 (unsigned long long)collected.frame.first_cycle, (unsigned long long)collected.frame.last_cycle);
   }
   scoreboard.observe(collected.port, collected.express, collected.frame);
+  if (on_tx_hook) on_tx_hook(collected);
 }
 
 bool Env::traffic_idle() const {

@@ -50,6 +50,7 @@ void BridgeModel::reset() {
   filters_enabled_.clear();
   frer_sel_.clear();
   gen_next = {};
+  admitted_ports = {};
 }
 
 // ----------------------------------------------------------------------------
@@ -183,12 +184,12 @@ void BridgeModel::table_command(uint32_t command) {
 // ----------------------------------------------------------------------------
 // Egress class after demotion
 // ----------------------------------------------------------------------------
-int BridgeModel::copy_class(int port, int cls, int) const {
+int BridgeModel::copy_class(int port, int cls, int handle) const {
   uint32_t reserved = reserved_classes[port];
   if (reserved == 0) return cls;
-  int lowest = __builtin_ctz(reserved);
-  // No handle is ever admitted while admission is not modelled.
-  if (cls >= lowest) return static_cast<int>(port_be_class[port]);
+  int  lowest   = __builtin_ctz(reserved);
+  bool admitted = handle >= 0 && ((admitted_ports[handle & 0x3FF] >> port) & 1);
+  if (cls >= lowest && !admitted) return static_cast<int>(port_be_class[port]);
   return cls;
 }
 

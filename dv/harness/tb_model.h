@@ -105,6 +105,9 @@ class BridgeModel {
   uint32_t   last_result = 0;
 
   std::array<PortCounters, NUM_PORTS> counters{};
+
+  // egress ports on which each handle is admitted, set by the admission tests
+  std::array<uint8_t, 1024> admitted_ports{};
   std::array<uint16_t, 256>           gen_next{};
 
   bool frer_en;

@@ -880,6 +880,7 @@ static void test_time_step(Env& env) {
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
+void test_admission_latency(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -908,6 +909,7 @@ const std::vector<TestInfo>& test_list() {
       {"admission_random_8", 400000, test_admission_random},
       {"admission_random_9", 400000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
+      {"admission_latency", 1000000, test_admission_latency},
   };
   return tests;
 }
