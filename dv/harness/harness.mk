@@ -39,7 +39,7 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
-                     test_admission.cpp)
+                     test_admission.cpp test_regs.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -55,7 +55,7 @@ TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overl
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              frer_generation time_step \
              $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) admission_directed \
-             admission_latency
+             admission_latency regs_map
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 

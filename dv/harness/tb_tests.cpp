@@ -881,6 +881,7 @@ static void test_time_step(Env& env) {
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
 void test_admission_latency(Env& env);
+void test_regs_map(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -910,6 +911,7 @@ const std::vector<TestInfo>& test_list() {
       {"admission_random_9", 400000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
       {"admission_latency", 1000000, test_admission_latency},
+      {"regs_map", 1000000, test_regs_map},
   };
   return tests;
 }
