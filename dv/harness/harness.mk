@@ -51,11 +51,11 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
+# The longest tests come first, so that they start before the short ones.
+TOP_TESTS := admission_latency overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) \
+             smoke line_rate flood_multicast streams table_1024 bad_frames \
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
-             frer_generation time_step \
-             $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) admission_directed \
-             admission_latency regs_map
+             frer_generation time_step admission_directed
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
