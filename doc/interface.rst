@@ -383,12 +383,20 @@ change time. After a change the new oper list is also kept in the admin bank.
 5.3 Stream Gates
 ----------------
 
-The 64 stream gates follow the same rules with 16 entries per list. An entry
-holds the gate state (open or closed), an optional IPV and an interval.
-Stream gate changes do not pass through admission. While a change is pending,
-SG_CTRL accepts writes that leave CONFIG_CHANGE clear, and the other admin
-registers answer SLVERR. A disabled stream gate is open with no IPV, and its
-list keeps running.
+The 64 stream gates follow the same rules with 16 entries per list, except
+for the timing of their edges. An entry holds the gate state (open or
+closed), an optional IPV and an interval. Stream gate changes do not pass
+through admission. While a change is pending, SG_CTRL accepts writes that
+leave CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A
+disabled stream gate is open with no IPV, and its list keeps running.
+
+The state that frames see changes in the fifth cycle counted from the first
+cycle whose sampled time is at or after the edge. This holds for every edge
+of every gate, also when all 64 gates switch in the same cycle, as long as
+the edges of each gate are at least 1,910 ns apart and no register access to
+the stream gates is in progress in the 1,910 ns before the edge. The 1,910 ns
+is a limit of this specification. Closer edges are accepted, and an edge may
+then be applied late.
 
 5.4 List Analysis
 -----------------
