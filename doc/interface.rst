@@ -395,8 +395,8 @@ disabled stream gate is open with no IPV, and its list keeps running.
 The state that frames see changes in the fifth cycle counted from the first
 cycle whose sampled time is at or after the edge. This holds for every edge
 of every gate, also when all 64 gates switch in the same cycle, as long as
-the edges of each gate are at least 1,910 ns apart and no register access to
-the stream gates is in progress in the 1,910 ns before the edge. The 1,910 ns
+the edges of each gate are at least 1,650 ns apart and no register access to
+the stream gates is in progress in the 1,650 ns before the edge. The 1,650 ns
 is a limit of this specification. Closer edges are accepted, and an edge may
 then be applied late.
 

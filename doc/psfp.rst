@@ -100,26 +100,28 @@ a time step. The job lengths are listed below.
    ===============================================  ===========
    next edge after an entry end                     9
    next edge after a cycle end or a change          11
-   next edge of a gate with a change pending        14
+   next edge of a gate with a change pending        12
    copy of the new oper list after a change         18
    register access to a list entry                  3
    CONFIG_CHANGE                                    about 80
    restart after a time step                        about 130
    ===============================================  ===========
 
-A gate switches on time when the job for its following edge ends no later
-than the first cycle whose sampled time reaches that edge. The longest wait
-comes when all 64 gates switch in the same cycle just after a list copy has
-started. The copy holds the sequencer for 17 more cycles, and then 63 gates
-with a change pending and the gate that was copied follow, so the last job
-ends 2 + 17 + 63 x 14 + 11 = 912 cycles after the first cycle whose sampled
-time reached the edge, which is 1,900 ns at 2.083 ns a cycle. With 2 ns more
-for the resolution of the time, every edge of every gate is on time when the
-edges of each gate are at least 1,910 ns apart and no register access to the
-stream gates is in progress in the 1,910 ns before an edge. The interface
-specification states this as a limit. Closer edges, or an access in that
-time, can make the gates of higher numbers switch late by up to the backlog
-of the sequencer.
+A job for a gate with a change pending computes the cycle end and the
+distance to the change in the same two cycles and then decides which one
+ends the cycle. A gate switches on time when the job for its following edge
+ends no later than the first cycle whose sampled time reaches that edge.
+The longest wait comes when all 64 gates switch in the same cycle just after
+a list copy has started. The copy holds the sequencer for 17 more cycles,
+and then 63 gates with a change pending and the gate that was copied
+follow, so the last job ends 2 + 17 + 63 x 12 + 11 = 786 cycles after the
+first cycle whose sampled time reached the edge, which is 1,638 ns at
+2.083 ns a cycle. With up to 2 ns more for the resolution of the time,
+rounded up, every edge of every gate is on time when the edges of each gate
+are at least 1,650 ns apart and no register access to the stream gates is in
+progress in the 1,650 ns before an edge. The interface specification states
+this as a limit. Closer edges, or an access in that time, can make the gates
+of higher numbers switch late by up to the backlog of the sequencer.
 
 A CONFIG_CHANGE computes the change time with the shared divider and then
 places the change against the running cycle. Its register write answers
@@ -217,11 +219,11 @@ watchdog.
 
 A second testbench, dv/unit/psfp/tb_sgate_edges.sv, checks the edge limit.
 All 64 gates run the same lists from the same base, with entries of
-1,910 ns and one long entry for the register writes. The second cycle runs
+1,650 ns and one long entry for the register writes. The second cycle runs
 with a change pending on 63 gates, while gate 0 takes its list again at the
 start of that cycle, so that its list copy runs as the next edge of every
 gate comes. After the change the 63 gates run a list of 16 entries of
-1,910 ns. In every cycle the state of every gate is compared with a list
+1,650 ns. In every cycle the state of every gate is compared with a list
 model at the sampled time of four cycles earlier, so an edge applied one
 cycle early or late fails.
 
@@ -236,7 +238,7 @@ The results on the simulator and on Verilator are listed below.
                                                 each
    simulator, seed 11 from a random start       pass
    Verilator, seeds 1 to 3                      pass
-   tb_sgate_edges on the simulator, seed 1      pass, 5,153 switches
+   tb_sgate_edges on the simulator, seed 1      pass, 5,154 switches
                                                 checked
    Verilator line coverage of the unit          98 %
    hand mutants (forwarding, loop, gates)       22 of 25 killed

@@ -411,15 +411,7 @@ module rbt_psfp_sgate
       end
       SQ_CE_HI: begin
         locked  = 1'b1;
-        seq_nxt = gate_pending[gate_r] ? SQ_CH_LO : SQ_EE_LO;
-      end
-      SQ_CH_LO: begin
-        locked  = 1'b1;
-        seq_nxt = SQ_CH_HI;
-      end
-      SQ_CH_HI: begin
-        locked  = 1'b1;
-        seq_nxt = SQ_CH_DECIDE;
+        seq_nxt = gate_pending[gate_r] ? SQ_CH_DECIDE : SQ_EE_LO;
       end
       SQ_CH_DECIDE: begin
         locked  = 1'b1;

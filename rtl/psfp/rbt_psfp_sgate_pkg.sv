@@ -25,8 +25,6 @@ package rbt_psfp_sgate_pkg;
     SQ_END,
     SQ_CE_LO,
     SQ_CE_HI,
-    SQ_CH_LO,
-    SQ_CH_HI,
     SQ_CH_DECIDE,
     SQ_EE_LO,
     SQ_EE_HI,

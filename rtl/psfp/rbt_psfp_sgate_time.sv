@@ -64,6 +64,8 @@ module rbt_psfp_sgate_time
   logic        [      HALF_W:0] lo_nxt;
   logic        [      HALF_W:0] alt_r;
   logic        [      HALF_W:0] alt_nxt;
+  logic        [      HALF_W:0] ch_lo_r;
+  logic        [      HALF_W:0] ch_lo_nxt;
   logic        [    TIME_W-1:0] snap_r;
   logic        [    TIME_W-1:0] snap_nxt;
   logic        [    TIME_W-1:0] diff_r;
@@ -123,6 +125,7 @@ module rbt_psfp_sgate_time
     reach_nxt      = reach_r;
     lo_nxt         = lo_r;
     alt_nxt        = alt_r;
+    ch_lo_nxt      = ch_lo_r;
     snap_nxt       = snap_r;
     diff_nxt       = diff_r;
     neg_nxt        = neg_r;
@@ -176,23 +179,19 @@ module rbt_psfp_sgate_time
         end
       end
 
-      // cycle end from the cycle start, or the change when it falls in reach
+      // cycle end from the cycle start, and the change against it
       SQ_CE_LO: begin
         lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
         reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
+        ch_lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
       end
       SQ_CE_HI: begin
-        cend_nxt  = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        cend_nxt = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         cswap_nxt = 1'b0;
-      end
-      SQ_CH_LO: begin
-        lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
-      end
-      SQ_CH_HI: begin
         {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
             {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+            - (HALF_W + 1)'(ch_lo_r[HALF_W]);
+        diff_nxt[HALF_W-1:0] = ch_lo_r[HALF_W-1:0];
       end
       SQ_CH_DECIDE: begin
         // The change cuts this cycle short, or extends it when the next
@@ -341,6 +340,7 @@ module rbt_psfp_sgate_time
     reach_r      <= reach_nxt;
     lo_r         <= lo_nxt;
     alt_r        <= alt_nxt;
+    ch_lo_r      <= ch_lo_nxt;
     snap_r       <= snap_nxt;
     diff_r       <= diff_nxt;
     neg_r        <= neg_nxt;

@@ -13,7 +13,7 @@ module tb_sgate_edges;
   // Shortest edge interval of the specification, and the cycle in which the
   // state that filters read changes, counted from the first cycle whose
   // sampled time is at or after the edge (1 for that cycle itself).
-  localparam longint INTERVAL = 1910;
+  localparam longint INTERVAL = 1650;
   localparam int EDGE_CYCLE = 5;
 
   localparam longint LONG_ENTRY = 40_000;

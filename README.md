@@ -94,7 +94,7 @@ test covers the issue yet.
 | - | Timing at 480 MHz is not closed. With ideal clocks and before buffering, the stream table RAM address misses by 921 ps and the buffer queue node address by about 800 ps, because each drives up to 64 macros. The synthesis estimate of the layout meets the clock by only 6 ps, which is inside its error, and no layout has been run. |
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | Use case 1 (1,000 live changes under overload), the latency half of use case 2 (measured latency of admitted traffic against its bound) and use case 3 (replication over two lossy radio paths with tshark decoding the R-TAGs) have no top-level test yet. The reference model does not model filtering, recovery, gate lists or shapers, so those units are tested by their own testbenches only. Review findings R2, S2 and the preemptable guard band have no test. |
-| - | The 64 stream gates run on one shared sequencer with the common divider rather than on copies of the common gate list engine, which would not fit. Their edges are on time only when the edges of each gate are at least 1,910 ns apart, a limit of the specification that `tb_sgate_edges` checks with all 64 gates switching together, and after a time step the gates restart one after another (about 17 us for all). |
+| - | The 64 stream gates run on one shared sequencer with the common divider rather than on copies of the common gate list engine, which would not fit. Their edges are on time only when the edges of each gate are at least 1,650 ns apart, a limit of the specification that `tb_sgate_edges` checks with all 64 gates switching together, and after a time step the gates restart one after another (about 17 us for all). |
 | - | A stream gate edge reaches the filters in the fifth cycle counted from the first cycle whose sampled time is at or after the edge, three cycles after the port gate lists, because the time, the compare and the state are each registered once more for the 64 gates. The requirement allows one cycle. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
 
