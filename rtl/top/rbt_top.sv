@@ -398,4 +398,152 @@ module rbt_top
   assign unused_global_req = ^cfg_req[UNIT_GLOBAL];
   // verilator lint_on UNUSEDSIGNAL
 
+  // ==========================================================================
+  // Assertions between units
+  // ==========================================================================
+`ifndef SYNTHESIS
+  // Every stage above takes one event per cycle and passes it on after a
+  // fixed latency. The count of events inside a stage is checked against a
+  // bound above the latency of every stage, so that the checks hold however
+  // the stages are retimed. A duplicate shows as a count that falls below
+  // zero, and a lost event as a count left over once the stage has seen no
+  // input for longer than the bound.
+  localparam int unsigned EVT_STAGES = 3;
+  localparam int unsigned EVT_FLIGHT_MAX = 24;
+  localparam int unsigned EVT_FLIGHT_W = $clog2(EVT_FLIGHT_MAX + 2);
+
+  typedef enum logic [1:0] {
+    EVT_IF_INGRESS,
+    EVT_IF_PSFP,
+    EVT_IF_ADMIT,
+    EVT_IF_ENQUEUE
+  } evt_if_e;
+
+  logic [    EVT_STAGES:0]                   evt_if_valid;
+  evt_t [    EVT_STAGES:0]                   evt_if;
+  logic [    EVT_STAGES:0]                   evt_if_frame;
+  logic [  EVT_STAGES-1:0][EVT_FLIGHT_W-1:0] evt_flight_r;
+  logic [  EVT_STAGES-1:0][EVT_FLIGHT_W-1:0] evt_quiet_r;
+  logic [    EVT_STAGES:0][   NUM_PORTS-1:0] evt_open_r;
+  logic [   NUM_UNITS-1:0]                   unit_done;
+  logic [   NUM_UNITS-1:0]                   unit_done_r;
+  logic                                      init_done_r;
+  logic [NUM_CHANNELS-1:0]                   rd_busy_r;
+
+  assign evt_if_valid = {enq_evt_valid, adm_evt_valid, psfp_evt_valid, ingress_evt_valid};
+  assign evt_if       = {enq_evt, adm_evt, psfp_evt, ingress_evt};
+
+  // Releases of held frames carry no START or END and are not counted.
+  always_comb begin
+    for (int i = 0; i <= EVT_STAGES; i++) begin
+      evt_if_frame[i] = evt_if_valid[i] && (evt_if[i].kind != EVT_RELEASE);
+    end
+  end
+
+  assign unit_done = {
+    admit_init_done,
+    edit_init_done,
+    sched_init_done,
+    buffer_init_done,
+    frer_init_done,
+    psfp_init_done,
+    ingress_init_done,
+    1'b1
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_flight_r <= '0;
+      evt_quiet_r  <= '0;
+      evt_open_r   <= '0;
+      unit_done_r  <= '0;
+      init_done_r  <= 1'b0;
+      rd_busy_r    <= '0;
+    end else begin
+      for (int i = 0; i < EVT_STAGES; i++) begin
+        evt_flight_r[i] <= evt_flight_r[i] + EVT_FLIGHT_W'(evt_if_frame[i])
+                         - EVT_FLIGHT_W'(evt_if_frame[i+1]);
+        if (evt_if_frame[i]) begin
+          evt_quiet_r[i] <= '0;
+        end else if (32'(evt_quiet_r[i]) <= EVT_FLIGHT_MAX) begin
+          evt_quiet_r[i] <= evt_quiet_r[i] + 1'b1;
+        end
+      end
+      for (int i = 0; i <= EVT_STAGES; i++) begin
+        if (evt_if_frame[i]) begin
+          evt_open_r[i][evt_if[i].port] <= (evt_if[i].kind == EVT_START);
+        end
+      end
+      unit_done_r <= unit_done;
+      init_done_r <= init_done;
+      rd_busy_r   <= rd_busy;
+    end
+  end
+
+  // ---- event interfaces ----------------------------------------------------
+  for (genvar i = 0; i <= EVT_STAGES; i++) begin : g_evt_if
+    a_evt_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        evt_if_valid[i] |-> evt_if[i].kind == EVT_START || evt_if[i].kind == EVT_END
+                            || (evt_if[i].kind == EVT_RELEASE && i == int'(EVT_IF_ENQUEUE)));
+    a_evt_start_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        evt_if_frame[i] |-> evt_open_r[i][evt_if[i].port] == (evt_if[i].kind == EVT_END));
+  end
+
+  for (genvar i = 0; i < EVT_STAGES; i++) begin : g_evt_stage
+    a_evt_no_duplicate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        evt_if_frame[i+1] && !evt_if_frame[i] |-> evt_flight_r[i] != '0);
+    a_evt_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(evt_flight_r[i]) <= EVT_FLIGHT_MAX);
+    a_evt_no_loss :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        32'(evt_quiet_r[i]) > EVT_FLIGHT_MAX |-> evt_flight_r[i] == '0);
+  end
+
+  // ---- dequeues and readers ------------------------------------------------
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_deq
+    localparam int unsigned PORT = ch % NUM_PORTS;
+
+    a_deq_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        deq_valid[ch] |-> !rd_busy[ch] && head[PORT*NUM_CLASSES+int'(deq_class[ch])].valid);
+    a_deq_answered :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_valid[ch] |=> rd_busy[ch]);
+    a_reader_dequeued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        rd_busy[ch] && !rd_busy_r[ch] |-> $past(
+        deq_valid[ch]
+    ));
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_deq_port
+    a_deq_one_channel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(deq_valid[p] && deq_valid[NUM_PORTS+p] && deq_class[p] == deq_class[NUM_PORTS+p]));
+  end
+
+  // ---- initialization ------------------------------------------------------
+  a_init_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(init_done_r && !init_done));
+  a_unit_done_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (unit_done_r & ~unit_done) == '0);
+
+  // ---- register bus --------------------------------------------------------
+  for (genvar u = 1; u < NUM_UNITS; u++) begin : g_cfg
+    a_cfg_ready_requested :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cfg_rsp[u].ready |-> cfg_req[u].valid && unit_done[u]);
+    a_cfg_one_cycle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) cfg_rsp[u].ready |=> !cfg_rsp[u].ready);
+    a_cfg_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cfg_req[u].valid && !cfg_rsp[u].ready |=> cfg_req[u].valid && $stable(
+        cfg_req[u]
+    ));
+  end
+`endif
+
 endmodule
