@@ -33,12 +33,7 @@ module rbt_buf_enq
     output logic                                       o_free_valid,
     output free_t                                      o_free,
     output logic  [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] o_rel_cells,
-    output logic  [NUM_CLASSES-1:0][     COPIES_W-1:0] o_rel_nodes,
-
-    // END of a cut-through frame
-    output logic              o_cut_end,
-    output logic [PORT_W-1:0] o_cut_end_port,
-    output logic              o_cut_end_drop
+    output logic  [NUM_CLASSES-1:0][     COPIES_W-1:0] o_rel_nodes
 );
 
   // --------------------------------------------------------------------------
@@ -189,10 +184,6 @@ module rbt_buf_enq
       end
     end
   end
-
-  assign o_cut_end      = cut_end;
-  assign o_cut_end_port = e1_r.port;
-  assign o_cut_end_drop = (e1_r.drop != DROP_NONE);
 
   // --------------------------------------------------------------------------
   // Assertions

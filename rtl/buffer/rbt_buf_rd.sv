@@ -50,6 +50,11 @@ module rbt_buf_rd
     output done_t o_done,
     input  logic  i_done_grant,
 
+    // cut-through copy: stored length once ended, first word passed
+    output logic             o_cut_len_valid,
+    output logic [LEN_W-1:0] o_cut_len,
+    output logic             o_cut_started,
+
     // editor
     output logic     o_rd_valid,
     input  logic     i_rd_ready,
@@ -93,6 +98,7 @@ module rbt_buf_rd
   logic       [FRAME_LINES_W-1:0] line_r;  // next line to read
   logic       [FRAME_LINES_W-1:0] lines_r;  // lines of a stored frame
   logic                           first_r;  // no line pushed yet
+  logic                           len_sent_r;
 
   progress_t                      prog;
   logic       [        LEN_W-1:0] qmax;
@@ -170,6 +176,12 @@ module rbt_buf_rd
   assign open_now  = !edesc_full && ((state_r == ST_OPEN)
                   || ((state_r == ST_DESC) && i_desc_valid && (i_desc.cut || i_desc_written)));
 
+  // The true length of a cut-through copy goes to the scheduler once, when
+  // the frame has ended good. A dropped or oversize copy keeps its charge.
+  assign o_cut_len_valid = (state_r == ST_READ) && desc_r.cut && prog.ended && prog.done
+                         && !prog.drop && !len_sent_r;
+  assign o_cut_len = prog.bytes;
+
   assign o_done_req = (state_r == ST_DONE);
   assign o_done = '{frame: frame_r, node: node_r, tclass: class_r};
   assign o_busy = (state_r != ST_IDLE);
@@ -198,7 +210,12 @@ module rbt_buf_rd
       line_r      <= '0;
       lines_r     <= '0;
       first_r     <= 1'b0;
+      len_sent_r  <= 1'b0;
     end else begin
+      if (o_cut_len_valid) begin
+        len_sent_r <= 1'b1;
+      end
+
       case (state_r)
         ST_IDLE: begin
           if (i_deq_valid) begin
@@ -288,6 +305,7 @@ module rbt_buf_rd
         line_r      <= '0;
         lines_r     <= lines_of(open_desc.length);
         first_r     <= 1'b1;
+        len_sent_r  <= 1'b0;
       end
     end
   end
@@ -417,6 +435,10 @@ module rbt_buf_rd
   assign line_pop = (accept && last_word) || discard;
   assign edesc_pop = (accept && last_word && line_head.last) || discard;
 
+  // first word of a cut-through copy taken by the editor, or the copy dropped
+  assign o_cut_started = (edesc_head.length == '0)
+                       && ((accept && line_head.first && !word_hi_r) || discard);
+
   always_comb begin
     o_rd_word       = '0;
     o_rd_word.data  = word_hi_r ? line_head.data[LINE_W-1:WORD_W] : line_head.data[WORD_W-1:0];
@@ -465,6 +487,11 @@ module rbt_buf_rd
   a_discard_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      discard |-> line_head.first && line_head.last && !edesc_empty);
+  a_cut_len_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     o_cut_len_valid |-> (o_cut_len != '0) && !$past(
+      o_cut_len_valid
+  ));
   a_frame_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      i_rd_grant |-> (32'(line_r) < MAX_FRAME_LINES));

@@ -37,6 +37,9 @@ module rbt_buffer
     input  logic  [NUM_CHANNELS-1:0]                             i_deq_valid,
     input  logic  [NUM_CHANNELS-1:0][    CLASS_W-1:0]            i_deq_class,
     output logic  [NUM_CHANNELS-1:0]                             o_rd_busy,
+    output logic  [NUM_CHANNELS-1:0]                             o_cut_len_valid,
+    output logic  [NUM_CHANNELS-1:0][      LEN_W-1:0]            o_cut_len,
+    output logic  [NUM_CHANNELS-1:0]                             o_cut_started,
 
     // readers to the editor
     output logic     [NUM_CHANNELS-1:0] o_rd_valid,
@@ -119,6 +122,7 @@ module rbt_buffer
   logic                                                   cut_end;
   logic       [            PORT_W-1:0]                    cut_end_port;
   logic                                                   cut_end_drop;
+  logic       [            CELL_W-1:0]                    cut_end_frame;
   logic                                                   cut_clear;
   logic       [            PORT_W-1:0]                    cut_clear_port;
   logic       [            CELL_W-1:0]                    cut_clear_frame;
@@ -360,7 +364,7 @@ module rbt_buffer
           if (prog_done[p]) begin
             prog_r[p].done <= 1'b1;
           end
-          if (cut_end && (cut_end_port == PORT_W'(p))) begin
+          if (cut_end && (cut_end_port == PORT_W'(p)) && (cut_end_frame == prog_r[p].frame)) begin
             prog_r[p].ended <= 1'b1;
             prog_r[p].drop  <= cut_end_drop;
           end
@@ -377,35 +381,41 @@ module rbt_buffer
     assign cut_busy[p] = prog_r[p].active;
   end
 
+  // The END verdict of a cut-through frame is final once admission has
+  // passed it, because replication never drops such a frame. The readers
+  // take it there, eight cycles before the enqueue stage, to keep the last
+  // line of a short frame from starving the editor.
+  assign cut_end       = o_adm_evt_valid && (o_adm_evt.kind == EVT_END) && o_adm_evt.cut;
+  assign cut_end_port  = o_adm_evt.port;
+  assign cut_end_frame = o_adm_evt.frame;
+  assign cut_end_drop  = (o_adm_evt.drop != DROP_NONE);
+
   // --------------------------------------------------------------------------
   // Enqueue stage
   // --------------------------------------------------------------------------
   rbt_buf_enq u_enq (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_evt_valid   (i_enq_evt_valid),
-      .i_evt         (i_enq_evt),
-      .o_meta_re     (meta_re),
-      .o_meta_raddr  (meta_raddr),
-      .i_meta        (meta_t'(meta_rdata)),
-      .o_desc_re     (enq_desc_re),
-      .o_desc_raddr  (enq_desc_raddr),
-      .i_desc        (desc_read),
-      .o_desc_we     (desc_we),
-      .o_desc_waddr  (desc_waddr),
-      .o_desc_wdata  (desc_wdata),
-      .o_job_valid   (job_valid),
-      .o_job         (job),
-      .o_ref_set     (ref_set),
-      .o_ref_frame   (ref_frame),
-      .o_ref         (ref_value),
-      .o_free_valid  (drop_valid),
-      .o_free        (drop_item),
-      .o_rel_cells   (rel_enq_cells),
-      .o_rel_nodes   (rel_enq_nodes),
-      .o_cut_end     (cut_end),
-      .o_cut_end_port(cut_end_port),
-      .o_cut_end_drop(cut_end_drop)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_evt_valid (i_enq_evt_valid),
+      .i_evt       (i_enq_evt),
+      .o_meta_re   (meta_re),
+      .o_meta_raddr(meta_raddr),
+      .i_meta      (meta_t'(meta_rdata)),
+      .o_desc_re   (enq_desc_re),
+      .o_desc_raddr(enq_desc_raddr),
+      .i_desc      (desc_read),
+      .o_desc_we   (desc_we),
+      .o_desc_waddr(desc_waddr),
+      .o_desc_wdata(desc_wdata),
+      .o_job_valid (job_valid),
+      .o_job       (job),
+      .o_ref_set   (ref_set),
+      .o_ref_frame (ref_frame),
+      .o_ref       (ref_value),
+      .o_free_valid(drop_valid),
+      .o_free      (drop_item),
+      .o_rel_cells (rel_enq_cells),
+      .o_rel_nodes (rel_enq_nodes)
   );
 
   // --------------------------------------------------------------------------
@@ -584,39 +594,42 @@ module rbt_buffer
     rbt_buf_rd #(
         .FAST(is_fast_port(PORT))
     ) u_rd (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_deq_valid   (i_deq_valid[ch]),
-        .i_deq_class   (i_deq_class[ch]),
-        .i_deq_frame   (deq_frame[ch]),
-        .i_deq_node    (deq_node[ch]),
-        .o_busy        (o_rd_busy[ch]),
-        .o_desc_req    (look_desc_req[ch]),
-        .o_desc_frame  (look_desc_frame[ch]),
-        .i_desc_grant  (look_desc_grant[ch]),
-        .i_desc_valid  (dlook_valid_r && (dlook_chan_r == CHANNEL_W'(ch))),
-        .i_desc        (desc_read.desc),
-        .i_desc_written(dlook_written_r),
-        .o_link_req    (look_link_req[ch]),
-        .o_link_cell   (look_link_cell[ch]),
-        .i_link_grant  (look_link_grant[ch]),
-        .i_link_valid  (look_valid_r && (look_chan_r == CHANNEL_W'(ch))),
-        .i_link_next   (look_next),
-        .o_rd_req      (rd_req[ch]),
-        .o_rd_first    (rd_first[ch]),
-        .o_rd_urgent   (rd_urgent[ch]),
-        .o_rd_addr     (rd_addr[ch]),
-        .i_rd_grant    (rd_grant[ch]),
-        .i_ret_valid   (ret_valid && (ret_chan == CHANNEL_W'(ch))),
-        .i_ret_data    (ret_data),
-        .i_prog        (prog_r),
-        .i_qmax_sdu    (i_qmax_sdu[PORT]),
-        .o_done_req    (done_req[ch]),
-        .o_done        (done[ch]),
-        .i_done_grant  (done_grant[ch]),
-        .o_rd_valid    (o_rd_valid[ch]),
-        .i_rd_ready    (i_rd_ready[ch]),
-        .o_rd_word     (o_rd_word[ch])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_deq_valid    (i_deq_valid[ch]),
+        .i_deq_class    (i_deq_class[ch]),
+        .i_deq_frame    (deq_frame[ch]),
+        .i_deq_node     (deq_node[ch]),
+        .o_busy         (o_rd_busy[ch]),
+        .o_desc_req     (look_desc_req[ch]),
+        .o_desc_frame   (look_desc_frame[ch]),
+        .i_desc_grant   (look_desc_grant[ch]),
+        .i_desc_valid   (dlook_valid_r && (dlook_chan_r == CHANNEL_W'(ch))),
+        .i_desc         (desc_read.desc),
+        .i_desc_written (dlook_written_r),
+        .o_link_req     (look_link_req[ch]),
+        .o_link_cell    (look_link_cell[ch]),
+        .i_link_grant   (look_link_grant[ch]),
+        .i_link_valid   (look_valid_r && (look_chan_r == CHANNEL_W'(ch))),
+        .i_link_next    (look_next),
+        .o_rd_req       (rd_req[ch]),
+        .o_rd_first     (rd_first[ch]),
+        .o_rd_urgent    (rd_urgent[ch]),
+        .o_rd_addr      (rd_addr[ch]),
+        .i_rd_grant     (rd_grant[ch]),
+        .i_ret_valid    (ret_valid && (ret_chan == CHANNEL_W'(ch))),
+        .i_ret_data     (ret_data),
+        .i_prog         (prog_r),
+        .i_qmax_sdu     (i_qmax_sdu[PORT]),
+        .o_done_req     (done_req[ch]),
+        .o_done         (done[ch]),
+        .i_done_grant   (done_grant[ch]),
+        .o_cut_len_valid(o_cut_len_valid[ch]),
+        .o_cut_len      (o_cut_len[ch]),
+        .o_cut_started  (o_cut_started[ch]),
+        .o_rd_valid     (o_rd_valid[ch]),
+        .i_rd_ready     (i_rd_ready[ch]),
+        .o_rd_word      (o_rd_word[ch])
     );
   end
 

@@ -21,6 +21,9 @@ module rbt_sched
     input  logic  [NUM_CHANNELS-1:0]              i_rd_busy,
     input  logic  [NUM_CHANNELS-1:0]              i_tx_done,
     output logic  [NUM_CHANNELS-1:0]              o_chan_idle,
+    input  logic  [NUM_CHANNELS-1:0]              i_cut_len_valid,
+    input  logic  [NUM_CHANNELS-1:0][  LEN_W-1:0] i_cut_len,
+    input  logic  [NUM_CHANNELS-1:0]              i_cut_started,
 
     // port configuration shared with other units
     output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]            o_express_map,
@@ -191,9 +194,15 @@ module rbt_sched
     logic [1:0] deq_valid;
     logic [1:0][CLASS_W-1:0] deq_class;
     logic [1:0] chan_idle;
+    logic [1:0] cut_len_valid;
+    logic [1:0][LEN_W-1:0] cut_len;
+    logic [1:0] cut_started;
 
     assign rd_busy = {i_rd_busy[NUM_PORTS+p], i_rd_busy[p]};
     assign tx_done = {i_tx_done[NUM_PORTS+p], i_tx_done[p]};
+    assign cut_len_valid = {i_cut_len_valid[NUM_PORTS+p], i_cut_len_valid[p]};
+    assign cut_len = {i_cut_len[NUM_PORTS+p], i_cut_len[p]};
+    assign cut_started = {i_cut_started[NUM_PORTS+p], i_cut_started[p]};
 
     rbt_sched_port #(
         .PREEMPT_EN(PREEMPT_EN),
@@ -227,6 +236,9 @@ module rbt_sched
         .o_chan_idle    (chan_idle),
         .o_gate_state   (o_gate_state[p]),
         .o_mm_hold      (o_mm_hold[p]),
+        .i_cut_len_valid(cut_len_valid),
+        .i_cut_len      (cut_len),
+        .i_cut_started  (cut_started),
         .i_analyze      (analyze[p]),
         .o_analyze_done (analyze_done[p]),
         .i_commit       (commit[p]),

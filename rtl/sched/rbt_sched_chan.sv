@@ -20,7 +20,13 @@ module rbt_sched_chan
     output logic [      OCC_W-1:0]            o_deq_units,
     output logic [      OCC_W-1:0]            o_deq_wait,
     output logic [      OCC_W-1:0]            o_occupancy,
-    output logic                              o_idle
+    output logic                              o_idle,
+
+    // cut-through copy: head kind at the dequeue, true wire time, first word
+    input logic             i_deq_cut,
+    input logic             i_true_valid,
+    input logic [OCC_W-1:0] i_true_units,
+    input logic             i_started
 );
 
   // One core cycle is 125 units of 1/60 ns.
@@ -36,8 +42,19 @@ module rbt_sched_chan
   logic [  OCC_W-1:0] occ_r;
   logic [  OCC_W-1:0] occ_nxt;
   logic [  OCC_W-1:0] occ_base;
+  logic               occ_low;
   logic [  OUT_W-1:0] out_r;
   logic [  OUT_W-1:0] out_nxt;
+
+  logic               cut_open_r;
+  logic               cut_wait_r;
+  logic [  OCC_W-1:0] cut_units_r;
+  logic [  OCC_W-1:0] floor_r;
+  logic               corr_valid_r;
+  logic [  OCC_W-1:0] corr_r;
+  logic               shorter;
+
+  assign occ_low = (occ_r <= i_start_units + OCC_W'(AHEAD));
 
   // --------------------------------------------------------------------------
   // Selection
@@ -47,11 +64,13 @@ module rbt_sched_chan
   // higher class whose head is still being checked holds back lower ones.
   // The next frame is taken only when the wire is about to run dry, so that
   // a later frame of a higher class is not stuck behind a run of lower ones.
+  // A cut-through copy that has not passed its first word holds the channel,
+  // because the occupancy only bounds the wire once the copy has started.
   always_comb begin
     deq_nxt   = 1'b0;
     class_nxt = class_r;
     units_nxt = units_r;
-    if (!i_rd_busy && !deq_r && occ_r <= i_start_units + OCC_W'(AHEAD)) begin
+    if (!i_rd_busy && !deq_r && !cut_wait_r && occ_low) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (i_eligible[c]) begin
           deq_nxt   = 1'b1;
@@ -65,13 +84,62 @@ module rbt_sched_chan
   end
 
   // --------------------------------------------------------------------------
+  // Cut-through charge
+  // --------------------------------------------------------------------------
+  // A cut-through copy is charged at its class limit. Its true wire time
+  // replaces the charge once the frame has ended, and until the copy starts
+  // the occupancy does not fall below it.
+  assign shorter = i_true_valid && cut_open_r && (i_true_units < cut_units_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_open_r   <= 1'b0;
+      cut_wait_r   <= 1'b0;
+      cut_units_r  <= '0;
+      floor_r      <= '0;
+      corr_valid_r <= 1'b0;
+      corr_r       <= '0;
+    end else begin
+      if (deq_r && i_deq_cut) begin
+        cut_open_r  <= 1'b1;
+        cut_wait_r  <= 1'b1;
+        cut_units_r <= units_r;
+        floor_r     <= units_r + CYCLE_UNITS;
+      end else begin
+        if (i_true_valid) begin
+          cut_open_r <= 1'b0;
+        end
+        if (shorter) begin
+          cut_units_r <= i_true_units;
+          floor_r     <= i_true_units + CYCLE_UNITS;
+        end
+        if (i_started) begin
+          cut_wait_r <= 1'b0;
+        end
+      end
+
+      if (shorter) begin
+        corr_valid_r <= 1'b1;
+        corr_r       <= cut_units_r - i_true_units;
+      end else if (!deq_r) begin
+        corr_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Wire occupancy
   // --------------------------------------------------------------------------
   // A frame dequeued to an idle wire starts after the read and edit latency.
+  // A correction waits out a dequeue cycle and skips that cycle's decrement.
   always_comb begin
     occ_base = (occ_r > i_start_units) ? occ_r : i_start_units;
     if (deq_r) begin
       occ_nxt = occ_base + units_r - CYCLE_UNITS;
+    end else if (corr_valid_r) begin
+      occ_nxt = (occ_r > corr_r) ? occ_r - corr_r : '0;
+    end else if (cut_wait_r && (occ_r < floor_r)) begin
+      occ_nxt = occ_r;
     end else if (occ_r > CYCLE_UNITS) begin
       occ_nxt = occ_r - CYCLE_UNITS;
     end else begin
@@ -101,7 +169,7 @@ module rbt_sched_chan
   assign o_deq_units = units_r;
   assign o_deq_wait  = occ_base;
   assign o_occupancy = occ_r;
-  assign o_idle      = (out_r == '0) && !deq_r;
+  assign o_idle      = (out_r == '0) && !deq_r && !cut_wait_r && occ_low;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -115,6 +183,11 @@ module rbt_sched_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_done |-> out_r != '0 || deq_r);
   a_out_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_r != '1);
+  a_cut_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                       cut_wait_r && !corr_valid_r |-> occ_r >= cut_units_r);
+  a_started_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_started |-> cut_wait_r);
 `endif
 
 endmodule

@@ -41,6 +41,11 @@ module rbt_sched_port
     output logic  [NUM_CLASSES-1:0]              o_gate_state,
     output logic                                 o_mm_hold,
 
+    // cut-through copies: stored length once ended, first word passed
+    input logic [1:0]            i_cut_len_valid,
+    input logic [1:0][LEN_W-1:0] i_cut_len,
+    input logic [1:0]            i_cut_started,
+
     // list control
     input  logic                   i_analyze,
     output logic                   o_analyze_done,
@@ -81,8 +86,11 @@ module rbt_sched_port
   localparam int unsigned PAYLOAD_W = 10;
   localparam int unsigned AGE_W = 3;
   localparam int unsigned BYTES_W = LEN_W + 1;
-  localparam logic [AGE_W-1:0] AGE_MIN = AGE_W'(7);
+  localparam int unsigned SETTLE_W = 4;
+  localparam logic [AGE_W-1:0] AGE_MIN = AGE_W'(5);
+  localparam logic [SETTLE_W-1:0] SETTLE = SETTLE_W'(11);
   localparam logic [OCC_W-1:0] START_UNITS = OCC_W'(START_LAT_NS * 60);
+  localparam logic [BYTES_W-1:0] BOTH_TAGS = BYTES_W'(CTAG_BYTES + RTAG_BYTES);
 
   typedef enum logic [1:0] {
     OP_SET     = 2'd0,
@@ -128,6 +136,29 @@ module rbt_sched_port
   logic [NUM_CLASSES-1:0][    BYTES_W-1:0] wire_bytes_r;
   logic [NUM_CLASSES-1:0][      OCC_W-1:0] wire_units_r;
   logic [NUM_CLASSES-1:0][      AGE_W-1:0] age_r;
+  logic [NUM_CLASSES-1:0]                  stored;
+  logic [NUM_CLASSES-1:0]                  stored_r;
+  logic [NUM_CLASSES-1:0][      LEN_W-1:0] qmax_r;
+  logic                                    untag_en_r;
+  logic [      VID_W-1:0]                  untag_vid_r;
+  logic [NUM_CLASSES-1:0]                  express_r;
+  logic                                    gate_enable_r;
+  logic [NUM_CLASSES-1:0]                  moved;
+  logic [NUM_CLASSES-1:0]                  aged;
+  logic [   SETTLE_W-1:0]                  settle_r;
+  logic                                    list_moved;
+  logic [            1:0]                  deq_d1_r;
+  logic [            1:0]                  deq_d2_r;
+  logic                                    occ_moved_express;
+  logic                                    occ_moved_preempt;
+  logic [            1:0]                  deq_cut;
+  logic [            1:0][    BYTES_W-1:0] deq_tags_r;
+  logic [            1:0]                  true_1_r;
+  logic [            1:0][    BYTES_W-1:0] true_bytes_r;
+  logic [            1:0]                  true_2_r;
+  logic [            1:0][    BYTES_W-1:0] true_wire_r;
+  logic [            1:0]                  true_3_r;
+  logic [            1:0][      OCC_W-1:0] true_units_r;
   logic [NUM_CLASSES-1:0]                  guard_ok;
   logic [NUM_CLASSES-1:0]                  credit_ok;
   logic [NUM_CLASSES-1:0]                  just_deq;
@@ -264,48 +295,138 @@ module rbt_sched_port
   // --------------------------------------------------------------------------
   // Wire time of each head, in units of 1/60 ns
   // --------------------------------------------------------------------------
-  // A cut-through head has no length yet and is charged at its class limit.
+  function automatic logic [OCC_W-1:0] units_of(input logic [BYTES_W-1:0] wire_bytes);
+    if (FAST) begin
+      return (OCC_W'(wire_bytes) << 5) + (OCC_W'(wire_bytes) << 4);
+    end
+    return (OCC_W'(wire_bytes) << 9) - (OCC_W'(wire_bytes) << 5);
+  endfunction
+
+  function automatic logic [BYTES_W-1:0] tag_bytes(input logic [VID_W-1:0] vid,
+                                                   input logic seq_valid);
+    logic vlan_tag;
+    vlan_tag = !(i_untag_en && vid == i_untag_vid);
+    return (vlan_tag ? BYTES_W'(CTAG_BYTES) : '0) + (seq_valid ? BYTES_W'(RTAG_BYTES) : '0);
+  endfunction
+
+  // A stored head is timed at its length. An empty queue and a cut-through
+  // head are timed at the class limit with both tags, which is configuration
+  // alone, so the guard result is ready before a cut-through head arrives.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      stored[c] = i_head[c].valid && !i_head[c].cut;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic [  LEN_W-1:0] length;
-      logic               vlan_tag;
-      logic [BYTES_W-1:0] tags;
-      length = i_head[c].cut ? i_qmax_sdu[c] : i_head[c].length;
-      vlan_tag = !(i_untag_en && i_head[c].vid == i_untag_vid);
-      tags   = (vlan_tag ? BYTES_W'(CTAG_BYTES) : '0) + (i_head[c].seq_valid ? BYTES_W'(RTAG_BYTES) : '0);
-      frame_bytes_r[c] <= BYTES_W'(length) + tags;
+      frame_bytes_r[c] <= stored[c] ? BYTES_W'(i_head[c].length) + tag_bytes(
+          i_head[c].vid, i_head[c].seq_valid
+      ) : BYTES_W'(i_qmax_sdu[c]) + BOTH_TAGS;
       wire_bytes_r[c]  <= ((frame_bytes_r[c] > BYTES_W'(MIN_TX_LEN)) ? frame_bytes_r[c] : BYTES_W'(MIN_TX_LEN))
                           + BYTES_W'(WIRE_OVERHEAD);
-      if (FAST) begin
-        wire_units_r[c] <= (OCC_W'(wire_bytes_r[c]) << 5) + (OCC_W'(wire_bytes_r[c]) << 4);
-      end else begin
-        wire_units_r[c] <= (OCC_W'(wire_bytes_r[c]) << 9) - (OCC_W'(wire_bytes_r[c]) << 5);
-      end
+      wire_units_r[c] <= units_of(wire_bytes_r[c]);
     end
   end
 
   // --------------------------------------------------------------------------
   // Head age
   // --------------------------------------------------------------------------
-  // The guard band result trails the head by a few stages, so a head takes
-  // part only once it has been valid for AGE_MIN cycles.
+  // The guard result trails its wire time by AGE_MIN cycles. The age counts
+  // from the last change of what the wire time is computed from, so a
+  // cut-through head that arrives in an empty queue is not made to wait.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       just_deq[c] = (deq_valid[0] && deq_class[0] == CLASS_W'(c))
                   || (deq_valid[1] && deq_class[1] == CLASS_W'(c));
+      moved[c] = (stored[c] != stored_r[c]) || (i_qmax_sdu[c] != qmax_r[c])
+               || (i_untag_en != untag_en_r) || (i_untag_vid != untag_vid_r)
+               || (express != express_r);
+      aged[c] = (age_r[c] == AGE_MIN) && !moved[c];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      age_r <= '0;
+      age_r       <= '0;
+      stored_r    <= '0;
+      qmax_r      <= '0;
+      untag_en_r  <= 1'b0;
+      untag_vid_r <= '0;
+      express_r   <= '0;
     end else begin
+      stored_r    <= stored;
+      qmax_r      <= i_qmax_sdu;
+      untag_en_r  <= i_untag_en;
+      untag_vid_r <= i_untag_vid;
+      express_r   <= express;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (!i_head[c].valid || just_deq[c]) begin
-          age_r[c] <= '0;
+        if (moved[c]) begin
+          age_r[c] <= AGE_W'(1);
         end else if (age_r[c] != AGE_MIN) begin
           age_r[c] <= age_r[c] + 1'b1;
         end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Guard invalidation
+  // --------------------------------------------------------------------------
+  // A gate edge, list swap, time step or restart changes the open time left
+  // before the guard pipeline has seen it, and a dequeue raises the
+  // occupancy two cycles before the guard result follows. No head is taken
+  // in those windows.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r      <= '0;
+      gate_enable_r <= 1'b0;
+      deq_d1_r      <= '0;
+      deq_d2_r      <= '0;
+    end else begin
+      gate_enable_r <= i_gate_enable;
+      deq_d1_r      <= deq_valid;
+      deq_d2_r      <= deq_d1_r;
+      if (entry_start || swap || i_time_step || restarting || (i_gate_enable && !gate_enable_r)) begin
+        settle_r <= SETTLE;
+      end else if (settle_r != '0) begin
+        settle_r <= settle_r - 1'b1;
+      end
+    end
+  end
+
+  assign list_moved = i_gate_enable && ((settle_r != '0) || entry_start || swap || i_time_step);
+  assign occ_moved_express = deq_d1_r[0] || deq_d2_r[0];
+  assign occ_moved_preempt = occ_moved_express || deq_d1_r[1] || deq_d2_r[1];
+
+  // --------------------------------------------------------------------------
+  // True wire time of a cut-through copy
+  // --------------------------------------------------------------------------
+  // The tags of the copy are taken at its dequeue, and its stored length
+  // arrives from the reader once the frame has ended.
+  for (genvar ch = 0; ch < 2; ch++) begin : g_true
+    assign deq_cut[ch] = i_head[deq_class[ch]].cut;
+
+    always_ff @(posedge i_clk) begin
+      if (deq_valid[ch]) begin
+        deq_tags_r[ch] <= tag_bytes(i_head[deq_class[ch]].vid, i_head[deq_class[ch]].seq_valid);
+      end
+      true_bytes_r[ch] <= BYTES_W'(i_cut_len[ch]) + deq_tags_r[ch];
+      true_wire_r[ch]  <= ((true_bytes_r[ch] > BYTES_W'(MIN_TX_LEN)) ? true_bytes_r[ch]
+                                                                     : BYTES_W'(MIN_TX_LEN))
+                          + BYTES_W'(WIRE_OVERHEAD);
+      true_units_r[ch] <= units_of(true_wire_r[ch]);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        true_1_r[ch] <= 1'b0;
+        true_2_r[ch] <= 1'b0;
+        true_3_r[ch] <= 1'b0;
+      end else begin
+        true_1_r[ch] <= i_cut_len_valid[ch];
+        true_2_r[ch] <= true_1_r[ch];
+        true_3_r[ch] <= true_2_r[ch];
       end
     end
   end
@@ -390,11 +511,12 @@ module rbt_sched_port
   // --------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      ready[c] = i_head[c].valid && (age_r[c] == AGE_MIN) && !just_deq[c]
+      ready[c] = i_head[c].valid && aged[c] && !just_deq[c] && !list_moved
+               && !(express[c] ? occ_moved_express : occ_moved_preempt)
                && gates[c] && guard_ok[c] && credit_ok[c];
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      checking[c] = i_head[c].valid && (age_r[c] != AGE_MIN) && gates[c];
+      checking[c] = i_head[c].valid && !aged[c] && gates[c];
     end
     eligible[0] = ready & express;
     eligible[1] = PREEMPT_EN ? (ready & ~express) : '0;
@@ -419,7 +541,11 @@ module rbt_sched_port
         .o_deq_units  (deq_units[ch]),
         .o_deq_wait   (deq_wait[ch]),
         .o_occupancy  (occupancy[ch]),
-        .o_idle       (chan_idle[ch])
+        .o_idle       (chan_idle[ch]),
+        .i_deq_cut    (deq_cut[ch]),
+        .i_true_valid (true_3_r[ch]),
+        .i_true_units (true_units_r[ch]),
+        .i_started    (i_cut_started[ch])
     );
   end
 
@@ -450,6 +576,12 @@ module rbt_sched_port
   a_deq_pre_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       deq_valid[1] |-> i_head[deq_class[1]].valid && !express[deq_class[1]]);
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_check
+    a_head_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stored_r[c] && stored[c] |-> $stable(
+        i_head[c]
+    ));
+  end
   a_analyze_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) analyzer_busy |-> !swap);
 `endif

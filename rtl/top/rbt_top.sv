@@ -106,6 +106,9 @@ module rbt_top
   logic      [NUM_CHANNELS-1:0]                             rd_busy;
   logic      [NUM_CHANNELS-1:0]                             chan_idle;
   logic      [NUM_CHANNELS-1:0]                             tx_done;
+  logic      [NUM_CHANNELS-1:0]                             cut_len_valid;
+  logic      [NUM_CHANNELS-1:0][      LEN_W-1:0]            cut_len;
+  logic      [NUM_CHANNELS-1:0]                             cut_started;
 
   logic      [NUM_CHANNELS-1:0]                             rd_valid;
   logic      [NUM_CHANNELS-1:0]                             rd_ready;
@@ -238,6 +241,9 @@ module rbt_top
       .i_deq_valid       (deq_valid),
       .i_deq_class       (deq_class),
       .o_rd_busy         (rd_busy),
+      .o_cut_len_valid   (cut_len_valid),
+      .o_cut_len         (cut_len),
+      .o_cut_started     (cut_started),
       .o_rd_valid        (rd_valid),
       .i_rd_ready        (rd_ready),
       .o_rd_word         (rd_word),
@@ -266,6 +272,9 @@ module rbt_top
       .i_rd_busy      (rd_busy),
       .i_tx_done      (tx_done),
       .o_chan_idle    (chan_idle),
+      .i_cut_len_valid(cut_len_valid),
+      .i_cut_len      (cut_len),
+      .i_cut_started  (cut_started),
       .o_express_map  (express_map),
       .o_qmax_sdu     (qmax_sdu),
       .o_shaped_map   (shaped_map),

@@ -28,6 +28,9 @@ module tb_sched
   logic      [NUM_CHANNELS-1:0]                             rd_busy;
   logic      [NUM_CHANNELS-1:0]                             tx_done;
   logic      [NUM_CHANNELS-1:0]                             chan_idle;
+  logic      [NUM_CHANNELS-1:0]                             cut_len_valid;
+  logic      [NUM_CHANNELS-1:0][       LEN_W-1:0]            cut_len;
+  logic      [NUM_CHANNELS-1:0]                             cut_started;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            shaped_map;
@@ -66,6 +69,9 @@ module tb_sched
       .i_rd_busy      (rd_busy),
       .i_tx_done      (tx_done),
       .o_chan_idle    (chan_idle),
+      .i_cut_len_valid(cut_len_valid),
+      .i_cut_len      (cut_len),
+      .i_cut_started  (cut_started),
       .o_express_map  (express_map),
       .o_qmax_sdu     (qmax_sdu),
       .o_shaped_map   (shaped_map),
@@ -409,10 +415,16 @@ module tb_sched
     bit          seq;
     bit          cut;
     int          id;
+    int          stored;  // length a cut-through reader reports, 0 for none
   } frame_t;
 
   frame_t queue_m       [  NUM_QUEUES] [          $];
   int     reload        [  NUM_QUEUES];
+  int     start_cnt     [NUM_CHANNELS];
+  int     len_cnt       [NUM_CHANNELS];
+  int     len_value     [NUM_CHANNELS];
+  longint deq_ns        [NUM_CHANNELS];
+  longint true_end_ps   [NUM_CHANNELS];
   int     busy_cnt      [NUM_CHANNELS];
   bit     busy_hold     [NUM_CHANNELS];
   bit     guard_check_en[   NUM_PORTS];
@@ -428,7 +440,7 @@ module tb_sched
 
   function automatic longint wire_bytes(input int p, input frame_t f, input int c);
     longint n;
-    n = f.cut ? longint'(qmax_sdu[p][c]) : f.length;
+    n = (f.cut && f.stored == 0) ? longint'(qmax_sdu[p][c]) : (f.cut ? f.stored : f.length);
     if (!(untag_en[p] && untag_vid[p] == f.vid)) n += 4;
     if (f.seq) n += 6;
     if (n < 60) n = 60;
@@ -442,9 +454,10 @@ module tb_sched
 
   task automatic push_frame(input int p, input int c, input int length,
                             input logic [11:0] vid = 12'd1, input bit seq = 1'b0,
-                            input bit cut = 1'b0);
+                            input bit cut = 1'b0, input int stored = 0);
     frame_t f;
     f.length = length;
+    f.stored = stored;
     f.vid    = vid;
     f.seq    = seq;
     f.cut    = cut;
@@ -454,9 +467,14 @@ module tb_sched
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      head    <= '0;
-      rd_busy <= '0;
-      tx_done <= '0;
+      head          <= '0;
+      rd_busy       <= '0;
+      tx_done       <= '0;
+      cut_len_valid <= '0;
+      cut_len       <= '0;
+      cut_started   <= '0;
+      foreach (start_cnt[ch]) start_cnt[ch] = 0;
+      foreach (len_cnt[ch]) len_cnt[ch] = 0;
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (deq_valid[ch]) begin
@@ -519,6 +537,16 @@ module tb_sched
           end
           reload[q]    = 2;
           busy_cnt[ch] = 2 + f.length / 32;
+          deq_ns[ch]   = now();
+          // a cut-through reader passes its first word a few cycles after
+          // the dequeue and reports the stored length once the frame ends
+          if (f.cut) begin
+            busy_cnt[ch]    = 16 + f.stored / 32;
+            start_cnt[ch]   = 4;
+            len_cnt[ch]     = (f.stored > 0) ? 12 : 0;
+            len_value[ch]   = f.stored;
+            true_end_ps[ch] = end_ps;
+          end
         end
       end
 
@@ -541,6 +569,11 @@ module tb_sched
           head[q].valid <= 1'b0;
         end
         if (busy_cnt[ch] > 0) busy_cnt[ch]--;
+        cut_started[ch]   <= (start_cnt[ch] == 1);
+        cut_len_valid[ch] <= (len_cnt[ch] == 1);
+        cut_len[ch]       <= LEN_W'(len_value[ch]);
+        if (start_cnt[ch] > 0) start_cnt[ch]--;
+        if (len_cnt[ch] > 0) len_cnt[ch]--;
         rd_busy[ch] <= (busy_cnt[ch] > 0) || deq_valid[ch] || busy_hold[ch];
         tx_done[ch] <= 1'b0;
         if (done_at[ch].size() > 0 && done_at[ch][0] <= now() * 1000) begin
@@ -548,6 +581,26 @@ module tb_sched
           tx_done[ch] <= 1'b1;
         end
       end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Head to dequeue latency
+  // --------------------------------------------------------------------------
+  int head_rise   [NUM_QUEUES];
+  bit head_prev   [NUM_QUEUES];
+  int deq_latency [NUM_QUEUES];
+
+  always @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (rst_n && deq_valid[ch]) begin
+        automatic int q = (ch % NUM_PORTS) * NUM_CLASSES + deq_class[ch];
+        deq_latency[q] = cycles - head_rise[q];
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (head[q].valid && !head_prev[q]) head_rise[q] = cycles;
+      head_prev[q] = head[q].valid;
     end
   end
 
@@ -804,6 +857,44 @@ module tb_sched
     wait_ns(5000);
     prio_check_en[0] = 1'b0;
     prio_check_en[2] = 1'b0;
+  endtask
+
+  // A cut-through head on an idle channel leaves one cycle after it becomes
+  // valid and a stored head AGE_MIN + 1 cycles after. Once the reader reports
+  // the stored length of a cut-through copy, its true wire time replaces the
+  // charge at QMAX_SDU, so the frame behind it finds no idle wire and the
+  // channel turns idle when the copy has been sent.
+  task automatic test_cut_charge(input int p);
+    int q;
+    int ch;
+    int lengths[4] = '{64, 200, 60, 1000};
+    q  = p * NUM_CLASSES + 7;
+    ch = p;
+    $display("[%0d] cut-through charge and dequeue timing on port %0d", cycles, p);
+    gaps[ch] = 0;
+    for (int i = 0; i < 4; i++) begin
+      push_frame(p, 7, 0, 12'd5, 1'(i % 2), 1'b1, lengths[i]);
+      while (queue_m[q].size() > 0) @(posedge clk);
+      @(posedge clk);
+      `CHECK(deq_latency[q] == 1, ("cut-through head dequeued %0d cycles after it was valid",
+                                   deq_latency[q]))
+      // a stored frame right behind it
+      gap_check_en[ch] = 1'b1;
+      push_frame(p, 7, 100 + 300 * i, 12'd5, 1'b0);
+      while (queue_m[q].size() > 0) @(posedge clk);
+      gap_check_en[ch] = 1'b0;
+      while (now() * 1000 < wire_free[ch] + 100_000) @(posedge clk);
+      `CHECK(chan_idle[ch], ("channel %0d not idle after its frames were sent", ch))
+    end
+    `CHECK(gaps[ch] == 0, ("wire idle %0d times behind a cut-through copy", gaps[ch]))
+
+    // a stored head on an idle channel
+    push_frame(p, 6, 300, 12'd5, 1'b0);
+    while (queue_m[p*NUM_CLASSES+6].size() > 0) @(posedge clk);
+    @(posedge clk);
+    `CHECK(deq_latency[p*NUM_CLASSES+6] == 6,
+           ("stored head dequeued %0d cycles after it was valid", deq_latency[p*NUM_CLASSES+6]))
+    wait_ns(5000);
   endtask
 
   task automatic test_preempt();
@@ -1205,6 +1296,8 @@ module tb_sched
 
     test_registers();
     test_priority();
+    test_cut_charge(4);
+    test_cut_charge(1);
     test_preempt();
     test_reader_busy();
     test_gates();
