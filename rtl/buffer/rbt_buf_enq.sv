@@ -39,25 +39,13 @@ module rbt_buf_enq
   // --------------------------------------------------------------------------
   // Stage 0: read the admission result or the parked descriptor
   // --------------------------------------------------------------------------
-  logic v0_r;
-  evt_t e0_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v0_r <= 1'b0;
-    end else begin
-      v0_r <= i_evt_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e0_r <= i_evt;
-  end
-
-  assign o_meta_re    = v0_r && (e0_r.kind != EVT_RELEASE);
-  assign o_meta_raddr = e0_r.frame;
-  assign o_desc_re    = v0_r && (e0_r.kind == EVT_RELEASE);
-  assign o_desc_raddr = e0_r.frame;
+  // The address comes straight from the register at the end of the event
+  // pipeline. Admission writes the result at least one cycle before its event
+  // leaves, so the read never meets the write of its own frame.
+  assign o_meta_re    = i_evt_valid && (i_evt.kind != EVT_RELEASE);
+  assign o_meta_raddr = i_evt.frame;
+  assign o_desc_re    = i_evt_valid && (i_evt.kind == EVT_RELEASE);
+  assign o_desc_raddr = i_evt.frame;
 
   // --------------------------------------------------------------------------
   // Stage 1: act
@@ -72,12 +60,12 @@ module rbt_buf_enq
     if (!i_rst_n) begin
       v1_r <= 1'b0;
     end else begin
-      v1_r <= v0_r;
+      v1_r <= i_evt_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e1_r <= e0_r;
+    e1_r <= i_evt;
   end
 
   logic                           is_start;

@@ -641,6 +641,9 @@ module rbt_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_valid |-> !job_full);
   a_no_wr_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> (o_wr_ready == '0));
+  a_meta_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    meta_we && meta_re |-> (meta_waddr != meta_raddr));
   a_desc_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_desc_re |-> (look_desc_grant == '0));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check

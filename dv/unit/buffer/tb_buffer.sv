@@ -60,6 +60,9 @@ module tb_buffer;
   logic     [NUM_CHANNELS-1:0]                             deq_valid;
   logic     [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
   logic     [NUM_CHANNELS-1:0]                             rd_busy;
+  logic     [NUM_CHANNELS-1:0]                             cut_len_valid;
+  logic     [NUM_CHANNELS-1:0][      LEN_W-1:0]            cut_len;
+  logic     [NUM_CHANNELS-1:0]                             cut_started;
   logic     [NUM_CHANNELS-1:0]                             rd_valid;
   logic     [NUM_CHANNELS-1:0]                             rd_ready;
   rd_word_t [NUM_CHANNELS-1:0]                             rd_word;
@@ -94,6 +97,9 @@ module tb_buffer;
       .i_deq_valid       (deq_valid),
       .i_deq_class       (deq_class),
       .o_rd_busy         (rd_busy),
+      .o_cut_len_valid   (cut_len_valid),
+      .o_cut_len         (cut_len),
+      .o_cut_started     (cut_started),
       .o_rd_valid        (rd_valid),
       .i_rd_ready        (rd_ready),
       .o_rd_word         (rd_word),
@@ -212,6 +218,9 @@ module tb_buffer;
   int frames_aborted;
   int frames_vanished;
   int cut_frames;
+  // stored lengths reported by the readers, and started pulses without a word
+  int len_reports[NUM_CHANNELS][$];
+  int started_alone;
 
   // buffer settings mirrored by the model
   int cfg_cell_res[NUM_CLASSES];
@@ -459,6 +468,18 @@ module tb_buffer;
         || (ed_desc[ch].seq_valid != f.seq_valid) || (f.seq_valid && ed_desc[ch].seq != SEQ_W'(f.id))) begin
       $error("frame %0d on channel %0d: descriptor fields differ", id, ch);
       errors++;
+    end
+    // a good cut-through copy reports its stored length before its last word
+    if (f.cut && f.end_drop == DROP_NONE && f.len <= int'(qmax_sdu[port][f.qclass[port]])) begin
+      if (len_reports[ch].size() == 0 || len_reports[ch][0] != f.len) begin
+        $error("frame %0d on channel %0d: stored length %0d not reported", id, ch, f.len);
+        errors++;
+      end else begin
+        void'(len_reports[ch].pop_front());
+      end
+    end else if (f.cut && f.end_drop == DROP_NONE && len_reports[ch].size() != 0
+                 && len_reports[ch][0] == f.len) begin
+      void'(len_reports[ch].pop_front());
     end
     if (((ch < NUM_PORTS) != express_map[port][f.qclass[port]])) begin
       $error("frame %0d left on the wrong channel %0d", id, ch);
@@ -740,6 +761,17 @@ module tb_buffer;
         end
       end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        bit cut_first;
+        cut_first = rd_valid[ch] && rd_ready[ch] && rd_word[ch].first
+                  && (rd_word[ch].desc.length == 0);
+        if (cut_len_valid[ch]) len_reports[ch].push_back(int'(cut_len[ch]));
+        if (cut_first && !cut_started[ch]) begin
+          $error("channel %0d: cut-through first word without its started pulse", ch);
+          errors++;
+        end
+        if (cut_started[ch] && !cut_first) started_alone++;
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (rd_valid[ch] && rd_ready[ch]) begin
           rd_word_t w;
           w = rd_word[ch];
@@ -885,6 +917,20 @@ module tb_buffer;
       for (int q = 0; q < NUM_QUEUES; q++) begin
         while (exp_q[q].size() != 0) vanish(q);
       end
+    end
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (len_reports[ch].size() != 0) begin
+        $error("%s: channel %0d reported %0d stored lengths of no good copy", name, ch,
+               len_reports[ch].size());
+        errors++;
+        len_reports[ch].delete();
+      end
+    end
+    if (started_alone != frames_vanished) begin
+      $error("%s: %0d started pulses without a word, %0d copies left nothing", name, started_alone,
+             frames_vanished);
+      errors++;
+      started_alone = frames_vanished;
     end
     if (traffic_left()) begin
       $error("%s: traffic did not drain", name);
