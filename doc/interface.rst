@@ -128,6 +128,12 @@ FCS (abort). The MAC may hold tready low at any time, and it accepts beats no
 faster than its line rate, one beat per 6.4 ns at 10 Gb/s and per 64 ns at
 1 Gb/s on average over a frame.
 
+The guard band (section 4.6) counts the transmission of a frame from its
+first beat at line rate. It holds only while the MAC, once it has accepted
+the first beat of an express frame, accepts the rest at its line rate. A MAC
+that holds tready low for longer delays the end of the frame by as much, and
+the bridge does not see the delay.
+
 A frame of a class that is express on its egress port (EXPRESS_MAP) leaves on
 the express channel and any other frame on the preemptable channel. The MAC
 merge sublayer interleaves the two. While o_mm_hold[p] is high the sublayer
@@ -321,6 +327,13 @@ ends with tuser set and is counted as aborted. A copy that has not sent its
 first beat by then is discarded without a beat and is not counted. A copy also ends with tuser
 as soon as it has sent QMAX_SDU bytes of its class without reaching its end,
 so an oversize cut-through frame never overruns its gate.
+
+The length of a cut-through frame is not known when it is released, so the
+guard band checks it at QMAX_SDU of its class with both the VLAN tag and the
+R-TAG counted, whether or not the copy carries them. Once the frame has ended
+good, its own wire time replaces that charge, and the next frame of the
+channel is released as if the cut-through frame had been stored. A copy that
+ends with tuser keeps the charge.
 
 4.8 Editing
 -----------

@@ -102,6 +102,73 @@ below 8 is the express channel of port ch, and channel ch from 8 up is the
 preemptable channel of port ch - 8. Only one channel dequeues a given queue in
 a cycle.
 
+The guard band needs the wire time of a head five cycles before its result
+is valid. A stored head is timed at its length and tags. An empty queue and a
+cut-through head are timed at QMAX_SDU of the class with both tags, which
+depends on configuration alone, so the result for a cut-through head is
+ready before the head arrives. A head takes part once five cycles have
+passed since the last change of what its wire time is computed from (the
+head turning valid or invalid with a stored frame, QMAX_SDU, UNTAG_EN,
+UNTAG_VID or EXPRESS_MAP). No head is taken while the guard result is being
+recomputed for another reason. The table gives those windows.
+
+.. table:: Guard invalidation windows
+
+   ==========================================  ==================================
+   Event                                       Heads held
+   ==========================================  ==================================
+   gate entry start, list swap, time step,     every class of the port, in the
+   list restart, GATE_ENABLE set               cycle of the event and 11 after,
+                                               while GATE_ENABLE is set
+   dequeue on the express channel              every class, 2 cycles after the
+                                               dequeue
+   dequeue on the preemptable channel          preemptable classes, 2 cycles
+                                               after the dequeue
+   ==========================================  ==================================
+
+The dequeue latencies below follow from these rules. They hold on an idle
+channel with no event of the table in the window.
+
+.. table:: Head to dequeue
+
+   ===========================================  ======================
+   Head                                         i_deq_valid after the
+                                                head turns valid
+   ===========================================  ======================
+   cut-through head into an empty queue         1 cycle
+   stored head                                  6 cycles
+   ===========================================  ======================
+
+Each channel keeps a wire occupancy in units of 1/60 ns. A dequeue adds the
+wire time of the head, counted from 64 ns after the dequeue or from the end
+of the frame before, and the occupancy falls by one cycle per cycle. The next
+frame is dequeued once the occupancy is at most 64 ns plus 50 ns.
+o_chan_idle[ch] is high while the channel has no frame dequeued, read or in
+transmission and the occupancy is at most that same value.
+
+A cut-through copy is charged at its class limit with both tags. The reader
+passes the stored length to the scheduler (o_cut_len_valid, o_cut_len) once
+the frame has ended good, in the cycle it reads the length, and pulses
+o_cut_started when the first word of the copy is taken by the editor or the
+copy is discarded. The scheduler computes the true wire time from the length
+and the tags of the copy and, within five cycles, subtracts the charge minus
+the true wire time from the occupancy. Until the copy has started, the occupancy
+does not fall below the wire time of the copy and the channel takes no other
+frame, because the occupancy bounds the wire only from the first beat. A copy
+that is dropped at its end, or that passes QMAX_SDU, keeps its charge.
+
+.. table:: Reader ports toward the scheduler
+
+   ================  ===  ======  ==========================================
+   Signal            Dir  Width   Meaning
+   ================  ===  ======  ==========================================
+   o_cut_len_valid   out  16      the copy of channel ch ended good, once
+                                  per copy
+   o_cut_len         out  16x11   stored length in bytes, without tags
+   o_cut_started     out  16      first word of a cut-through copy taken by
+                                  the editor, or the copy discarded
+   ================  ===  ======  ==========================================
+
 A reader passes rd_word_t words to rbt_edit, the first with the descriptor
 and the last with the byte count and the abort flag. A store-and-forward
 frame is delivered at least as fast as its egress rate once started. When no
@@ -110,7 +177,9 @@ offered within 12 cycles of its dequeue, because a reader asks for its
 descriptor only in the cycle of the dequeue. A
 cut-through reader never passes the progress published by the writer of its
 frame and passes its first word to the editor only once two lines are granted
-or the last line is in. A copy aborted before its first line is read is
+or the last line is in. Its last line waits for the END verdict, which the
+readers take from the output of the admission stage, because rbt_frer never
+drops a cut-through frame. A copy aborted before its first line is read is
 discarded without a word. A reader ends its copy with abort once it has
 passed the class QMAX_SDU without reaching the end.
 
@@ -120,36 +189,59 @@ ports, and the first read tier cut-through reads for 10 Gb/s egress channels.
 Other cut-through lines come next, then the rest.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
-the MAC. o_chan_idle[ch] is high while the channel has no frame dequeued,
-read or in transmission.
+the MAC.
 
 2.5 Cut-Through Latency
 -----------------------
 
-The table gives the cycles that an express frame from a 10 Gb/s port spends
-in each step on its way to an idle egress, as measured in the unit and
-top-level testbenches. With cut-through lines of 10 Gb/s ports served first
-at both slots, such a line waits at most for the line of the other 10 Gb/s
-port, one slot of 2 cycles, at the write slot and at the read slot.
+The table gives the budget of each step for an express frame from a 10 Gb/s
+port to an idle egress, from its first beat in to its first beat out. The
+event pipeline is given its budget of 10 cycles. Under load a cut-through line
+of a 10 Gb/s egress waits at most for the line of the other 10 Gb/s port at
+the read slot, one slot of 2 cycles. The lines that the reader needs first
+are written long before the dequeue, so the write slot adds nothing.
 
-.. table:: Cut-through latency by step
+.. table:: Cut-through latency budget from a 10 Gb/s port
 
-   ==================================  ======
-   Step                                Cycles
-   ==================================  ======
-   receive to START                    about 14
-   rbt_psfp                            7
-   buffer admission                    4
-   rbt_frer                            6
-   enqueue to valid head               4
-   head to dequeue                     8
-   reader and editor to first beat     7
-   ==================================  ======
+   ========================================  ======  ===========================
+   Step                                      Cycles  Held by
+   ========================================  ======  ===========================
+   receive to START                          14      parser, header complete
+   event pipeline                            10      rbt_psfp, buffer admission,
+                                                     rbt_frer
+   enqueue to valid head                     3       result read, job FIFO,
+                                                     copy into the head cache
+   head to dequeue                           1       guard result ready ahead
+   descriptor lookup and open                2       descriptor RAM
+   read slot phase                           0 to 1  slot phase
+   read slot, other 10 Gb/s reader           0 to 2  under load only
+   line read to first word                   4       three-cycle return, line
+                                                     FIFO
+   first word to first beat                  1       editor output register
+   total                                     35 to   target 48
+                                             38
+   ========================================  ======  ===========================
 
-The sum is about 50 cycles against the 48 allowed, because the event
-pipeline takes 21 cycles where the plan gave it 6. From a 1 Gb/s port the
-reader lead of two lines alone takes about 246 cycles, so that target cannot
-be met.
+The event pipeline takes 17 cycles on this tree (rbt_psfp 7, buffer admission
+4, rbt_frer 6), so `make test` (``cut_through_latency``) measures 42 to 43
+cycles on an idle egress. The steps from the enqueue onward take 11 to 12
+cycles, or 14 under load, so the target holds up to an event pipeline of 20
+cycles.
+
+The editor runs dry on the last line of a short frame unless the END verdict
+reaches the readers early enough. The first-beat latency must exceed the time
+from the last beat in to the verdict at the readers by at least 22 cycles:
+the last line is needed when its first beat is due, 13 cycles of wire time
+before the ingress delivers its last byte, and the slot, the line return and
+the editor take 9 more. With the verdict taken at the admission output, the
+difference is the lead of START over END at the parser (about 9 cycles) plus
+rbt_frer and the steps from the enqueue onward, 26 cycles on this tree. A
+shorter rbt_frer takes cycles off that margin, and a shorter rbt_psfp or
+admission stage does not change it.
+
+From a 1 Gb/s port a beat arrives every 31 cycles, and the reader lead of two
+lines alone takes 8 beats, so that target cannot be met. `make test` measures
+259 cycles for it.
 
 3 Control Path
 ==============
