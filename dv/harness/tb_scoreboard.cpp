@@ -109,6 +109,7 @@ void Scoreboard::observe(int port, bool express, const Frame& frame) {
   octets_per_port[port] += frame.bytes.size();
   int rate = fast_port(expected.ingress) ? 0 : 1;
   first_beat[rate].add(frame.first_cycle - expected.rx_first);
+  first_beat_from[expected.ingress].add(frame.first_cycle - expected.rx_first);
   last_beat[rate].add(frame.last_cycle - expected.rx_last);
   expected_.erase(found);
 }

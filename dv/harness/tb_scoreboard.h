@@ -67,6 +67,7 @@ class Scoreboard {
   // first-beat and last-beat latency, by ingress rate (0: 10 Gb/s, 1: 1 Gb/s)
   LatencyStats first_beat[2];
   LatencyStats last_beat[2];
+  LatencyStats first_beat_from[NUM_PORTS];
 
  private:
   using FlowKey = std::tuple<int, int, int, int>;

@@ -721,7 +721,7 @@ static void test_cut_through_latency(Env& env) {
     }
   }
   env.run(3000);
-  for (auto& stats : env.scoreboard.first_beat) stats = LatencyStats{};
+  env.scoreboard.first_beat_from[0] = LatencyStats{};
   for (int i = 0; i < 16; i++) {
     FrameSpec spec;
     spec.da     = port_mac(9, 0x600 + i);
@@ -731,7 +731,7 @@ static void test_cut_through_latency(Env& env) {
     env.run_until([&] { return env.rx[0].idle(); }, 100000, "the measured frame to enter");
     env.run(1500);
   }
-  LatencyStats loaded = env.scoreboard.first_beat[0];
+  LatencyStats loaded = env.scoreboard.first_beat_from[0];
   env.figure("first_beat_10g_loaded_max", loaded.max, "cycles");
   env.finish();
 
