@@ -1188,9 +1188,16 @@ module tb_sched
     for (int i = 0; i < n; i++)
       $display("  entry %0d gates %h interval %0d", i, gates[i], intvs[i]);
     $display("  cycle %0d base %0d", admin_m[p].cycle, admin_m[p].base);
+    // every fourth frame is a cut-through copy that reports its length
     for (int i = 0; i < 80; i++) begin
-      push_frame(p, $urandom_range(0, 7), $urandom_range(60, 1518), 12'($urandom_range(1, 2)),
-                 1'($urandom_range(0, 1)));
+      automatic int length = $urandom_range(60, 1518);
+      if (i % 4 == 3) begin
+        push_frame(p, $urandom_range(0, 7), 0, 12'($urandom_range(1, 2)), 1'($urandom_range(0, 1)),
+                   1'b1, length);
+      end else begin
+        push_frame(p, $urandom_range(0, 7), length, 12'($urandom_range(1, 2)),
+                   1'($urandom_range(0, 1)));
+      end
     end
     wait_ns(100_000);
 
