@@ -41,10 +41,12 @@ module rbt_buf_enq
   // --------------------------------------------------------------------------
   // The address comes straight from the register at the end of the event
   // pipeline. Admission writes the result at least one cycle before its event
-  // leaves, so the read never meets the write of its own frame.
-  assign o_meta_re    = i_evt_valid && (i_evt.kind != EVT_RELEASE);
+  // leaves, so the read never meets the write of its own frame. A frame
+  // refused at START has no cell, and its events read nothing.
+  assign o_meta_re    = i_evt_valid && (i_evt.kind != EVT_RELEASE)
+                      && (i_evt.drop != DROP_FILTER) && (i_evt.drop != DROP_NOROOM);
   assign o_meta_raddr = i_evt.frame;
-  assign o_desc_re    = i_evt_valid && (i_evt.kind == EVT_RELEASE);
+  assign o_desc_re = i_evt_valid && (i_evt.kind == EVT_RELEASE);
   assign o_desc_raddr = i_evt.frame;
 
   // --------------------------------------------------------------------------
