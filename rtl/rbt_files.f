@@ -1,6 +1,9 @@
 pkg/rbt_pkg.sv
 common/rbt_fifo.sv
 common/rbt_divider.sv
+common/rbt_gcl_pkg.sv
+common/rbt_gcl_banks.sv
+common/rbt_gcl_calc.sv
 common/rbt_gcl_engine.sv
 ingress/rbt_ingress_pkg.sv
 ingress/rbt_rr_arbiter.sv
@@ -15,7 +18,9 @@ psfp/rbt_psfp_mul.sv
 psfp/rbt_psfp_meter.sv
 psfp/rbt_psfp_count.sv
 psfp/rbt_psfp_filter.sv
+psfp/rbt_psfp_sgate_pkg.sv
 psfp/rbt_psfp_sgate_edge.sv
+psfp/rbt_psfp_sgate_time.sv
 psfp/rbt_psfp_sgate.sv
 psfp/rbt_psfp_gates.sv
 psfp/rbt_psfp_regs.sv
@@ -53,6 +58,9 @@ edit/rbt_edit_chan.sv
 edit/rbt_edit.sv
 admit/rbt_admit_pkg.sv
 admit/rbt_admit_calc.sv
+admit/rbt_admit_regs.sv
+admit/rbt_admit_queue.sv
+admit/rbt_admit_commit.sv
 admit/rbt_admit.sv
 regs/rbt_regs.sv
 top/rbt_top.sv
