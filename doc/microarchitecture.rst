@@ -224,7 +224,8 @@ are written long before the dequeue, so the write slot adds nothing.
 
 The event pipeline takes 17 cycles on this tree (rbt_psfp 7, buffer admission
 4, rbt_frer 6), so `make test` (``cut_through_latency``) measures 42 to 43
-cycles on an idle egress. The steps from the enqueue onward take 11 to 12
+cycles on an idle egress, 10 or 1 Gb/s, and at most 43 with the other ports
+loaded. The steps from the enqueue onward take 11 to 12
 cycles, or 14 under load, so the target holds up to an event pipeline of 20
 cycles.
 
