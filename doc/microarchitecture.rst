@@ -230,14 +230,16 @@ cycles, or 14 under load, so the target holds up to an event pipeline of 20
 cycles.
 
 The editor runs dry on the last line of a short frame unless the END verdict
-reaches the readers early enough. The first-beat latency must exceed the time
-from the last beat in to the verdict at the readers by at least 22 cycles:
-the last line is needed when its first beat is due, 13 cycles of wire time
-before the ingress delivers its last byte, and the slot, the line return and
-the editor take 9 more. With the verdict taken at the admission output, the
-difference is the lead of START over END at the parser (about 9 cycles) plus
-rbt_frer and the steps from the enqueue onward, 26 cycles on this tree. A
-shorter rbt_frer takes cycles off that margin, and a shorter rbt_psfp or
+reaches the readers early enough, because that line is read only once the
+verdict is known. The first-beat latency must exceed the time from the last
+beat in to the verdict at the readers by at least 23 cycles: the last line
+is due on the wire about one line time (13 cycles at 10 Gb/s) before the
+ingress has delivered it, and the read slot, the line return, the line FIFO
+and the editor take the rest. With the verdict taken at the admission output,
+the difference is the lead of START over END at the parser (about 9 cycles)
+plus rbt_frer and the steps from the enqueue onward, 26 cycles on this tree,
+which leaves 3 cycles. A shorter rbt_frer, or a verdict taken later than the
+admission output, takes cycles off that margin, and a shorter rbt_psfp or
 admission stage does not change it.
 
 From a 1 Gb/s port a beat arrives every 31 cycles, and the reader lead of two
