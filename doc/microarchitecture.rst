@@ -177,9 +177,12 @@ offered within 12 cycles of its dequeue, because a reader asks for its
 descriptor only in the cycle of the dequeue. A
 cut-through reader never passes the progress published by the writer of its
 frame and passes its first word to the editor only once two lines are granted
-or the last line is in. Its last line waits for the END verdict, which the
-readers take from the output of the admission stage, because rbt_frer never
-drops a cut-through frame. A copy aborted before its first line is read is
+or the last line is in. It reads its last line as soon as the writer has
+written it, and holds only the last word until the END verdict, which then
+sets the abort flag of that word. The readers take the verdict from the
+output of the admission stage, because rbt_frer never drops a cut-through
+frame. A reader stays busy with a cut-through copy until its last word has
+gone to the editor. A copy aborted before its first line is read is
 discarded without a word. A reader ends its copy with abort once it has
 passed the class QMAX_SDU without reaching the end.
 
@@ -229,18 +232,16 @@ loaded. The steps from the enqueue onward take 11 to 12
 cycles, or 14 under load, so the target holds up to an event pipeline of 20
 cycles.
 
-The editor runs dry on the last line of a short frame unless the END verdict
-reaches the readers early enough, because that line is read only once the
-verdict is known. The first-beat latency must exceed the time from the last
-beat in to the verdict at the readers by at least 23 cycles: the last line
-is due on the wire about one line time (13 cycles at 10 Gb/s) before the
-ingress has delivered it, and the read slot, the line return, the line FIFO
-and the editor take the rest. With the verdict taken at the admission output,
-the difference is the lead of START over END at the parser (about 9 cycles)
-plus rbt_frer and the steps from the enqueue onward, 26 cycles on this tree,
-which leaves 3 cycles. A shorter rbt_frer, or a verdict taken later than the
-admission output, takes cycles off that margin, and a shorter rbt_psfp or
-admission stage does not change it.
+The editor runs dry on the last word of a short frame unless the END verdict
+reaches the readers early enough, because that word waits for the verdict.
+The first-beat latency must exceed the time from the last beat in to the
+verdict at the readers by about the wire time of the last line (13 cycles at
+10 Gb/s) plus the few cycles from the verdict to the editor. With the
+verdict taken at the admission output, the difference is the lead of START
+over END at the parser (about 9 cycles) plus rbt_frer and the steps from the
+enqueue onward, 26 cycles on this tree. A shorter rbt_frer, or a verdict
+taken later than the admission output, takes cycles off that difference, and
+a shorter rbt_psfp or admission stage does not change it.
 
 From a 1 Gb/s port a beat arrives every 31 cycles, and the reader lead of two
 lines alone takes 8 beats, so that target cannot be met. `make test` measures

@@ -139,12 +139,13 @@ module rbt_buf_rd
   assign credit_ok   = (32'(line_count) + 32'(meta_count)) < LINE_DEPTH;
 
   // A cut-through copy starts two lines behind the writer, which is the lead
-  // that keeps the editor fed, and never passes it. Its last line waits for
-  // the END verdict so that an abort can still be marked on it.
+  // that keeps the editor fed, and never passes it. Its last line is read
+  // as soon as it is written, and only its last word waits for the END
+  // verdict, so that an abort can still be marked on it.
   always_comb begin
     if (desc_r.cut) begin
       is_last = prog.done && ((line_r + 1'b1) == prog.lines);
-      may_read = (line_r < prog.lines) && (!is_last || prog.ended)
+      may_read = (line_r < prog.lines)
               && ((line_r != '0) || prog.done || (prog.lines >= FRAME_LINES_W'(2)));
       // a line that would pass QMAX_SDU is not sent unless it ends the frame
       over_sdu = (line_r < prog.lines) && ((line_start + LEN_W'(LINE_BYTES)) > qmax)
@@ -178,8 +179,8 @@ module rbt_buf_rd
 
   // The true length of a cut-through copy goes to the scheduler once, when
   // the frame has ended good. A dropped or oversize copy keeps its charge.
-  assign o_cut_len_valid = (state_r == ST_READ) && desc_r.cut && prog.ended && prog.done
-                         && !prog.drop && !len_sent_r;
+  assign o_cut_len_valid = ((state_r == ST_READ) || (state_r == ST_DRAIN)) && desc_r.cut
+                         && prog.ended && prog.done && !prog.drop && !len_sent_r;
   assign o_cut_len = prog.bytes;
 
   assign o_done_req = (state_r == ST_DONE);
@@ -282,8 +283,10 @@ module rbt_buf_rd
           end
         end
 
+        // A cut-through copy stays until its last word has left, because
+        // that word takes its verdict from the progress of this copy.
         ST_DRAIN: begin
-          if (meta_empty) begin
+          if (meta_empty && (!desc_r.cut || (whole_r == '0))) begin
             state_r <= ST_DONE;
           end
         end
@@ -414,6 +417,8 @@ module rbt_buf_rd
   logic                    start_ok;
   logic                    discard;
   logic       [LCNT_W-1:0] whole_r;  // frames whose last line is buffered
+  logic                    cut_tail;
+  logic                    verdict_wait;
   edit_desc_t              edesc_head;
 
   // A stored frame starts toward the editor only with START_LINES lines in
@@ -429,7 +434,12 @@ module rbt_buf_rd
                     || (whole_r != '0);
   assign last_word = !line_head.two || word_hi_r;
   assign discard = !line_empty && line_head.discard;
-  assign o_rd_valid = !line_empty && !edesc_empty && !line_head.discard
+
+  // last word of a good cut-through copy, held until the END verdict
+  assign cut_tail = (edesc_head.length == '0) && line_head.last && last_word && !line_head.aborted;
+  assign verdict_wait = cut_tail && !prog.ended;
+
+  assign o_rd_valid = !line_empty && !edesc_empty && !line_head.discard && !verdict_wait
                     && (!line_head.first || word_hi_r || start_ok);
   assign accept = o_rd_valid && i_rd_ready;
   assign line_pop = (accept && last_word) || discard;
@@ -440,13 +450,13 @@ module rbt_buf_rd
                        && ((accept && line_head.first && !word_hi_r) || discard);
 
   always_comb begin
-    o_rd_word       = '0;
-    o_rd_word.data  = word_hi_r ? line_head.data[LINE_W-1:WORD_W] : line_head.data[WORD_W-1:0];
+    o_rd_word = '0;
+    o_rd_word.data = word_hi_r ? line_head.data[LINE_W-1:WORD_W] : line_head.data[WORD_W-1:0];
     o_rd_word.first = line_head.first && !word_hi_r;
-    o_rd_word.last  = line_head.last && last_word;
+    o_rd_word.last = line_head.last && last_word;
     o_rd_word.bytes = (line_head.last && last_word) ? line_head.bytes : WBYTES_W'(WORD_BYTES);
-    o_rd_word.abort = line_head.aborted && line_head.last && last_word;
-    o_rd_word.desc  = edesc_head;
+    o_rd_word.abort = (line_head.aborted || (cut_tail && prog.drop)) && line_head.last && last_word;
+    o_rd_word.desc = edesc_head;
   end
 
   always_ff @(posedge i_clk) begin
@@ -492,6 +502,9 @@ module rbt_buf_rd
                                      o_cut_len_valid |-> (o_cut_len != '0) && !$past(
       o_cut_len_valid
   ));
+  a_tail_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     cut_tail && !line_empty |-> (state_r == ST_DRAIN) && desc_r.cut);
   a_frame_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      i_rd_grant |-> (32'(line_r) < MAX_FRAME_LINES));
