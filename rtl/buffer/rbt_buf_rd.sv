@@ -99,6 +99,7 @@ module rbt_buf_rd
   logic       [FRAME_LINES_W-1:0] lines_r;  // lines of a stored frame
   logic                           first_r;  // no line pushed yet
   logic                           len_sent_r;
+  logic       [       LCNT_W-1:0] whole_r;  // frames whose last line is buffered
 
   progress_t                      prog;
   logic       [        LEN_W-1:0] qmax;
@@ -411,15 +412,14 @@ module rbt_buf_rd
   // --------------------------------------------------------------------------
   // Words to the editor
   // --------------------------------------------------------------------------
-  logic                    word_hi_r;
-  logic                    last_word;
-  logic                    accept;
-  logic                    start_ok;
-  logic                    discard;
-  logic       [LCNT_W-1:0] whole_r;  // frames whose last line is buffered
-  logic                    cut_tail;
-  logic                    verdict_wait;
-  edit_desc_t              edesc_head;
+  logic       word_hi_r;
+  logic       last_word;
+  logic       accept;
+  logic       start_ok;
+  logic       discard;
+  logic       cut_tail;
+  logic       verdict_wait;
+  edit_desc_t edesc_head;
 
   // A stored frame starts toward the editor only with START_LINES lines in
   // hand, or all of it, which covers the longest wait for a read slot. A
