@@ -4,7 +4,8 @@
 module rbt_ram_1p #(
     parameter int unsigned DEPTH  = 256,
     parameter int unsigned WIDTH  = 32,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned ADDR_W = $clog2(DEPTH),
+    parameter bit          STAGE  = 1'b0
 ) (
     input  logic              i_clk,
     input  logic              i_en,
@@ -105,20 +106,40 @@ module rbt_ram_1p #(
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned LOW_W = (ADDR_W < M_ADDR_W) ? ADDR_W : M_ADDR_W;
+  localparam int unsigned DATA_ROWS = 4;
+  localparam int unsigned DATA_COPIES = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
 
   if (DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
 
     // ------------------------------------------------------------------------
     // Small array in flip-flops
     // ------------------------------------------------------------------------
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [ WIDTH-1:0] mem   [DEPTH];
+    logic              en;
+    logic              we;
+    logic [ADDR_W-1:0] addr;
+    logic [ WIDTH-1:0] wdata;
+
+    if (STAGE) begin : g_stage
+      always_ff @(posedge i_clk) begin
+        en    <= i_en;
+        we    <= i_we;
+        addr  <= i_addr;
+        wdata <= i_wdata;
+      end
+    end else begin : g_direct
+      assign en    = i_en;
+      assign we    = i_we;
+      assign addr  = i_addr;
+      assign wdata = i_wdata;
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) begin
-          mem[i_addr] <= i_wdata;
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
         end else begin
-          o_rdata <= mem[i_addr];
+          o_rdata <= mem[addr];
         end
       end
     end
@@ -130,12 +151,20 @@ module rbt_ram_1p #(
     // ------------------------------------------------------------------------
     logic [    M_ADDR_W-1:0]                   macro_addr;
     logic [       ROW_W-1:0]                   row;
-    logic [       ROW_W-1:0]                   read_row_r;
     logic [COLS*M_WIDTH-1:0]                   wdata;
     // Columns past WIDTH in the last macro are written with zero and never read.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [        ROWS-1:0][COLS*M_WIDTH-1:0] rdata;
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // What the macros of each row see
+    logic [        ROWS-1:0]                   enable;
+    logic [        ROWS-1:0]                   write;
+    logic [        ROWS-1:0][    M_ADDR_W-1:0] row_addr;
+    logic [        ROWS-1:0][COLS*M_WIDTH-1:0] row_wdata;
+    logic                                      read_any;
+    logic [       ROW_W-1:0]                   read_row;
+    logic [       ROW_W-1:0]                   read_row_r;
 
     assign macro_addr = M_ADDR_W'(i_addr[LOW_W-1:0]);
     assign wdata      = (COLS * M_WIDTH)'(i_wdata);
@@ -146,99 +175,148 @@ module rbt_ram_1p #(
       assign row = '0;
     end
 
+    if (STAGE) begin : g_stage
+
+      // ----------------------------------------------------------------------
+      // Input stage
+      // ----------------------------------------------------------------------
+      // Every row has its own copy of the enables and address, and every
+      // DATA_ROWS rows share one copy of the write data, so that no register
+      // drives more than a few macro pins. The keep attribute stops synthesis
+      // from joining the copies again.
+      (* keep *)logic [       ROWS-1:0]                   enable_r;
+      (* keep *)logic [       ROWS-1:0]                   write_r;
+      (* keep *)logic [       ROWS-1:0][    M_ADDR_W-1:0] addr_r;
+      (* keep *)logic [DATA_COPIES-1:0][COLS*M_WIDTH-1:0] wdata_r;
+      logic                                     read_any_r;
+      logic [      ROW_W-1:0]                   read_row_q;
+
+      always_ff @(posedge i_clk) begin
+        for (int r = 0; r < ROWS; r++) begin
+          enable_r[r] <= i_en && (row == ROW_W'(r));
+          write_r[r]  <= i_we;
+          addr_r[r]   <= macro_addr;
+        end
+        for (int copy = 0; copy < DATA_COPIES; copy++) begin
+          wdata_r[copy] <= wdata;
+        end
+        read_any_r <= i_en && !i_we;
+        read_row_q <= row;
+      end
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_fan
+        assign enable[r]    = enable_r[r];
+        assign write[r]     = write_r[r];
+        assign row_addr[r]  = addr_r[r];
+        assign row_wdata[r] = wdata_r[r/DATA_ROWS];
+      end
+
+      assign read_any = read_any_r;
+      assign read_row = read_row_q;
+
+    end else begin : g_direct
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_fan
+        assign enable[r]    = i_en && (row == ROW_W'(r));
+        assign write[r]     = i_we;
+        assign row_addr[r]  = macro_addr;
+        assign row_wdata[r] = wdata;
+      end
+
+      assign read_any = i_en && !i_we;
+      assign read_row = row;
+
+    end
+
     // The row of the last read steers the output, which holds like the macros.
     always_ff @(posedge i_clk) begin
-      if (i_en && !i_we) begin
-        read_row_r <= row;
+      if (read_any) begin
+        read_row_r <= read_row;
       end
     end
 
     assign o_rdata = rdata[read_row_r][WIDTH-1:0];
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
-      logic enable;
-
-      assign enable = i_en && (row == ROW_W'(r));
-
       for (genvar c = 0; c < COLS; c++) begin : g_cols
         case (KIND)
           KIND_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_2048X39: begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_64X256: begin : g_64x256
             fakeram7_64x256 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_256X34: begin : g_256x34
             fakeram7_256x34 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_64X28: begin : g_64x28
             fakeram7_64x28 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
           KIND_64X25: begin : g_64x25
             fakeram7_64x25 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end
@@ -246,10 +324,10 @@ module rbt_ram_1p #(
           begin : g_64x21
             fakeram7_64x21 u_macro (
                 .clk    (i_clk),
-                .ce_in  (enable),
-                .we_in  (i_we),
-                .addr_in(macro_addr),
-                .wd_in  (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ce_in  (enable[r]),
+                .we_in  (write[r]),
+                .addr_in(row_addr[r]),
+                .wd_in  (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .rd_out (rdata[r][c*M_WIDTH+:M_WIDTH])
             );
           end

@@ -4,7 +4,8 @@
 module rbt_ram_1r1w #(
     parameter int unsigned DEPTH  = 256,
     parameter int unsigned WIDTH  = 32,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter int unsigned ADDR_W = $clog2(DEPTH),
+    parameter bit          STAGE  = 1'b0
 ) (
     input  logic              i_clk,
     input  logic              i_wr_en,
@@ -84,20 +85,43 @@ module rbt_ram_1r1w #(
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned LOW_W = (ADDR_W < M_ADDR_W) ? ADDR_W : M_ADDR_W;
+  localparam int unsigned DATA_ROWS = 4;
+  localparam int unsigned DATA_COPIES = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
 
   if (DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
 
     // ------------------------------------------------------------------------
     // Small array in flip-flops
     // ------------------------------------------------------------------------
-    logic [WIDTH-1:0] mem[DEPTH];
+    logic [ WIDTH-1:0] mem     [DEPTH];
+    logic              wr_en;
+    logic [ADDR_W-1:0] wr_addr;
+    logic [ WIDTH-1:0] wr_data;
+    logic              rd_en;
+    logic [ADDR_W-1:0] rd_addr;
+
+    if (STAGE) begin : g_stage
+      always_ff @(posedge i_clk) begin
+        wr_en   <= i_wr_en;
+        wr_addr <= i_wr_addr;
+        wr_data <= i_wr_data;
+        rd_en   <= i_rd_en;
+        rd_addr <= i_rd_addr;
+      end
+    end else begin : g_direct
+      assign wr_en   = i_wr_en;
+      assign wr_addr = i_wr_addr;
+      assign wr_data = i_wr_data;
+      assign rd_en   = i_rd_en;
+      assign rd_addr = i_rd_addr;
+    end
 
     always_ff @(posedge i_clk) begin
-      if (i_wr_en) begin
-        mem[i_wr_addr] <= i_wr_data;
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
       end
-      if (i_rd_en) begin
-        o_rd_data <= mem[i_rd_addr];
+      if (rd_en) begin
+        o_rd_data <= mem[rd_addr];
       end
     end
 
@@ -110,12 +134,21 @@ module rbt_ram_1r1w #(
     logic [    M_ADDR_W-1:0]                   rd_macro_addr;
     logic [       ROW_W-1:0]                   wr_row;
     logic [       ROW_W-1:0]                   rd_row;
-    logic [       ROW_W-1:0]                   read_row_r;
     logic [COLS*M_WIDTH-1:0]                   wdata;
     // Columns past WIDTH in the last macro are written with zero and never read.
     /* verilator lint_off UNUSEDSIGNAL */
     logic [        ROWS-1:0][COLS*M_WIDTH-1:0] rdata;
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // What the macros of each row see
+    logic [        ROWS-1:0]                   write;
+    logic [        ROWS-1:0]                   read;
+    logic [        ROWS-1:0][    M_ADDR_W-1:0] row_waddr;
+    logic [        ROWS-1:0][    M_ADDR_W-1:0] row_raddr;
+    logic [        ROWS-1:0][COLS*M_WIDTH-1:0] row_wdata;
+    logic                                      read_any;
+    logic [       ROW_W-1:0]                   read_row;
+    logic [       ROW_W-1:0]                   read_row_r;
 
     assign wr_macro_addr = M_ADDR_W'(i_wr_addr[LOW_W-1:0]);
     assign rd_macro_addr = M_ADDR_W'(i_rd_addr[LOW_W-1:0]);
@@ -129,33 +162,84 @@ module rbt_ram_1r1w #(
       assign rd_row = '0;
     end
 
+    if (STAGE) begin : g_stage
+
+      // ----------------------------------------------------------------------
+      // Input stage
+      // ----------------------------------------------------------------------
+      // Every row has its own copy of the enables and addresses, and every
+      // DATA_ROWS rows share one copy of the write data, so that no register
+      // drives more than a few macro pins. The keep attribute stops synthesis
+      // from joining the copies again.
+      (* keep *)logic [       ROWS-1:0]                   write_r;
+      (* keep *)logic [       ROWS-1:0]                   read_r;
+      (* keep *)logic [       ROWS-1:0][    M_ADDR_W-1:0] waddr_r;
+      (* keep *)logic [       ROWS-1:0][    M_ADDR_W-1:0] raddr_r;
+      (* keep *)logic [DATA_COPIES-1:0][COLS*M_WIDTH-1:0] wdata_r;
+      logic                                     read_any_r;
+      logic [      ROW_W-1:0]                   read_row_q;
+
+      always_ff @(posedge i_clk) begin
+        for (int r = 0; r < ROWS; r++) begin
+          write_r[r] <= i_wr_en && (wr_row == ROW_W'(r));
+          read_r[r]  <= i_rd_en && (rd_row == ROW_W'(r));
+          waddr_r[r] <= wr_macro_addr;
+          raddr_r[r] <= rd_macro_addr;
+        end
+        for (int copy = 0; copy < DATA_COPIES; copy++) begin
+          wdata_r[copy] <= wdata;
+        end
+        read_any_r <= i_rd_en;
+        read_row_q <= rd_row;
+      end
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_fan
+        assign write[r]     = write_r[r];
+        assign read[r]      = read_r[r];
+        assign row_waddr[r] = waddr_r[r];
+        assign row_raddr[r] = raddr_r[r];
+        assign row_wdata[r] = wdata_r[r/DATA_ROWS];
+      end
+
+      assign read_any = read_any_r;
+      assign read_row = read_row_q;
+
+    end else begin : g_direct
+
+      for (genvar r = 0; r < ROWS; r++) begin : g_fan
+        assign write[r]     = i_wr_en && (wr_row == ROW_W'(r));
+        assign read[r]      = i_rd_en && (rd_row == ROW_W'(r));
+        assign row_waddr[r] = wr_macro_addr;
+        assign row_raddr[r] = rd_macro_addr;
+        assign row_wdata[r] = wdata;
+      end
+
+      assign read_any = i_rd_en;
+      assign read_row = rd_row;
+
+    end
+
     // The row of the last read steers the output, which holds like the macros.
     always_ff @(posedge i_clk) begin
-      if (i_rd_en) begin
-        read_row_r <= rd_row;
+      if (read_any) begin
+        read_row_r <= read_row;
       end
     end
 
     assign o_rd_data = rdata[read_row_r][WIDTH-1:0];
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
-      logic write;
-      logic read;
-
-      assign write = i_wr_en && (wr_row == ROW_W'(r));
-      assign read  = i_rd_en && (rd_row == ROW_W'(r));
-
       for (genvar c = 0; c < COLS; c++) begin : g_cols
         case (KIND)
           KIND_128X64: begin : g_128x64
             fakeregfile_128x64 u_macro (
                 .rclk     (i_clk),
                 .wclk     (i_clk),
-                .ren_in   (read),
-                .wen_in   (write),
-                .raddr_in (rd_macro_addr),
-                .waddr_in (wr_macro_addr),
-                .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ren_in   (read[r]),
+                .wen_in   (write[r]),
+                .raddr_in (row_raddr[r]),
+                .waddr_in (row_waddr[r]),
+                .wdata_in (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .wmask_in ({M_WIDTH{1'b1}}),
                 .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
             );
@@ -164,11 +248,11 @@ module rbt_ram_1r1w #(
             fakeregfile_64x64 u_macro (
                 .rclk     (i_clk),
                 .wclk     (i_clk),
-                .ren_in   (read),
-                .wen_in   (write),
-                .raddr_in (rd_macro_addr),
-                .waddr_in (wr_macro_addr),
-                .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ren_in   (read[r]),
+                .wen_in   (write[r]),
+                .raddr_in (row_raddr[r]),
+                .waddr_in (row_waddr[r]),
+                .wdata_in (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .wmask_in ({M_WIDTH{1'b1}}),
                 .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
             );
@@ -178,11 +262,11 @@ module rbt_ram_1r1w #(
             fakeregfile_32x46 u_macro (
                 .rclk     (i_clk),
                 .wclk     (i_clk),
-                .ren_in   (read),
-                .wen_in   (write),
-                .raddr_in (rd_macro_addr),
-                .waddr_in (wr_macro_addr),
-                .wdata_in (wdata[c*M_WIDTH+:M_WIDTH]),
+                .ren_in   (read[r]),
+                .wen_in   (write[r]),
+                .raddr_in (row_raddr[r]),
+                .waddr_in (row_waddr[r]),
+                .wdata_in (row_wdata[r][c*M_WIDTH+:M_WIDTH]),
                 .wmask_in ({M_WIDTH{1'b1}}),
                 .rdata_out(rdata[r][c*M_WIDTH+:M_WIDTH])
             );

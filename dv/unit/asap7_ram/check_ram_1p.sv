@@ -4,7 +4,8 @@
 module check_ram_1p #(
     parameter int unsigned DEPTH  = 256,
     parameter int unsigned WIDTH  = 32,
-    parameter int unsigned CYCLES = 3000
+    parameter int unsigned CYCLES = 3000,
+    parameter bit          STAGE  = 1'b0
 ) (
     input  logic i_clk,
     output logic o_done,
@@ -19,14 +20,30 @@ module check_ram_1p #(
   logic [ WIDTH-1:0] wdata;
   logic [ WIDTH-1:0] rdata;
 
-  logic [ WIDTH-1:0] model          [DEPTH];
-  logic [ WIDTH-1:0] expected;
-  logic              expected_valid;
-  int                cycle;
+  logic [ WIDTH-1:0] model        [DEPTH];
+
+  // Inputs as the RAM acts on them
+  logic              act_en;
+  logic              act_we;
+  logic [ADDR_W-1:0] act_addr;
+  logic [ WIDTH-1:0] act_wdata;
+  logic              staged_en;
+  logic              staged_we;
+  logic [ADDR_W-1:0] staged_addr;
+  logic [ WIDTH-1:0] staged_wdata;
+
+  assign act_en    = STAGE ? staged_en : en;
+  assign act_we    = STAGE ? staged_we : we;
+  assign act_addr  = STAGE ? staged_addr : addr;
+  assign act_wdata = STAGE ? staged_wdata : wdata;
+  logic [WIDTH-1:0] expected;
+  logic             expected_valid;
+  int               cycle;
 
   rbt_ram_1p #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .STAGE(STAGE)
   ) u_dut (
       .i_clk  (i_clk),
       .i_en   (en),
@@ -49,6 +66,10 @@ module check_ram_1p #(
     we             = 1'b0;
     addr           = '0;
     wdata          = '0;
+    staged_en      = 1'b0;
+    staged_we      = 1'b0;
+    staged_addr    = '0;
+    staged_wdata   = '0;
     expected       = '0;
     expected_valid = 1'b0;
     cycle          = 0;
@@ -63,12 +84,16 @@ module check_ram_1p #(
              expected);
       o_errors <= o_errors + 1;
     end
-    if (en && we) begin
-      model[addr] <= wdata;
-    end else if (en) begin
-      expected       <= model[addr];
+    if (act_en && act_we) begin
+      model[act_addr] <= act_wdata;
+    end else if (act_en) begin
+      expected       <= model[act_addr];
       expected_valid <= 1'b1;
     end
+    staged_en    <= en;
+    staged_we    <= we;
+    staged_addr  <= addr;
+    staged_wdata <= wdata;
 
     cycle <= cycle + 1;
     if (cycle < int'(DEPTH)) begin

@@ -4,7 +4,8 @@
 module check_ram_1r1w #(
     parameter int unsigned DEPTH  = 256,
     parameter int unsigned WIDTH  = 32,
-    parameter int unsigned CYCLES = 3000
+    parameter int unsigned CYCLES = 3000,
+    parameter bit          STAGE  = 1'b0
 ) (
     input  logic i_clk,
     output logic o_done,
@@ -21,13 +22,32 @@ module check_ram_1r1w #(
   logic [ WIDTH-1:0] rd_data;
 
   logic [ WIDTH-1:0] model          [DEPTH];
-  logic [ WIDTH-1:0] expected;
-  logic              expected_valid;
-  int                cycle;
+
+  // Inputs as the RAM acts on them
+  logic              act_wr_en;
+  logic [ADDR_W-1:0] act_wr_addr;
+  logic [ WIDTH-1:0] act_wr_data;
+  logic              act_rd_en;
+  logic [ADDR_W-1:0] act_rd_addr;
+  logic              staged_wr_en;
+  logic [ADDR_W-1:0] staged_wr_addr;
+  logic [ WIDTH-1:0] staged_wr_data;
+  logic              staged_rd_en;
+  logic [ADDR_W-1:0] staged_rd_addr;
+
+  assign act_wr_en   = STAGE ? staged_wr_en : wr_en;
+  assign act_wr_addr = STAGE ? staged_wr_addr : wr_addr;
+  assign act_wr_data = STAGE ? staged_wr_data : wr_data;
+  assign act_rd_en   = STAGE ? staged_rd_en : rd_en;
+  assign act_rd_addr = STAGE ? staged_rd_addr : rd_addr;
+  logic [WIDTH-1:0] expected;
+  logic             expected_valid;
+  int               cycle;
 
   rbt_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .STAGE(STAGE)
   ) u_dut (
       .i_clk    (i_clk),
       .i_wr_en  (wr_en),
@@ -52,6 +72,11 @@ module check_ram_1r1w #(
     wr_data        = '0;
     rd_en          = 1'b0;
     rd_addr        = '0;
+    staged_wr_en   = 1'b0;
+    staged_wr_addr = '0;
+    staged_wr_data = '0;
+    staged_rd_en   = 1'b0;
+    staged_rd_addr = '0;
     expected       = '0;
     expected_valid = 1'b0;
     cycle          = 0;
@@ -68,13 +93,18 @@ module check_ram_1r1w #(
              expected);
       o_errors <= o_errors + 1;
     end
-    if (rd_en) begin
-      expected       <= model[rd_addr];
+    if (act_rd_en) begin
+      expected       <= model[act_rd_addr];
       expected_valid <= 1'b1;
     end
-    if (wr_en) begin
-      model[wr_addr] <= wr_data;
+    if (act_wr_en) begin
+      model[act_wr_addr] <= act_wr_data;
     end
+    staged_wr_en <= wr_en;
+    staged_wr_addr <= wr_addr;
+    staged_wr_data <= wr_data;
+    staged_rd_en <= rd_en;
+    staged_rd_addr <= rd_addr;
 
     cycle <= cycle + 1;
     if (cycle < int'(DEPTH)) begin

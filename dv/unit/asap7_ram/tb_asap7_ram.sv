@@ -3,7 +3,7 @@
 // ============================================================================
 module tb_asap7_ram;
 
-  localparam int unsigned NUM_CHECKS = 11;
+  localparam int unsigned NUM_CHECKS = 15;
   localparam int unsigned WATCHDOG = 20000;
 
   logic                  clk;
@@ -108,6 +108,53 @@ module tb_asap7_ram;
       .o_done(done[10]),
       .o_errors(errors[10])
   );
+
+  // Input stage: rows, columns and flip-flops
+  check_ram_1p #(
+      .DEPTH(2048),
+      .WIDTH(256),
+      .STAGE(1'b1)
+  ) u_1p_stage_rows (
+      .i_clk(clk),
+      .o_done(done[11]),
+      .o_errors(errors[11])
+  );
+  check_ram_1p #(
+      .DEPTH(64),
+      .WIDTH(16),
+      .STAGE(1'b1)
+  ) u_1p_stage_flops (
+      .i_clk(clk),
+      .o_done(done[12]),
+      .o_errors(errors[12])
+  );
+  check_ram_1r1w #(
+      .DEPTH(4096),
+      .WIDTH(48),
+      .STAGE(1'b1)
+  ) u_2p_stage_rows (
+      .i_clk(clk),
+      .o_done(done[13]),
+      .o_errors(errors[13])
+  );
+  check_ram_1r1w #(
+      .DEPTH(512),
+      .WIDTH(80),
+      .STAGE(1'b1)
+  ) u_2p_stage_cols (
+      .i_clk(clk),
+      .o_done(done[14]),
+      .o_errors(errors[14])
+  );
+
+  // The input stage holds no value before the first clock edge, so the macro
+  // checks of the staged shapes start after it.
+  initial begin
+    $assertoff(0, u_1p_stage_rows, u_1p_stage_flops, u_2p_stage_rows, u_2p_stage_cols);
+    @(posedge clk);
+    @(negedge clk);
+    $asserton(0, u_1p_stage_rows, u_1p_stage_flops, u_2p_stage_rows, u_2p_stage_cols);
+  end
 
   // --------------------------------------------------------------------------
   // Verdict
