@@ -7,6 +7,7 @@ ingress/rbt_rr_arbiter.sv
 ingress/rbt_rx_parser.sv
 ingress/rbt_rx_frame.sv
 ingress/rbt_stream_hash.sv
+ingress/rbt_stream_lookup.sv
 ingress/rbt_stream_table.sv
 ingress/rbt_ingress_regs.sv
 ingress/rbt_ingress.sv

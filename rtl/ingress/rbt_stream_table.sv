@@ -54,26 +54,6 @@ module rbt_stream_table
     ST_APPLY
   } state_e;
 
-  typedef struct packed {
-    stream_key_t  key;
-    stream_info_t info;
-  } stash_entry_t;
-
-  // --------------------------------------------------------------------------
-  // Helpers
-  // --------------------------------------------------------------------------
-  function automatic logic [KEY_CHUNKS-1:0] chunk_equal(input stream_key_t a, input stream_key_t b);
-    logic [KEY_CHUNKS*KEY_CHUNK_W-1:0] wide_a;
-    logic [KEY_CHUNKS*KEY_CHUNK_W-1:0] wide_b;
-    logic [KEY_CHUNKS-1:0] equal;
-    wide_a = (KEY_CHUNKS * KEY_CHUNK_W)'(a);
-    wide_b = (KEY_CHUNKS * KEY_CHUNK_W)'(b);
-    for (int c = 0; c < KEY_CHUNKS; c++) begin
-      equal[c] = (wide_a[KEY_CHUNK_W*c+:KEY_CHUNK_W] == wide_b[KEY_CHUNK_W*c+:KEY_CHUNK_W]);
-    end
-    return equal;
-  endfunction
-
   function automatic logic [2:0] ones4(input logic [NUM_WAYS-1:0] bits);
     return 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
   endfunction
@@ -82,12 +62,15 @@ module rbt_stream_table
   // State
   // --------------------------------------------------------------------------
   state_e                           state_r;
+  state_e                           state_nxt;
   logic                             init_done_r;
   logic          [TABLE_ADDR_W-1:0] sweep_r;
   logic                             active_r;
-  logic          [ KEY_COUNT_W-1:0] count_r         [NUM_BANKS];
-  logic          [ STASH_DEPTH-1:0] stash_valid_r   [NUM_BANKS];
-  stash_entry_t                     stash_r         [NUM_BANKS] [STASH_DEPTH];
+  logic                             active_nxt;
+  logic          [ KEY_COUNT_W-1:0] count_r         [    NUM_BANKS];
+  logic          [ STASH_DEPTH-1:0] stash_valid_r   [    NUM_BANKS];
+  stream_key_t                      stash_key_r     [    NUM_BANKS] [STASH_DEPTH];
+  stream_info_t                     stash_info_r    [    NUM_BANKS] [STASH_DEPTH];
 
   // Command registers
   table_cmd_e                       cmd_r;
@@ -113,127 +96,95 @@ module rbt_stream_table
 
   // Copy engine
   logic          [      BUCKET_W:0] copy_rd_idx_r;
+  logic          [      BUCKET_W:0] copy_rd_idx_nxt;
   logic                             copy_wr_r;
   logic          [    BUCKET_W-1:0] copy_wr_idx_r;
   logic                             copy_rd;
+  logic                             copy_rd_nxt;
 
   // --------------------------------------------------------------------------
-  // Front slot: a frame holds the hash stage for its DA and SA keys
+  // Lookup pipeline
   // --------------------------------------------------------------------------
-  logic                             fr_valid_r;
-  logic                             fr_phase_r;
-  logic          [      PORT_W-1:0] fr_port_r;
-  logic          [       MAC_W-1:0] fr_da_r;
-  logic          [       MAC_W-1:0] fr_sa_r;
-  logic          [       VID_W-1:0] fr_vid_r;
+  logic                             front_busy;
+  logic                             ctl_take;
+  logic                             lookup_read;
+  logic                             lookup_read_nxt;
+  logic          [TABLE_ADDR_W-1:0] lookup_addr_nxt [NUM_SUBTABLES];
+  logic          [     ENTRY_W-1:0] rd_data         [NUM_SUBTABLES] [   NUM_WAYS];
+  logic                             s4_valid;
+  logic                             s4_ctl;
+  logic          [    BUCKET_W-1:0] s4_hash         [NUM_SUBTABLES];
+  stream_info_t                     s4_info;
+  logic          [  TOTAL_WAYS-1:0] s4_way_hit;
+  logic          [  TOTAL_WAYS-1:0] s4_way_valid;
+  logic          [ STASH_DEPTH-1:0] s4_stash_hit;
+  logic          [ STASH_DEPTH-1:0] s4_stash_valid;
 
-  assign o_lk_ready = init_done_r && (!fr_valid_r || fr_phase_r);
+  assign ctl_take = (state_r == ST_LOOKUP) && !front_busy;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fr_valid_r <= 1'b0;
-      fr_phase_r <= 1'b0;
-    end else if (i_lk_valid && o_lk_ready) begin
-      fr_valid_r <= 1'b1;
-      fr_phase_r <= 1'b0;
-    end else if (fr_valid_r && fr_phase_r) begin
-      fr_valid_r <= 1'b0;
-      fr_phase_r <= 1'b0;
-    end else if (fr_valid_r) begin
-      fr_phase_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_lk_valid && o_lk_ready) begin
-      fr_port_r <= i_lk_port;
-      fr_da_r   <= i_lk_da;
-      fr_sa_r   <= i_lk_sa;
-      fr_vid_r  <= i_lk_vid;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Hash stage: lookups first, a command key in free cycles
-  // --------------------------------------------------------------------------
-  logic                       ctl_take;
-  stream_key_t                hash_key;
-  logic        [BUCKET_W-1:0] hash0;
-  logic        [BUCKET_W-1:0] hash1;
-
-  assign ctl_take = (state_r == ST_LOOKUP) && !fr_valid_r;
-
-  always_comb begin
-    if (fr_valid_r) begin
-      hash_key.kind = fr_phase_r ? KIND_SOURCE : KIND_NULL;
-      hash_key.mac  = fr_phase_r ? fr_sa_r : fr_da_r;
-      hash_key.vid  = fr_vid_r;
-    end else begin
-      hash_key = cmd_key_r;
-    end
-  end
-
-  rbt_stream_hash u_hash (
-      .i_key  (hash_key),
-      .o_hash0(hash0),
-      .o_hash1(hash1)
+  // The command decision reads the match from its own fields.
+  // verilator lint_off PINCONNECTEMPTY
+  rbt_stream_lookup u_lookup (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (init_done_r),
+      .i_lk_valid         (i_lk_valid),
+      .o_lk_ready         (o_lk_ready),
+      .i_lk_port          (i_lk_port),
+      .i_lk_da            (i_lk_da),
+      .i_lk_sa            (i_lk_sa),
+      .i_lk_vid           (i_lk_vid),
+      .o_res_valid        (o_res_valid),
+      .o_res_port         (o_res_port),
+      .o_res_hit          (o_res_hit),
+      .o_res_info         (o_res_info),
+      .o_front_busy       (front_busy),
+      .i_ctl_take         (ctl_take),
+      .i_cmd_key          (cmd_key_r),
+      .i_cmd_bank         (cmd_bank_r),
+      .i_active           (active_r),
+      .i_active_nxt       (active_nxt),
+      .i_stash_key        (stash_key_r),
+      .i_stash_info       (stash_info_r),
+      .i_stash_valid      (stash_valid_r),
+      .o_read_nxt         (lookup_read_nxt),
+      .o_read_addr_nxt    (lookup_addr_nxt),
+      .o_read             (lookup_read),
+      .i_read_data        (rd_data),
+      .o_match_valid      (s4_valid),
+      .o_match_ctl        (s4_ctl),
+      .o_match_hash       (s4_hash),
+      .o_match_hit        (),
+      .o_match_info       (s4_info),
+      .o_match_way_hit    (s4_way_hit),
+      .o_match_way_valid  (s4_way_valid),
+      .o_match_stash_hit  (s4_stash_hit),
+      .o_match_stash_valid(s4_stash_valid)
   );
-
-  // --------------------------------------------------------------------------
-  // Read stage
-  // --------------------------------------------------------------------------
-  logic                       s1_valid_r;
-  logic                       s1_ctl_r;
-  logic                       s1_phase_r;
-  logic        [  PORT_W-1:0] s1_port_r;
-  stream_key_t                s1_key_r;
-  logic        [BUCKET_W-1:0] s1_hash_r  [NUM_SUBTABLES];
-  logic                       da_bank_r;
-  logic                       s1_bank;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s1_valid_r <= 1'b0;
-    end else begin
-      s1_valid_r <= fr_valid_r || ctl_take;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s1_ctl_r     <= !fr_valid_r;
-    s1_phase_r   <= fr_phase_r;
-    s1_port_r    <= fr_port_r;
-    s1_key_r     <= hash_key;
-    s1_hash_r[0] <= hash0;
-    s1_hash_r[1] <= hash1;
-  end
-
-  // A frame reads its SA key from the bank its DA key used, so both keys of
-  // one frame see the same bank even when a flip falls between them.
-  assign s1_bank = s1_ctl_r ? cmd_bank_r : (s1_phase_r ? da_bank_r : active_r);
-
-  always_ff @(posedge i_clk) begin
-    if (s1_valid_r && !s1_ctl_r && !s1_phase_r) begin
-      da_bank_r <= active_r;
-    end
-  end
+  // verilator lint_on PINCONNECTEMPTY
 
   // --------------------------------------------------------------------------
   // Bucket RAMs, one per sub-table and way
   // --------------------------------------------------------------------------
-  logic                    rd_en;
-  logic [TABLE_ADDR_W-1:0] rd_addr[NUM_SUBTABLES];
-  logic [     ENTRY_W-1:0] rd_data[NUM_SUBTABLES] [NUM_WAYS];
+  // The RAMs register their inputs, which fan out to many macros. Reads are
+  // given from next-state values, so a read still returns its data in the
+  // cycle after the lookup read stage. Writes reach the RAM one cycle after
+  // they are given here, and no read of the written bank follows that closely.
+  logic                    rd_en_nxt;
+  logic [TABLE_ADDR_W-1:0] rd_addr_nxt[NUM_SUBTABLES];
   logic [  TOTAL_WAYS-1:0] wr_en;
-  logic [TABLE_ADDR_W-1:0] wr_addr[NUM_SUBTABLES] [NUM_WAYS];
-  logic [     ENTRY_W-1:0] wr_data[NUM_SUBTABLES] [NUM_WAYS];
+  logic [TABLE_ADDR_W-1:0] wr_addr    [NUM_SUBTABLES] [NUM_WAYS];
+  logic [     ENTRY_W-1:0] wr_data    [NUM_SUBTABLES] [NUM_WAYS];
 
-  assign copy_rd = (state_r == ST_COPY) && !s1_valid_r && (copy_rd_idx_r < (BUCKET_W + 1)'(NUM_BUCKETS));
-  assign rd_en = s1_valid_r || copy_rd;
+  assign copy_rd = (state_r == ST_COPY) && !lookup_read && (copy_rd_idx_r < (BUCKET_W + 1)'(NUM_BUCKETS));
+  assign copy_rd_nxt = (state_nxt == ST_COPY) && !lookup_read_nxt &&
+                       (copy_rd_idx_nxt < (BUCKET_W + 1)'(NUM_BUCKETS));
+  assign rd_en_nxt = lookup_read_nxt || copy_rd_nxt;
 
   always_comb begin
     for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
-      rd_addr[sub] = s1_valid_r ? {s1_bank, s1_hash_r[sub]} : {active_r, copy_rd_idx_r[BUCKET_W-1:0]};
+      rd_addr_nxt[sub] = lookup_read_nxt ? lookup_addr_nxt[sub]
+                                         : {active_nxt, copy_rd_idx_nxt[BUCKET_W-1:0]};
     end
   end
 
@@ -245,7 +196,7 @@ module rbt_stream_table
         wr_data[sub][way] = rd_data[sub][way];
         unique case (state_r)
           ST_INIT: begin
-            wr_en[sub*NUM_WAYS+way] = 1'b1;
+            wr_en[sub*NUM_WAYS+way] = i_rst_n;
             wr_addr[sub][way] = sweep_r;
             wr_data[sub][way] = '0;
           end
@@ -269,165 +220,19 @@ module rbt_stream_table
       rbt_ram_1r1w #(
           .DEPTH (TABLE_DEPTH),
           .WIDTH (ENTRY_W),
-          .ADDR_W(TABLE_ADDR_W)
+          .ADDR_W(TABLE_ADDR_W),
+          .STAGE (1'b1)
       ) u_ram (
           .i_clk    (i_clk),
           .i_wr_en  (wr_en[sub*NUM_WAYS+way]),
           .i_wr_addr(wr_addr[sub][way]),
           .i_wr_data(wr_data[sub][way]),
-          .i_rd_en  (rd_en),
-          .i_rd_addr(rd_addr[sub]),
+          .i_rd_en  (rd_en_nxt),
+          .i_rd_addr(rd_addr_nxt[sub]),
           .o_rd_data(rd_data[sub][way])
       );
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Compare stage: stash keys in the read cycle, bucket ways when data returns
-  // --------------------------------------------------------------------------
-  logic                          s2_valid_r;
-  logic                          s2_ctl_r;
-  logic                          s2_phase_r;
-  logic        [     PORT_W-1:0] s2_port_r;
-  stream_key_t                   s2_key_r;
-  logic                          s2_bank_r;
-  logic        [   BUCKET_W-1:0] s2_hash_r        [NUM_SUBTABLES];
-  logic        [ KEY_CHUNKS-1:0] s2_stash_eq_r    [  STASH_DEPTH];
-  logic        [STASH_DEPTH-1:0] s2_stash_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s2_valid_r <= 1'b0;
-    end else begin
-      s2_valid_r <= s1_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s2_ctl_r         <= s1_ctl_r;
-    s2_phase_r       <= s1_phase_r;
-    s2_port_r        <= s1_port_r;
-    s2_key_r         <= s1_key_r;
-    s2_bank_r        <= s1_bank;
-    s2_hash_r        <= s1_hash_r;
-    s2_stash_valid_r <= stash_valid_r[s1_bank];
-    for (int i = 0; i < STASH_DEPTH; i++) begin
-      s2_stash_eq_r[i] <= chunk_equal(stash_r[s1_bank][i].key, s1_key_r);
-    end
-  end
-
-  logic                           s3_valid_r;
-  logic                           s3_ctl_r;
-  logic                           s3_phase_r;
-  logic         [     PORT_W-1:0] s3_port_r;
-  logic         [   BUCKET_W-1:0] s3_hash_r        [NUM_SUBTABLES];
-  logic         [ KEY_CHUNKS-1:0] s3_way_eq_r      [   TOTAL_WAYS];
-  logic         [ TOTAL_WAYS-1:0] s3_way_valid_r;
-  stream_info_t                   s3_way_info_r    [   TOTAL_WAYS];
-  logic         [STASH_DEPTH-1:0] s3_stash_hit_r;
-  logic         [STASH_DEPTH-1:0] s3_stash_valid_r;
-  stream_info_t                   s3_stash_info_r;
-  logic         [STASH_DEPTH-1:0] stash_hit;
-  stream_info_t                   stash_info;
-
-  always_comb begin
-    stash_info = '0;
-    for (int i = 0; i < STASH_DEPTH; i++) begin
-      stash_hit[i] = s2_stash_valid_r[i] && (s2_stash_eq_r[i] == '1);
-      stash_info   = stash_info | (stash_hit[i] ? stash_r[s2_bank_r][i].info : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s3_valid_r <= 1'b0;
-    end else begin
-      s3_valid_r <= s2_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    table_entry_t entry;
-    s3_ctl_r         <= s2_ctl_r;
-    s3_phase_r       <= s2_phase_r;
-    s3_port_r        <= s2_port_r;
-    s3_hash_r        <= s2_hash_r;
-    s3_stash_hit_r   <= stash_hit;
-    s3_stash_valid_r <= s2_stash_valid_r;
-    s3_stash_info_r  <= stash_info;
-    for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        entry = table_entry_t'(rd_data[sub][way]);
-        s3_way_eq_r[sub*NUM_WAYS+way]    <= chunk_equal(entry.key, s2_key_r);
-        s3_way_valid_r[sub*NUM_WAYS+way] <= entry.valid;
-        s3_way_info_r[sub*NUM_WAYS+way]  <= entry.info;
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Match stage
-  // --------------------------------------------------------------------------
-  logic         [TOTAL_WAYS-1:0] way_hit;
-  stream_info_t                  match_info;
-
-  always_comb begin
-    match_info = (s3_stash_hit_r != '0) ? s3_stash_info_r : '0;
-    for (int slot = 0; slot < TOTAL_WAYS; slot++) begin
-      way_hit[slot] = s3_way_valid_r[slot] && (s3_way_eq_r[slot] == '1);
-      match_info    = match_info | (way_hit[slot] ? s3_way_info_r[slot] : '0);
-    end
-  end
-
-  logic                           s4_valid_r;
-  logic                           s4_ctl_r;
-  logic                           s4_phase_r;
-  logic         [     PORT_W-1:0] s4_port_r;
-  logic         [   BUCKET_W-1:0] s4_hash_r        [NUM_SUBTABLES];
-  logic                           s4_hit_r;
-  stream_info_t                   s4_info_r;
-  logic         [ TOTAL_WAYS-1:0] s4_way_hit_r;
-  logic         [ TOTAL_WAYS-1:0] s4_way_valid_r;
-  logic         [STASH_DEPTH-1:0] s4_stash_hit_r;
-  logic         [STASH_DEPTH-1:0] s4_stash_valid_r;
-  logic                           da_hit_r;
-  stream_info_t                   da_info_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      s4_valid_r <= 1'b0;
-    end else begin
-      s4_valid_r <= s3_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    s4_ctl_r         <= s3_ctl_r;
-    s4_phase_r       <= s3_phase_r;
-    s4_port_r        <= s3_port_r;
-    s4_hash_r        <= s3_hash_r;
-    s4_hit_r         <= (way_hit != '0) || (s3_stash_hit_r != '0);
-    s4_info_r        <= match_info;
-    s4_way_hit_r     <= way_hit;
-    s4_way_valid_r   <= s3_way_valid_r;
-    s4_stash_hit_r   <= s3_stash_hit_r;
-    s4_stash_valid_r <= s3_stash_valid_r;
-  end
-
-  // --------------------------------------------------------------------------
-  // Frame result: the null-stream (DA) match wins
-  // --------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (s4_valid_r && !s4_ctl_r && !s4_phase_r) begin
-      da_hit_r  <= s4_hit_r;
-      da_info_r <= s4_info_r;
-    end
-  end
-
-  assign o_res_valid = s4_valid_r && !s4_ctl_r && s4_phase_r;
-  assign o_res_port  = s4_port_r;
-  assign o_res_hit   = da_hit_r || s4_hit_r;
-  assign o_res_info  = da_hit_r ? da_info_r : s4_info_r;
 
   // --------------------------------------------------------------------------
   // Command decision
@@ -445,36 +250,36 @@ module rbt_stream_table
   logic               bank_full;
 
   always_comb begin
-    found     = (s4_way_hit_r != '0) || (s4_stash_hit_r != '0);
+    found     = (s4_way_hit != '0) || (s4_stash_hit != '0);
     hit_slot  = '0;
     hit_stash = '0;
     for (int slot = TOTAL_WAYS - 1; slot >= 0; slot--) begin
-      if (s4_way_hit_r[slot]) begin
+      if (s4_way_hit[slot]) begin
         hit_slot = SLOT_W'(slot);
       end
     end
     for (int i = STASH_DEPTH - 1; i >= 0; i--) begin
-      if (s4_stash_hit_r[i]) begin
+      if (s4_stash_hit[i]) begin
         hit_stash = STASH_W'(i);
       end
     end
 
     // Emptier bucket, sub-table 0 on a tie
-    used0       = ones4(s4_way_valid_r[NUM_WAYS-1:0]);
-    used1       = ones4(s4_way_valid_r[TOTAL_WAYS-1:NUM_WAYS]);
+    used0       = ones4(s4_way_valid[NUM_WAYS-1:0]);
+    used1       = ones4(s4_way_valid[TOTAL_WAYS-1:NUM_WAYS]);
     bucket_room = (used0 < 3'(NUM_WAYS)) || (used1 < 3'(NUM_WAYS));
     pick_sub    = (used1 < used0);
     free_way    = '0;
     for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-      if (!s4_way_valid_r[(pick_sub?NUM_WAYS : 0)+way]) begin
+      if (!s4_way_valid[(pick_sub?NUM_WAYS : 0)+way]) begin
         free_way = WAY_W'(way);
       end
     end
 
-    stash_room = (s4_stash_valid_r != '1);
+    stash_room = (s4_stash_valid != '1);
     free_stash = '0;
     for (int i = STASH_DEPTH - 1; i >= 0; i--) begin
-      if (!s4_stash_valid_r[i]) begin
+      if (!s4_stash_valid[i]) begin
         free_stash = STASH_W'(i);
       end
     end
@@ -490,17 +295,17 @@ module rbt_stream_table
       dec_inc_r       <= 1'b0;
       dec_dec_r       <= 1'b0;
       dec_slot_r      <= hit_slot;
-      dec_bucket_r    <= s4_hash_r[hit_slot[SLOT_W-1]];
+      dec_bucket_r    <= s4_hash[hit_slot[SLOT_W-1]];
       dec_stash_idx_r <= hit_stash;
       dec_result_r    <= found ? RESULT_OK : RESULT_NOT_FOUND;
-      dec_info_r      <= s4_info_r;
+      dec_info_r      <= s4_info;
       unique case (cmd_r)
         CMD_INSERT: begin
           dec_valid_r  <= 1'b1;
           dec_result_r <= RESULT_OK;
-          if (s4_way_hit_r != '0) begin
+          if (s4_way_hit != '0) begin
             dec_ram_we_r <= 1'b1;
-          end else if (s4_stash_hit_r != '0) begin
+          end else if (s4_stash_hit != '0) begin
             dec_stash_we_r <= 1'b1;
           end else if (bank_full) begin
             dec_result_r <= RESULT_FULL;
@@ -508,7 +313,7 @@ module rbt_stream_table
             dec_ram_we_r <= 1'b1;
             dec_inc_r    <= 1'b1;
             dec_slot_r   <= {pick_sub, free_way};
-            dec_bucket_r <= s4_hash_r[pick_sub];
+            dec_bucket_r <= s4_hash[pick_sub];
           end else if (stash_room) begin
             dec_stash_we_r  <= 1'b1;
             dec_stash_idx_r <= free_stash;
@@ -518,8 +323,8 @@ module rbt_stream_table
           end
         end
         CMD_DELETE: begin
-          dec_ram_we_r   <= (s4_way_hit_r != '0);
-          dec_stash_we_r <= (s4_way_hit_r == '0) && (s4_stash_hit_r != '0);
+          dec_ram_we_r   <= (s4_way_hit != '0);
+          dec_stash_we_r <= (s4_way_hit == '0) && (s4_stash_hit != '0);
           dec_dec_r      <= found;
         end
         default: begin
@@ -541,17 +346,86 @@ module rbt_stream_table
                        (i_flip || (cmd_start && (i_cmd == CMD_FLIP) && !i_flip_pending));
   assign restore_now = (state_r == ST_IDLE) && i_restore && !i_flip;
 
+  assign active_nxt = flip_now ? !active_r : active_r;
+
+  // The state and the copy index are needed one cycle ahead for the RAM reads.
+  always_comb begin
+    state_nxt       = state_r;
+    copy_rd_idx_nxt = copy_rd_idx_r;
+    unique case (state_r)
+      ST_INIT: begin
+        if (sweep_r == '1) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+
+      ST_IDLE: begin
+        copy_rd_idx_nxt = '0;
+        if (flip_now || restore_now) begin
+          state_nxt = ST_COPY;
+        end
+        if (cmd_start) begin
+          unique case (i_cmd)
+            CMD_INSERT, CMD_DELETE: begin
+              if (!i_flip_pending) begin
+                state_nxt = ST_LOOKUP;
+              end
+            end
+            CMD_READ_SHADOW, CMD_READ_ACTIVE: begin
+              state_nxt = ST_LOOKUP;
+            end
+            default: begin
+            end
+          endcase
+        end
+      end
+
+      ST_COPY: begin
+        if (copy_rd) begin
+          copy_rd_idx_nxt = copy_rd_idx_r + 1'b1;
+        end
+        if ((copy_rd_idx_r == (BUCKET_W + 1)'(NUM_BUCKETS)) && !copy_wr_r) begin
+          state_nxt = ST_IDLE;
+        end
+      end
+
+      ST_LOOKUP: begin
+        if (ctl_take) begin
+          state_nxt = ST_WAIT;
+        end
+      end
+
+      ST_WAIT: begin
+        if (s4_valid && s4_ctl) begin
+          state_nxt = ST_APPLY;
+        end
+      end
+
+      default: begin
+        state_nxt = ST_IDLE;
+      end
+    endcase
+
+    if (!i_rst_n) begin
+      state_nxt       = ST_INIT;
+      copy_rd_idx_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    state_r       <= state_nxt;
+    copy_rd_idx_r <= copy_rd_idx_nxt;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= ST_INIT;
-      init_done_r   <= 1'b0;
-      sweep_r       <= '0;
-      active_r      <= 1'b0;
-      done_r        <= 1'b0;
-      done_err_r    <= 1'b0;
-      result_r      <= RESULT_OK;
-      copy_rd_idx_r <= '0;
-      copy_wr_r     <= 1'b0;
+      init_done_r <= 1'b0;
+      sweep_r     <= '0;
+      active_r    <= 1'b0;
+      done_r      <= 1'b0;
+      done_err_r  <= 1'b0;
+      result_r    <= RESULT_OK;
+      copy_wr_r   <= 1'b0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         count_r[bank]       <= '0;
         stash_valid_r[bank] <= '0;
@@ -560,10 +434,10 @@ module rbt_stream_table
       done_r     <= 1'b0;
       done_err_r <= 1'b0;
       copy_wr_r  <= copy_rd;
+      active_r   <= active_nxt;
       // The new shadow bank counts as a full copy from the flip on, because
       // no command can run before the copy ends.
       if (flip_now) begin
-        active_r          <= !active_r;
         count_r[active_r] <= count_r[!active_r];
       end
       if (restore_now) begin
@@ -574,16 +448,11 @@ module rbt_stream_table
         ST_INIT: begin
           sweep_r <= sweep_r + 1'b1;
           if (sweep_r == '1) begin
-            state_r     <= ST_IDLE;
             init_done_r <= 1'b1;
           end
         end
 
         ST_IDLE: begin
-          copy_rd_idx_r <= '0;
-          if (flip_now || restore_now) begin
-            state_r <= ST_COPY;
-          end
           if (cmd_start) begin
             unique case (i_cmd)
               CMD_FLIP, CMD_INSERT, CMD_DELETE: begin
@@ -594,12 +463,9 @@ module rbt_stream_table
                 end else if (i_cmd == CMD_FLIP) begin
                   done_r   <= 1'b1;
                   result_r <= RESULT_OK;
-                end else begin
-                  state_r <= ST_LOOKUP;
                 end
               end
               CMD_READ_SHADOW, CMD_READ_ACTIVE: begin
-                state_r <= ST_LOOKUP;
               end
               default: begin
                 done_r     <= 1'b1;
@@ -610,29 +476,12 @@ module rbt_stream_table
         end
 
         ST_COPY: begin
-          if (copy_rd) begin
-            copy_rd_idx_r <= copy_rd_idx_r + 1'b1;
-          end
           if ((copy_rd_idx_r == (BUCKET_W + 1)'(NUM_BUCKETS)) && !copy_wr_r) begin
-            state_r                  <= ST_IDLE;
             stash_valid_r[!active_r] <= stash_valid_r[active_r];
           end
         end
 
-        ST_LOOKUP: begin
-          if (ctl_take) begin
-            state_r <= ST_WAIT;
-          end
-        end
-
-        ST_WAIT: begin
-          if (s4_valid_r && s4_ctl_r) begin
-            state_r <= ST_APPLY;
-          end
-        end
-
         ST_APPLY: begin
-          state_r  <= ST_IDLE;
           done_r   <= 1'b1;
           result_r <= dec_result_r;
           if (dec_stash_we_r) begin
@@ -646,7 +495,6 @@ module rbt_stream_table
         end
 
         default: begin
-          state_r <= ST_IDLE;
         end
       endcase
     end
@@ -663,11 +511,13 @@ module rbt_stream_table
     if (state_r == ST_APPLY) begin
       result_info_r <= dec_info_r;
       if (dec_stash_we_r && dec_valid_r) begin
-        stash_r[cmd_bank_r][dec_stash_idx_r] <= '{key: cmd_key_r, info: cmd_info_r};
+        stash_key_r[cmd_bank_r][dec_stash_idx_r]  <= cmd_key_r;
+        stash_info_r[cmd_bank_r][dec_stash_idx_r] <= cmd_info_r;
       end
     end
     if ((state_r == ST_COPY) && (copy_rd_idx_r == (BUCKET_W + 1)'(NUM_BUCKETS)) && !copy_wr_r) begin
-      stash_r[!active_r] <= stash_r[active_r];
+      stash_key_r[!active_r]  <= stash_key_r[active_r];
+      stash_info_r[!active_r] <= stash_info_r[active_r];
     end
   end
 
@@ -702,19 +552,11 @@ module rbt_stream_table
   a_copy_writes_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_COPY) && copy_wr_r |-> wr_addr[0][0][TABLE_ADDR_W-1] != active_r);
-  a_lookup_reads_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && !s1_ctl_r && s1_phase_r |-> $past(
-      s1_valid_r && !s1_ctl_r && !s1_phase_r
-  ));
+  // Reads and writes given in one cycle reach the RAMs together.
   a_no_read_write_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_en && (wr_en != '0) |-> rd_addr[0][TABLE_ADDR_W-1] != wr_addr[0][0][TABLE_ADDR_W-1] ||
-      state_r == ST_APPLY);
-  a_unique_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> $onehot0(
-      {s4_way_hit_r, s4_stash_hit_r}
-  ));
+      rd_en_nxt && (wr_en != '0) |->
+      rd_addr_nxt[0][TABLE_ADDR_W-1] != wr_addr[0][0][TABLE_ADDR_W-1] || state_r == ST_APPLY);
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_done |=> !o_cmd_done);
 `endif

@@ -6,6 +6,7 @@ rtl/ingress/rbt_rr_arbiter.sv
 rtl/ingress/rbt_stream_hash.sv
 rtl/ingress/rbt_rx_parser.sv
 rtl/ingress/rbt_rx_frame.sv
+rtl/ingress/rbt_stream_lookup.sv
 rtl/ingress/rbt_stream_table.sv
 rtl/ingress/rbt_ingress_regs.sv
 rtl/ingress/rbt_ingress.sv
