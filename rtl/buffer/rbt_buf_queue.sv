@@ -253,7 +253,9 @@ module rbt_buf_queue
   logic                 rl2_r;
   logic [  QUEUE_W-1:0] rl2_queue_r;
   logic [   NODE_W-1:0] rl2_node_r;
+  logic [NODE_BITS-1:0] rl2_data_r;
   logic [   NODE_W-1:0] next_rdata;
+  logic [NODE_BITS-1:0] next_data_rdata;
   logic [NODE_BITS-1:0] data_rdata;
 
   always_comb begin
@@ -280,12 +282,14 @@ module rbt_buf_queue
       rl2_r        <= 1'b0;
       rl2_queue_r  <= '0;
       rl2_node_r   <= '0;
+      rl2_data_r   <= '0;
     end else begin
       rl1_r       <= rl_pick;
       rl1_queue_r <= rl_queue;
       rl2_r       <= rl1_r;
       rl2_queue_r <= rl1_queue_r;
       rl2_node_r  <= next_rdata;
+      rl2_data_r  <= next_data_rdata;
       if (rl_pick) begin
         reload_r[rl_queue] <= 1'b0;
       end
@@ -319,31 +323,22 @@ module rbt_buf_queue
     end
   end
 
+  // Each link entry holds the next node and the contents of that node, so a
+  // reload reads one RAM and no RAM address comes from another RAM's output.
   rbt_ram_1r1w #(
       .DEPTH(NUM_NODES),
-      .WIDTH(NODE_W)
-  ) u_next (
+      .WIDTH(NODE_W + NODE_BITS)
+  ) u_link (
       .i_clk    (i_clk),
       .i_wr_en  (link_we),
       .i_wr_addr(tail_node_r[copy_queue]),
-      .i_wr_data(pf_head),
+      .i_wr_data({pf_head, copy_data}),
       .i_rd_en  (rl_pick),
       .i_rd_addr(head_node_r[rl_queue]),
-      .o_rd_data(next_rdata)
+      .o_rd_data({next_rdata, next_data_rdata})
   );
 
-  rbt_ram_1r1w #(
-      .DEPTH(NUM_NODES),
-      .WIDTH(NODE_BITS)
-  ) u_data (
-      .i_clk    (i_clk),
-      .i_wr_en  (copy_go),
-      .i_wr_addr(pf_head),
-      .i_wr_data(copy_data),
-      .i_rd_en  (rl1_r),
-      .i_rd_addr(next_rdata),
-      .o_rd_data(data_rdata)
-  );
+  assign data_rdata = rl2_data_r;
 
   // --------------------------------------------------------------------------
   // Head cache
