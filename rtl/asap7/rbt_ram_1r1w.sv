@@ -19,7 +19,10 @@ module rbt_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Macro choice
   // --------------------------------------------------------------------------
-  localparam int unsigned MACRO_MIN_BITS = 4096;
+  // Arrays of more than 2,048 bits take macros. From there on one macro is
+  // smaller than the flip-flops and their read multiplexer, even with most
+  // of its columns unused.
+  localparam int unsigned MACRO_MIN_BITS = 2048;
   localparam int unsigned NUM_KINDS = 3;
 
   typedef enum int unsigned {

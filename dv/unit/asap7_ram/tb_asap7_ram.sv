@@ -21,7 +21,7 @@ module tb_asap7_ram;
   // --------------------------------------------------------------------------
   // Flip-flops, one macro, rows, columns, padded columns, uneven depth.
   check_ram_1p #(
-      .DEPTH(256),
+      .DEPTH(128),
       .WIDTH(16)
   ) u_1p_flops (
       .i_clk(clk),
