@@ -50,6 +50,7 @@ module rbt_buf_queue
   logic [    NODE_W-1:0] pool_wr_r;
   logic [    NODE_W-1:0] pool_rd_r;
   logic [NODE_CNT_W-1:0] pooled_r;
+  logic                  pool_issued_r;
   logic                  pool_inflight_r;
   logic                  pool_issue;
   logic [    NODE_W-1:0] pool_rdata;
@@ -67,7 +68,7 @@ module rbt_buf_queue
   assign fresh_push = (fresh_r != NODE_CNT_W'(NUM_NODES)) && !pool_inflight_r
                     && (32'(pf_count) < PREFETCH - 1);
   assign pool_issue = !fresh_push && (fresh_r == NODE_CNT_W'(NUM_NODES)) && (pooled_r != '0)
-                    && (32'(pf_count) + 32'(pool_inflight_r) < PREFETCH - 1);
+                    && (32'(pf_count) + 32'(pool_issued_r) + 32'(pool_inflight_r) < PREFETCH - 1);
   assign pf_push = fresh_push || pool_inflight_r;
   assign pf_data = pool_inflight_r ? pool_rdata : NODE_W'(fresh_r);
 
@@ -89,9 +90,12 @@ module rbt_buf_queue
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  // The pool RAM registers its inputs, so read data arrives two cycles after
+  // the issue and a freed node is written one cycle after it returns.
   rbt_ram_1r1w #(
       .DEPTH(NUM_NODES),
-      .WIDTH(NODE_W)
+      .WIDTH(NODE_W),
+      .STAGE(1'b1)
   ) u_pool (
       .i_clk    (i_clk),
       .i_wr_en  (i_node_free),
@@ -108,6 +112,7 @@ module rbt_buf_queue
       pool_wr_r       <= '0;
       pool_rd_r       <= '0;
       pooled_r        <= '0;
+      pool_issued_r   <= 1'b0;
       pool_inflight_r <= 1'b0;
       in_use_r        <= '0;
     end else begin
@@ -121,13 +126,15 @@ module rbt_buf_queue
         pool_rd_r <= pool_rd_r + 1'b1;
       end
       pooled_r        <= pooled_r + NODE_CNT_W'(i_node_free) - NODE_CNT_W'(pool_issue);
-      pool_inflight_r <= pool_issue;
+      pool_issued_r   <= pool_issue;
+      pool_inflight_r <= pool_issued_r;
       in_use_r        <= in_use_r + NODE_CNT_W'(pf_pop) - NODE_CNT_W'(i_node_free);
     end
   end
 
   assign o_free_nodes = (NODE_CNT_W'(NUM_NODES) - fresh_r) + pooled_r
-                      + NODE_CNT_W'(pf_count) + NODE_CNT_W'(pool_inflight_r);
+                      + NODE_CNT_W'(pf_count) + NODE_CNT_W'(pool_issued_r)
+                      + NODE_CNT_W'(pool_inflight_r);
 
   // --------------------------------------------------------------------------
   // Job FIFO and copy engine
@@ -252,8 +259,6 @@ module rbt_buf_queue
   logic [  QUEUE_W-1:0] rl1_queue_r;
   logic                 rl2_r;
   logic [  QUEUE_W-1:0] rl2_queue_r;
-  logic [   NODE_W-1:0] rl2_node_r;
-  logic [NODE_BITS-1:0] rl2_data_r;
   logic [   NODE_W-1:0] next_rdata;
   logic [NODE_BITS-1:0] next_data_rdata;
   logic [NODE_BITS-1:0] data_rdata;
@@ -281,15 +286,11 @@ module rbt_buf_queue
       rl1_queue_r  <= '0;
       rl2_r        <= 1'b0;
       rl2_queue_r  <= '0;
-      rl2_node_r   <= '0;
-      rl2_data_r   <= '0;
     end else begin
       rl1_r       <= rl_pick;
       rl1_queue_r <= rl_queue;
       rl2_r       <= rl1_r;
       rl2_queue_r <= rl1_queue_r;
-      rl2_node_r  <= next_rdata;
-      rl2_data_r  <= next_data_rdata;
       if (rl_pick) begin
         reload_r[rl_queue] <= 1'b0;
       end
@@ -315,7 +316,7 @@ module rbt_buf_queue
           end
         end
         if (rl2_r && (rl2_queue_r == QUEUE_W'(q))) begin
-          head_node_r[q]  <= rl2_node_r;
+          head_node_r[q]  <= next_rdata;
           head_r[q]       <= node_t'(data_rdata);
           head_valid_r[q] <= 1'b1;
         end
@@ -325,9 +326,13 @@ module rbt_buf_queue
 
   // Each link entry holds the next node and the contents of that node, so a
   // reload reads one RAM and no RAM address comes from another RAM's output.
+  // The RAM registers its inputs, so the data of a reload picked in one cycle
+  // returns two cycles later, in the second reload stage, and a link write
+  // lands one cycle late, which still comes before any reload of that entry.
   rbt_ram_1r1w #(
       .DEPTH(NUM_NODES),
-      .WIDTH(NODE_W + NODE_BITS)
+      .WIDTH(NODE_W + NODE_BITS),
+      .STAGE(1'b1)
   ) u_link (
       .i_clk    (i_clk),
       .i_wr_en  (link_we),
@@ -338,7 +343,7 @@ module rbt_buf_queue
       .o_rd_data({next_rdata, next_data_rdata})
   );
 
-  assign data_rdata = rl2_data_r;
+  assign data_rdata = next_data_rdata;
 
   // --------------------------------------------------------------------------
   // Head cache
