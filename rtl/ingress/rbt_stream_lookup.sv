@@ -94,8 +94,10 @@ module rbt_stream_lookup
     end
   end
 
+  // The key registers load whenever the slot can take a frame, valid or not,
+  // so the arbiter's late valid does not reach their enables.
   always_ff @(posedge i_clk) begin
-    if (i_lk_valid && o_lk_ready) begin
+    if (o_lk_ready) begin
       fr_port_r <= i_lk_port;
       fr_da_r   <= i_lk_da;
       fr_sa_r   <= i_lk_sa;
