@@ -161,6 +161,8 @@ SYNTH_LEFS    := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
                  $(foreach m,$(ASAP7_MACROS),$(ASAP7_DIR)/lef/$(m).lef)
 DONT_USE      := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 STA           ?= sta
+# Units kept whole in the netlist, for unit-by-unit layout and the unit report
+SYNTH_UNITS   := rbt_ingress rbt_psfp rbt_frer rbt_buffer rbt_sched rbt_edit rbt_admit rbt_regs
 # Raises the size of flip-flop arrays that synthesis accepts, for trials only.
 SYNTH_MEMORY_LIMIT ?=
 
@@ -168,11 +170,12 @@ synth:
 	@rm -rf $(SYNTH_DIR); mkdir -p $(SYNTH_DIR)
 	set -o pipefail; $(SYNTH_RUN) -list $(ROOT)/rtl/rbt_asap7.f -sdc $(ROOT)/syn/rbt_top.sdc \
 	  -out $(SYNTH_DIR) -threads $(SYNTH_THREADS) -libs "$(LIB_SLOW) $(LIB_MACROS)" \
-	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" \
+	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" -units "$(SYNTH_UNITS)" \
 	  $(if $(SYNTH_MEMORY_LIMIT),-memory_limit $(SYNTH_MEMORY_LIMIT)) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	HOLD_LIBS="$(LIB_FAST) $(LIB_MACROS)" NETLIST=$(SYNTH_DIR)/rbt_top.v SDC=$(ROOT)/syn/rbt_top.sdc \
 	  OUT=$(SYNTH_DIR) $(STA) -no_init -no_splash -exit $(ROOT)/syn/sta_hold.tcl > $(SYNTH_DIR)/sta.log 2>&1
 	@echo "---- synthesis at 480 MHz"; cat $(SYNTH_DIR)/summary.txt
+	@echo "---- units"; cat $(SYNTH_DIR)/units.txt
 
 # ----------------------------------------------------------------------------
 # Mutants
