@@ -186,3 +186,77 @@ refused, and rbt_ingress refuses shadow writes during that time.
 
 Each unit pulses its interrupt event for one cycle. rbt_regs sets the
 matching IRQ_STATUS bit.
+
+4 Storage and Timing
+====================
+
+4.1 RAM Wrappers
+----------------
+
+Every RAM of the bridge is an instance of rbt_ram_1p (one port) or
+rbt_ram_1r1w (one read and one write port). The behavioral views in
+rtl/common serve simulation, and the ASAP7 views in rtl/asap7 serve
+synthesis. Both views read with a latency of one cycle, hold the read data
+until the next read, and return the old word when a word is read in the
+cycle it is written.
+
+The ASAP7 view builds an array of more than 2,048 bits from fakeram macros
+(one port) or fakeregfile macros (one read, one write), choosing the macro
+kind of least area with a fixed allowance per macro for halo and pin access.
+A smaller array stays in flip-flops. From 2,048 bits on, one register file
+macro is smaller than the flip-flops and their read multiplexer, even with
+most of its columns unused.
+
+The wrappers take the parameters below.
+
+.. table:: RAM wrapper parameters
+
+   ========  ========  ========================================================
+   Name      Default   Meaning
+   ========  ========  ========================================================
+   DEPTH     256       words
+   WIDTH     32        bits per word
+   ADDR_W    log2      address bits
+   STAGE     0         1 registers the enables, addresses and write data, so
+                       the RAM acts on them one cycle after they are given
+   ========  ========  ========================================================
+
+4.2 Staged RAM Inputs
+---------------------
+
+A RAM of many macros loads its address and enable nets far beyond what one
+cell can drive in a cycle. With STAGE set, the ASAP7 view keeps one copy of
+the enables and addresses per row of macros and one copy of the write data
+per four rows, so that no register drives more than a few macro pins. The
+copies carry the keep attribute, which stops synthesis from merging them.
+The behavioral view registers its inputs once, so both views have the same
+latency.
+
+A caller keeps its own latency in one of two ways. It gives reads one cycle
+ahead, from the next-state values of its registers, or it takes the read
+data one cycle later in a pipeline stage that it already has. Writes reach
+the RAM one cycle after they are given. This is safe because in each caller
+no word is read in the cycle after it is written, and reads and writes given
+in one cycle reach the RAM together.
+
+The staged RAMs are listed below.
+
+.. table:: Staged RAMs
+
+   ====================  =========  ==========================  ================
+   RAM                   Words      Reads given                 Read latency
+                                                                seen by caller
+   ====================  =========  ==========================  ================
+   stream table buckets  8 x 512    from next-state values      unchanged
+   queue links           4,096      at the reload pick          unchanged
+   node pool             4,096      at the issue                one cycle more
+   ====================  =========  ==========================  ================
+
+In the stream table the next-state values are the read stage valid, the hash
+of the key in the hash stage, the bank (active_nxt for a DA key, active_r for
+the SA key that follows it), the control state and the copy index. A queue
+link entry holds the next node and the contents of that node, so a reload
+reads one RAM and no RAM address is taken from another RAM's read data. The
+head cache takes the reload data straight from the link RAM in the second
+reload stage. The extra cycle of the node pool is covered by the prefetch
+FIFO of free nodes, and the free node count includes both read stages.
