@@ -111,6 +111,8 @@ module rbt_ram_1p #(
   localparam int unsigned LOW_W = (ADDR_W < M_ADDR_W) ? ADDR_W : M_ADDR_W;
   localparam int unsigned DATA_ROWS = 4;
   localparam int unsigned DATA_COPIES = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
+  localparam int unsigned SELECT_BITS = 16;
+  localparam int unsigned SLICES = (WIDTH + SELECT_BITS - 1) / SELECT_BITS;
 
   if (DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
 
@@ -165,9 +167,11 @@ module rbt_ram_1p #(
     logic [        ROWS-1:0]                   write;
     logic [        ROWS-1:0][    M_ADDR_W-1:0] row_addr;
     logic [        ROWS-1:0][COLS*M_WIDTH-1:0] row_wdata;
+    // A single row needs no output select.
+    /* verilator lint_off UNUSEDSIGNAL */
     logic                                      read_any;
     logic [       ROW_W-1:0]                   read_row;
-    logic [       ROW_W-1:0]                   read_row_r;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     assign macro_addr = M_ADDR_W'(i_addr[LOW_W-1:0]);
     assign wdata      = (COLS * M_WIDTH)'(i_wdata);
@@ -231,14 +235,44 @@ module rbt_ram_1p #(
 
     end
 
-    // The row of the last read steers the output, which holds like the macros.
-    always_ff @(posedge i_clk) begin
-      if (read_any) begin
-        read_row_r <= read_row;
-      end
-    end
+    if (ROWS > 1) begin : g_select
 
-    assign o_rdata = rdata[read_row_r][WIDTH-1:0];
+      // ----------------------------------------------------------------------
+      // Output select
+      // ----------------------------------------------------------------------
+      // The row of the last read steers the output, which holds like the
+      // macros. Every SELECT_BITS output bits have their own one-hot copy of
+      // that row, so no select register drives more than a slice of the
+      // multiplexer. The keep attribute stops synthesis from joining them.
+      (* keep *) logic [SLICES-1:0][ROWS-1:0] read_sel_r;
+      logic [ROWS-1:0] bit_sel[WIDTH];
+
+      always_ff @(posedge i_clk) begin
+        if (read_any) begin
+          for (int slice = 0; slice < SLICES; slice++) begin
+            for (int r = 0; r < ROWS; r++) begin
+              read_sel_r[slice][r] <= (read_row == ROW_W'(r));
+            end
+          end
+        end
+      end
+
+      for (genvar b = 0; b < WIDTH; b++) begin : g_bit
+        assign bit_sel[b] = read_sel_r[b/SELECT_BITS];
+      end
+
+      always_comb begin
+        o_rdata = '0;
+        for (int b = 0; b < WIDTH; b++) begin
+          for (int r = 0; r < ROWS; r++) begin
+            o_rdata[b] = o_rdata[b] | (rdata[r][b] & bit_sel[b][r]);
+          end
+        end
+      end
+
+    end else begin : g_one_select
+      assign o_rdata = rdata[0][WIDTH-1:0];
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       for (genvar c = 0; c < COLS; c++) begin : g_cols
