@@ -16,6 +16,6 @@ report_checks -path_delay max -group_path_count 20 -format full > $out/setup_pat
 
 set summary [open $out/summary.txt a]
 puts $summary "hold_slack_ps [sta::format_time [sta::worst_slack_cmd min] 1]"
-puts $summary "cells [llength [get_cells -hierarchical -filter {is_hierarchical == false} *]]"
+puts $summary "cells [llength [get_cells -hierarchical -filter {is_hierarchical == 0} *]]"
 close $summary
 exit
