@@ -22,8 +22,12 @@ void RxMac::start_frame(uint64_t now) {
   active_ = true;
   beat_   = 0;
   jitter_ = 0;
-  start_  = std::max(now, next_frame_);
   beats_.clear();
+
+  // A frame that follows its predecessor without a pause keeps the exact wire
+  // schedule. Starting it on the cycle grid would lose up to a cycle per frame,
+  // 0.6% of line rate at 64 bytes.
+  start_ = now - next_frame_ < UNITS_PER_CYCLE ? next_frame_ : now;
 
   const Bytes& bytes = current_.bytes;
   for (size_t offset = 0; offset < bytes.size(); offset += 8) {
