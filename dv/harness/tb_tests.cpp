@@ -139,32 +139,6 @@ static void test_smoke(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
-// line_rate
-// ----------------------------------------------------------------------------
-static void test_line_rate(Env& env) {
-  start(env);
-  set_default_masks(env, PAIRED_MASKS);
-  env.forbid_rx_stall = true;
-
-  const int frames_fast = 100;
-  const int frames_slow = 10;
-  for (int p = 0; p < NUM_PORTS; p++) {
-    int count = fast_port(p) ? frames_fast : frames_slow;
-    for (int i = 0; i < count; i++) env.send(p, random_spec(env.rng, p, i));
-  }
-
-  uint64_t begin = env.cycle;
-  env.run_until([&] { return env.traffic_idle(); }, 2000000, "receive queues to empty");
-  uint64_t cycles = env.cycle - begin;
-  env.finish();
-
-  double ns = cycles * 2.0833333;
-  for (int p = 0; p < NUM_PORTS; p++)
-    env.figure(format("egress_gbps_port%d", p), env.scoreboard.octets_per_port[p] * 8.0 / ns, "Gb/s");
-  report_latency(env);
-}
-
-// ----------------------------------------------------------------------------
 // flood_multicast
 // ----------------------------------------------------------------------------
 static void test_flood_multicast(Env& env) {
@@ -676,72 +650,6 @@ static void test_regs_basic(Env& env) {
 }
 
 // ----------------------------------------------------------------------------
-// cut_through_latency
-// ----------------------------------------------------------------------------
-static LatencyStats measure(Env& env, int from, int frames) {
-  for (auto& stats : env.scoreboard.first_beat) stats = LatencyStats{};
-  for (int i = 0; i < frames; i++) {
-    FrameSpec spec;
-    spec.da     = port_mac(9, 0x500 + i);
-    spec.sa     = port_mac(from, 0x50);
-    spec.length = i % 3 == 0 ? 1518 : 64 + env.rng() % 400;
-    spec.vid    = i % 2 ? 100 : -1;
-    spec.pcp    = 7;
-    env.send(from, spec);
-    wait_delivered(env, 100000);
-    env.run(200);
-  }
-  return env.scoreboard.first_beat[fast_port(from) ? 0 : 1];
-}
-
-static void test_cut_through_latency(Env& env) {
-  start(env);
-  set_default_masks(env, {0x02, 0x01, 0x08, 0x04, 0x20, 0x10, 0x80, 0x40});
-
-  LatencyStats idle_fast = measure(env, 0, 16);
-  env.figure("first_beat_10g_to_10g_idle_max", idle_fast.max, "cycles");
-  env.figure("first_beat_10g_to_10g_idle_min", idle_fast.min, "cycles");
-
-  env.write_ok(RBT_IN_PORT_CFG(0), RBT_PORT_CFG(1, 0, 0x04));
-  LatencyStats idle_down = measure(env, 0, 8);
-  env.figure("first_beat_10g_to_1g_idle_max", idle_down.max, "cycles");
-
-  LatencyStats idle_slow = measure(env, 2, 8);
-  env.figure("first_beat_1g_to_1g_idle_max", idle_slow.max, "cycles");
-
-  // the other ports carry line-rate traffic
-  env.write_ok(RBT_IN_PORT_CFG(0), RBT_PORT_CFG(1, 0, 0x02));
-  for (int p = 1; p < NUM_PORTS; p++) {
-    if (p == 2 || p == 3) continue;
-    for (int i = 0; i < (fast_port(p) ? 80 : 8); i++) {
-      FrameSpec spec = random_spec(env.rng, p, i);
-      spec.vid       = -1;
-      spec.length    = std::min<size_t>(spec.length, 1518);
-      env.send(p, spec);
-    }
-  }
-  env.run(3000);
-  for (auto& stats : env.scoreboard.first_beat) stats = LatencyStats{};
-  for (int i = 0; i < 16; i++) {
-    FrameSpec spec;
-    spec.da     = port_mac(9, 0x600 + i);
-    spec.sa     = port_mac(0, 0x60);
-    spec.length = 64 + env.rng() % 1400;
-    env.send(0, spec);
-    env.run_until([&] { return env.rx[0].idle(); }, 100000, "the measured frame to enter");
-    env.run(1500);
-  }
-  LatencyStats loaded = env.scoreboard.first_beat[0];
-  env.figure("first_beat_10g_loaded_max", loaded.max, "cycles");
-  env.finish();
-
-  uint64_t worst = std::max(idle_fast.max, std::max(idle_down.max, loaded.max));
-  check(idle_fast.count && loaded.count, "no latency sample from a 10 Gb/s port");
-  check(worst <= 48, format("first-beat latency from a 10 Gb/s port reached %llu cycles, target 48 (Cut-Through)",
-                            (unsigned long long)worst));
-}
-
-// ----------------------------------------------------------------------------
 // edit_rewrite
 // ----------------------------------------------------------------------------
 static uint32_t map_value(const std::array<int, 8>& map) {
@@ -880,6 +788,15 @@ static void test_time_step(Env& env) {
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
+void test_line_rate(Env& env);
+void test_line_rate_64(Env& env);
+void test_line_rate_1522(Env& env);
+void test_line_rate_mix(Env& env);
+void test_line_rate_streams(Env& env);
+void test_cut_through_rate_10g(Env& env);
+void test_cut_through_rate_1g(Env& env);
+void test_cut_through_latency(Env& env);
+void test_cut_through_contention(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -899,6 +816,13 @@ const std::vector<TestInfo>& test_list() {
       {"time_step", 1000000, test_time_step},
       {"admission_random", 2000000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
+      {"line_rate_64", 400000, test_line_rate_64},
+      {"line_rate_1522", 400000, test_line_rate_1522},
+      {"line_rate_mix", 400000, test_line_rate_mix},
+      {"line_rate_streams", 400000, test_line_rate_streams},
+      {"cut_through_rate_10g", 400000, test_cut_through_rate_10g},
+      {"cut_through_rate_1g", 400000, test_cut_through_rate_1g},
+      {"cut_through_contention", 400000, test_cut_through_contention},
   };
   return tests;
 }
