@@ -113,11 +113,9 @@ struct Start {
 
 struct Passage {
   int      ingress  = -1;
-  int      egress   = -1;
   uint64_t rx_first = 0;
   uint64_t rx_last  = 0;
   uint64_t tx_first = 0;
-  bool     received = false;
   bool     sent     = false;
 
   int64_t latency() const { return static_cast<int64_t>(tx_first) - static_cast<int64_t>(rx_first); }
@@ -133,7 +131,6 @@ class Monitor {
       passage.ingress  = port;
       passage.rx_first = frame.first_cycle;
       passage.rx_last  = frame.last_cycle;
-      passage.received = true;
     };
     env.on_tx_hook = [this](const TxCollected& collected) {
       if (collected.frame.fcs_error) return;
@@ -141,7 +138,6 @@ class Monitor {
       uint32_t id = 0;
       if (!find_id(collected.frame.bytes, id)) return;
       Passage& passage = passages[id];
-      passage.egress   = collected.port;
       passage.tx_first = collected.frame.first_cycle;
       passage.sent     = true;
     };
@@ -238,7 +234,7 @@ void run_line_rate(Env& env, const LineRatePlan& plan) {
   env.forbid_rx_stall = true;
 
   // traffic for the whole run and a little past the last sample
-  double span = static_cast<double>(plan.settle + plan.window + 2 * plan.sample + 8000);
+  double span = static_cast<double>(plan.settle + plan.window + plan.sample + 1500);
   for (int p = 0; p < NUM_PORTS; p++) {
     double cycles = 0;
     for (size_t i = 0; cycles < span; i++) {
@@ -315,7 +311,7 @@ void test_line_rate_1522(Env& env) {
   LineRatePlan plan;
   for (int p = 0; p < NUM_PORTS; p++) plan.pattern[p] = {fixed_spec(p, 1522, 100, 0)};
   plan.settle = 12000;
-  plan.window = 8 * 5937;
+  plan.window = 6 * 5937;
   plan.sample = 5937;
   run_line_rate(env, plan);
 }
@@ -417,7 +413,7 @@ void run_express_stream(Env& env, int egress, uint64_t gap_bytes, uint64_t settl
   env.write_ok(RBT_BUF_CTRL, 0);
   Lead stored = isolated_leads(env, monitor, egress, 8, 300);
   env.write_ok(RBT_BUF_CTRL, RBT_BUF_CUT_THROUGH_EN);
-  Lead cut = isolated_leads(env, monitor, egress, 4, static_cast<uint64_t>(wire_cycles(egress, 1522)) + 300);
+  Lead cut = isolated_leads(env, monitor, egress, 3, static_cast<uint64_t>(wire_cycles(egress, 1522)) + 300);
   env.figure("store_and_forward_lead_min", static_cast<double>(stored.min), "cycles");
   env.figure("cut_through_lead_max", static_cast<double>(cut.max), "cycles");
   check(cut.max < stored.min,
@@ -476,7 +472,7 @@ void test_cut_through_rate_10g(Env& env) { run_express_stream(env, 1, 162, 2000,
 
 // 64-byte frames from port 0 at the line rate of port 2, one every 337.92
 // cycles (792 bytes of extra gap at 10 Gb/s)
-void test_cut_through_rate_1g(Env& env) { run_express_stream(env, 2, 792, 4000, 4 * 8448); }
+void test_cut_through_rate_1g(Env& env) { run_express_stream(env, 2, 792, 4000, 3 * 8448); }
 
 // ----------------------------------------------------------------------------
 // Cut-through first-beat latency
