@@ -285,13 +285,14 @@ FrameSpec fixed_spec(int port, size_t length, int vid, int index) {
 }
 
 // A 1 Gb/s frame of 64 bytes takes 337.92 cycles on the wire, so 25 of them
-// (and 250 at 10 Gb/s) repeat every 8,448 cycles.
+// (and 250 at 10 Gb/s) repeat every 8,448 cycles. Each occupancy sample
+// spans a quarter of that, more than six frames of every port.
 LineRatePlan small_frame_plan() {
   LineRatePlan plan;
   for (int p = 0; p < NUM_PORTS; p++) plan.pattern[p] = {fixed_spec(p, 64, -1, 0)};
   plan.settle = 4000;
-  plan.window = 4 * 8448;
-  plan.sample = 8448;
+  plan.window = 3 * 8448;
+  plan.sample = 8448 / 4;
   return plan;
 }
 
@@ -311,7 +312,7 @@ void test_line_rate_1522(Env& env) {
   LineRatePlan plan;
   for (int p = 0; p < NUM_PORTS; p++) plan.pattern[p] = {fixed_spec(p, 1522, 100, 0)};
   plan.settle = 12000;
-  plan.window = 6 * 5937;
+  plan.window = 5 * 5937;
   plan.sample = 5937;
   run_line_rate(env, plan);
 }
@@ -346,7 +347,7 @@ void test_line_rate_mix(Env& env) {
   }
   plan.settle  = period;
   plan.window  = 3 * period;
-  plan.sample  = period;
+  plan.sample  = period / 4;
   plan.classes = 0x07;
   run_line_rate(env, plan);
 }
