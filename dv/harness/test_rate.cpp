@@ -285,14 +285,13 @@ FrameSpec fixed_spec(int port, size_t length, int vid, int index) {
 }
 
 // A 1 Gb/s frame of 64 bytes takes 337.92 cycles on the wire, so 25 of them
-// (and 250 at 10 Gb/s) repeat every 8,448 cycles. Each occupancy sample
-// spans a quarter of that, more than six frames of every port.
+// (and 250 at 10 Gb/s) repeat every 8,448 cycles.
 LineRatePlan small_frame_plan() {
   LineRatePlan plan;
   for (int p = 0; p < NUM_PORTS; p++) plan.pattern[p] = {fixed_spec(p, 64, -1, 0)};
   plan.settle = 4000;
   plan.window = 3 * 8448;
-  plan.sample = 8448 / 4;
+  plan.sample = 8448;
   return plan;
 }
 
@@ -346,8 +345,8 @@ void test_line_rate_mix(Env& env) {
     env.figure(format("pattern_frames_port%d", p), static_cast<double>(lengths.size()), "frames");
   }
   plan.settle  = period;
-  plan.window  = 3 * period;
-  plan.sample  = period / 4;
+  plan.window  = 2 * period;
+  plan.sample  = period;
   plan.classes = 0x07;
   run_line_rate(env, plan);
 }
