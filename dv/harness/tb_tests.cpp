@@ -788,6 +788,8 @@ static void test_time_step(Env& env) {
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
+void test_admission_latency(Env& env);
+void test_regs_map(Env& env);
 void test_line_rate(Env& env);
 void test_line_rate_64(Env& env);
 void test_line_rate_1522(Env& env);
@@ -825,6 +827,8 @@ const std::vector<TestInfo>& test_list() {
       {"admission_random_8", 400000, test_admission_random},
       {"admission_random_9", 400000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
+      {"admission_latency", 1000000, test_admission_latency},
+      {"regs_map", 1000000, test_regs_map},
       {"line_rate_64", 400000, test_line_rate_64},
       {"line_rate_1522", 400000, test_line_rate_1522},
       {"line_rate_mix", 400000, test_line_rate_mix},
