@@ -76,6 +76,8 @@ void Env::tick() {
   // drive
   top->i_rst_n   = in_reset ? 0 : 1;
   top->i_time_ns = time.ns();
+  model.now_cycle = cycle;
+  model.now_ns    = time.ns();
 
   Beat rx_beat[NUM_PORTS];
   top->i_rx_tvalid = 0;
@@ -399,9 +401,9 @@ void Env::on_rx_frame(int port, const Frame& frame) {
     expected.cls       = copy.cls;
     expected.handle    = prediction.handle;
     expected.express   = copy.express;
-    expected.bad       = bad;
+    expected.bad       = bad || prediction.end_drop;
     expected.droppable = (droppable_classes >> copy.cls) & 1;
-    expected.abortable = prediction.cut_through && (bad || prediction.stored > MAX_STORED);
+    expected.abortable = prediction.cut_through && (expected.bad || prediction.stored > MAX_STORED);
     expected.rx_first  = frame.first_cycle;
     expected.rx_last   = frame.last_cycle;
     expected.bytes     = copy.bytes;
@@ -419,6 +421,7 @@ void Env::on_tx_frame(const TxCollected& collected) {
                 collected.frame.bytes.size(), collected.frame.fcs_error ? " tuser" : "",
                 (unsigned long long)collected.frame.first_cycle, (unsigned long long)collected.frame.last_cycle);
   }
+  if (on_tx_hook) on_tx_hook(collected);
   scoreboard.observe(collected.port, collected.express, collected.frame);
 }
 

@@ -4,10 +4,29 @@
 #include "tb_model.h"
 
 #include <algorithm>
+#include <cstdlib>
 
 #include "rbt_regs.h"
 
 namespace tb {
+
+// ----------------------------------------------------------------------------
+// Timing windows
+// ----------------------------------------------------------------------------
+// Events reach filtering and recovery a few tens of cycles after the last
+// beat, and the delay varies a little with arbitration. The model works from
+// the harness cycles and refuses a frame whose outcome would depend on it.
+constexpr uint64_t CYCLES_PER_US       = 480;
+constexpr uint64_t EVENT_SLACK_CYCLES  = 32;
+constexpr uint64_t BLOCK_SLACK_CYCLES  = 64;
+constexpr uint64_t GATE_EARLY_NS       = 100;
+constexpr uint64_t GATE_LATE_NS        = 400;
+constexpr uint64_t TIMEOUT_SPREAD      = 2 * CYCLES_PER_US;
+constexpr uint64_t TIMEOUT_SLACK       = 120;
+constexpr int      NUM_FILTERS         = 1024;
+constexpr int      NUM_METERS          = 256;
+constexpr int      NUM_SGATES          = 64;
+constexpr int      NUM_FUNCTIONS       = 256;
 
 const char* rx_error_name(RxError error) {
   switch (error) {
@@ -47,9 +66,13 @@ void BridgeModel::reset() {
   shadow.clear();
   key_lo = key_hi = entry = last_result = 0;
   counters = {};
-  filters_enabled_.clear();
   frer_sel_.clear();
   gen_next = {};
+  filters.assign(NUM_FILTERS, FilterModel{});
+  meters.assign(NUM_METERS, MeterModel{});
+  sgates.assign(NUM_SGATES, StreamGateModel{});
+  recovery.assign(NUM_FUNCTIONS, RecoveryModel{});
+  refused_ids.clear();
 }
 
 // ----------------------------------------------------------------------------
@@ -70,21 +93,11 @@ void BridgeModel::on_write(uint32_t address, uint32_t data) {
       break;
 
     case RBT_PSFP_BASE:
-      if (offset < 0x8000 && (offset & 0x1F) == 0) {
-        int filter = static_cast<int>(offset >> 5);
-        if (data & RBT_FILTER_ENABLE) filters_enabled_.insert(filter);
-        else filters_enabled_.erase(filter);
-      }
+      psfp_write(offset, data);
       break;
 
     case RBT_FRER_BASE:
-      if (offset < 0x1000) {
-        int handle = static_cast<int>(offset >> 2);
-        if (data & ((1u << 8) | (1u << 24))) frer_sel_[handle] = data;
-        else frer_sel_.erase(handle);
-      } else if (offset < 0x1400) {
-        gen_next[(offset - 0x1000) >> 2] = static_cast<uint16_t>(data);
-      }
+      frer_write(offset, data);
       break;
 
     case RBT_BUFFER_BASE:
@@ -134,6 +147,495 @@ void BridgeModel::on_write(uint32_t address, uint32_t data) {
 }
 
 void BridgeModel::on_read(uint32_t, uint32_t) {}
+
+uint64_t BridgeModel::ns_at(uint64_t cycle) const {
+  if (cycle >= now_cycle) return now_ns;
+  return now_ns - (now_cycle - cycle) * UNITS_PER_CYCLE / 3000;
+}
+
+// ----------------------------------------------------------------------------
+// PSFP registers
+// ----------------------------------------------------------------------------
+void BridgeModel::psfp_write(uint32_t offset, uint32_t data) {
+  if (offset < 0x8000) {
+    FilterModel& filter = filters[offset >> 5];
+    switch (offset & 0x1F) {
+      case 0x00:
+        filter.cfg = data & 0x3FFFFu;
+        if (!(data & RBT_FILTER_BLOCKED)) filter.blocked = false;
+        break;
+      case 0x04:
+        filter.max_sdu = data & 0x7FFu;
+        break;
+    }
+    return;
+  }
+
+  if (offset < 0xA000) {
+    MeterModel& meter = meters[(offset - 0x8000) >> 5];
+    switch (offset & 0x1F) {
+      case 0x00: meter.cir = data; break;
+      case 0x04:
+        meter.cbs       = data & 0xFFFFFFu;
+        meter.committed = int64_t(meter.cbs) << 20;
+        break;
+      case 0x08: meter.eir = data; break;
+      case 0x0C:
+        meter.ebs    = data & 0xFFFFFFu;
+        meter.excess = int64_t(meter.ebs) << 20;
+        break;
+      case 0x10:
+        meter.cfg = (data & 0xFu) | (meter.cfg & data & RBT_METER_RED_STATE);
+        break;
+    }
+    return;
+  }
+
+  if (offset >= 0xC000) {
+    int              gate_index = static_cast<int>((offset - 0xC000) >> 8);
+    StreamGateModel& gate       = sgates[gate_index];
+    uint32_t         local      = offset & 0xFFu;
+    if (local == 0x00) {
+      gate.ctrl = data & 0x7Du;
+      if (data & RBT_SG_CTRL_CHANGE) sgate_change(gate_index);
+    } else if (local == 0x04) {
+      gate.admin_base = (gate.admin_base & ~0xFFFFFFFFull) | data;
+    } else if (local == 0x08) {
+      gate.admin_base = (gate.admin_base & 0xFFFFFFFFull) | (uint64_t(data) << 32);
+    } else if (local == 0x0C) {
+      gate.admin_cycle = data;
+    } else if (local == 0x10) {
+      gate.admin_ext = data;
+    } else if (local == 0x14) {
+      gate.admin_len = data & 0x1Fu;
+    } else if (local >= 0x40 && local < 0x80) {
+      gate.admin[(local - 0x40) >> 2] = data & 0xFFFFFF1Fu;
+    }
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Stream gates
+// ----------------------------------------------------------------------------
+void BridgeModel::sgate_change(int gate_index) {
+  StreamGateModel& gate = sgates[gate_index];
+  if (gate.running)
+    throw Failure(format("not modelled: stream gate %d list change while its list runs", gate_index));
+  if (gate.admin_base <= now_ns + 2000)
+    throw Failure(format("testbench: stream gate %d base time must lie at least 2 us ahead", gate_index));
+  gate.running    = true;
+  gate.change_ns  = gate.admin_base;
+  gate.oper_base  = gate.admin_base;
+  gate.oper_cycle = gate.admin_cycle;
+  gate.oper_len   = gate.admin_len;
+  std::copy(std::begin(gate.admin), std::end(gate.admin), std::begin(gate.oper));
+}
+
+bool BridgeModel::sgate_state(int gate_index, uint64_t ns, bool& open, int& ipv) const {
+  const StreamGateModel& gate = sgates[gate_index];
+  open = true;
+  ipv  = -1;
+  if (!(gate.ctrl & RBT_SG_CTRL_ENABLE)) return open;
+
+  if (!gate.running || ns < gate.change_ns) {
+    open = (gate.ctrl & RBT_SG_CTRL_OPEN) != 0;
+    if (gate.ctrl & (1u << 6)) ipv = static_cast<int>((gate.ctrl >> 3) & 7u);
+    return open;
+  }
+
+  uint64_t phase = (ns - gate.oper_base) % gate.oper_cycle;
+  uint64_t begin = 0;
+  uint32_t entry = gate.oper[gate.oper_len - 1];
+  for (uint32_t i = 0; i < gate.oper_len; i++) {
+    uint64_t end = begin + (gate.oper[i] >> 8);
+    if (phase < end) {
+      entry = gate.oper[i];
+      break;
+    }
+    begin = end;
+  }
+  open = entry & 1u;
+  if (entry & (1u << 4)) ipv = static_cast<int>((entry >> 1) & 7u);
+  return open;
+}
+
+// True when the state and IPV hold from from_ns to to_ns.
+bool BridgeModel::sgate_settled(int gate_index, uint64_t from_ns, uint64_t to_ns) const {
+  const StreamGateModel& gate = sgates[gate_index];
+  bool open_first = true;
+  int  ipv_first  = -1;
+  sgate_state(gate_index, from_ns, open_first, ipv_first);
+
+  std::vector<uint64_t> edges;
+  if (gate.running) {
+    edges.push_back(gate.change_ns);
+    if (to_ns >= gate.oper_base) {
+      uint64_t low   = from_ns > gate.oper_base ? from_ns - gate.oper_base : 0;
+      uint64_t first = low / gate.oper_cycle;
+      uint64_t last  = (to_ns - gate.oper_base) / gate.oper_cycle;
+      for (uint64_t k = first; k <= last && k < first + 64; k++) {
+        uint64_t start = gate.oper_base + k * gate.oper_cycle;
+        uint64_t offset = 0;
+        edges.push_back(start);
+        for (uint32_t i = 0; i < gate.oper_len; i++) {
+          offset += gate.oper[i] >> 8;
+          if (offset < gate.oper_cycle) edges.push_back(start + offset);
+        }
+      }
+    }
+  }
+  for (uint64_t edge : edges) {
+    if (edge <= from_ns || edge > to_ns) continue;
+    bool open = true;
+    int  ipv  = -1;
+    sgate_state(gate_index, edge, open, ipv);
+    if (open != open_first || ipv != ipv_first) return false;
+  }
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Flow meters, MEF 10.3 two-rate three-color
+// ----------------------------------------------------------------------------
+void BridgeModel::meter_update(MeterModel& meter, uint64_t cycle) const {
+  if (meter.stamped) {
+    uint64_t elapsed = std::min<uint64_t>(cycle - meter.stamp, 0xFFFFFFFFull);
+    __int128 committed_full = __int128(meter.cbs) << 20;
+    __int128 excess_full    = __int128(meter.ebs) << 20;
+    __int128 committed      = meter.committed + __int128(elapsed) * meter.cir;
+    __int128 overflow       = committed > committed_full ? committed - committed_full : 0;
+    __int128 excess         = meter.excess + __int128(elapsed) * meter.eir;
+    if (meter.cfg & RBT_METER_COUPLING) excess += overflow;
+    meter.committed = static_cast<int64_t>(std::min(committed, committed_full));
+    meter.excess    = static_cast<int64_t>(std::min(excess, excess_full));
+  }
+  meter.stamped = true;
+  meter.stamp   = cycle;
+}
+
+Color BridgeModel::meter_color(const MeterModel& meter, int64_t size, bool dei, int64_t& margin) const {
+  margin = INT64_MAX;
+  if ((meter.cfg & RBT_METER_MARK_ALL_RED) && (meter.cfg & RBT_METER_RED_STATE)) return Color::red;
+  bool yellow_in = (meter.cfg & RBT_METER_COLOR_AWARE) && dei;
+  if (!yellow_in) {
+    margin = std::llabs(meter.committed - size);
+    if (meter.committed >= size) return Color::green;
+  }
+  margin = std::min<int64_t>(margin, std::llabs(meter.excess - size));
+  return meter.excess >= size ? Color::yellow : Color::red;
+}
+
+// Refill uncertainty of one event, both rates and the coupled overflow
+int64_t BridgeModel::meter_tolerance(int meter_index) const {
+  const MeterModel& meter = meters[meter_index];
+  return int64_t(EVENT_SLACK_CYCLES) * (2 * int64_t(meter.cir) + int64_t(meter.eir)) + 1;
+}
+
+MeterTrial BridgeModel::meter_trial(int meter_index, uint64_t end_cycle, size_t stored, bool dei) const {
+  MeterModel meter = meters[meter_index];
+  meter_update(meter, end_cycle);
+  MeterTrial trial;
+  trial.color = meter_color(meter, int64_t(stored) << 20, dei, trial.margin);
+  return trial;
+}
+
+// ----------------------------------------------------------------------------
+// Filtering of one frame, in the order of the specification
+// ----------------------------------------------------------------------------
+void BridgeModel::filter_frame(Prediction& result, const Frame& frame, int port, bool& dei) {
+  FilterModel& filter = filters[result.handle];
+  if (!(filter.cfg & RBT_FILTER_ENABLE)) return;
+  filter.matching++;
+  result.filter = FilterVerdict::pass;
+
+  // header time: the beat that holds the EtherType
+  uint64_t beat_cycles  = (8 * byte_units(port) + UNITS_PER_CYCLE - 1) / UNITS_PER_CYCLE;
+  uint64_t header_beats = (result.header.ether_offset + 1) / 8;
+  uint64_t header_cycle = frame.first_cycle + header_beats * beat_cycles;
+
+  // blocked filter
+  // Events of one port keep their order, so only another port can race.
+  if (filter.blocked) {
+    bool same_port = filter.blocked_port == port;
+    bool after     = same_port ? frame.first_cycle > filter.blocked_cycle
+                               : header_cycle > filter.blocked_cycle + BLOCK_SLACK_CYCLES;
+    bool before    = !same_port && header_cycle + BLOCK_SLACK_CYCLES < filter.blocked_cycle;
+    if (!after && !before)
+      throw Failure(format("testbench: frame id %u starts within %llu cycles of the END that blocked filter %d",
+                           frame.id, (unsigned long long)BLOCK_SLACK_CYCLES, result.handle));
+    if (after) {
+      filter.gate_drop++;
+      result.filter = FilterVerdict::gate_drop;
+      return;
+    }
+  }
+
+  // stream gate and IPV, sampled when the header completes
+  if (filter.cfg & (1u << 1)) {
+    int      gate      = static_cast<int>((filter.cfg >> 2) & 0x3Fu);
+    uint64_t first_ns  = ns_at(frame.first_cycle);
+    uint64_t header_ns = ns_at(header_cycle);
+    if (!sgate_settled(gate, first_ns - GATE_EARLY_NS, header_ns + GATE_LATE_NS))
+      throw Failure(format("testbench: frame id %u header at %llu ns lies too close to an edge of stream gate %d",
+                           frame.id, (unsigned long long)header_ns, gate));
+    bool open = true;
+    int  ipv  = -1;
+    sgate_state(gate, header_ns, open, ipv);
+    if (!open) {
+      filter.gate_drop++;
+      result.filter = FilterVerdict::gate_drop;
+      return;
+    }
+    if (ipv >= 0) result.cls = ipv;
+  }
+
+  // END checks only for a frame that ended good
+  if (result.error != RxError::none) {
+    result.filter = FilterVerdict::none;
+    return;
+  }
+
+  if (filter.max_sdu && result.stored > filter.max_sdu) {
+    filter.sdu_drop++;
+    if (filter.cfg & RBT_FILTER_BLOCK_OVERSIZE) {
+      filter.blocked       = true;
+      filter.blocked_cycle = frame.last_cycle;
+      filter.blocked_port  = port;
+    }
+    result.filter   = FilterVerdict::sdu_drop;
+    result.end_drop = true;
+    return;
+  }
+
+  if (filter.cfg & (1u << 8)) {
+    int         meter_index = static_cast<int>((filter.cfg >> 9) & 0xFFu);
+    MeterModel& meter       = meters[meter_index];
+    meter_update(meter, frame.last_cycle);
+    int64_t size   = int64_t(result.stored) << 20;
+    int64_t margin = 0;
+    Color   color  = meter_color(meter, size, dei, margin);
+    if (margin < meter_tolerance(meter_index))
+      throw Failure(format("testbench: frame id %u meets meter %d %.3f bytes from a bucket threshold", frame.id,
+                           meter_index, double(margin) / double(1 << 20)));
+    result.color = color;
+    if (color == Color::green) {
+      meter.committed -= size;
+      meter.green++;
+    } else if (color == Color::yellow) {
+      meter.excess -= size;
+      meter.yellow++;
+    } else {
+      meter.red++;
+      if (meter.cfg & RBT_METER_MARK_ALL_RED) meter.cfg |= RBT_METER_RED_STATE;
+    }
+    if (color == Color::red || (color == Color::yellow && (meter.cfg & RBT_METER_DROP_YELLOW))) {
+      filter.red_drop++;
+      result.filter   = FilterVerdict::red_drop;
+      result.end_drop = true;
+      return;
+    }
+    if (color == Color::yellow) dei = true;
+  }
+  filter.passing++;
+}
+
+// ----------------------------------------------------------------------------
+// FRER registers
+// ----------------------------------------------------------------------------
+void BridgeModel::frer_write(uint32_t offset, uint32_t data) {
+  if (offset < 0x1000) {
+    int handle = static_cast<int>(offset >> 2);
+    if (data & ((1u << 8) | (1u << 24))) frer_sel_[handle] = data;
+    else frer_sel_.erase(handle);
+    return;
+  }
+  if (offset < 0x1400) {
+    gen_next[(offset - 0x1000) >> 2] = static_cast<uint16_t>(data);
+    return;
+  }
+  if (offset < 0x4000 || offset >= 0x8000) return;
+
+  int            index    = static_cast<int>((offset - 0x4000) >> 6);
+  RecoveryModel& function = recovery[index];
+  frer_advance(now_cycle);
+  switch (offset & 0x3F) {
+    case 0x00:
+      if (!function.held.empty())
+        throw Failure(format("not modelled: RCV_CFG of function %d written while frames are held", index));
+      function.cfg        = data & 0x13Fu;
+      function.take_any   = true;
+      function.hold_timer = false;
+      function.resets++;
+      break;
+    case 0x04: function.reset_us = data & 0xFFFFu; break;
+    case 0x08: function.hold_us = data & 0xFFFFu; break;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// Recovery timeouts
+// ----------------------------------------------------------------------------
+// A timeout fires between its setting and 2 us later. Every timeout that is
+// certain to have fired by the given cycle is applied, and a cycle inside a
+// window fails the test, because the outcome would be a guess.
+void BridgeModel::frer_advance(uint64_t cycle) {
+  for (int index = 0; index < NUM_FUNCTIONS; index++) {
+    RecoveryModel& function = recovery[index];
+    for (;;) {
+      bool     hold_armed  = function.hold_timer && function.hold_us;
+      bool     reset_armed = !function.take_any && function.reset_us;
+      uint64_t hold_at     = function.hold_start + function.hold_us * CYCLES_PER_US;
+      uint64_t reset_at    = function.last_pass + function.reset_us * CYCLES_PER_US;
+      if (!hold_armed && !reset_armed) break;
+      bool     hold_first = hold_armed && (!reset_armed || hold_at <= reset_at);
+      uint64_t due        = hold_first ? hold_at : reset_at;
+      if (cycle + TIMEOUT_SLACK < due) break;
+      if (cycle <= due + TIMEOUT_SPREAD + TIMEOUT_SLACK)
+        throw Failure(format("testbench: cycle %llu lies in the %s timeout window of recovery function %d "
+                             "(due at cycle %llu)",
+                             (unsigned long long)cycle, hold_first ? "hold" : "reset", index,
+                             (unsigned long long)due));
+      if (hold_first) {
+        give_up_to(function, static_cast<uint16_t>(function.highest + 1));
+        function.hold_timer = false;
+      } else {
+        if (!function.held.empty())
+          throw Failure(format("not modelled: reset timeout of function %d with frames held", index));
+        function.take_any = true;
+        function.resets++;
+        function.timeout_resets++;
+      }
+    }
+  }
+}
+
+bool BridgeModel::frer_settled(int index, uint64_t cycle) const {
+  const RecoveryModel& function = recovery[index];
+  auto clear_of = [&](uint64_t due) {
+    return cycle + TIMEOUT_SLACK < due || cycle > due + TIMEOUT_SPREAD + TIMEOUT_SLACK;
+  };
+  if (function.hold_timer && function.hold_us &&
+      !clear_of(function.hold_start + function.hold_us * CYCLES_PER_US))
+    return false;
+  if (!function.take_any && function.reset_us && !clear_of(function.last_pass + function.reset_us * CYCLES_PER_US))
+    return false;
+  return true;
+}
+
+// ----------------------------------------------------------------------------
+// Release stage
+// ----------------------------------------------------------------------------
+void BridgeModel::release(RecoveryModel& function, uint32_t id) { function.release.push_back(id); }
+
+void BridgeModel::release_run(RecoveryModel& function) {
+  for (auto found = function.held.find(function.next); found != function.held.end();
+       found = function.held.find(function.next)) {
+    release(function, found->second);
+    function.held.erase(found);
+    function.next++;
+  }
+  if (function.held.empty()) function.hold_timer = false;
+}
+
+void BridgeModel::give_up_to(RecoveryModel& function, uint16_t target) {
+  while (function.next != target) {
+    auto found = function.held.find(function.next);
+    if (found != function.held.end()) {
+      release(function, found->second);
+      function.held.erase(found);
+    } else {
+      function.lost++;
+    }
+    function.next++;
+  }
+  release_run(function);
+}
+
+// ----------------------------------------------------------------------------
+// Vector recovery of one frame
+// ----------------------------------------------------------------------------
+void BridgeModel::recover_frame(Prediction& result, const Frame& frame, int index) {
+  RecoveryModel& function = recovery[index];
+  uint64_t       cycle    = frame.last_cycle;
+  frer_advance(cycle);
+
+  if (!result.header.rtag) {
+    function.tagless++;
+    result.recovery = RecoveryVerdict::tagless;
+    return;
+  }
+
+  uint16_t seq    = result.header.seq;
+  int      length = function.length();
+  uint32_t full   = length >= 32 ? 0xFFFFFFFFu : (1u << length) - 1;
+  bool     taken  = function.take_any;
+  if (taken) {
+    function.take_any = false;
+    function.highest  = seq;
+    function.history  = full;
+    function.next     = seq;
+  } else {
+    int delta = static_cast<int16_t>(static_cast<uint16_t>(seq - function.highest));
+    if (delta >= length || delta <= -length) {
+      function.rogue++;
+      result.recovery = RecoveryVerdict::rogue;
+      return;
+    }
+    if (delta > 0) {
+      for (int i = length - delta; i < length; i++)
+        if (!((function.history >> i) & 1u) && !function.in_order()) function.lost++;
+      function.history  = static_cast<uint32_t>(((uint64_t(function.history) << delta) | 1u) & full);
+      function.highest  = seq;
+    } else {
+      if ((function.history >> -delta) & 1u) {
+        function.discarded++;
+        result.recovery = RecoveryVerdict::duplicate;
+        return;
+      }
+      function.history |= 1u << -delta;
+      function.out_of_order++;
+    }
+  }
+
+  if (!function.in_order()) {
+    function.passed++;
+    function.last_pass = cycle;
+    release(function, frame.id);
+    result.recovery = RecoveryVerdict::pass;
+    return;
+  }
+
+  int ahead = static_cast<int16_t>(static_cast<uint16_t>(seq - function.next));
+  if (ahead < 0) {
+    function.discarded++;
+    result.recovery = RecoveryVerdict::behind;
+    return;
+  }
+  function.passed++;
+  function.last_pass = cycle;
+  if (ahead == 0) {
+    release(function, frame.id);
+    function.next++;
+    release_run(function);
+    result.recovery = RecoveryVerdict::pass;
+    return;
+  }
+
+  bool was_empty = function.held.empty();
+  function.held[seq] = frame.id;
+  result.recovery    = RecoveryVerdict::held;
+  if (was_empty) {
+    function.hold_timer = true;
+    function.hold_start = cycle;
+  }
+  if (ahead >= length) {
+    give_up_to(function, static_cast<uint16_t>(seq - length + 1));
+    if (!function.held.empty()) {
+      function.hold_timer = true;
+      function.hold_start = cycle;
+    }
+  }
+}
 
 // ----------------------------------------------------------------------------
 // Stream table commands
@@ -275,27 +777,48 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
   mask = static_cast<uint8_t>(mask & ~(1u << port));
   result.mask = mask;
 
-  if (result.handle >= 0 && filters_enabled_.count(result.handle))
-    throw Failure(format("not modelled: stream filter %d is enabled", result.handle));
+  // filtering and policing
+  bool cut_allowed = (buf_ctrl & RBT_BUF_CUT_THROUGH_EN) != 0 && mask != 0;
+  if (result.handle >= 0) filter_frame(result, frame, port, dei);
+  bool start_drop = result.filter == FilterVerdict::gate_drop;
+  bool refused    = refused_ids.count(frame.id) != 0;
+  bool forwarded  = result.error == RxError::none && !start_drop && !result.end_drop && !refused && mask != 0;
+
   // sequence generation, numbered in the order frames end
   uint32_t sel = 0;
   if (frer_en && result.handle >= 0 && frer_sel_.count(result.handle)) sel = frer_sel_[result.handle];
-  if (sel & (1u << 24))
-    throw Failure(format("not modelled: recovery function for handle %d", result.handle));
-  bool numbered = (sel & (1u << 8)) && result.error == RxError::none && mask != 0;
+  bool generating = (sel & (1u << 8)) != 0;
+  bool recovering = (sel & (1u << 24)) != 0;
+  if (generating && recovering)
+    throw Failure(format("not modelled: handle %d with both generation and recovery", result.handle));
+  if (generating && result.end_drop && cut_allowed)
+    throw Failure(format("not modelled: generation handle %d dropped at its end while it may be cut through",
+                         result.handle));
+  bool numbered = generating && forwarded;
   if (numbered) {
     uint16_t& next = gen_next[sel & 0xFFu];
     header.seq     = next;
     next           = static_cast<uint16_t>(next + 1);
   }
 
+  // recovery, for frames that ended good and were stored
+  if (recovering && forwarded) {
+    recover_frame(result, frame, static_cast<int>((sel >> 16) & 0xFFu));
+  }
+  bool discarded = result.recovery == RecoveryVerdict::duplicate || result.recovery == RecoveryVerdict::rogue ||
+                   result.recovery == RecoveryVerdict::behind;
+  if (start_drop || refused || discarded) {
+    result.cut_through = false;
+    return result;
+  }
+
   // stored frame and copies
   Bytes stored(bytes.begin(), bytes.begin() + std::min<size_t>(12, bytes.size()));
   if (bytes.size() >= header.ether_offset)
     stored.insert(stored.end(), bytes.begin() + header.ether_offset, bytes.end());
-  bool keep_rtag = frer_en && (header.rtag || numbered);
+  bool keep_rtag = frer_en && !recovering && (header.rtag || numbered);
 
-  bool cut = (buf_ctrl & RBT_BUF_CUT_THROUGH_EN) != 0 && mask != 0;
+  bool cut = cut_allowed && !recovering;
   for (int egress = 0; egress < NUM_PORTS; egress++) {
     if (!(mask & (1u << egress))) continue;
     Copy copy;

@@ -5,6 +5,7 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <set>
 #include <string>
@@ -37,9 +38,95 @@ struct StreamEntry {
 using StreamBank = std::map<StreamKey, StreamEntry>;
 
 // ----------------------------------------------------------------------------
+// Filtering and policing
+// ----------------------------------------------------------------------------
+struct FilterModel {
+  uint32_t cfg           = 0;
+  uint32_t max_sdu       = 0;
+  bool     blocked       = false;
+  uint64_t blocked_cycle = 0;
+  int      blocked_port  = -1;
+  uint32_t matching      = 0;
+  uint32_t passing       = 0;
+  uint32_t gate_drop     = 0;
+  uint32_t sdu_drop      = 0;
+  uint32_t red_drop      = 0;
+};
+
+enum class Color { green, yellow, red };
+
+// Buckets hold 2^-20 bytes, the unit of the rates.
+struct MeterModel {
+  uint32_t cir       = 0;
+  uint32_t cbs       = 0;
+  uint32_t eir       = 0;
+  uint32_t ebs       = 0;
+  uint32_t cfg       = 0;
+  int64_t  committed = 0;
+  int64_t  excess    = 0;
+  bool     stamped   = false;
+  uint64_t stamp     = 0;
+  uint64_t green     = 0;
+  uint64_t yellow    = 0;
+  uint64_t red       = 0;
+};
+
+struct MeterTrial {
+  Color   color  = Color::green;
+  int64_t margin = 0;
+};
+
+struct StreamGateModel {
+  uint32_t  ctrl        = 0x4;
+  uint64_t  admin_base  = 0;
+  uint32_t  admin_cycle = 0;
+  uint32_t  admin_ext   = 0;
+  uint32_t  admin_len   = 0;
+  uint32_t  admin[16]   = {};
+  bool      running     = false;
+  uint64_t  change_ns   = 0;
+  uint64_t  oper_base   = 0;
+  uint32_t  oper_cycle  = 0;
+  uint32_t  oper_len    = 0;
+  uint32_t  oper[16]    = {};
+};
+
+// ----------------------------------------------------------------------------
+// Replication and elimination
+// ----------------------------------------------------------------------------
+struct RecoveryModel {
+  uint32_t cfg           = 0x2;
+  uint32_t reset_us      = 0;
+  uint32_t hold_us       = 0;
+  bool     take_any      = true;
+  uint16_t highest       = 0;
+  uint32_t history       = 0;
+  uint16_t next          = 0;
+  std::map<uint16_t, uint32_t> held;
+  uint64_t last_pass     = 0;
+  bool     hold_timer    = false;
+  uint64_t hold_start    = 0;
+  uint32_t passed        = 0;
+  uint32_t discarded     = 0;
+  uint32_t out_of_order  = 0;
+  uint32_t rogue         = 0;
+  uint32_t lost          = 0;
+  uint32_t tagless       = 0;
+  uint32_t resets        = 0;
+  uint32_t timeout_resets = 0;
+  std::deque<uint32_t> release;
+
+  int  length() const { return static_cast<int>(cfg & 0x3Fu); }
+  bool in_order() const { return (cfg & (1u << 8)) != 0; }
+};
+
+// ----------------------------------------------------------------------------
 // Prediction
 // ----------------------------------------------------------------------------
 enum class RxError { none, fcs, runt, oversize, keep };
+
+enum class FilterVerdict { none, pass, gate_drop, sdu_drop, red_drop };
+enum class RecoveryVerdict { none, pass, held, tagless, duplicate, rogue, behind };
 
 struct Copy {
   int   port    = 0;
@@ -56,6 +143,10 @@ struct Prediction {
   size_t            stored      = 0;
   uint8_t           mask        = 0;
   bool              cut_through = false;
+  bool              end_drop    = false;
+  FilterVerdict     filter      = FilterVerdict::none;
+  Color             color       = Color::green;
+  RecoveryVerdict   recovery    = RecoveryVerdict::none;
   std::vector<Copy> copies;
 };
 
@@ -80,6 +171,23 @@ class BridgeModel {
   void on_read(uint32_t address, uint32_t data);
 
   Prediction predict(int port, const Frame& frame);
+
+  // filtering and policing
+  bool       sgate_state(int gate, uint64_t ns, bool& open, int& ipv) const;
+  bool       sgate_settled(int gate, uint64_t from_ns, uint64_t to_ns) const;
+  MeterTrial meter_trial(int meter, uint64_t end_cycle, size_t stored, bool dei) const;
+  int64_t    meter_tolerance(int meter) const;
+
+  // replication and elimination
+  void frer_advance(uint64_t cycle);
+  bool frer_settled(int function, uint64_t cycle) const;
+
+  // Time of the current cycle, kept by the environment
+  uint64_t now_cycle = 0;
+  uint64_t now_ns    = 0;
+
+  // Frames that the test knows the buffer refuses at START
+  std::set<uint32_t> refused_ids;
 
   // register mirror
   std::array<uint32_t, NUM_PORTS> port_cfg{};
@@ -107,6 +215,11 @@ class BridgeModel {
   std::array<PortCounters, NUM_PORTS> counters{};
   std::array<uint16_t, 256>           gen_next{};
 
+  std::vector<FilterModel>     filters;
+  std::vector<MeterModel>      meters;
+  std::vector<StreamGateModel> sgates;
+  std::vector<RecoveryModel>   recovery;
+
   bool frer_en;
   bool preempt_en;
 
@@ -115,7 +228,17 @@ class BridgeModel {
   Bytes       rebuild(const Bytes& stored, const Header& header, uint16_t vid, bool dei, int port,
                       int cls, bool with_rtag) const;
   int         copy_class(int port, int cls, int handle) const;
-  std::set<int> filters_enabled_;
+  void        psfp_write(uint32_t offset, uint32_t data);
+  void        frer_write(uint32_t offset, uint32_t data);
+  void        sgate_change(int gate);
+  void        filter_frame(Prediction& result, const Frame& frame, int port, bool& dei);
+  void        meter_update(MeterModel& meter, uint64_t cycle) const;
+  Color       meter_color(const MeterModel& meter, int64_t size, bool dei, int64_t& margin) const;
+  void        recover_frame(Prediction& result, const Frame& frame, int function);
+  void        release(RecoveryModel& function, uint32_t id);
+  void        release_run(RecoveryModel& function);
+  void        give_up_to(RecoveryModel& function, uint16_t target);
+  uint64_t    ns_at(uint64_t cycle) const;
   std::map<int, uint32_t> frer_sel_;
 };
 
