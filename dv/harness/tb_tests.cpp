@@ -880,6 +880,10 @@ static void test_time_step(Env& env) {
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
+void test_psfp_meter(Env& env);
+void test_psfp_meter_change(Env& env);
+void test_psfp_gates(Env& env);
+void test_psfp_oversize(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -899,6 +903,10 @@ const std::vector<TestInfo>& test_list() {
       {"time_step", 1000000, test_time_step},
       {"admission_random", 2000000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
+      {"psfp_meter", 600000, test_psfp_meter},
+      {"psfp_meter_change", 600000, test_psfp_meter_change},
+      {"psfp_gates", 400000, test_psfp_gates},
+      {"psfp_oversize", 300000, test_psfp_oversize},
   };
   return tests;
 }
