@@ -39,7 +39,7 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
-                     test_admission.cpp test_psfp.cpp)
+                     test_admission.cpp test_psfp.cpp test_frer.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -55,7 +55,8 @@ TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overl
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              frer_generation time_step \
              admission_random admission_directed \
-             psfp_meter psfp_meter_change psfp_gates psfp_oversize
+             psfp_meter psfp_meter_change psfp_gates psfp_oversize \
+             frer_radio frer_recovery frer_buffer_refusal
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 

@@ -51,8 +51,8 @@ Env::Env(const Options& opts, int argc, char** argv)
     if (options.pcap) {
       pcap_rx_[p].reset(new PcapWriter);
       pcap_tx_[p].reset(new PcapWriter);
-      pcap_rx_[p]->open(format("%s/%s_rx%d.pcap", options.out_dir.c_str(), options.test.c_str(), p));
-      pcap_tx_[p]->open(format("%s/%s_tx%d.pcap", options.out_dir.c_str(), options.test.c_str(), p));
+      pcap_rx_[p]->open(capture_path(p, false));
+      pcap_tx_[p]->open(capture_path(p, true));
     }
   }
 
@@ -513,6 +513,17 @@ void Env::finish() {
 }
 
 bool Env::top_irq() const { return top->o_irq != 0; }
+
+std::string Env::capture_path(int port, bool transmit) const {
+  return format("%s/%s_%s%d.pcap", options.out_dir.c_str(), options.test.c_str(), transmit ? "tx" : "rx", port);
+}
+
+void Env::flush_captures() {
+  for (int p = 0; p < NUM_PORTS; p++) {
+    if (pcap_rx_[p]) pcap_rx_[p]->flush();
+    if (pcap_tx_[p]) pcap_tx_[p]->flush();
+  }
+}
 
 void Env::figure(const std::string& name, double value, const char* unit) {
   std::printf("figure: %-28s %12.2f %s\n", name.c_str(), value, unit);

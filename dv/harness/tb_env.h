@@ -98,6 +98,10 @@ class Env {
 
   bool top_irq() const;
 
+  // pcap captures, flushed so that other tools can read them mid-test
+  std::string capture_path(int port, bool transmit) const;
+  void        flush_captures();
+
   // reporting
   void figure(const std::string& name, double value, const char* unit);
 

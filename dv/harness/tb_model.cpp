@@ -522,6 +522,17 @@ bool BridgeModel::frer_settled(int index, uint64_t cycle) const {
   return true;
 }
 
+// A frame released by the hold timeout shows that the timeout fired, so the
+// model applies it as soon as the cycle has reached the window.
+bool BridgeModel::frer_hold_expired(int index, uint64_t cycle) {
+  RecoveryModel& function = recovery[index];
+  if (!function.hold_timer || !function.hold_us) return false;
+  if (cycle + TIMEOUT_SLACK < function.hold_start + function.hold_us * CYCLES_PER_US) return false;
+  give_up_to(function, static_cast<uint16_t>(function.highest + 1));
+  function.hold_timer = false;
+  return true;
+}
+
 // ----------------------------------------------------------------------------
 // Release stage
 // ----------------------------------------------------------------------------

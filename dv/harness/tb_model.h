@@ -181,6 +181,7 @@ class BridgeModel {
   // replication and elimination
   void frer_advance(uint64_t cycle);
   bool frer_settled(int function, uint64_t cycle) const;
+  bool frer_hold_expired(int function, uint64_t cycle);
 
   // Time of the current cycle, kept by the environment
   uint64_t now_cycle = 0;

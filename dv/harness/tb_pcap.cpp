@@ -48,6 +48,10 @@ void PcapWriter::write(uint64_t time_ns, const Bytes& bytes) {
   std::fwrite(bytes.data(), 1, bytes.size(), file_);
 }
 
+void PcapWriter::flush() {
+  if (file_) std::fflush(file_);
+}
+
 void PcapWriter::close() {
   if (file_) std::fclose(file_);
   file_ = nullptr;

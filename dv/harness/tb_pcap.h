@@ -21,6 +21,7 @@ class PcapWriter {
 
   bool open(const std::string& path);
   void write(uint64_t time_ns, const Bytes& bytes);
+  void flush();
   void close();
 
  private:

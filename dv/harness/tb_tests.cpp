@@ -884,6 +884,9 @@ void test_psfp_meter(Env& env);
 void test_psfp_meter_change(Env& env);
 void test_psfp_gates(Env& env);
 void test_psfp_oversize(Env& env);
+void test_frer_radio(Env& env);
+void test_frer_recovery(Env& env);
+void test_frer_buffer_refusal(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -907,6 +910,9 @@ const std::vector<TestInfo>& test_list() {
       {"psfp_meter_change", 600000, test_psfp_meter_change},
       {"psfp_gates", 400000, test_psfp_gates},
       {"psfp_oversize", 300000, test_psfp_oversize},
+      {"frer_radio", 800000, test_frer_radio},
+      {"frer_recovery", 600000, test_frer_recovery},
+      {"frer_buffer_refusal", 400000, test_frer_buffer_refusal},
   };
   return tests;
 }
