@@ -25,7 +25,7 @@ dv/README.rst.
    R1    64-byte best-effort floods use all 4,096    high      Queue nodes get per-class reserved     top test ``overload``
          nodes after about 585 frames and the next             and shared limits like cells,
          admitted frame is dropped at its start.               checked at START with the copy count.
-   R2    A frame refused by the buffer at START      high      Event order is ingress, filtering,     no test yet
+   R2    A frame refused by the buffer at START      high      Event order is ingress, filtering,     ``frer_buffer_refusal``
          still reached recovery, consumed its                  buffer admission, FRER, enqueue.
          number, and the good copy on the other
          path was discarded.
