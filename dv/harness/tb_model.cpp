@@ -4,6 +4,7 @@
 #include "tb_model.h"
 
 #include <algorithm>
+#include <cstdio>
 #include <cstdlib>
 
 #include "rbt_regs.h"
@@ -418,9 +419,14 @@ void BridgeModel::filter_frame(Prediction& result, const Frame& frame, int port,
       throw Failure(format("testbench: frame id %u meets meter %d %.3f bytes from a bucket threshold", frame.id,
                            meter_index, double(margin) / double(1 << 20)));
     result.color = color;
+    if (trace)
+      std::printf("model: id %u meter %d %zu bytes dei %d committed %.3f excess %.3f color %d\n", frame.id,
+                  meter_index, result.stored, dei, double(meter.committed) / (1 << 20),
+                  double(meter.excess) / (1 << 20), static_cast<int>(color));
     if (color == Color::green) {
       meter.committed -= size;
       meter.green++;
+      meter.green_bytes += result.stored;
     } else if (color == Color::yellow) {
       meter.excess -= size;
       meter.yellow++;
@@ -570,6 +576,10 @@ void BridgeModel::recover_frame(Prediction& result, const Frame& frame, int inde
   uint64_t       cycle    = frame.last_cycle;
   frer_advance(cycle);
 
+  if (trace)
+    std::printf("model: id %u function %d number %d at cycle %llu, take_any %d highest %u next %u held %zu\n",
+                frame.id, index, result.header.rtag ? result.header.seq : -1, (unsigned long long)cycle,
+                function.take_any, function.highest, function.next, function.held.size());
   if (!result.header.rtag) {
     function.tagless++;
     result.recovery = RecoveryVerdict::tagless;

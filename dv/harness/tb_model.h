@@ -66,9 +66,10 @@ struct MeterModel {
   int64_t  excess    = 0;
   bool     stamped   = false;
   uint64_t stamp     = 0;
-  uint64_t green     = 0;
-  uint64_t yellow    = 0;
-  uint64_t red       = 0;
+  uint64_t green       = 0;
+  uint64_t yellow      = 0;
+  uint64_t red         = 0;
+  uint64_t green_bytes = 0;
 };
 
 struct MeterTrial {
@@ -186,6 +187,9 @@ class BridgeModel {
   // Time of the current cycle, kept by the environment
   uint64_t now_cycle = 0;
   uint64_t now_ns    = 0;
+
+  // prints every filter and recovery decision
+  bool trace = false;
 
   // Frames that the test knows the buffer refuses at START
   std::set<uint32_t> refused_ids;

@@ -78,13 +78,14 @@ void check_recovery(Env& env, int function) {
   const char* names[] = {"PASSED", "DISCARDED", "OUT_OF_ORD", "ROGUE", "LOST", "TAGLESS", "RESETS"};
   uint32_t expected[] = {want.passed, want.discarded, want.out_of_order, want.rogue,
                          want.lost,   want.tagless,   want.resets};
+  std::string wrong;
   for (int i = 0; i < 7; i++) {
     uint32_t seen = env.read_ok(RBT_FRER_PASSED(function) + 4u * i);
     env.figure(format("function%d_%s", function, names[i]), seen, "frames");
-    check(seen == expected[i],
-          format("recovery function %d %s reads %u, expected %u", function, names[i], seen, expected[i]));
+    if (seen != expected[i]) wrong += format(" %s reads %u, expected %u;", names[i], seen, expected[i]);
   }
   uint32_t status = env.read_ok(RBT_FRER_RCV_STATUS(function));
+  check(wrong.empty(), format("recovery function %d (RCV_STATUS 0x%08x):%s", function, status, wrong.c_str()));
   bool     take_any = (status >> 16) & 1u;
   check(take_any == want.take_any,
         format("RCV_STATUS of function %d shows TakeAny %d, expected %d", function, take_any, want.take_any));
@@ -459,6 +460,7 @@ void test_frer_recovery(Env& env) {
 
   // A write of RCV_CFG resets the function without an interrupt.
   frer_write(env, RBT_FRER_RCV_CFG(ordered), 8 | RBT_FRER_IN_ORDER);
+  check_recovery(env, ordered);
   copy(PATH_B, ordered_handle, 30000);
   copy(PATH_A, ordered_handle, 30000);
   irq = env.read_ok(RBT_IRQ_STATUS);

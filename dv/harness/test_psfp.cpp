@@ -33,6 +33,7 @@ uint32_t rate_units(double megabits) {
 }
 
 void start(Env& env) {
+  env.model.trace = env.options.trace;
   env.reset();
   env.figure("init_cycles", static_cast<double>(env.init_cycles), "cycles");
 }
@@ -115,30 +116,31 @@ FrameSpec stream_spec(int handle, int port, size_t length, bool dei) {
 // Picks a length whose meter decision stays clear of every bucket threshold
 // by the model tolerance, and sends it. Returns false when none was found in
 // this cycle.
-bool send_metered(Env& env, PacedSender& pacer, int handle, int meter, const Profile& profile) {
+size_t send_metered(Env& env, PacedSender& pacer, int handle, int meter, const Profile& profile) {
   for (int attempt = 0; attempt < RETRY_LIMIT; attempt++) {
     size_t length = pick_length(env.rng, profile.sizes);
     bool   dei    = profile.dei_random && env.rng() % 3 == 0;
     MeterTrial trial = env.model.meter_trial(meter, pacer.end_cycle(profile.port, length), length - 4, dei);
     if (trial.margin < 2 * env.model.meter_tolerance(meter)) continue;
     pacer.send(profile.port, stream_spec(handle, profile.port, length, dei));
-    return true;
+    return length;
   }
-  return false;
+  return 0;
 }
 
 // ----------------------------------------------------------------------------
 // psfp_meter
 // ----------------------------------------------------------------------------
+// Each stream is offered about 2.3 Gb/s while its port sends.
 const Profile METER_PROFILES[] = {
     {"blind_1g_1g", 0, 1000, 3000, 1000, 3000, 0, Sizes::random, true},
     {"blind_single_rate", 0, 500, 1600, 0, 0, 0, Sizes::minimum, false},
-    {"blind_coupled", 0, 2000, 10000, 500, 2000, RBT_METER_COUPLING, Sizes::maximum, false},
+    {"blind_coupled", 0, 1200, 10000, 500, 2000, RBT_METER_COUPLING, Sizes::maximum, false},
     {"aware", 0, 1000, 4000, 1000, 4000, RBT_METER_COLOR_AWARE, Sizes::small, true},
     {"aware_coupled", 1, 1500, 2000, 200, 6000, RBT_METER_COLOR_AWARE | RBT_METER_COUPLING, Sizes::random, true},
-    {"drop_yellow", 1, 1000, 3000, 2000, 3000, RBT_METER_DROP_YELLOW, Sizes::small, false},
-    {"mark_all_red", 1, 1000, 20000, 0, 0, RBT_METER_MARK_ALL_RED, Sizes::random, false},
-    {"aware_coupled_drop", 1, 3000, 50000, 3000, 50000,
+    {"drop_yellow", 1, 1000, 3000, 800, 3000, RBT_METER_DROP_YELLOW, Sizes::small, false},
+    {"mark_all_red", 1, 1000, 6000, 0, 0, RBT_METER_MARK_ALL_RED, Sizes::random, false},
+    {"aware_coupled_drop", 1, 1000, 12000, 800, 12000,
      RBT_METER_COLOR_AWARE | RBT_METER_COUPLING | RBT_METER_DROP_YELLOW, Sizes::maximum, true},
 };
 constexpr int PROFILE_COUNT = sizeof(METER_PROFILES) / sizeof(METER_PROFILES[0]);
@@ -157,30 +159,45 @@ void test_psfp_meter(Env& env) {
   }
   stream_flip(env);
 
-  // Each port offers about 9 Gb/s over its four streams. Pauses of 2 to 20 us
-  // let the buckets fill again, so every stream also sends bursts.
-  const int    frames_per_port = 320;
-  const int    red_clear_at    = 120;
+  // Each port sends at line rate and shares its bytes evenly among its four
+  // streams. Two pauses of 12 us let the buckets fill again, so that every
+  // stream also starts bursts.
+  const int    frames_per_port = 300;
+  const int    red_clear_at    = 150;
   PacedSender  pacer(env);
   std::array<int, 2>      sent{};
   std::array<uint64_t, 2> resume{};
+  std::array<int, 2>      pauses{};
   std::array<uint64_t, PROFILE_COUNT> stream_frames{};
+  std::array<uint64_t, PROFILE_COUNT> stream_bytes{};
   bool         red_cleared = false;
   uint64_t     begin       = env.cycle;
   int          retries     = 0;
   while (sent[0] < frames_per_port || sent[1] < frames_per_port) {
     for (int port = 0; port < 2; port++) {
       if (sent[port] >= frames_per_port || env.cycle < resume[port] || !pacer.ready(port)) continue;
-      if (env.rng() % 40 == 0) {
-        resume[port] = env.cycle + 960 + env.rng() % 8640;
+      if (pauses[port] < 2 && sent[port] == (pauses[port] + 1) * frames_per_port / 3) {
+        resume[port] = env.cycle + 5760;
+        pauses[port]++;
         continue;
       }
-      int index = 4 * port + static_cast<int>(env.rng() % 4);
-      if (!send_metered(env, pacer, HANDLE_BASE + index, METER_BASE + index, METER_PROFILES[index])) {
+      // The stream furthest behind in bytes goes first. One whose every pick
+      // meets a bucket threshold yields to the next.
+      std::array<int, 4> order = {4 * port, 4 * port + 1, 4 * port + 2, 4 * port + 3};
+      std::sort(order.begin(), order.end(), [&](int a, int b) { return stream_bytes[a] < stream_bytes[b]; });
+      int    index  = -1;
+      size_t length = 0;
+      for (int candidate : order) {
+        length = send_metered(env, pacer, HANDLE_BASE + candidate, METER_BASE + candidate, METER_PROFILES[candidate]);
+        if (length) {
+          index = candidate;
+          break;
+        }
         retries++;
-        continue;
       }
+      if (index < 0) continue;
       stream_frames[index]++;
+      stream_bytes[index] += length + WIRE_OVERHEAD;
       sent[port]++;
     }
 
@@ -203,8 +220,10 @@ void test_psfp_meter(Env& env) {
     env.figure(format("%s_green", METER_PROFILES[i].name), static_cast<double>(meter.green), "frames");
     env.figure(format("%s_yellow", METER_PROFILES[i].name), static_cast<double>(meter.yellow), "frames");
     env.figure(format("%s_red", METER_PROFILES[i].name), static_cast<double>(meter.red), "frames");
-    env.figure(format("%s_offered", METER_PROFILES[i].name),
-               static_cast<double>(stream_frames[i]) , "frames");
+    env.figure(format("%s_offered", METER_PROFILES[i].name), static_cast<double>(stream_frames[i]), "frames");
+    env.figure(format("%s_offered_rate", METER_PROFILES[i].name), stream_bytes[i] * 8.0 / seconds / 1e6, "Mb/s");
+    env.figure(format("%s_green_rate", METER_PROFILES[i].name),
+               meter.green_bytes * 8.0 / seconds / 1e6, "Mb/s");
     check_filter(env, HANDLE_BASE + i);
     check_meter_cfg(env, METER_BASE + i);
   }
