@@ -55,7 +55,7 @@ TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overl
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              frer_generation time_step \
              $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) admission_directed \
-             psfp_meter psfp_meter_change psfp_gates psfp_oversize \
+             psfp_meter psfp_meter_change psfp_gates psfp_oversize psfp_gate_edges \
              frer_radio frer_recovery frer_buffer_refusal
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top

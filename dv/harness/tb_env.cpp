@@ -407,6 +407,7 @@ void Env::on_rx_frame(int port, const Frame& frame) {
     expected.rx_first  = frame.first_cycle;
     expected.rx_last   = frame.last_cycle;
     expected.bytes     = copy.bytes;
+    expected.alternate = copy.alternate;
     scoreboard.expect(expected);
   }
 }

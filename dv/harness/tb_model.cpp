@@ -799,7 +799,8 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
   result.mask = mask;
 
   // filtering and policing
-  bool cut_allowed = (buf_ctrl & RBT_BUF_CUT_THROUGH_EN) != 0 && mask != 0;
+  bool cut_allowed  = (buf_ctrl & RBT_BUF_CUT_THROUGH_EN) != 0 && mask != 0;
+  bool received_dei = dei;
   if (result.handle >= 0) filter_frame(result, frame, port, dei);
   bool start_drop = result.filter == FilterVerdict::gate_drop;
   bool refused    = refused_ids.count(frame.id) != 0;
@@ -851,6 +852,12 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
     result.copies.push_back(std::move(copy));
   }
   result.cut_through = cut;
+
+  // A cut-through copy has sent its tag before the meter colors the frame
+  // yellow, so it may keep the received DEI.
+  if (cut && dei != received_dei && bytes.size() >= 14)
+    for (Copy& copy : result.copies)
+      copy.alternate = rebuild(stored, header, vid, received_dei, copy.port, copy.cls, keep_rtag);
   return result;
 }
 

@@ -134,6 +134,7 @@ struct Copy {
   int   cls     = 0;
   bool  express = true;
   Bytes bytes;
+  Bytes alternate;
 };
 
 struct Prediction {

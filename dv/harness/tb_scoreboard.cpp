@@ -73,8 +73,8 @@ void Scoreboard::observe(int port, bool express, const Frame& frame) {
     throw Failure(format("port %d: frame id %u from port %d has a receive error but left as good", port, id,
                          expected.ingress));
 
-  // content
-  if (frame.bytes != expected.bytes) {
+  // content, or its alternate form when the model allows one
+  if (frame.bytes != expected.bytes && (expected.alternate.empty() || frame.bytes != expected.alternate)) {
     size_t diff = 0;
     while (diff < frame.bytes.size() && diff < expected.bytes.size() && frame.bytes[diff] == expected.bytes[diff])
       diff++;

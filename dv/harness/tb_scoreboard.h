@@ -30,6 +30,7 @@ struct Expected {
   uint64_t rx_first  = 0;
   uint64_t rx_last   = 0;
   Bytes    bytes;
+  Bytes    alternate;
 };
 
 struct LatencyStats {

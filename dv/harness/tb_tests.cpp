@@ -884,6 +884,7 @@ void test_psfp_meter(Env& env);
 void test_psfp_meter_change(Env& env);
 void test_psfp_gates(Env& env);
 void test_psfp_oversize(Env& env);
+void test_psfp_gate_edges(Env& env);
 void test_frer_radio(Env& env);
 void test_frer_recovery(Env& env);
 void test_frer_buffer_refusal(Env& env);
@@ -919,6 +920,7 @@ const std::vector<TestInfo>& test_list() {
       {"psfp_meter_change", 600000, test_psfp_meter_change},
       {"psfp_gates", 400000, test_psfp_gates},
       {"psfp_oversize", 300000, test_psfp_oversize},
+      {"psfp_gate_edges", 400000, test_psfp_gate_edges},
       {"frer_radio", 800000, test_frer_radio},
       {"frer_recovery", 600000, test_frer_recovery},
       {"frer_buffer_refusal", 400000, test_frer_buffer_refusal},

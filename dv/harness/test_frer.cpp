@@ -65,7 +65,7 @@ void setup_recovery(Env& env, int handle, int function, uint32_t cfg, uint32_t r
 // ----------------------------------------------------------------------------
 // Counter read-back
 // ----------------------------------------------------------------------------
-void check_recovery(Env& env, int function) {
+void check_recovery(Env& env, int function, bool take_any_free = false) {
   if (!env.frer_en) {
     int resp = 0;
     env.read(RBT_FRER_PASSED(function), &resp);
@@ -87,6 +87,12 @@ void check_recovery(Env& env, int function) {
   uint32_t status = env.read_ok(RBT_FRER_RCV_STATUS(function));
   check(wrong.empty(), format("recovery function %d (RCV_STATUS 0x%08x):%s", function, status, wrong.c_str()));
   bool     take_any = (status >> 16) & 1u;
+  if (take_any_free && !take_any) {
+    check((status & 0xFFFFu) == want.highest,
+          format("RCV_STATUS of function %d shows highest %u, expected %u", function, status & 0xFFFFu,
+                 want.highest));
+    return;
+  }
   check(take_any == want.take_any,
         format("RCV_STATUS of function %d shows TakeAny %d, expected %d", function, take_any, want.take_any));
   if (!want.take_any)
@@ -458,7 +464,12 @@ void test_frer_recovery(Env& env) {
   for (int seq : {500, 501}) copy(PATH_A, ordered_handle, seq);
   for (int seq : {500, 501, 502}) copy(PATH_B, ordered_handle, seq);
 
-  // A write of RCV_CFG resets the function without an interrupt.
+  // A write of RCV_CFG resets the function without an interrupt. The first
+  // one meets 502 still in the event pipeline (see the vector case below),
+  // the second comes when the pipeline is empty.
+  frer_write(env, RBT_FRER_RCV_CFG(ordered), 8 | RBT_FRER_IN_ORDER);
+  env.run(400);
+  check_recovery(env, ordered, true);
   frer_write(env, RBT_FRER_RCV_CFG(ordered), 8 | RBT_FRER_IN_ORDER);
   check_recovery(env, ordered);
   copy(PATH_B, ordered_handle, 30000);
@@ -466,21 +477,27 @@ void test_frer_recovery(Env& env) {
   irq = env.read_ok(RBT_IRQ_STATUS);
   check(!(irq & RBT_IRQ_FRER), format("IRQ_STATUS 0x%02x shows FRER after a write of RCV_CFG", irq));
 
+  // A write of RCV_CFG meets a frame still in the event pipeline. Either
+  // order is allowed, but the frame counts as passed and the reset counts,
+  // and the reset leaves TakeAny set unless the frame came after it.
+  copy(PATH_A, vector_handle, 14);
+  frer_write(env, RBT_FRER_RCV_CFG(vector), 4);
+
   settle_recovery(env, ordered);
   env.finish();
   env.figure("release_order_checked", static_cast<double>(release.checked), "frames");
   check_recovery(env, ordered);
-  check_recovery(env, vector);
+  check_recovery(env, vector, true);
 
   // the numbers as they left, tagless as -1
   std::map<int, std::vector<int>> want;
   if (env.frer_en) {
     want[ordered] = {1, 2, 3, 4, 5, 6, 7, 9, 10, 11, -1, 500, 501, 502, 30000};
-    want[vector]  = {1, 2, 3, 4, 6, 5, 7, 9, 10, 11, 12, 13};
+    want[vector]  = {1, 2, 3, 4, 6, 5, 7, 9, 10, 11, 12, 13, 14};
   } else {
     want[ordered] = {1, 2, 3, 4, 6, 7, 1, 2, 3, 4, 5, 6, 7, 9, 10, 9, 10, 300, 65000, 11, -1,
                      500, 501, 500, 501, 502, 30000, 30000};
-    want[vector]  = {1, 2, 3, 4, 6, 4, 5, 6, 7, 9, 10, 11, 12, 13, 2000};
+    want[vector]  = {1, 2, 3, 4, 6, 4, 5, 6, 7, 9, 10, 11, 12, 13, 2000, 14};
   }
   for (int function : {ordered, vector}) {
     std::string seen_text, want_text;

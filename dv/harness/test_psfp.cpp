@@ -17,6 +17,7 @@ void test_psfp_meter(Env& env);
 void test_psfp_meter_change(Env& env);
 void test_psfp_gates(Env& env);
 void test_psfp_oversize(Env& env);
+void test_psfp_gate_edges(Env& env);
 
 namespace {
 
@@ -133,14 +134,14 @@ size_t send_metered(Env& env, PacedSender& pacer, int handle, int meter, const P
 // ----------------------------------------------------------------------------
 // Each stream is offered about 2.3 Gb/s while its port sends.
 const Profile METER_PROFILES[] = {
-    {"blind_1g_1g", 0, 1000, 3000, 1000, 3000, 0, Sizes::random, true},
+    {"blind_1g_1g", 0, 1000, 3000, 500, 3000, 0, Sizes::random, true},
     {"blind_single_rate", 0, 500, 1600, 0, 0, 0, Sizes::minimum, false},
-    {"blind_coupled", 0, 1200, 10000, 500, 2000, RBT_METER_COUPLING, Sizes::maximum, false},
-    {"aware", 0, 1000, 4000, 1000, 4000, RBT_METER_COLOR_AWARE, Sizes::small, true},
-    {"aware_coupled", 1, 1500, 2000, 200, 6000, RBT_METER_COLOR_AWARE | RBT_METER_COUPLING, Sizes::random, true},
-    {"drop_yellow", 1, 1000, 3000, 800, 3000, RBT_METER_DROP_YELLOW, Sizes::small, false},
+    {"blind_coupled", 0, 800, 4000, 200, 2000, RBT_METER_COUPLING, Sizes::maximum, false},
+    {"aware", 0, 600, 3000, 300, 2000, RBT_METER_COLOR_AWARE, Sizes::small, true},
+    {"aware_coupled", 1, 800, 2000, 200, 4000, RBT_METER_COLOR_AWARE | RBT_METER_COUPLING, Sizes::random, true},
+    {"drop_yellow", 1, 700, 3000, 400, 3000, RBT_METER_DROP_YELLOW, Sizes::small, false},
     {"mark_all_red", 1, 1000, 6000, 0, 0, RBT_METER_MARK_ALL_RED, Sizes::random, false},
-    {"aware_coupled_drop", 1, 1000, 12000, 800, 12000,
+    {"aware_coupled_drop", 1, 400, 6000, 200, 4000,
      RBT_METER_COLOR_AWARE | RBT_METER_COUPLING | RBT_METER_DROP_YELLOW, Sizes::maximum, true},
 };
 constexpr int PROFILE_COUNT = sizeof(METER_PROFILES) / sizeof(METER_PROFILES[0]);
@@ -159,11 +160,11 @@ void test_psfp_meter(Env& env) {
   }
   stream_flip(env);
 
-  // Each port sends at line rate and shares its bytes evenly among its four
-  // streams. Two pauses of 12 us let the buckets fill again, so that every
-  // stream also starts bursts.
-  const int    frames_per_port = 300;
-  const int    red_clear_at    = 150;
+  // Each port sends at line rate for 120 us and shares its bytes evenly
+  // among its four streams. Two pauses of 12 us let the buckets fill again,
+  // so that every stream also starts bursts.
+  const uint64_t active_cycles = 57600;
+  const uint64_t pause_cycles  = 5760;
   PacedSender  pacer(env);
   std::array<int, 2>      sent{};
   std::array<uint64_t, 2> resume{};
@@ -172,12 +173,13 @@ void test_psfp_meter(Env& env) {
   std::array<uint64_t, PROFILE_COUNT> stream_bytes{};
   bool         red_cleared = false;
   uint64_t     begin       = env.cycle;
+  uint64_t     stop        = begin + active_cycles;
   int          retries     = 0;
-  while (sent[0] < frames_per_port || sent[1] < frames_per_port) {
+  while (env.cycle < stop) {
     for (int port = 0; port < 2; port++) {
-      if (sent[port] >= frames_per_port || env.cycle < resume[port] || !pacer.ready(port)) continue;
-      if (pauses[port] < 2 && sent[port] == (pauses[port] + 1) * frames_per_port / 3) {
-        resume[port] = env.cycle + 5760;
+      if (env.cycle < resume[port] || !pacer.ready(port)) continue;
+      if (pauses[port] < 2 && env.cycle >= begin + (pauses[port] + 1) * active_cycles / 3) {
+        resume[port] = env.cycle + pause_cycles;
         pauses[port]++;
         continue;
       }
@@ -202,7 +204,7 @@ void test_psfp_meter(Env& env) {
     }
 
     // RED_STATE is cleared once under traffic, with its own stream quiet.
-    if (!red_cleared && sent[1] >= red_clear_at && pacer.ready(1)) {
+    if (!red_cleared && env.cycle >= begin + active_cycles / 2 && pacer.ready(1)) {
       env.run(200);
       check_meter_cfg(env, METER_BASE + 6);
       env.write_ok(RBT_METER_CFG(METER_BASE + 6), RBT_METER_MARK_ALL_RED);
@@ -211,10 +213,9 @@ void test_psfp_meter(Env& env) {
     }
     env.tick();
   }
-  uint64_t cycles = env.cycle - begin;
   env.finish();
 
-  double seconds = cycles / CORE_HZ;
+  double seconds = (active_cycles - 2 * pause_cycles) / CORE_HZ;
   for (int i = 0; i < PROFILE_COUNT; i++) {
     const MeterModel& meter = env.model.meters[METER_BASE + i];
     env.figure(format("%s_green", METER_PROFILES[i].name), static_cast<double>(meter.green), "frames");
@@ -227,7 +228,9 @@ void test_psfp_meter(Env& env) {
     check_filter(env, HANDLE_BASE + i);
     check_meter_cfg(env, METER_BASE + i);
   }
-  env.figure("traffic_time", seconds * 1e6, "us");
+  env.figure("sending_time_per_port", seconds * 1e6, "us");
+  env.figure("port0_frames", sent[0], "frames");
+  env.figure("port1_frames", sent[1], "frames");
   env.figure("meter_retries", retries, "picks");
 
   // Every profile must see each color it can produce, or the stimulus missed.
@@ -404,6 +407,84 @@ void test_psfp_gates(Env& env) {
   }
   env.figure("gated_frames", frames, "frames");
   env.figure("frames_put_off", put_off, "times");
+}
+
+// ----------------------------------------------------------------------------
+// psfp_gate_edges
+// ----------------------------------------------------------------------------
+// All 64 stream gates run one list of two entries of the shortest interval,
+// open with an IPV and closed, so that every gate switches in the same cycle.
+// Both 10 Gb/s ports send 64-byte frames through the gates in turn, starting
+// each edge with the gates checked least recently after an edge.
+void test_psfp_gate_edges(Env& env) {
+  start(env);
+  const uint32_t interval_ns = 2000;
+  const int      gate_count  = 64;
+  const int      handle_base = 300;
+  const int      list_cycles = 16;
+  for (int g = 0; g < gate_count; g++) {
+    env.write_ok(RBT_SG_CYCLE(g), 2 * interval_ns);
+    env.write_ok(RBT_SG_LEN(g), 2);
+    env.write_ok(RBT_SG_ADMIN(g, 0), RBT_SG_ENTRY(1, 1, g % 8, interval_ns));
+    env.write_ok(RBT_SG_ADMIN(g, 1), RBT_SG_ENTRY(0, 0, 0, interval_ns));
+    setup_stream(env, handle_base + g, g % 2, RBT_FILTER_ENABLE | RBT_FILTER_GATE(g));
+  }
+  stream_flip(env);
+  uint64_t base = env.time.ns() + 40000;
+  for (int g = 0; g < gate_count; g++) {
+    env.write_ok(RBT_SG_BASE_LO(g), static_cast<uint32_t>(base));
+    env.write_ok(RBT_SG_BASE_HI(g), static_cast<uint32_t>(base >> 32));
+  }
+  for (int g = 0; g < gate_count; g++)
+    env.write_ok(RBT_SG_CTRL(g), RBT_SG_CTRL_ENABLE | RBT_SG_CTRL_CHANGE);
+  check(env.time.ns() + 2000 < base, "testbench: the lists were set up after their base time");
+  env.run_until([&] { return env.time.ns() + 200 >= base; }, 100000, "the list base time");
+
+  PacedSender pacer(env);
+  std::array<uint64_t, gate_count> last_checked{};
+  std::array<int, gate_count>      after_edge{};
+  std::array<int, 2>               rotation{};
+  const uint64_t stop_ns    = base + list_cycles * 2 * interval_ns;
+  uint64_t       edge_ns    = base;
+  int            frames     = 0;
+  int            edges      = 0;
+  int            edge_frames = 0;
+  while (env.time.ns() < stop_ns) {
+    uint64_t now = env.time.ns();
+    if (now >= edge_ns + interval_ns) {
+      edge_ns += interval_ns;
+      edges++;
+    }
+    for (int port = 0; port < 2; port++) {
+      if (!pacer.ready(port)) continue;
+      bool near_edge = now < edge_ns + 600;
+      int  gate      = -1;
+      if (near_edge) {
+        for (int g = port; g < gate_count; g += 2)
+          if (gate < 0 || last_checked[g] < last_checked[gate]) gate = g;
+      } else {
+        gate = port + 2 * (rotation[port]++ % (gate_count / 2));
+      }
+      if (!env.model.sgate_settled(gate, now - 200, now + 600)) continue;
+      pacer.send(port, stream_spec(handle_base + gate, port, 64, false));
+      frames++;
+      if (near_edge) {
+        after_edge[gate]++;
+        edge_frames++;
+        last_checked[gate] = env.cycle;
+      }
+    }
+    env.tick();
+  }
+  env.finish();
+
+  int least = *std::min_element(after_edge.begin(), after_edge.end());
+  env.figure("edges", edges, "edges");
+  env.figure("frames", frames, "frames");
+  env.figure("frames_within_600_ns_after_an_edge", edge_frames, "frames");
+  env.figure("least_checks_after_an_edge_per_gate", least, "frames");
+  for (int g = 0; g < gate_count; g++) check_filter(env, handle_base + g);
+  check(least > 0, "a gate was never checked right after an edge");
 }
 
 // ----------------------------------------------------------------------------
