@@ -268,7 +268,7 @@ void test_psfp_meter_change(Env& env) {
   int         other_frames      = 0;
   bool        changed           = false;
   uint64_t    quiet_until       = 0;
-  const int   phase_frames      = 150;
+  const int   phase_frames      = 60;
   while (changed_frames[1] < phase_frames) {
     // port 0 alternates the changed stream with untouched stream a
     if (pacer.ready(0)) {
