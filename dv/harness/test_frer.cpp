@@ -371,7 +371,10 @@ void test_frer_radio(Env& env) {
                                                release.delivered_seqs[i - 1]));
     }
     check(release.checked == release.delivered_seqs.size(), "a telemetry frame escaped the release order check");
-    check(delivered.count(65535) && delivered.count(0), "the telemetry numbers did not wrap past 65,535");
+    bool wrapped = false;
+    for (size_t i = 1; i < release.delivered_seqs.size(); i++)
+      wrapped = wrapped || release.delivered_seqs[i] < release.delivered_seqs[i - 1];
+    check(wrapped, "the telemetry numbers did not wrap past 65,535");
   } else {
     check(release.delivered_seqs.size() == paths.sent_.size(),
           format("without FRER %zu telemetry copies left, expected all %zu", release.delivered_seqs.size(),
@@ -394,6 +397,9 @@ void test_frer_radio(Env& env) {
   check_numbers(tshark_numbers(env, PATH_A, false), paths.sent_seqs_[0], "path A receive capture");
   check_numbers(tshark_numbers(env, PATH_B, false), paths.sent_seqs_[1], "path B receive capture");
   std::vector<int> ground = tshark_numbers(env, GROUND, true);
+  check(ground.size() == release.delivered_seqs.size(),
+        format("tshark: the ground transmit capture holds %zu frames, %zu telemetry frames left", ground.size(),
+               release.delivered_seqs.size()));
   check(std::count(ground.begin(), ground.end(), -1) == static_cast<long>(ground.size()),
         "tshark: a telemetry frame left the ground port with an R-TAG");
   env.figure("tshark_rtags_decoded", static_cast<double>(2 * commands * env.frer_en + paths.sent_.size()), "frames");

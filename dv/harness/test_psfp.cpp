@@ -508,7 +508,10 @@ void test_psfp_oversize(Env& env) {
     out.fcs_error = fcs_error;
     env.send(0, out);
   };
-  auto settle = [&] { env.run_until([&] { return env.traffic_idle(); }, 200000, "receive queues to empty"); env.run(300); };
+  auto settle = [&] {
+    env.run_until([&] { return env.traffic_idle(); }, 200000, "receive queues to empty");
+    env.run(300);
+  };
 
   // without blocking: the limit is on the stored length, tag removed
   for (size_t length : {64, 603, 604, 605, 1000, 1522, 300, 605, 64}) frame(plain, length);
