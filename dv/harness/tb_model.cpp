@@ -220,6 +220,9 @@ void BridgeModel::psfp_write(uint32_t offset, uint32_t data) {
 // ----------------------------------------------------------------------------
 void BridgeModel::sgate_change(int gate_index) {
   StreamGateModel& gate = sgates[gate_index];
+  if (gate.admin_cycle == 0 || gate.admin_len == 0 || gate.admin_len > 16)
+    throw Failure(format("stream gate %d accepted CONFIG_CHANGE with cycle %u and length %u", gate_index,
+                         gate.admin_cycle, gate.admin_len));
   if (gate.running)
     throw Failure(format("not modelled: stream gate %d list change while its list runs", gate_index));
   if (gate.admin_base <= now_ns + 2000)
