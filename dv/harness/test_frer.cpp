@@ -290,7 +290,7 @@ void test_frer_radio(Env& env) {
   const int      function         = 7;
   const int      commands         = 120;
   const uint16_t command_first    = 65480;
-  const int      numbers          = 180;
+  const int      numbers          = 120;
   const int      telemetry_first  = 65440;
 
   stream_insert(env, stream_mac(command_handle), RADIO_VID, command_handle, (1u << PATH_A) | (1u << PATH_B));
@@ -316,7 +316,8 @@ void test_frer_radio(Env& env) {
 
   // Telemetry: the talker sends a number every 1.6 us. Each path drops 10%
   // and duplicates 4% of its copies, and one path lags the other by up to
-  // 6 us, switching every 40 numbers.
+  // 6 us, switching every 30 numbers. Numbers 45 and 100 of the run (the
+  // second after the wrap) are lost on both paths.
   RadioPaths paths(env, release);
   paths.function_of_handle[telemetry_handle] = function;
   std::set<int> arrived;
@@ -324,12 +325,13 @@ void test_frer_radio(Env& env) {
   int           drops[2] = {}, duplicates[2] = {}, lost_both = 0;
   for (int n = 0; n < numbers; n++) {
     int      seq       = (telemetry_first + n) & 0xFFFF;
-    int      lagging   = (n / 40) % 2;
-    uint64_t lag       = cycles_of_us(1.0 + (n % 40) * 0.12);
+    int      lagging   = (n / 30) % 2;
+    uint64_t lag       = cycles_of_us(1.0 + (n % 30) * 0.16);
     size_t   length    = 64 + env.rng() % 100;
     bool     any       = false;
+    bool     both_lost = n == 45 || n == 100;
     for (int side = 0; side < 2; side++) {
-      if (env.rng() % 10 == 0) {
+      if (both_lost || env.rng() % 10 == 0) {
         drops[side]++;
         continue;
       }
