@@ -152,7 +152,7 @@ struct ReleaseCheck {
       check(!order.empty() && order.front() == id,
             format("ground port: frame id %u (number %d) of function %d left out of the release order, expected id "
                    "%u",
-                   id, seq == seq_of.end() ? -1 : seq->second, found->second, order.empty() ? 0u : order.front()));
+                   id, seq->second, found->second, order.empty() ? 0u : order.front()));
       order.pop_front();
       checked++;
     };
@@ -204,8 +204,8 @@ class RadioPaths {
       uint32_t id = pacer_.send(port, spec);
       if (frame.refused) env_.model.refused_ids.insert(id);
       release_.note(id, frame.seq, function_of_handle[frame.handle]);
-      sent_.push_back({id, frame.seq});
-      sent_seqs_[side].push_back(frame.seq);
+      sent.push_back({id, frame.seq});
+      sent_seqs[side].push_back(frame.seq);
       last_end_[side] = end;
       pending_[side].pop_front();
     }
@@ -230,8 +230,8 @@ class RadioPaths {
     uint32_t id;
     int      seq;
   };
-  std::vector<Sent>               sent_;
-  std::array<std::vector<int>, 2> sent_seqs_;
+  std::vector<Sent>               sent;
+  std::array<std::vector<int>, 2> sent_seqs;
 
  private:
   static int index(int port) { return port == PATH_B ? 1 : 0; }
@@ -378,9 +378,9 @@ void test_frer_radio(Env& env) {
       wrapped = wrapped || release.delivered_seqs[i] < release.delivered_seqs[i - 1];
     check(wrapped, "the telemetry numbers did not wrap past 65,535");
   } else {
-    check(release.delivered_seqs.size() == paths.sent_.size(),
+    check(release.delivered_seqs.size() == paths.sent.size(),
           format("without FRER %zu telemetry copies left, expected all %zu", release.delivered_seqs.size(),
-                 paths.sent_.size()));
+                 paths.sent.size()));
   }
   check_recovery(env, function);
 
@@ -396,15 +396,15 @@ void test_frer_radio(Env& env) {
   }
   check_numbers(tshark_numbers(env, PATH_A, true), command_numbers, "path A transmit capture");
   check_numbers(tshark_numbers(env, PATH_B, true), command_numbers, "path B transmit capture");
-  check_numbers(tshark_numbers(env, PATH_A, false), paths.sent_seqs_[0], "path A receive capture");
-  check_numbers(tshark_numbers(env, PATH_B, false), paths.sent_seqs_[1], "path B receive capture");
+  check_numbers(tshark_numbers(env, PATH_A, false), paths.sent_seqs[0], "path A receive capture");
+  check_numbers(tshark_numbers(env, PATH_B, false), paths.sent_seqs[1], "path B receive capture");
   std::vector<int> ground = tshark_numbers(env, GROUND, true);
   check(ground.size() == release.delivered_seqs.size(),
         format("tshark: the ground transmit capture holds %zu frames, %zu telemetry frames left", ground.size(),
                release.delivered_seqs.size()));
   check(std::count(ground.begin(), ground.end(), -1) == static_cast<long>(ground.size()),
         "tshark: a telemetry frame left the ground port with an R-TAG");
-  env.figure("tshark_rtags_decoded", static_cast<double>(2 * commands * env.frer_en + paths.sent_.size()), "frames");
+  env.figure("tshark_rtags_decoded", static_cast<double>(2 * commands * env.frer_en + paths.sent.size()), "frames");
 }
 
 // ----------------------------------------------------------------------------
