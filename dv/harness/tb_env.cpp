@@ -424,6 +424,7 @@ void Env::on_tx_frame(const TxCollected& collected) {
   }
   if (on_tx_hook) on_tx_hook(collected);
   scoreboard.observe(collected.port, collected.express, collected.frame);
+  if (on_tx_hook) on_tx_hook(collected);
 }
 
 bool Env::traffic_idle() const {
