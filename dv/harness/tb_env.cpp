@@ -422,7 +422,6 @@ void Env::on_tx_frame(const TxCollected& collected) {
                 collected.frame.bytes.size(), collected.frame.fcs_error ? " tuser" : "",
                 (unsigned long long)collected.frame.first_cycle, (unsigned long long)collected.frame.last_cycle);
   }
-  if (on_tx_hook) on_tx_hook(collected);
   scoreboard.observe(collected.port, collected.express, collected.frame);
   if (on_tx_hook) on_tx_hook(collected);
 }
