@@ -799,6 +799,14 @@ void test_cut_through_rate_10g(Env& env);
 void test_cut_through_rate_1g(Env& env);
 void test_cut_through_latency(Env& env);
 void test_cut_through_contention(Env& env);
+void test_psfp_meter(Env& env);
+void test_psfp_meter_change(Env& env);
+void test_psfp_gates(Env& env);
+void test_psfp_oversize(Env& env);
+void test_psfp_gate_edges(Env& env);
+void test_frer_radio(Env& env);
+void test_frer_recovery(Env& env);
+void test_frer_buffer_refusal(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -836,6 +844,14 @@ const std::vector<TestInfo>& test_list() {
       {"cut_through_rate_10g", 400000, test_cut_through_rate_10g},
       {"cut_through_rate_1g", 400000, test_cut_through_rate_1g},
       {"cut_through_contention", 400000, test_cut_through_contention},
+      {"psfp_meter", 600000, test_psfp_meter},
+      {"psfp_meter_change", 600000, test_psfp_meter_change},
+      {"psfp_gates", 400000, test_psfp_gates},
+      {"psfp_oversize", 300000, test_psfp_oversize},
+      {"psfp_gate_edges", 400000, test_psfp_gate_edges},
+      {"frer_radio", 800000, test_frer_radio},
+      {"frer_recovery", 600000, test_frer_recovery},
+      {"frer_buffer_refusal", 400000, test_frer_buffer_refusal},
   };
   return tests;
 }
