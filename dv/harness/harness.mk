@@ -39,7 +39,7 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
-                     test_admission.cpp)
+                     test_admission.cpp tb_sched_model.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)

@@ -119,12 +119,25 @@ void Env::tick() {
 
   if (in_reset || initializing) check_reset_outputs();
 
-  // Until a test enables a gate control list, every gate stays open.
+  // Until a test enables a gate control list, every gate stays open. The
+  // write may take effect before its response.
+  if (axil.write_busy) {
+    uint32_t local = axil.write_addr - RBT_SCHED_BASE;
+    if (local < 0x8000 && (local & 0xFFFu) == 0 && (axil.write_data & (RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE)))
+      gate_lists_used = true;
+  }
   if (!in_reset && !initializing && !gate_lists_used) {
     if (top->o_gate_state != ~0ull)
       throw Failure(format("o_gate_state 0x%016llx with every GATE_ENABLE clear",
                            (unsigned long long)top->o_gate_state));
     if (top->o_mm_hold) throw Failure(format("o_mm_hold 0x%02x without a gate control list", top->o_mm_hold));
+  }
+
+  // gate schedule against the model, once a port list went through it
+  if (!in_reset && !initializing) {
+    uint32_t local      = axil.write_addr - RBT_SCHED_BASE;
+    int      write_port = axil.write_busy && local < 0x8000 && (local & 0xFFFu) == 0 ? int(local >> 12) : -1;
+    gate_checker.sample(cycle, time.ns(), top->o_gate_state, top->o_mm_hold, write_port);
   }
 
   bool rx_fire[NUM_PORTS];
@@ -191,9 +204,6 @@ void Env::tick() {
     if (w_fire) axil.w_done = true;
     if (ar_fire) axil.ar_done = true;
     if (b_fire) {
-      uint32_t local = axil.write_addr - RBT_SCHED_BASE;
-      if (local < 0x8000 && (local & 0xFFFu) == 0 && (axil.write_data & (RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE)))
-        gate_lists_used = true;
       axil.write_resp = bresp;
       axil.write_done = true;
       axil.write_busy = false;
@@ -275,6 +285,7 @@ void Env::set_reset(bool asserted) {
     scoreboard.octets_per_port    = {};
     scoreboard.aborts_per_port    = {};
     model.reset();
+    gate_checker.reset();
   }
   if (!asserted && in_reset) {
     initializing = true;
@@ -420,6 +431,7 @@ void Env::on_tx_frame(const TxCollected& collected) {
                 (unsigned long long)collected.frame.first_cycle, (unsigned long long)collected.frame.last_cycle);
   }
   scoreboard.observe(collected.port, collected.express, collected.frame);
+  if (on_tx_hook) on_tx_hook(collected);
 }
 
 bool Env::traffic_idle() const {

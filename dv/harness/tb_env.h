@@ -126,6 +126,8 @@ class Env {
   uint64_t last_tx_cycle     = 0;
   uint64_t frames_sent       = 0;
   std::function<void(int, const Frame&)> on_rx_hook;
+  std::function<void(const TxCollected&)> on_tx_hook;
+  GateChecker                            gate_checker{model.sched};
 
  private:
   void on_rx_frame(int port, const Frame& frame);

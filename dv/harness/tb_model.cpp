@@ -20,7 +20,7 @@ const char* rx_error_name(RxError error) {
   return "?";
 }
 
-BridgeModel::BridgeModel(bool frer, bool preempt) : frer_en(frer), preempt_en(preempt) { reset(); }
+BridgeModel::BridgeModel(bool frer, bool preempt) : frer_en(frer), preempt_en(preempt), sched(preempt) { reset(); }
 
 // ----------------------------------------------------------------------------
 // Reset values
@@ -50,6 +50,7 @@ void BridgeModel::reset() {
   filters_enabled_.clear();
   frer_sel_.clear();
   gen_next = {};
+  sched.reset();
 }
 
 // ----------------------------------------------------------------------------
@@ -109,14 +110,10 @@ void BridgeModel::on_write(uint32_t address, uint32_t data) {
       if (offset < 0x8000) {
         int      p     = static_cast<int>(offset >> 12);
         uint32_t local = offset & 0xFFFu;
-        if (local == 0x000 && (data & (RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE)))
-          throw Failure("not modelled: gate control lists (PORT_CTRL written with GATE_ENABLE or "
-                        "CONFIG_CHANGE)");
-        if ((local == 0x080 || local == 0x0A0) && (data & (1u << 8)))
-          throw Failure("not modelled: credit-based shapers");
         if (local == 0x040) express_map[p] = data & 0xFFu;
         if (local >= 0x060 && local < 0x080) qmax_sdu[p][(local - 0x060) >> 2] = data & 0x7FFu;
       }
+      sched.on_write(address, data);
       break;
 
     case RBT_EDIT_BASE:

@@ -12,6 +12,7 @@
 
 #include "tb_common.h"
 #include "tb_frame.h"
+#include "tb_sched_model.h"
 
 namespace tb {
 
@@ -109,6 +110,8 @@ class BridgeModel {
 
   bool frer_en;
   bool preempt_en;
+
+  SchedModel sched;
 
  private:
   void        table_command(uint32_t command);

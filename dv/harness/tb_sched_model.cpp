@@ -1,0 +1,390 @@
+// ============================================================================
+// tb_sched_model.cpp : gate schedule, guard band and shaper model
+// ============================================================================
+#include "tb_sched_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+#include "rbt_regs.h"
+
+namespace tb {
+
+constexpr uint64_t FOREVER = ~0ull;
+
+// ----------------------------------------------------------------------------
+// Reset and register mirror
+// ----------------------------------------------------------------------------
+void SchedModel::reset() {
+  for (Port& port : ports_) {
+    port = Port{};
+    port.qmax_sdu.fill(1518);
+  }
+  expect_.fill(PortExpect{});
+  step_threshold_ = 1000;
+  have_time_      = false;
+  last_time_      = 0;
+  steps_          = 0;
+}
+
+void SchedModel::on_write(uint32_t address, uint32_t data) {
+  if ((address & 0xF0000u) != RBT_SCHED_BASE) return;
+  uint32_t offset = address & 0xFFFFu;
+  if (offset == (RBT_SCH_TIME_STEP_THRESH & 0xFFFFu)) {
+    step_threshold_ = data;
+    return;
+  }
+  if (offset >= 0x8000) return;
+
+  int      index = static_cast<int>(offset >> 12);
+  uint32_t local = offset & 0xFFFu;
+  Port&    port  = ports_[index];
+
+  if (local >= 0x800 && local < 0xC00) {
+    ScheduleEntry& entry = port.admin_entries[(local - 0x800) >> 3];
+    if (local & 4) {
+      entry.interval = data;
+    } else {
+      entry.gates = static_cast<uint8_t>(data);
+      entry.op    = static_cast<int>((data >> 8) & 3u);
+    }
+    return;
+  }
+  if (local >= 0x060 && local < 0x080) {
+    port.qmax_sdu[(local - 0x060) >> 2] = data & 0x7FFu;
+    return;
+  }
+  if (local >= 0x080 && local < 0x0C0) {
+    ShaperConfig& shaper = port.shaper[(local - 0x080) >> 5];
+    switch (local & 0x1F) {
+      case 0x00:
+        shaper.cls    = static_cast<int>(data & 7u);
+        shaper.enable = (data >> 8) & 1u;
+        break;
+      case 0x04: shaper.idle = data; break;
+      case 0x08: shaper.send = data; break;
+      case 0x0C: shaper.hi = static_cast<int32_t>(data); break;
+      case 0x10: shaper.lo = static_cast<int32_t>(data); break;
+    }
+    return;
+  }
+
+  switch (local) {
+    case 0x000:
+      port.seen        = true;
+      port.enable      = data & RBT_SCH_GATE_ENABLE;
+      port.admin_gates = static_cast<uint8_t>(data >> 8);
+      if (data & RBT_SCH_CONFIG_CHANGE) {
+        port.admin.entries.assign(port.admin_entries.begin(), port.admin_entries.begin() + port.admin_len);
+        port.pending = true;
+        port.change  = change_time(index, last_time_);
+      }
+      break;
+    case 0x004: port.admin.base = (port.admin.base & ~0xFFFFFFFFull) | data; break;
+    case 0x008: port.admin.base = (port.admin.base & 0xFFFFFFFFull) | (uint64_t(data) << 32); break;
+    case 0x00C: port.admin.cycle = data; break;
+    case 0x010: port.admin.ext = data; break;
+    case 0x014: port.admin_len = std::min<uint32_t>(data & 0xFFu, 128); break;
+    case 0x040: port.express_map = data & 0xFFu; break;
+    default: break;
+  }
+}
+
+// ----------------------------------------------------------------------------
+// List change
+// ----------------------------------------------------------------------------
+uint64_t SchedModel::change_time(int index, uint64_t now) const {
+  const ScheduleList& admin = ports_[index].admin;
+  if (admin.base >= now || admin.cycle == 0) return admin.base;
+  uint64_t cycles = (now - admin.base + admin.cycle - 1) / admin.cycle;
+  return admin.base + cycles * admin.cycle;
+}
+
+bool SchedModel::any_seen() const {
+  for (const Port& port : ports_)
+    if (port.seen) return true;
+  return false;
+}
+
+void SchedModel::confirm_change(int index, uint64_t change) { ports_[index].change = change; }
+
+void SchedModel::swap(Port& port) {
+  port.previous         = port.oper;
+  port.previous_running = port.running;
+  port.previous_gates   = port.admin_gates;
+  port.swap_time        = port.change;
+  port.has_previous     = true;
+  port.oper             = port.admin;
+  port.running          = true;
+  port.pending          = false;
+  port.swaps++;
+}
+
+// ----------------------------------------------------------------------------
+// Schedule
+// ----------------------------------------------------------------------------
+GateSegment SchedModel::list_segment(const ScheduleList& list, uint64_t time_ns) const {
+  GateSegment segment;
+  if (list.cycle == 0 || list.entries.empty()) {
+    segment.end = FOREVER;
+    return segment;
+  }
+
+  // floored position, also before the base time
+  int64_t  offset = static_cast<int64_t>(time_ns - list.base);
+  int64_t  cycle  = list.cycle;
+  int64_t  pos    = ((offset % cycle) + cycle) % cycle;
+  uint64_t start  = time_ns - static_cast<uint64_t>(pos);
+
+  uint64_t begin = 0;
+  size_t   count = list.entries.size();
+  for (size_t i = 0; i < count; i++) {
+    uint64_t end = i + 1 == count ? list.cycle : std::min<uint64_t>(list.cycle, begin + list.entries[i].interval);
+    if (uint64_t(pos) < end || i + 1 == count || end >= list.cycle) {
+      segment.gates       = list.entries[i].gates;
+      segment.op          = list.entries[i].op;
+      segment.start       = start + begin;
+      segment.end         = start + (end >= list.cycle ? list.cycle : end);
+      segment.entry_start = true;
+      return segment;
+    }
+    begin = end;
+  }
+  return segment;
+}
+
+GateSegment SchedModel::evaluate(const Epoch& epoch, uint64_t time_ns) const {
+  GateSegment segment;
+  if (epoch.pending && time_ns >= epoch.change) {
+    segment = list_segment(*epoch.next, time_ns);
+    segment.start = std::max(segment.start, epoch.change);
+    return segment;
+  }
+
+  if (!epoch.running) {
+    segment.gates = epoch.admin_gates;
+    segment.start = 0;
+    segment.end   = epoch.pending ? epoch.change : FOREVER;
+    return segment;
+  }
+
+  segment = list_segment(*epoch.oper, time_ns);
+  if (!epoch.pending) return segment;
+
+  // The cycle that holds the change time is cut short, or the cycle before
+  // it is extended to the change time when it would begin too close to it.
+  const ScheduleList& oper   = *epoch.oper;
+  int64_t             offset = static_cast<int64_t>(epoch.change - oper.base);
+  int64_t             cycle  = oper.cycle;
+  uint64_t            last   = epoch.change - static_cast<uint64_t>(((offset % cycle) + cycle) % cycle);
+  bool                extend = epoch.change - last < oper.ext;
+  if (extend && time_ns >= last) {
+    GateSegment held = list_segment(oper, last - 1);
+    held.start       = last;
+    held.end         = epoch.change;
+    held.entry_start = false;
+    return held;
+  }
+  segment.end = std::min(segment.end, extend ? last : epoch.change);
+  return segment;
+}
+
+GateSegment SchedModel::segment(int index, uint64_t time_ns) const {
+  const Port& port = ports_[index];
+  GateSegment segment;
+  if (!port.enable) {
+    segment.end = FOREVER;
+    return segment;
+  }
+
+  Epoch epoch;
+  if (port.has_previous && time_ns < port.swap_time) {
+    epoch.running     = port.previous_running;
+    epoch.oper        = &port.previous;
+    epoch.admin_gates = port.previous_gates;
+    epoch.pending     = true;
+    epoch.change      = port.swap_time;
+    epoch.next        = &port.oper;
+  } else {
+    epoch.running     = port.running;
+    epoch.oper        = &port.oper;
+    epoch.admin_gates = port.admin_gates;
+    epoch.pending     = port.pending;
+    epoch.change      = port.change;
+    epoch.next        = &port.admin;
+  }
+  return evaluate(epoch, time_ns);
+}
+
+bool SchedModel::gate_open(int index, int cls, uint64_t time_ns) const {
+  return (segment(index, time_ns).gates >> cls) & 1u;
+}
+
+uint64_t SchedModel::next_close(int index, int cls, uint64_t from, uint64_t horizon) const {
+  uint64_t time_ns = from;
+  while (time_ns < horizon) {
+    GateSegment part = segment(index, time_ns);
+    if (!((part.gates >> cls) & 1u)) return time_ns;
+    if (part.end <= time_ns) break;
+    time_ns = part.end;
+  }
+  return FOREVER;
+}
+
+// ----------------------------------------------------------------------------
+// Time samples
+// ----------------------------------------------------------------------------
+void SchedModel::apply_op(Port& port, int op) {
+  if (!preempt_en_) return;
+  if (op == RBT_SCH_OP_SET_AND_HOLD) {
+    port.hold       = 1;
+    port.hold_known = true;
+  } else if (op == RBT_SCH_OP_SET_AND_RELEASE) {
+    port.hold       = 0;
+    port.hold_known = true;
+  }
+}
+
+bool SchedModel::advance(uint64_t time_ns) {
+  bool step = have_time_ && (time_ns < last_time_ || time_ns - last_time_ > step_threshold_);
+  if (step) steps_++;
+
+  for (int p = 0; p < NUM_PORTS; p++) {
+    Port& port = ports_[p];
+
+    // entry starts in (last, now], the change included
+    if (have_time_ && !step && port.enable) {
+      uint64_t time = last_time_ + 1;
+      while (time <= time_ns) {
+        GateSegment part = segment(p, time);
+        if (part.entry_start && part.start > last_time_ && part.start <= time_ns) apply_op(port, part.op);
+        if (part.end <= time) break;
+        time = part.end;
+      }
+    }
+    if (port.enable && port.pending && time_ns >= port.change) swap(port);
+
+    // A restart continues inside an entry, so hold is unknown until the next
+    // entry that sets or releases it.
+    bool restarting = step && port.enable && port.running;
+    if (restarting) {
+      port.hold_known   = false;
+      port.has_previous = false;
+    }
+
+    PortExpect& expect = expect_[p];
+    expect.gates       = segment(p, time_ns).gates;
+    expect.hold        = port.hold_known ? port.hold : -1;
+    expect.restarting  = restarting;
+  }
+
+  have_time_ = true;
+  last_time_ = time_ns;
+  return step;
+}
+
+// ----------------------------------------------------------------------------
+// Cycle checker
+// ----------------------------------------------------------------------------
+void GateChecker::reset() {
+  history_.fill(History{});
+  last_gates_.fill(0xFF);
+  last_hold_.fill(0);
+  restarting_.fill(false);
+  restart_from_.fill(0);
+  grace_until_.fill(0);
+  expect_changed_.fill(0);
+  times_.assign(TIME_RING, 0);
+  last_step_ = 0;
+  for (auto& ring : recent_) ring.fill(Recent{});
+}
+
+uint64_t GateChecker::time_at(uint64_t cycle) const { return times_[cycle & (TIME_RING - 1)]; }
+
+void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, uint8_t hold_bits, int write_port) {
+  if (times_.size() != TIME_RING) times_.assign(TIME_RING, 0);
+  times_[cycle & (TIME_RING - 1)] = time_ns;
+  checked_cycles_at_               = cycle;
+  bool step = model_.advance(time_ns);
+  if (!model_.any_seen()) return;
+  checked_cycles++;
+
+  recent_at_++;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    History& history = history_[p];
+    history.expect[2] = history.expect[1];
+    history.expect[1] = history.expect[0];
+    history.expect[0] = model_.expect(p);
+    if (history.filled < 3) history.filled++;
+    if (history.expect[0].gates != history.expect[1].gates) expect_changed_[p] = cycle;
+    if (history.expect[0].restarting) {
+      restarting_[p]   = true;
+      restart_from_[p] = cycle;
+      restarts++;
+    }
+    if (step) last_step_ = cycle;
+
+    uint8_t gates = static_cast<uint8_t>(gate_bits >> (8 * p));
+    uint8_t hold  = (hold_bits >> p) & 1u;
+    recent_[p][recent_at_ % RECENT] = Recent{time_ns, gates, history.expect[0].gates};
+    bool    moved = gates != last_gates_[p];
+    if (moved) {
+      gate_edges++;
+      edge_lag[std::min<uint64_t>(cycle - expect_changed_[p], edge_lag.size() - 1)]++;
+    }
+    if (hold != last_hold_[p]) hold_edges++;
+    last_gates_[p] = gates;
+    last_hold_[p]  = hold;
+
+    // The access that writes PORT_CTRL may take effect in any of its cycles.
+    if (write_port == p) grace_until_[p] = cycle + 3;
+    if (history.filled < 3 || cycle <= grace_until_[p]) {
+      skipped_cycles++;
+      continue;
+    }
+
+    const PortExpect& first  = history.expect[1];
+    const PortExpect& second = history.expect[2];
+    bool              match  = gates == first.gates || gates == second.gates;
+
+    if (restarting_[p]) {
+      uint64_t elapsed = cycle - restart_from_[p];
+      if (gates == 0 || (elapsed < 3 && match)) {
+        if (elapsed > RESTART_LIMIT && (first.gates | second.gates))
+          throw Failure(format("port %d: gates still closed %llu cycles after a time step (expected 0x%02x, "
+                               "restart limit %llu cycles, Time Steps)",
+                               p, (unsigned long long)elapsed, first.gates, (unsigned long long)RESTART_LIMIT));
+        continue;
+      }
+      restarting_[p] = false;
+      restart_max    = std::max(restart_max, elapsed);
+    }
+
+    if (!match)
+      throw Failure(format("port %d: o_gate_state 0x%02x at time %llu ns, expected 0x%02x (one cycle earlier) or "
+                           "0x%02x (two cycles earlier)%s",
+                           p, gates, (unsigned long long)time_ns, first.gates, second.gates,
+                           describe(p).c_str()));
+    if (first.hold >= 0 && second.hold >= 0 && hold != first.hold && hold != second.hold)
+      throw Failure(format("port %d: o_mm_hold %u at time %llu ns, expected %d%s", p, hold,
+                           (unsigned long long)time_ns, first.hold, describe(p).c_str()));
+  }
+}
+
+std::string GateChecker::describe(int p) const {
+  const ScheduleList& oper = model_.oper(p);
+  std::string text = format(" (list running %d, base %llu, cycle %u, ext %u, %zu entries, pending %d at %llu, "
+                            "swaps %llu, last step %lld cycles ago)",
+                            model_.running(p), (unsigned long long)oper.base, oper.cycle, oper.ext,
+                            oper.entries.size(), model_.pending(p), (unsigned long long)model_.pending_time(p),
+                            (unsigned long long)model_.swap_count(p),
+                            last_step_ ? (long long)(checked_cycles_at_ - last_step_) : -1ll);
+  text += ", recent samples time:seen/model";
+  for (uint64_t i = recent_at_ + 1; i <= recent_at_ + RECENT; i++) {
+    const Recent& item = recent_[p][i % RECENT];
+    if (item.time) text += format(" %llu:%02x/%02x", (unsigned long long)item.time, item.seen, item.model);
+  }
+  return text;
+}
+
+}  // namespace tb
