@@ -110,19 +110,30 @@ void TxMac::setup(int port, bool preempt_en, uint64_t seed) {
   rng_.seed(seed * 7919ull + 77ull + static_cast<uint64_t>(port));
 }
 
+void TxMac::preempt(uint64_t now) {
+  owner_  = -1;
+  paused_ = true;
+  preemptions++;
+  fragments_++;
+  fragment_min = std::min(fragment_min, fragment_);
+  fragment_    = 0;
+  paused_at_   = now;
+  wire_ += (4 + 20) * byte_units_;
+}
+
 void TxMac::drive(uint64_t now, bool hold, bool& ready_express, bool& ready_preempt) {
   ready_express = false;
   ready_preempt = false;
+  if (hold && !hold_) hold_since_ = now;
+  hold_ = hold;
   if (stopped || (paced && now < wire_)) return;
   if (backpressure_percent && static_cast<int>(rng_() % 100) < backpressure_percent) return;
 
-  // An express frame waiting preempts a preemptable frame once it has sent
-  // 64 bytes. The fragment end and the resume cost a gap on the wire.
-  if (owner_ == 1 && preempting && channel_[0].last_valid && channel_[1].frame.bytes.size() >= 64) {
-    owner_  = -1;
-    paused_ = true;
-    preemptions++;
-    wire_ += (4 + 20) * byte_units_;
+  // A waiting express frame or hold ends the preemptable fragment once it
+  // holds the minimum fragment. The fragment end and the resume cost a gap.
+  if (owner_ == 1 && preempting && fragment_ >= MIN_FRAGMENT && (channel_[0].last_valid || hold)) {
+    if (!channel_[0].last_valid) hold_preemptions++;
+    preempt(now);
     if (paced && now < wire_) return;
   }
 
@@ -137,8 +148,9 @@ void TxMac::drive(uint64_t now, bool hold, bool& ready_express, bool& ready_pree
   } else {
     ready_preempt = true;
     if (paused_) {
-      owner_  = 1;
-      paused_ = false;
+      owner_    = 1;
+      paused_   = false;
+      pause_max = std::max(pause_max, now - paused_at_);
     }
   }
 }
@@ -164,7 +176,26 @@ void TxMac::sample(int index, const Beat& beat, bool ready, uint64_t now, uint64
   channel.last_valid = beat.valid;
   channel.stalled    = beat.valid && !ready;
   channel.held       = beat;
+
+  // express wait behind a preemptable fragment
+  if (index == 0 && beat.valid && !channel.in_frame) {
+    if (!waiting_) waiting_at_ = now;
+    waiting_ = true;
+    if (ready) {
+      uint64_t wait = now - waiting_at_;
+      express_wait_max = std::max(express_wait_max, wait);
+      waiting_ = false;
+    }
+  }
   if (!beat.valid || !ready) return;
+
+  // Preemptable bytes inside an express window, once the fragment in flight
+  // has reached its minimum and its beat is out
+  if (index == 1 && hold_ && preempting && paced &&
+      now > hold_since_ + (MIN_FRAGMENT + 16) * byte_units_ + 2 * UNITS_PER_CYCLE && fragment_ >= MIN_FRAGMENT)
+    throw Failure(format("port %d: preemptable beat %zu bytes into its frame while o_mm_hold has been high for "
+                         "%llu ns (express window overrun)",
+                         port_, channel.frame.bytes.size(), (unsigned long long)((now - hold_since_) / 3000)));
 
   // tkeep rules
   if (!beat.last && beat.keep != 0xFF)
@@ -178,8 +209,13 @@ void TxMac::sample(int index, const Beat& beat, bool ready, uint64_t now, uint64
     channel.frame.first_cycle = cycle;
     channel.in_frame          = true;
     owner_                    = index;
+    if (index == 1) {
+      fragment_  = 0;
+      fragments_ = 0;
+    }
   }
   int count = __builtin_popcount(beat.keep);
+  if (index == 1) fragment_ += static_cast<uint64_t>(count);
   for (int i = 0; i < count; i++) channel.frame.bytes.push_back(static_cast<uint8_t>(beat.data >> (8 * i)));
   wire_ = std::max(wire_, now > 8 * byte_units_ ? now - 8 * byte_units_ : 0) + count * byte_units_;
   if (!beat.last) return;
@@ -192,6 +228,10 @@ void TxMac::sample(int index, const Beat& beat, bool ready, uint64_t now, uint64
   channel.frame.last_cycle = cycle;
   channel.in_frame         = false;
   owner_                   = -1;
+  if (index == 1 && fragments_) {
+    frames_resumed++;
+    fragments_max = std::max(fragments_max, fragments_ + 1);
+  }
   out.push_back(TxCollected{port_, index == 0, channel.frame});
 }
 
@@ -200,9 +240,12 @@ void TxMac::cut() {
     if (channel.in_frame) frames_cut++;
     channel = Channel{};
   }
-  owner_  = -1;
-  paused_ = false;
-  wire_   = 0;
+  owner_     = -1;
+  paused_    = false;
+  wire_      = 0;
+  fragment_  = 0;
+  fragments_ = 0;
+  waiting_   = false;
 }
 
 }  // namespace tb

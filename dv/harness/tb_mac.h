@@ -83,6 +83,17 @@ class TxMac {
   uint64_t frames_cut           = 0;
   uint64_t preemptions          = 0;
 
+  // merge statistics
+  uint64_t hold_preemptions     = 0;
+  uint64_t frames_resumed       = 0;
+  uint64_t fragments_max        = 0;
+  uint64_t fragment_min         = ~0ull;
+  uint64_t pause_max            = 0;
+  uint64_t express_wait_max     = 0;
+
+  // An express frame waits at most one minimum fragment and the gap after it.
+  static constexpr uint64_t MIN_FRAGMENT = 64;
+
  private:
   struct Channel {
     bool     in_frame   = false;
@@ -92,12 +103,21 @@ class TxMac {
     Frame    frame;
   };
 
+  void preempt(uint64_t now);
+
   int             port_       = 0;
   bool            preempt_en_ = true;
   uint64_t        byte_units_ = UNITS_PER_BYTE_10;
   uint64_t        wire_       = 0;
   int             owner_      = -1;
   bool            paused_     = false;
+  bool            hold_       = false;
+  uint64_t        hold_since_ = 0;
+  uint64_t        fragment_   = 0;
+  uint64_t        fragments_  = 0;
+  uint64_t        paused_at_  = 0;
+  uint64_t        waiting_at_ = 0;
+  bool            waiting_    = false;
   Channel         channel_[2];
   std::mt19937_64 rng_;
 };
