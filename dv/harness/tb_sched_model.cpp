@@ -124,27 +124,34 @@ void SchedModel::swap(Port& port) {
 // Schedule
 // ----------------------------------------------------------------------------
 GateSegment SchedModel::list_segment(const ScheduleList& list, uint64_t time_ns) const {
-  GateSegment segment;
   if (list.cycle == 0 || list.entries.empty()) {
+    GateSegment segment;
     segment.end = FOREVER;
     return segment;
   }
 
   // floored position, also before the base time
-  int64_t  offset = static_cast<int64_t>(time_ns - list.base);
-  int64_t  cycle  = list.cycle;
-  int64_t  pos    = ((offset % cycle) + cycle) % cycle;
-  uint64_t start  = time_ns - static_cast<uint64_t>(pos);
+  int64_t offset = static_cast<int64_t>(time_ns - list.base);
+  int64_t cycle  = list.cycle;
+  int64_t pos    = ((offset % cycle) + cycle) % cycle;
+  return cycle_segment(list, time_ns - static_cast<uint64_t>(pos), list.cycle, time_ns);
+}
 
-  uint64_t begin = 0;
-  size_t   count = list.entries.size();
+// Entry i starts at the sum of the intervals before it, and the entry that
+// holds at the end of the cycle runs on until the cycle ends.
+GateSegment SchedModel::cycle_segment(const ScheduleList& list, uint64_t start, uint64_t length,
+                                      uint64_t time_ns) const {
+  GateSegment segment;
+  uint64_t    pos   = time_ns - start;
+  uint64_t    begin = 0;
+  size_t      count = list.entries.size();
   for (size_t i = 0; i < count; i++) {
-    uint64_t end = i + 1 == count ? list.cycle : std::min<uint64_t>(list.cycle, begin + list.entries[i].interval);
-    if (uint64_t(pos) < end || i + 1 == count || end >= list.cycle) {
+    uint64_t end = i + 1 == count ? length : std::min<uint64_t>(length, begin + list.entries[i].interval);
+    if (pos < end || i + 1 == count || end >= length) {
       segment.gates       = list.entries[i].gates;
       segment.op          = list.entries[i].op;
       segment.start       = start + begin;
-      segment.end         = start + (end >= list.cycle ? list.cycle : end);
+      segment.end         = start + (end >= length ? length : end);
       segment.entry_start = true;
       return segment;
     }
@@ -178,14 +185,11 @@ GateSegment SchedModel::evaluate(const Epoch& epoch, uint64_t time_ns) const {
   int64_t             cycle  = oper.cycle;
   uint64_t            last   = epoch.change - static_cast<uint64_t>(((offset % cycle) + cycle) % cycle);
   bool                extend = epoch.change - last < oper.ext;
-  if (extend && time_ns >= last) {
-    GateSegment held = list_segment(oper, last - 1);
-    held.start       = last;
-    held.end         = epoch.change;
-    held.entry_start = false;
-    return held;
+  if (extend && time_ns >= last - oper.cycle) {
+    GateSegment longer = cycle_segment(oper, last - oper.cycle, epoch.change - (last - oper.cycle), time_ns);
+    return longer;
   }
-  segment.end = std::min(segment.end, extend ? last : epoch.change);
+  segment.end = std::min(segment.end, epoch.change);
   return segment;
 }
 
@@ -379,6 +383,10 @@ std::string GateChecker::describe(int p) const {
                             oper.entries.size(), model_.pending(p), (unsigned long long)model_.pending_time(p),
                             (unsigned long long)model_.swap_count(p),
                             last_step_ ? (long long)(checked_cycles_at_ - last_step_) : -1ll);
+  if (oper.entries.size() <= 16) {
+    text += ", oper entries gates/op/ns";
+    for (const auto& item : oper.entries) text += format(" %02x/%d/%u", item.gates, item.op, item.interval);
+  }
   text += ", recent samples time:seen/model";
   for (uint64_t i = recent_at_ + 1; i <= recent_at_ + RECENT; i++) {
     const Recent& item = recent_[p][i % RECENT];

@@ -130,6 +130,7 @@ class SchedModel {
   };
 
   GateSegment list_segment(const ScheduleList& list, uint64_t time_ns) const;
+  GateSegment cycle_segment(const ScheduleList& list, uint64_t start, uint64_t length, uint64_t time_ns) const;
   GateSegment evaluate(const Epoch& epoch, uint64_t time_ns) const;
   void        apply_op(Port& port, int op);
   void        swap(Port& port);
