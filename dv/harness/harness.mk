@@ -39,7 +39,7 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
-                     test_admission.cpp tb_sched_model.cpp)
+                     test_admission.cpp tb_sched_model.cpp test_gates.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -54,7 +54,9 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overload \
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              frer_generation time_step \
-             admission_random admission_directed
+             admission_random admission_directed \
+             gate_schedule_random gate_swap_directed gate_guard_band gate_time_step \
+             cbs_shaping cbs_gate_frozen preempt_hold
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 

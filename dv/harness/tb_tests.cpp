@@ -880,6 +880,13 @@ static void test_time_step(Env& env) {
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
+void test_gate_schedule_random(Env& env);
+void test_gate_swap_directed(Env& env);
+void test_gate_guard_band(Env& env);
+void test_gate_time_step(Env& env);
+void test_cbs_shaping(Env& env);
+void test_cbs_gate_frozen(Env& env);
+void test_preempt_hold(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -899,6 +906,13 @@ const std::vector<TestInfo>& test_list() {
       {"time_step", 1000000, test_time_step},
       {"admission_random", 2000000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
+      {"gate_schedule_random", 400000, test_gate_schedule_random},
+      {"gate_swap_directed", 400000, test_gate_swap_directed},
+      {"gate_guard_band", 400000, test_gate_guard_band},
+      {"gate_time_step", 400000, test_gate_time_step},
+      {"cbs_shaping", 400000, test_cbs_shaping},
+      {"cbs_gate_frozen", 400000, test_cbs_gate_frozen},
+      {"preempt_hold", 400000, test_preempt_hold},
   };
   return tests;
 }
