@@ -332,11 +332,7 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
     uint8_t hold  = (hold_bits >> p) & 1u;
     recent_[p][recent_at_ % RECENT] = Recent{time_ns, gates, history.expect[0].gates};
     bool    moved = gates != last_gates_[p];
-    if (moved) {
-      gate_edges++;
-      edge_lag[std::min<uint64_t>(cycle - expect_changed_[p], edge_lag.size() - 1)]++;
-    }
-    if (hold != last_hold_[p]) hold_edges++;
+    bool    held  = hold != last_hold_[p];
     last_gates_[p] = gates;
     last_hold_[p]  = hold;
 
@@ -346,6 +342,11 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
       skipped_cycles++;
       continue;
     }
+    if (moved) {
+      gate_edges++;
+      edge_lag[std::min<uint64_t>(cycle - expect_changed_[p], edge_lag.size() - 1)]++;
+    }
+    if (held) hold_edges++;
 
     const PortExpect& first  = history.expect[1];
     const PortExpect& second = history.expect[2];
