@@ -56,7 +56,7 @@ TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overl
              frer_generation time_step \
              admission_random admission_directed \
              gate_schedule_random gate_swap_directed gate_guard_band gate_time_step \
-             cbs_shaping cbs_gate_frozen preempt_hold
+             cbs_shaping cbs_gate_frozen preempt_hold preempt_hold_nopreempt
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
@@ -76,7 +76,7 @@ define dv_run
 	exit $$status
 endef
 
-.PHONY: top-tests dv-build dv-cases run-top-test-builds
+.PHONY: top-tests dv-build dv-cases run-top-test-builds run-top-test-preempt_hold_nopreempt
 
 $(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $(DV_BUILD)/$*
@@ -102,6 +102,11 @@ dv-run-one: $(call DV_BIN,$(DV_ONE_VARIANT))
 
 run-top-test-%: $(call DV_BIN,full)
 	$(call dv_run,$*,full)
+
+# The preemption test also runs on the build without preemption, where hold
+# must stay low and every frame must leave on the express channel.
+run-top-test-preempt_hold_nopreempt: $(call DV_BIN,nopreempt)
+	$(call dv_run,preempt_hold,nopreempt)
 
 # Builds every variant first, so that make -jN runs the tests in parallel.
 top-tests: dv-build
