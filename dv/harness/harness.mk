@@ -56,7 +56,7 @@ TOP_TESTS := smoke line_rate flood_multicast streams table_1024 bad_frames overl
              frer_generation time_step \
              $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) admission_directed \
              gate_schedule_random gate_swap_directed gate_guard_band gate_time_step \
-             cbs_shaping cbs_gate_frozen preempt_hold preempt_hold_nopreempt
+             cbs_shaping cbs_gate_frozen preempt_hold hold_nopreempt
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
@@ -76,7 +76,7 @@ define dv_run
 	exit $$status
 endef
 
-.PHONY: top-tests dv-build dv-cases run-top-test-builds run-top-test-preempt_hold_nopreempt
+.PHONY: top-tests dv-build dv-cases run-top-test-builds run-top-test-hold_nopreempt
 
 $(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $(DV_BUILD)/$*
@@ -105,7 +105,7 @@ run-top-test-%: $(call DV_BIN,full)
 
 # The preemption test also runs on the build without preemption, where hold
 # must stay low and every frame must leave on the express channel.
-run-top-test-preempt_hold_nopreempt: $(call DV_BIN,nopreempt)
+run-top-test-hold_nopreempt: $(call DV_BIN,nopreempt)
 	$(call dv_run,preempt_hold,nopreempt)
 
 # Builds every variant first, so that make -jN runs the tests in parallel.
