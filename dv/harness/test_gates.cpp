@@ -141,6 +141,19 @@ uint64_t request_change(Env& env, int port, uint8_t admin_gates = 0xFF) {
   check(change > env.time.ns(), format("port %d: change time %llu ns already passed when read", port,
                                        (unsigned long long)change));
   env.model.sched.confirm_change(port, change);
+
+  // Every list change leaves a result in the admission result FIFO, which
+  // holds eight and stops the queue when full, so the result is taken off.
+  uint64_t waited = env.cycle;
+  uint32_t result = 0;
+  do {
+    check(env.cycle - waited < STATUS_LIMIT, format("port %d: no admission result for the list change", port));
+    result = env.read_ok(RBT_AD_RES_STATUS);
+  } while (!RBT_AD_RES_VALID(result));
+  check(RBT_AD_RES_KIND(result) == 2 && RBT_AD_RES_ACCEPTED(result) && RBT_AD_RES_ID(result) == uint32_t(port),
+        format("port %d: RES_STATUS 0x%08x after a list change, expected an accepted list change of the port", port,
+               result));
+  env.write_ok(RBT_AD_RES_POP, 1);
   return change;
 }
 
@@ -383,6 +396,24 @@ void test_gate_schedule_random(Env& env) {
   wire.report("wire");
 }
 
+namespace {
+
+// Installs a list with the given extension, then a change offset ns into one
+// of its cycles, two cycles ahead
+void extend_case(Env& env, int port, uint32_t ext, uint64_t offset, const std::vector<ScheduleEntry>& entries) {
+  program(env, port, make_list(future_base(env, 5000), 4000, ext, entries));
+  finish_change(env, port, request_change(env, port));
+  const ScheduleList& oper = env.model.sched.oper(port);
+  uint64_t            next = oper.base + ((env.time.ns() - oper.base) / oper.cycle + 2) * oper.cycle;
+  program(env, port, make_list(next + offset, 2000, 0, {entry(0x0F, 1000), entry(0xF0, 1000)}));
+  uint64_t change = request_change(env, port);
+  check(change == next + offset, "testbench: the change time is not the base");
+  finish_change(env, port, change);
+  env.run(1000);
+}
+
+}  // namespace
+
 // ----------------------------------------------------------------------------
 // gate_swap_directed
 // ----------------------------------------------------------------------------
@@ -408,31 +439,11 @@ void test_gate_swap_directed(Env& env) {
 
   // Extension. With an oper extension of 500 ns, a change 200 ns into an oper
   // cycle extends the cycle before it, and a change 600 ns into one cuts that
-  // cycle short. An extension of 3,600 ns extends by 1,800 ns. In the last
-  // case the third entry starts only because its cycle is extended.
-  struct Extension {
-    uint32_t                   ext;
-    uint64_t                   offset;
-    std::vector<ScheduleEntry> entries;
-  };
+  // cycle short. An extension of 3,600 ns extends by 1,800 ns.
   const std::vector<ScheduleEntry> short_list = {entry(0x81, 1500), entry(0x7E, 1500), entry(0x55, 700)};
-  const Extension extensions[] = {{500, 200, short_list},
-                                  {500, 600, short_list},
-                                  {3600, 1800, short_list},
-                                  {3000, 1500, {entry(0x81, 2000), entry(0x7E, 2000), entry(0x55, 1000)}}};
-  for (const Extension& extension : extensions) {
-    uint64_t offset = extension.offset;
-    program(env, port, make_list(future_base(env, 5000), 4000, extension.ext, extension.entries));
-    change = request_change(env, port);
-    finish_change(env, port, change);
-    const ScheduleList& oper = env.model.sched.oper(port);
-    uint64_t            next = oper.base + ((env.time.ns() - oper.base) / oper.cycle + 2) * oper.cycle;
-    program(env, port, make_list(next + offset, 2000, 0, {entry(0x0F, 1000), entry(0xF0, 1000)}));
-    change = request_change(env, port);
-    check(change == next + offset, "testbench: the change time is not the base");
-    finish_change(env, port, change);
-    env.run(1000);
-  }
+  extend_case(env, port, 500, 200, short_list);
+  extend_case(env, port, 500, 600, short_list);
+  extend_case(env, port, 3600, 1800, short_list);
 
   // base 100 us ahead, further than any list cycle so far
   program(env, port, make_list(future_base(env, 100000), 5000, 0, {entry(0x3C, 2500), entry(0xC3, 2500)}));
@@ -481,6 +492,9 @@ void test_gate_swap_directed(Env& env) {
                    (unsigned long long)found->start));
     }
   }
+  // The third entry starts at 4,000 ns, so only an extended cycle reaches it.
+  extend_case(env, port, 3000, 1500, {entry(0x81, 2000), entry(0x7E, 2000), entry(0x55, 1000)});
+
   open_all(env, {port}, 4000);
   env.finish();
   report_gates(env);
