@@ -83,11 +83,10 @@ void program(Env& env, int port, const ScheduleList& list) {
   }
 }
 
-// Requests the change and checks its change time against List Change, for an
-// approval anywhere between the write and the read of CHANGE. CHANGE must be
-// valid at the first read once LIST_STATUS shows the change pending. A
-// mismatch there is kept in change_errors and the test goes on with the value
-// that CHANGE settles to, so that the schedule itself is still checked.
+// CHANGE must be valid at the first read once LIST_STATUS shows the change
+// pending. A miss is logged here, and only gate_swap_directed fails on it, so
+// that the other tests still check the schedule with the value CHANGE
+// settles to.
 struct ChangeLog {
   uint64_t    requests     = 0;
   uint64_t    late_reads   = 0;
@@ -103,6 +102,8 @@ uint64_t read_change(Env& env, int port) {
   return (high << 32) | low;
 }
 
+// Requests the change and checks its change time against List Change, for an
+// approval anywhere between the write and the read of CHANGE
 uint64_t request_change(Env& env, int port, uint8_t admin_gates = 0xFF) {
   uint64_t early = env.model.sched.change_time(port, env.time.ns());
   env.write_ok(RBT_SCH_PORT_CTRL(port), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(admin_gates));
@@ -163,8 +164,8 @@ void finish_change(Env& env, int port, uint64_t change) {
   uint32_t status = env.read_ok(RBT_SCH_LIST_STATUS(port));
   check(!(status & RBT_SCH_STATUS_PENDING) && (status & RBT_SCH_STATUS_RUNNING),
         format("port %d: LIST_STATUS 0x%08x after the change time", port, status));
-  const ScheduleList& oper = env.model.sched.oper(port);
-  uint32_t            cycle = env.read_ok(RBT_SCH_OPER_CYCLE(port));
+  const ScheduleList& oper   = env.model.sched.oper(port);
+  uint32_t            cycle  = env.read_ok(RBT_SCH_OPER_CYCLE(port));
   uint32_t            length = env.read_ok(RBT_SCH_OPER_LEN(port)) & 0xFFu;
   check(cycle == oper.cycle && length == oper.entries.size(),
         format("port %d: OPER_CYCLE %u OPER_LEN %u after the change, expected %u %zu", port, cycle, length,
@@ -193,13 +194,13 @@ uint64_t past_base(Env& env, uint32_t cycle, uint64_t lead, uint64_t cycles_back
 // Frames against the gates
 // ----------------------------------------------------------------------------
 struct WireCheck {
-  Env&                     env;
-  std::map<uint32_t, int>  class_of;
-  std::map<uint32_t, uint64_t> queued_at;
-  uint64_t                 frames  = 0;
-  uint64_t                 checked = 0;
-  uint64_t                 exempt  = 0;
-  uint64_t                 margin_min = ~0ull;
+  Env&                                       env;
+  std::map<uint32_t, int>                    class_of;
+  std::map<uint32_t, uint64_t>               queued_at;
+  uint64_t                                   frames     = 0;
+  uint64_t                                   checked    = 0;
+  uint64_t                                   exempt     = 0;
+  uint64_t                                   margin_min = ~0ull;
   std::vector<std::pair<uint64_t, uint64_t>> exempt_spans;
 
   struct Sent {
