@@ -880,6 +880,8 @@ static void test_time_step(Env& env) {
 // ----------------------------------------------------------------------------
 void test_admission_random(Env& env);
 void test_admission_directed(Env& env);
+void test_admission_latency(Env& env);
+void test_regs_map(Env& env);
 void test_gate_schedule_random(Env& env);
 void test_gate_swap_directed(Env& env);
 void test_gate_guard_band(Env& env);
@@ -915,6 +917,8 @@ const std::vector<TestInfo>& test_list() {
       {"admission_random_8", 400000, test_admission_random},
       {"admission_random_9", 400000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
+      {"admission_latency", 1000000, test_admission_latency},
+      {"regs_map", 1000000, test_regs_map},
       {"gate_schedule_random", 400000, test_gate_schedule_random},
       {"gate_swap_directed", 400000, test_gate_swap_directed},
       {"gate_guard_band", 400000, test_gate_guard_band},
