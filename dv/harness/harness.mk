@@ -39,7 +39,8 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
-                     test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp)
+                     test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp \
+                     tb_sched_model.cpp test_gates.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -59,7 +60,9 @@ TOP_TESTS := admission_latency overload regs_map $(addprefix admission_random_,0
              smoke line_rate flood_multicast streams table_1024 bad_frames \
              tx_backpressure reset_midtraffic regs_basic builds cut_through_latency edit_rewrite \
              frer_generation time_step admission_directed \
-             psfp_oversize frer_buffer_refusal
+             psfp_oversize frer_buffer_refusal \
+             gate_schedule_random gate_swap_directed gate_guard_band gate_time_step \
+             cbs_shaping cbs_gate_frozen preempt_hold hold_nopreempt
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
@@ -79,7 +82,7 @@ define dv_run
 	exit $$status
 endef
 
-.PHONY: top-tests dv-build dv-cases run-top-test-builds
+.PHONY: top-tests dv-build dv-cases run-top-test-builds run-top-test-hold_nopreempt
 
 $(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $(DV_BUILD)/$*
@@ -105,6 +108,11 @@ dv-run-one: $(call DV_BIN,$(DV_ONE_VARIANT))
 
 run-top-test-%: $(call DV_BIN,full)
 	$(call dv_run,$*,full)
+
+# The preemption test also runs on the build without preemption, where hold
+# must stay low and every frame must leave on the express channel.
+run-top-test-hold_nopreempt: $(call DV_BIN,nopreempt)
+	$(call dv_run,preempt_hold,nopreempt)
 
 # Builds every variant first, so that make -jN runs the tests in parallel.
 top-tests: dv-build

@@ -131,6 +131,7 @@ class Env {
   uint64_t frames_sent       = 0;
   std::function<void(int, const Frame&)> on_rx_hook;
   std::function<void(const TxCollected&)> on_tx_hook;
+  GateChecker                            gate_checker{model.sched};
 
  private:
   void on_rx_frame(int port, const Frame& frame);

@@ -807,6 +807,13 @@ void test_psfp_gate_edges(Env& env);
 void test_frer_radio(Env& env);
 void test_frer_recovery(Env& env);
 void test_frer_buffer_refusal(Env& env);
+void test_gate_schedule_random(Env& env);
+void test_gate_swap_directed(Env& env);
+void test_gate_guard_band(Env& env);
+void test_gate_time_step(Env& env);
+void test_cbs_shaping(Env& env);
+void test_cbs_gate_frozen(Env& env);
+void test_preempt_hold(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -852,6 +859,13 @@ const std::vector<TestInfo>& test_list() {
       {"frer_radio", 800000, test_frer_radio},
       {"frer_recovery", 600000, test_frer_recovery},
       {"frer_buffer_refusal", 400000, test_frer_buffer_refusal},
+      {"gate_schedule_random", 400000, test_gate_schedule_random},
+      {"gate_swap_directed", 400000, test_gate_swap_directed},
+      {"gate_guard_band", 400000, test_gate_guard_band},
+      {"gate_time_step", 400000, test_gate_time_step},
+      {"cbs_shaping", 400000, test_cbs_shaping},
+      {"cbs_gate_frozen", 400000, test_cbs_gate_frozen},
+      {"preempt_hold", 400000, test_preempt_hold},
   };
   return tests;
 }
