@@ -369,13 +369,22 @@ start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged.
 ---------------
 
 Software writes the admin list and parameters and then sets CONFIG_CHANGE.
-The request passes through the admission queue (section 7.6). If approved,
-the change becomes pending. The change time is ADMIN_BASE_TIME if that lies
-in the future, and otherwise ADMIN_BASE_TIME plus the smallest whole number of
-ADMIN_CYCLE_TIME that is not in the past. At the change time the admin list
-becomes the oper list. While the change is pending the admin registers and
-entries are frozen and a write to them answers SLVERR. If no oper list runs,
-the gates hold ADMIN_GATE_STATES until the change time.
+The request passes through the admission queue (section 7.6). If it is
+approved, its change time is computed. The change time is ADMIN_BASE_TIME if
+that lies in the future, and otherwise ADMIN_BASE_TIME plus the smallest
+whole number of ADMIN_CYCLE_TIME that is not in the past. At the change time
+the admin list becomes the oper list. If no oper list runs, the gates hold
+ADMIN_GATE_STATES until the change time.
+
+LIST_STATUS bit 0 (pending) is set by the CONFIG_CHANGE write and cleared
+when the change happens or is refused. While it is set the admin registers
+and entries are frozen, including the time the request waits in the
+admission queue, and a write to them answers SLVERR. LIST_STATUS bit 3
+(change time valid) is set once the change is approved and its change time
+is computed, and it is cleared when the change happens. CHANGE_LO and
+CHANGE_HI hold the change time while bit 3 is set and are undefined
+otherwise. Bit 3 is set some cycles after the admission result is written,
+so software that reads the change time polls bit 3.
 
 If the oper cycle that contains the change time began less than
 OPER_CYCLE_EXT ns before it, the cycle before it is extended to the change
@@ -691,6 +700,7 @@ Port p registers start at 0x0000 + p x 0x1000.
    0x014   ADMIN_LEN        RW    0           [7:0] admin list length, 1 to 128
    0x018   LIST_STATUS      RO    0xFF00      [0] pending, [1] restarting,
                                               [2] last change refused,
+                                              [3] change time valid,
                                               [15:8] oper gate states,
                                               [22:16] oper entry, [24] oper list
                                               running
@@ -699,7 +709,8 @@ Port p registers start at 0x0000 + p x 0x1000.
    0x024   OPER_BASE_LO     RO    0           oper base time, bits 31:0
    0x028   OPER_BASE_HI     RO    0           bits 63:32
    0x02C   OPER_LEN         RO    0           [7:0] oper list length
-   0x030   CHANGE_LO        RO    0           pending change time, bits 31:0
+   0x030   CHANGE_LO        RO    0           change time, bits 31:0, valid
+                                              with LIST_STATUS[3]
    0x034   CHANGE_HI        RO    0           bits 63:32
    0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
    0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes

@@ -224,6 +224,7 @@
 #define RBT_SCH_STATUS_PENDING       (1u << 0)
 #define RBT_SCH_STATUS_RESTARTING    (1u << 1)
 #define RBT_SCH_STATUS_REFUSED       (1u << 2)
+#define RBT_SCH_STATUS_CHANGE_VALID  (1u << 3)
 #define RBT_SCH_STATUS_RUNNING       (1u << 24)
 
 /* ---------------------------------------------------------------------------

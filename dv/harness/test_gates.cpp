@@ -84,8 +84,8 @@ void program(Env& env, int port, const ScheduleList& list) {
 }
 
 // CHANGE must be valid at the first read once LIST_STATUS shows the change
-// pending. A miss is logged here, and only gate_swap_directed fails on it, so
-// that the other tests still check the schedule with the value CHANGE
+// time valid. A miss is logged here, and only gate_swap_directed fails on it,
+// so that the other tests still check the schedule with the value CHANGE
 // settles to.
 struct ChangeLog {
   uint64_t    requests     = 0;
@@ -113,8 +113,12 @@ uint64_t request_change(Env& env, int port, uint8_t admin_gates = 0xFF) {
   while (true) {
     status = env.read_ok(RBT_SCH_LIST_STATUS(port));
     check(!(status & RBT_SCH_STATUS_REFUSED), format("port %d: list change refused without reservations", port));
-    if (status & RBT_SCH_STATUS_PENDING) break;
-    check(env.cycle - start < STATUS_LIMIT, format("port %d: list change never became pending", port));
+    if (status & RBT_SCH_STATUS_CHANGE_VALID) {
+      check(status & RBT_SCH_STATUS_PENDING,
+            format("port %d: LIST_STATUS 0x%08x, change time valid without pending", port, status));
+      break;
+    }
+    check(env.cycle - start < STATUS_LIMIT, format("port %d: change time of a list change never valid", port));
   }
   change_log.requests++;
   uint64_t pending_at = env.cycle;
@@ -124,11 +128,11 @@ uint64_t request_change(Env& env, int port, uint8_t admin_gates = 0xFF) {
   if (!valid(change)) {
     if (change_log.late_reads++ == 0)
       change_log.first_error =
-          format("port %d: CHANGE reads %llu ns with LIST_STATUS pending, expected %llu ns (List Change)", port,
+          format("port %d: CHANGE reads %llu ns with the change time valid, expected %llu ns (List Change)", port,
                  (unsigned long long)change, (unsigned long long)early);
     while (!valid(change) && env.cycle - pending_at < CHANGE_SETTLE) change = read_change(env, port);
     if (!valid(change)) {
-      std::printf("port %d: CHANGE still reads %llu ns %llu cycles after the change became pending, the model "
+      std::printf("port %d: CHANGE still reads %llu ns %llu cycles after the change time became valid, the model "
                   "takes %llu ns\n",
                   port, (unsigned long long)change, (unsigned long long)(env.cycle - pending_at),
                   (unsigned long long)late);

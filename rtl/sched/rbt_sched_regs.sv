@@ -140,23 +140,25 @@ module rbt_sched_regs
   logic     [LIST_IDX_W-1:0]                               entry_idx;
   logic                                                    entry_hi;
   logic                                                    frozen;
+  logic                                                    change_known;
   logic     [   CLASS_W-1:0]                               sum_class;
   logic     [           1:0]                               sum_field;
   logic                                                    cbs_unit;
   logic     [           2:0]                               cbs_field;
 
-  assign is_global  = req_r.addr[15];
-  assign port       = req_r.addr[14:12];
-  assign offset     = req_r.addr[11:0];
-  assign in_entries = offset[11];
-  assign entry_bank = offset[10] ? BANK_OPER : BANK_ADMIN;
-  assign entry_idx  = offset[9:3];
-  assign entry_hi   = offset[2];
-  assign frozen     = (chg_r[port] != CHG_NONE);
-  assign sum_class  = offset[6:4];
-  assign sum_field  = offset[3:2];
-  assign cbs_unit   = offset[5];
-  assign cbs_field  = offset[4:2];
+  assign is_global    = req_r.addr[15];
+  assign port         = req_r.addr[14:12];
+  assign offset       = req_r.addr[11:0];
+  assign in_entries   = offset[11];
+  assign entry_bank   = offset[10] ? BANK_OPER : BANK_ADMIN;
+  assign entry_idx    = offset[9:3];
+  assign entry_hi     = offset[2];
+  assign frozen       = (chg_r[port] != CHG_NONE);
+  assign change_known = (chg_r[port] == CHG_PENDING) && i_change_valid[port];
+  assign sum_class    = offset[6:4];
+  assign sum_field    = offset[3:2];
+  assign cbs_unit     = offset[5];
+  assign cbs_field    = offset[4:2];
 
   function automatic logic [31:0] sum_value(
       input logic [PORT_W-1:0] p, input logic bank, input logic [CLASS_W-1:0] c,
@@ -360,7 +362,8 @@ module rbt_sched_regs
                   1'b0,
                   i_entry_idx[port],
                   i_gate_state[port],
-                  5'd0,
+                  4'd0,
+                  change_known,
                   refused_r[port],
                   i_restarting[port],
                   frozen
@@ -387,12 +390,12 @@ module rbt_sched_regs
                 rsp_data_r <= 32'(i_oper_len[port]);
               end
               12'h030: begin
-                rsp_err_r <= req_r.write;
-                rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][31:0] : '0;
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= change_known ? i_change_time[port][31:0] : '0;
               end
               12'h034: begin
-                rsp_err_r <= req_r.write;
-                rsp_data_r <= (chg_r[port] == CHG_PENDING && i_change_valid[port]) ? i_change_time[port][63:32] : '0;
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= change_known ? i_change_time[port][63:32] : '0;
               end
               // class maps and SDU limits feed the admitted bounds
               12'h040: begin
@@ -592,6 +595,11 @@ module rbt_sched_regs
   a_decode_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     acc_r == ACC_DECODE |-> req_r.valid && i_cfg_req.valid);
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_change_assert
+    a_change_in_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                        i_change_valid[p] |-> chg_r[p] == CHG_PENDING);
+  end
 `endif
 
 endmodule

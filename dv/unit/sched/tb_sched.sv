@@ -595,14 +595,23 @@ module tb_sched
     polls = 0;
     do begin
       rd(padr(p, 'h018), status);
-      rd(padr(p, 'h030), lo);
-      rd(padr(p, 'h034), hi);
+      `CHECK(status[0] || !status[3],
+             ("port %0d change time valid without pending, status %h", p, status))
       polls++;
-    end while (polls < 400 && status[0] && {hi, lo} == 0);
+    end while (polls < 400 && status[0] && !status[3]);
     if (refuse) begin
-      `CHECK(!status[0] && status[2], ("port %0d refused change status %h", p, status))
+      `CHECK(!status[0] && !status[3] && status[2],
+             ("port %0d refused change status %h", p, status))
       gate_check_en[p] = checking;
       return;
+    end
+    lo = '0;
+    hi = '0;
+    if (status[3]) begin
+      rd(padr(p, 'h030), lo);
+      rd(padr(p, 'h034), hi);
+      rd(padr(p, 'h018), status);
+      `CHECK(!status[3] || {hi, lo} != 0, ("port %0d CHANGE reads 0 with the change time valid", p))
     end
     ct = longint'({hi, lo});
     if ({hi, lo} == 0) begin
