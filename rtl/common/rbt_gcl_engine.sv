@@ -69,11 +69,12 @@ module rbt_gcl_engine
 
   localparam int unsigned OFF_W = INTERVAL_W + 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MODE_INIT,
     MODE_IDLE,
     MODE_RUN,
-    MODE_RESTART
+    MODE_RESTART,
+    MODE_ALIGN
   } mode_e;
 
   typedef enum logic [2:0] {
@@ -186,6 +187,9 @@ module rbt_gcl_engine
   logic                   ent_hit;
   logic                   cyc_hit;
   logic                   swap_event;
+  logic                   walking;
+  logic                   step;
+  logic                   caught_up;
   logic                   restart;
 
   // banks
@@ -254,7 +258,14 @@ module rbt_gcl_engine
 
   assign ent_hit = ent_cmp_vld_r && ent_vld_r && (ent_hi_gt_r || (ent_hi_eq_r && ent_lo_ge_r));
   assign cyc_hit = cyc_cmp_vld_r && cyc_vld_r && (cyc_hi_gt_r || (cyc_hi_eq_r && cyc_lo_ge_r));
-  assign swap_event = cyc_hit && cyc_swap_r && (mode_r == MODE_RUN || mode_r == MODE_IDLE);
+  assign walking = (mode_r == MODE_RUN) || (mode_r == MODE_ALIGN);
+  assign step = i_time_step && (mode_r != MODE_INIT);
+  assign swap_event = cyc_hit && cyc_swap_r && (walking || mode_r == MODE_IDLE);
+
+  // A restarted list has found its entry from a sample taken long before, so
+  // it keeps the gates closed until both coming edges lie ahead of the time.
+  assign caught_up = (su_r == SU_IDLE) && (ce_r == CE_IDLE) && cyc_cmp_vld_r && !cyc_hit
+                   && (!ent_vld_r || (ent_cmp_vld_r && !ent_hit)) && !step;
 
   // --------------------------------------------------------------------------
   // Banks
@@ -306,7 +317,7 @@ module rbt_gcl_engine
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_time_ns         (i_time_ns),
-      .i_step            (i_time_step && mode_r != MODE_INIT),
+      .i_step            (step),
       .i_restart         (restart),
       .i_commit          (i_commit),
       .i_pending         (pending_r),
@@ -404,9 +415,11 @@ module rbt_gcl_engine
     end
 
     // ---- events ---------------------------------------------------------
+    // An edge met by the first sample of a step belongs to no position of
+    // the list, so only a change falls through and the restart follows.
     if (swap_event) begin
       flush           = 1'b1;
-      mode_nxt        = MODE_RUN;
+      mode_nxt        = (mode_r == MODE_ALIGN) ? MODE_ALIGN : MODE_RUN;
       oper_base_nxt   = pend_base_r;
       oper_cycle_nxt  = pend_cycle_r;
       oper_ext_nxt    = pend_ext_r;
@@ -423,7 +436,7 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_nxt          = CE_ADD_LO;
-    end else if (cyc_hit && mode_r == MODE_RUN) begin
+    end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
       cs_nxt          = cyc_edge_r;
       idx_nxt         = '0;
@@ -435,7 +448,7 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_nxt          = CE_ADD_LO;
-    end else if (ent_hit && mode_r == MODE_RUN) begin
+    end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
       payload_nxt     = next_pay_r;
@@ -536,7 +549,10 @@ module rbt_gcl_engine
       entry_start_nxt = 1'b1;
       su_nxt          = SU_SUM;
       ce_nxt          = CE_ADD_LO;
-      mode_nxt        = MODE_RUN;
+      mode_nxt        = MODE_ALIGN;
+    end
+    if (mode_r == MODE_ALIGN && caught_up) begin
+      mode_nxt = MODE_RUN;
     end
     if (calc_pending_set) begin
       pending_nxt = 1'b1;
@@ -548,24 +564,25 @@ module rbt_gcl_engine
         cyc_edge_nxt = change_nxt;
         cyc_swap_nxt = 1'b1;
         cyc_vld_nxt  = 1'b1;
-      end else if (mode_r == MODE_RUN && ce_nxt == CE_IDLE) begin
+      end else if (walking && ce_nxt == CE_IDLE) begin
         ce_nxt = CE_SUB_LO;
       end
     end
 
     // ---- time step ------------------------------------------------------
     // The list restarts from its new position. The change time is kept, but
-    // a change time still being computed is computed again.
-    if (i_time_step && mode_r != MODE_INIT) begin
-      if (mode_nxt == MODE_RUN || mode_nxt == MODE_RESTART) begin
-        restart     = 1'b1;
-        mode_nxt    = MODE_RESTART;
-        su_nxt      = SU_IDLE;
-        ce_nxt      = CE_IDLE;
-        ent_vld_nxt = 1'b0;
-        cyc_vld_nxt = 1'b0;
-        flush       = 1'b1;
-      end
+    // a change time still being computed is computed again. A change that
+    // falls due while a restarted list catches up also restarts it, because
+    // the walk from the change time could take longer than the restart.
+    if ((step && mode_nxt != MODE_IDLE && mode_nxt != MODE_INIT)
+        || (swap_event && mode_r == MODE_ALIGN)) begin
+      restart     = 1'b1;
+      mode_nxt    = MODE_RESTART;
+      su_nxt      = SU_IDLE;
+      ce_nxt      = CE_IDLE;
+      ent_vld_nxt = 1'b0;
+      cyc_vld_nxt = 1'b0;
+      flush       = 1'b1;
     end
   end
 
@@ -638,11 +655,11 @@ module rbt_gcl_engine
   // Outputs
   // --------------------------------------------------------------------------
   assign o_init_done = (mode_r != MODE_INIT);
-  assign o_payload = (mode_r == MODE_RUN || mode_r == MODE_RESTART) ? payload_r : i_idle_payload;
+  assign o_payload = (mode_r == MODE_INIT || mode_r == MODE_IDLE) ? i_idle_payload : payload_r;
   assign o_entry_idx = idx_r;
   assign o_entry_start = entry_start_r;
-  assign o_running = (mode_r == MODE_RUN || mode_r == MODE_RESTART);
-  assign o_restarting = (mode_r == MODE_RESTART);
+  assign o_running = walking || (mode_r == MODE_RESTART);
+  assign o_restarting = (mode_r == MODE_RESTART) || (mode_r == MODE_ALIGN);
   assign o_computing = calc_computing;
   assign o_pending = pending_r;
   assign o_change_time = change_r;
@@ -672,8 +689,7 @@ module rbt_gcl_engine
                                       i_commit |-> i_admin_cycle != '0 && i_admin_len != '0
                                                    && 32'(i_admin_len) <= LEN);
   a_idx_in_list :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      mode_r == MODE_RUN |-> NUM_W'(idx_r) < oper_len_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walking |-> NUM_W'(idx_r) < oper_len_r);
   a_swap_needs_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cyc_vld_r && cyc_swap_r |-> pending_r);
   a_end_in_cycle :

@@ -5,4 +5,5 @@ rtl/common/rbt_gcl_pkg.sv
 rtl/common/rbt_gcl_banks.sv
 rtl/common/rbt_gcl_calc.sv
 rtl/common/rbt_gcl_engine.sv
+rtl/sched/rbt_sched_time.sv
 dv/unit/sched/tb_gcl_engine.sv

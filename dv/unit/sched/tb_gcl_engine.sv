@@ -52,8 +52,22 @@ module tb_gcl_engine;
   logic                   cycle_end_valid;
   logic  [    TIME_W-1:0] cycle_end;
   logic                   cycle_end_swap;
+  logic  [    TIME_W-1:0] time_sampled;
+  logic  [          31:0] step_count;
 
   always #1.0417 clk = ~clk;
+
+  // The step comes from the scheduler time base, so that it meets the
+  // engine's own compare of the first sample after the step.
+  rbt_sched_time u_time (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_time_ns    (time_ns),
+      .i_step_thresh(32'd1000),
+      .o_time_ns    (time_sampled),
+      .o_time_step  (time_step),
+      .o_step_count (step_count)
+  );
 
   rbt_gcl_engine #(
       .LEN      (LEN),
@@ -110,17 +124,17 @@ module tb_gcl_engine;
   longint unsigned time_fs;
   longint unsigned step_to_ns;
   bit              step_req;
+  int              steps_m;
   longint unsigned hist       [4];
   int              cycles;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
-    time_step <= 1'b0;
     if (step_req) begin
       time_fs  = step_to_ns * 1_000_000;
       step_req = 1'b0;
-      time_step <= 1'b1;
+      steps_m++;
     end else begin
       time_fs = time_fs + CYCLE_FS;
     end
@@ -281,6 +295,7 @@ module tb_gcl_engine;
     time_fs      = 64'd1_000_000_000;
     time_ns      = 1000;
     step_req     = 1'b0;
+    steps_m      = 0;
     rst_n        = 1'b0;
     commit       = 1'b0;
     mem_req      = 1'b0;
@@ -331,6 +346,19 @@ module tb_gcl_engine;
     step_req   = 1'b1;
     wait_ns(5000);
 
+    // steps onto 50 ns before an entry end and before the cycle end, both
+    // of which pass while the list restarts
+    step_to_ns = longint'(time_ns) + 20_000;
+    step_to_ns += (oper_m.intv[0] - 50 - (step_to_ns - oper_m.base) % oper_m.cycle + oper_m.cycle)
+        % oper_m.cycle;
+    step_req = 1'b1;
+    wait_ns(5000);
+    step_to_ns = longint'(time_ns) - 20_000;
+    step_to_ns += (oper_m.cycle - 50 - (step_to_ns - oper_m.base) % oper_m.cycle + oper_m.cycle)
+        % oper_m.cycle;
+    step_req = 1'b1;
+    wait_ns(5000);
+
     // a change pending across a backward step keeps its time
     load_admin(longint'(time_ns) + 4000, 1000, 0, 3, p1, i1);
     do_commit(1'b1);
@@ -339,6 +367,10 @@ module tb_gcl_engine;
     step_req   = 1'b1;
     wait_ns(9000);
 
+    if (step_count != steps_m) begin
+      errors++;
+      $error("%0d steps declared, expected %0d", step_count, steps_m);
+    end
     $display("checked %0d cycles, %0d errors", checked, errors);
     if (errors == 0 && checked > 1000) $display("TEST PASSED");
     else $error("TEST FAILED");
