@@ -389,7 +389,10 @@ so software that reads the change time polls bit 3.
 If the oper cycle that contains the change time began less than
 OPER_CYCLE_EXT ns before it, the cycle before it is extended to the change
 time and no new cycle starts. Otherwise the current cycle is cut short at the
-change time. After a change the new oper list is also kept in the admin bank.
+change time. In an extended cycle entry i still starts at the sum of the
+intervals before it, so entries that begin after the nominal cycle end take
+their turn and the last entry holds until the change time. After a change the
+new oper list is also kept in the admin bank.
 
 5.3 Stream Gates
 ----------------

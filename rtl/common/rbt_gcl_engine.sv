@@ -114,6 +114,8 @@ module rbt_gcl_engine
   logic  [     NUM_W-1:0] oper_len_r;
   logic  [     NUM_W-1:0] oper_len_nxt;
   logic  [  INTERVAL_W:0] oper_reach_r;
+  logic  [     OFF_W-1:0] cycle_len_r;
+  logic  [     OFF_W-1:0] cycle_len_nxt;
   logic  [    TIME_W-1:0] pend_base_r;
   logic  [    TIME_W-1:0] pend_base_nxt;
   logic  [INTERVAL_W-1:0] pend_cycle_r;
@@ -150,6 +152,8 @@ module rbt_gcl_engine
   logic                   next_in_cycle_r;
   logic  [      HALF_W:0] ce_add_r;
   logic  [      HALF_W:0] ce_sub_r;
+  logic                   ce_in_cycle_r;
+  logic                   ce_in_reach_r;
   logic                   entry_start_r;
   logic                   entry_start_nxt;
   logic                   swap_r;
@@ -223,9 +227,11 @@ module rbt_gcl_engine
   // Free-running arithmetic
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    next_in_cycle_r <= has_next_r && (end_off_r < OFF_W'(oper_cycle_r));
+    next_in_cycle_r <= has_next_r && (end_off_r < cycle_len_r);
     ce_add_r <= {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
     ce_sub_r <= {1'b0, change_r[HALF_W-1:0]} - {1'b0, cs_r[HALF_W-1:0]};
+    ce_in_cycle_r <= ce_sub_r[HALF_W-1:0] <= oper_cycle_r;
+    ce_in_reach_r <= {1'b0, ce_sub_r[HALF_W-1:0]} < oper_reach_r;
   end
 
   // --------------------------------------------------------------------------
@@ -371,6 +377,7 @@ module rbt_gcl_engine
     oper_cycle_nxt  = oper_cycle_r;
     oper_ext_nxt    = oper_ext_r;
     oper_len_nxt    = oper_len_r;
+    cycle_len_nxt   = cycle_len_r;
     pend_base_nxt   = pend_base_r;
     pend_cycle_nxt  = pend_cycle_r;
     pend_ext_nxt    = pend_ext_r;
@@ -424,6 +431,7 @@ module rbt_gcl_engine
       oper_cycle_nxt  = pend_cycle_r;
       oper_ext_nxt    = pend_ext_r;
       oper_len_nxt    = pend_len_r;
+      cycle_len_nxt   = OFF_W'(pend_cycle_r);
       pending_nxt     = 1'b0;
       swap_nxt        = 1'b1;
       cs_nxt          = cyc_edge_r;
@@ -438,6 +446,7 @@ module rbt_gcl_engine
       ce_nxt          = CE_ADD_LO;
     end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
+      cycle_len_nxt   = OFF_W'(oper_cycle_r);
       cs_nxt          = cyc_edge_r;
       idx_nxt         = '0;
       payload_nxt     = e0_oper_pay;
@@ -466,7 +475,7 @@ module rbt_gcl_engine
           su_nxt  = SU_CLIP;
         end
         SU_CLIP: begin
-          end_off_nxt  = (sum_r >= OFF_W'(oper_cycle_r)) ? OFF_W'(oper_cycle_r) : sum_r;
+          end_off_nxt  = (sum_r >= cycle_len_r) ? cycle_len_r : sum_r;
           has_next_nxt = next_exists;
           if (next_exists) begin
             next_pay_nxt  = oper_rpay;
@@ -521,12 +530,19 @@ module rbt_gcl_engine
         CE_DECIDE: begin
           // The change cuts this cycle short, or extends it when the next
           // cycle would start less than the extension before the change.
+          // An extended cycle runs on through the entries past its nominal
+          // end, so the current entry is set up again against the new length.
           cyc_vld_nxt = 1'b1;
           cyc_flush   = 1'b1;
-          if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0
-                              && {1'b0, delta_r[HALF_W-1:0]} <= oper_reach_r)) begin
+          if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0 && (ce_in_cycle_r || ce_in_reach_r)))
+          begin
             cyc_edge_nxt = change_r;
             cyc_swap_nxt = 1'b1;
+            if (!delta_neg_r && !ce_in_cycle_r) begin
+              cycle_len_nxt = OFF_W'(delta_r[HALF_W-1:0]);
+              ent_vld_nxt   = 1'b0;
+              su_nxt        = SU_SUM;
+            end
           end else begin
             cyc_edge_nxt = cyc_norm_r;
             cyc_swap_nxt = 1'b0;
@@ -542,6 +558,7 @@ module rbt_gcl_engine
       cs_nxt = calc_start;
     end
     if (calc_restart_done) begin
+      cycle_len_nxt   = OFF_W'(oper_cycle_r);
       idx_nxt         = calc_restart_idx;
       payload_nxt     = calc_restart_pay;
       cur_intv_nxt    = calc_restart_intv;
@@ -599,6 +616,7 @@ module rbt_gcl_engine
       oper_ext_r    <= '0;
       oper_len_r    <= '0;
       oper_reach_r  <= '0;
+      cycle_len_r   <= '0;
       pending_r     <= 1'b0;
       idx_r         <= '0;
       payload_r     <= '0;
@@ -616,6 +634,7 @@ module rbt_gcl_engine
       oper_cycle_r  <= oper_cycle_nxt;
       oper_ext_r    <= oper_ext_nxt;
       oper_len_r    <= oper_len_nxt;
+      cycle_len_r   <= cycle_len_nxt;
       oper_reach_r  <= {1'b0, oper_cycle_r} + {1'b0, oper_ext_r};
       pending_r     <= pending_nxt;
       idx_r         <= idx_nxt;
@@ -680,7 +699,7 @@ module rbt_gcl_engine
 `ifndef SYNTHESIS
   a_next_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < OFF_W'(oper_cycle_r))));
+      su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < cycle_len_r)));
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     i_commit |-> !pending_r && !calc_computing);
@@ -694,10 +713,10 @@ module rbt_gcl_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cyc_vld_r && cyc_swap_r |-> pending_r);
   a_end_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    su_r == SU_ADD_LO |-> end_off_r <= OFF_W'(oper_cycle_r));
+                                    su_r == SU_ADD_LO |-> end_off_r <= cycle_len_r);
   a_walk_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                     su_r == SU_SUM |-> start_off_r <= OFF_W'(oper_cycle_r));
+                                     su_r == SU_SUM |-> start_off_r <= cycle_len_r);
 `endif
 
 endmodule

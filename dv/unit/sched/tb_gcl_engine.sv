@@ -158,6 +158,7 @@ module tb_gcl_engine;
   list_t  admin_m;
   longint change_m;
   bit     pending_m;
+  longint boundary;
 
   function automatic logic [PAYLOAD_W-1:0] list_state(list_t l, longint t);
     longint pos;
@@ -168,6 +169,18 @@ module tb_gcl_engine;
     for (int i = 0; i < l.len; i++) begin
       acc += l.intv[i];
       if (pos < acc || i == l.len - 1) return l.pay[i];
+    end
+    return l.pay[l.len-1];
+  endfunction
+
+  // An extended cycle has no modulo, so its entries run on past the nominal
+  // cycle end and the last one holds.
+  function automatic logic [PAYLOAD_W-1:0] extended_state(list_t l, longint start, longint t);
+    longint acc;
+    acc = 0;
+    for (int i = 0; i < l.len; i++) begin
+      acc += l.intv[i];
+      if (t - start < acc) return l.pay[i];
     end
     return l.pay[l.len-1];
   endfunction
@@ -183,7 +196,8 @@ module tb_gcl_engine;
       pos = (change_m - oper_m.base) % oper_m.cycle;
       if (pos < 0) pos += oper_m.cycle;
       boundary = change_m - pos;
-      if (pos != 0 && pos < oper_m.ext && t >= boundary) return list_state(oper_m, boundary - 1);
+      if (pos != 0 && pos < oper_m.ext && t >= boundary - oper_m.cycle)
+        return extended_state(oper_m, boundary - oper_m.cycle, t);
     end
     return list_state(oper_m, t);
   endfunction
@@ -291,6 +305,8 @@ module tb_gcl_engine;
     static longint                 i2[] = '{250, 250, 250, 250};
     static logic   [PAYLOAD_W-1:0] p3[] = '{8'h03, 8'h0C};
     static longint                 i3[] = '{700, 900};
+    static logic   [PAYLOAD_W-1:0] p4[] = '{8'h81, 8'h7E, 8'h55};
+    static longint                 i4[] = '{500, 500, 300};
 
     time_fs      = 64'd1_000_000_000;
     time_ns      = 1000;
@@ -334,6 +350,15 @@ module tb_gcl_engine;
     // third list, base in the past, the oper extension of 400 applies
     load_admin(37, 1600, 0, 2, p3, i3);
     do_commit(1'b0);
+    wait_ns(6000);
+
+    // an extended cycle reaches the entry past its nominal end
+    load_admin(longint'(time_ns) + 2000, 1000, 800, 3, p4, i4);
+    do_commit(1'b1);
+    wait_ns(4000);
+    boundary = longint'(time_ns) + 3000 - (longint'(time_ns) - oper_m.base) % 1000;
+    load_admin(boundary + 300, 1600, 0, 2, p3, i3);
+    do_commit(1'b1);
     wait_ns(6000);
 
     // time step forward mid-cycle
