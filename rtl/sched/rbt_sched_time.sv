@@ -35,7 +35,7 @@ module rbt_sched_time
   // ahead so that the new sample only meets compares.
   always_ff @(posedge i_clk) begin
     time_r     <= i_time_ns;
-    limit_lo_r <= {1'b0, i_time_ns[HALF_W-1:0]} + {1'b0, i_step_thresh};
+    limit_lo_r <= add_late(i_time_ns[HALF_W-1:0], i_step_thresh);
     hi_inc_r   <= increment(i_time_ns[TIME_W-1:HALF_W]);
   end
 
