@@ -69,11 +69,12 @@ module rbt_gcl_engine
 
   localparam int unsigned OFF_W = INTERVAL_W + 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MODE_INIT,
     MODE_IDLE,
     MODE_RUN,
-    MODE_RESTART
+    MODE_RESTART,
+    MODE_ALIGN
   } mode_e;
 
   typedef enum logic [2:0] {
@@ -113,6 +114,8 @@ module rbt_gcl_engine
   logic  [     NUM_W-1:0] oper_len_r;
   logic  [     NUM_W-1:0] oper_len_nxt;
   logic  [  INTERVAL_W:0] oper_reach_r;
+  logic  [     OFF_W-1:0] cycle_len_r;
+  logic  [     OFF_W-1:0] cycle_len_nxt;
   logic  [    TIME_W-1:0] pend_base_r;
   logic  [    TIME_W-1:0] pend_base_nxt;
   logic  [INTERVAL_W-1:0] pend_cycle_r;
@@ -149,6 +152,8 @@ module rbt_gcl_engine
   logic                   next_in_cycle_r;
   logic  [      HALF_W:0] ce_add_r;
   logic  [      HALF_W:0] ce_sub_r;
+  logic                   ce_in_cycle_r;
+  logic                   ce_in_reach_r;
   logic                   entry_start_r;
   logic                   entry_start_nxt;
   logic                   swap_r;
@@ -186,6 +191,9 @@ module rbt_gcl_engine
   logic                   ent_hit;
   logic                   cyc_hit;
   logic                   swap_event;
+  logic                   walking;
+  logic                   step;
+  logic                   caught_up;
   logic                   restart;
 
   // banks
@@ -219,9 +227,11 @@ module rbt_gcl_engine
   // Free-running arithmetic
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
-    next_in_cycle_r <= has_next_r && (end_off_r < OFF_W'(oper_cycle_r));
+    next_in_cycle_r <= has_next_r && (end_off_r < cycle_len_r);
     ce_add_r <= {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
     ce_sub_r <= {1'b0, change_r[HALF_W-1:0]} - {1'b0, cs_r[HALF_W-1:0]};
+    ce_in_cycle_r <= ce_sub_r[HALF_W-1:0] <= oper_cycle_r;
+    ce_in_reach_r <= {1'b0, ce_sub_r[HALF_W-1:0]} < oper_reach_r;
   end
 
   // --------------------------------------------------------------------------
@@ -254,7 +264,14 @@ module rbt_gcl_engine
 
   assign ent_hit = ent_cmp_vld_r && ent_vld_r && (ent_hi_gt_r || (ent_hi_eq_r && ent_lo_ge_r));
   assign cyc_hit = cyc_cmp_vld_r && cyc_vld_r && (cyc_hi_gt_r || (cyc_hi_eq_r && cyc_lo_ge_r));
-  assign swap_event = cyc_hit && cyc_swap_r && (mode_r == MODE_RUN || mode_r == MODE_IDLE);
+  assign walking = (mode_r == MODE_RUN) || (mode_r == MODE_ALIGN);
+  assign step = i_time_step && (mode_r != MODE_INIT);
+  assign swap_event = cyc_hit && cyc_swap_r && (walking || mode_r == MODE_IDLE);
+
+  // A restarted list has found its entry from a sample taken long before, so
+  // it keeps the gates closed until both coming edges lie ahead of the time.
+  assign caught_up = (su_r == SU_IDLE) && (ce_r == CE_IDLE) && cyc_cmp_vld_r && !cyc_hit
+                   && (!ent_vld_r || (ent_cmp_vld_r && !ent_hit)) && !step;
 
   // --------------------------------------------------------------------------
   // Banks
@@ -306,7 +323,7 @@ module rbt_gcl_engine
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_time_ns         (i_time_ns),
-      .i_step            (i_time_step && mode_r != MODE_INIT),
+      .i_step            (step),
       .i_restart         (restart),
       .i_commit          (i_commit),
       .i_pending         (pending_r),
@@ -360,6 +377,7 @@ module rbt_gcl_engine
     oper_cycle_nxt  = oper_cycle_r;
     oper_ext_nxt    = oper_ext_r;
     oper_len_nxt    = oper_len_r;
+    cycle_len_nxt   = cycle_len_r;
     pend_base_nxt   = pend_base_r;
     pend_cycle_nxt  = pend_cycle_r;
     pend_ext_nxt    = pend_ext_r;
@@ -404,13 +422,16 @@ module rbt_gcl_engine
     end
 
     // ---- events ---------------------------------------------------------
+    // An edge met by the first sample of a step belongs to no position of
+    // the list, so only a change falls through and the restart follows.
     if (swap_event) begin
       flush           = 1'b1;
-      mode_nxt        = MODE_RUN;
+      mode_nxt        = (mode_r == MODE_ALIGN) ? MODE_ALIGN : MODE_RUN;
       oper_base_nxt   = pend_base_r;
       oper_cycle_nxt  = pend_cycle_r;
       oper_ext_nxt    = pend_ext_r;
       oper_len_nxt    = pend_len_r;
+      cycle_len_nxt   = OFF_W'(pend_cycle_r);
       pending_nxt     = 1'b0;
       swap_nxt        = 1'b1;
       cs_nxt          = cyc_edge_r;
@@ -423,8 +444,9 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_nxt          = CE_ADD_LO;
-    end else if (cyc_hit && mode_r == MODE_RUN) begin
+    end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
+      cycle_len_nxt   = OFF_W'(oper_cycle_r);
       cs_nxt          = cyc_edge_r;
       idx_nxt         = '0;
       payload_nxt     = e0_oper_pay;
@@ -435,7 +457,7 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_nxt          = CE_ADD_LO;
-    end else if (ent_hit && mode_r == MODE_RUN) begin
+    end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
       payload_nxt     = next_pay_r;
@@ -453,7 +475,7 @@ module rbt_gcl_engine
           su_nxt  = SU_CLIP;
         end
         SU_CLIP: begin
-          end_off_nxt  = (sum_r >= OFF_W'(oper_cycle_r)) ? OFF_W'(oper_cycle_r) : sum_r;
+          end_off_nxt  = (sum_r >= cycle_len_r) ? cycle_len_r : sum_r;
           has_next_nxt = next_exists;
           if (next_exists) begin
             next_pay_nxt  = oper_rpay;
@@ -508,12 +530,19 @@ module rbt_gcl_engine
         CE_DECIDE: begin
           // The change cuts this cycle short, or extends it when the next
           // cycle would start less than the extension before the change.
+          // An extended cycle runs on through the entries past its nominal
+          // end, so the current entry is set up again against the new length.
           cyc_vld_nxt = 1'b1;
           cyc_flush   = 1'b1;
-          if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0
-                              && {1'b0, delta_r[HALF_W-1:0]} <= oper_reach_r)) begin
+          if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0 && (ce_in_cycle_r || ce_in_reach_r)))
+          begin
             cyc_edge_nxt = change_r;
             cyc_swap_nxt = 1'b1;
+            if (!delta_neg_r && !ce_in_cycle_r) begin
+              cycle_len_nxt = OFF_W'(delta_r[HALF_W-1:0]);
+              ent_vld_nxt   = 1'b0;
+              su_nxt        = SU_SUM;
+            end
           end else begin
             cyc_edge_nxt = cyc_norm_r;
             cyc_swap_nxt = 1'b0;
@@ -529,6 +558,7 @@ module rbt_gcl_engine
       cs_nxt = calc_start;
     end
     if (calc_restart_done) begin
+      cycle_len_nxt   = OFF_W'(oper_cycle_r);
       idx_nxt         = calc_restart_idx;
       payload_nxt     = calc_restart_pay;
       cur_intv_nxt    = calc_restart_intv;
@@ -536,7 +566,10 @@ module rbt_gcl_engine
       entry_start_nxt = 1'b1;
       su_nxt          = SU_SUM;
       ce_nxt          = CE_ADD_LO;
-      mode_nxt        = MODE_RUN;
+      mode_nxt        = MODE_ALIGN;
+    end
+    if (mode_r == MODE_ALIGN && caught_up) begin
+      mode_nxt = MODE_RUN;
     end
     if (calc_pending_set) begin
       pending_nxt = 1'b1;
@@ -548,24 +581,25 @@ module rbt_gcl_engine
         cyc_edge_nxt = change_nxt;
         cyc_swap_nxt = 1'b1;
         cyc_vld_nxt  = 1'b1;
-      end else if (mode_r == MODE_RUN && ce_nxt == CE_IDLE) begin
+      end else if (walking && ce_nxt == CE_IDLE) begin
         ce_nxt = CE_SUB_LO;
       end
     end
 
     // ---- time step ------------------------------------------------------
     // The list restarts from its new position. The change time is kept, but
-    // a change time still being computed is computed again.
-    if (i_time_step && mode_r != MODE_INIT) begin
-      if (mode_nxt == MODE_RUN || mode_nxt == MODE_RESTART) begin
-        restart     = 1'b1;
-        mode_nxt    = MODE_RESTART;
-        su_nxt      = SU_IDLE;
-        ce_nxt      = CE_IDLE;
-        ent_vld_nxt = 1'b0;
-        cyc_vld_nxt = 1'b0;
-        flush       = 1'b1;
-      end
+    // a change time still being computed is computed again. A change that
+    // falls due while a restarted list catches up also restarts it, because
+    // the walk from the change time could take longer than the restart.
+    if ((step && mode_nxt != MODE_IDLE && mode_nxt != MODE_INIT)
+        || (swap_event && mode_r == MODE_ALIGN)) begin
+      restart     = 1'b1;
+      mode_nxt    = MODE_RESTART;
+      su_nxt      = SU_IDLE;
+      ce_nxt      = CE_IDLE;
+      ent_vld_nxt = 1'b0;
+      cyc_vld_nxt = 1'b0;
+      flush       = 1'b1;
     end
   end
 
@@ -582,6 +616,7 @@ module rbt_gcl_engine
       oper_ext_r    <= '0;
       oper_len_r    <= '0;
       oper_reach_r  <= '0;
+      cycle_len_r   <= '0;
       pending_r     <= 1'b0;
       idx_r         <= '0;
       payload_r     <= '0;
@@ -599,6 +634,7 @@ module rbt_gcl_engine
       oper_cycle_r  <= oper_cycle_nxt;
       oper_ext_r    <= oper_ext_nxt;
       oper_len_r    <= oper_len_nxt;
+      cycle_len_r   <= cycle_len_nxt;
       oper_reach_r  <= {1'b0, oper_cycle_r} + {1'b0, oper_ext_r};
       pending_r     <= pending_nxt;
       idx_r         <= idx_nxt;
@@ -638,11 +674,11 @@ module rbt_gcl_engine
   // Outputs
   // --------------------------------------------------------------------------
   assign o_init_done = (mode_r != MODE_INIT);
-  assign o_payload = (mode_r == MODE_RUN || mode_r == MODE_RESTART) ? payload_r : i_idle_payload;
+  assign o_payload = (mode_r == MODE_INIT || mode_r == MODE_IDLE) ? i_idle_payload : payload_r;
   assign o_entry_idx = idx_r;
   assign o_entry_start = entry_start_r;
-  assign o_running = (mode_r == MODE_RUN || mode_r == MODE_RESTART);
-  assign o_restarting = (mode_r == MODE_RESTART);
+  assign o_running = walking || (mode_r == MODE_RESTART);
+  assign o_restarting = (mode_r == MODE_RESTART) || (mode_r == MODE_ALIGN);
   assign o_computing = calc_computing;
   assign o_pending = pending_r;
   assign o_change_time = change_r;
@@ -663,7 +699,7 @@ module rbt_gcl_engine
 `ifndef SYNTHESIS
   a_next_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < OFF_W'(oper_cycle_r))));
+      su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < cycle_len_r)));
   a_commit_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     i_commit |-> !pending_r && !calc_computing);
@@ -672,16 +708,15 @@ module rbt_gcl_engine
                                       i_commit |-> i_admin_cycle != '0 && i_admin_len != '0
                                                    && 32'(i_admin_len) <= LEN);
   a_idx_in_list :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      mode_r == MODE_RUN |-> NUM_W'(idx_r) < oper_len_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walking |-> NUM_W'(idx_r) < oper_len_r);
   a_swap_needs_pend :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cyc_vld_r && cyc_swap_r |-> pending_r);
   a_end_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    su_r == SU_ADD_LO |-> end_off_r <= OFF_W'(oper_cycle_r));
+                                    su_r == SU_ADD_LO |-> end_off_r <= cycle_len_r);
   a_walk_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                     su_r == SU_SUM |-> start_off_r <= OFF_W'(oper_cycle_r));
+                                     su_r == SU_SUM |-> start_off_r <= cycle_len_r);
 `endif
 
 endmodule
