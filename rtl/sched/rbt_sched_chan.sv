@@ -52,6 +52,9 @@ module rbt_sched_chan
   logic [  OCC_W-1:0] floor_r;
   logic               corr_valid_r;
   logic [  OCC_W-1:0] corr_r;
+  logic [  OCC_W-1:0] corr_cycle_r;
+  logic [  OCC_W-1:0] charge_floor_r;
+  logic [  OCC_W-1:0] corr_sub;
   logic               shorter;
 
   assign occ_low = (occ_r <= i_start_units + OCC_W'(AHEAD));
@@ -93,12 +96,14 @@ module rbt_sched_chan
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cut_open_r   <= 1'b0;
-      cut_wait_r   <= 1'b0;
-      cut_units_r  <= '0;
-      floor_r      <= '0;
-      corr_valid_r <= 1'b0;
-      corr_r       <= '0;
+      cut_open_r     <= 1'b0;
+      cut_wait_r     <= 1'b0;
+      cut_units_r    <= '0;
+      floor_r        <= '0;
+      corr_valid_r   <= 1'b0;
+      corr_r         <= '0;
+      corr_cycle_r   <= '0;
+      charge_floor_r <= '0;
     end else begin
       if (deq_r && i_deq_cut) begin
         cut_open_r  <= 1'b1;
@@ -119,8 +124,10 @@ module rbt_sched_chan
       end
 
       if (shorter) begin
-        corr_valid_r <= 1'b1;
-        corr_r       <= cut_units_r - i_true_units;
+        corr_valid_r   <= 1'b1;
+        corr_r         <= cut_units_r - i_true_units;
+        corr_cycle_r   <= floor_r - i_true_units;
+        charge_floor_r <= floor_r;
       end else if (!deq_r) begin
         corr_valid_r <= 1'b0;
       end
@@ -131,13 +138,16 @@ module rbt_sched_chan
   // Wire occupancy
   // --------------------------------------------------------------------------
   // A frame dequeued to an idle wire starts after the read and edit latency.
-  // A correction waits out a dequeue cycle and skips that cycle's decrement.
+  // A correction waits out a dequeue cycle. It skips that cycle's decrement
+  // only where the decrement would take the occupancy below a copy that has
+  // not started, so that a run of corrections does not drift.
   always_comb begin
     occ_base = (occ_r > i_start_units) ? occ_r : i_start_units;
+    corr_sub = (cut_wait_r && (occ_r < charge_floor_r)) ? corr_r : corr_cycle_r;
     if (deq_r) begin
       occ_nxt = occ_base + units_r - CYCLE_UNITS;
     end else if (corr_valid_r) begin
-      occ_nxt = (occ_r > corr_r) ? occ_r - corr_r : '0;
+      occ_nxt = (occ_r > corr_sub) ? occ_r - corr_sub : '0;
     end else if (cut_wait_r && (occ_r < floor_r)) begin
       occ_nxt = occ_r;
     end else if (occ_r > CYCLE_UNITS) begin

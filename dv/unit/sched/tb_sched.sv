@@ -888,6 +888,17 @@ module tb_sched
     end
     `CHECK(gaps[ch] == 0, ("wire idle %0d times behind a cut-through copy", gaps[ch]))
 
+    // a run of corrected cut-through copies keeps the wire busy as stored
+    // frames would
+    for (int i = 0; i < 40; i++) push_frame(p, 7, 0, 12'd5, 1'b0, 1'b1, 60);
+    while (queue_m[q].size() > 37) @(posedge clk);
+    gap_check_en[ch] = 1'b1;
+    while (queue_m[q].size() > 1) @(posedge clk);
+    gap_check_en[ch] = 1'b0;
+    while (queue_m[q].size() > 0) @(posedge clk);
+    `CHECK(gaps[ch] == 0, ("wire idle %0d times in a run of cut-through copies", gaps[ch]))
+    while (now() * 1000 < wire_free[ch] + 100_000) @(posedge clk);
+
     // a stored head on an idle channel
     push_frame(p, 6, 300, 12'd5, 1'b0);
     while (queue_m[p*NUM_CLASSES+6].size() > 0) @(posedge clk);
