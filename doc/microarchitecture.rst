@@ -97,7 +97,8 @@ The head cache gives rbt_sched one head_t per queue (8 x port + class). The
 scheduler dequeues by pulsing i_deq_valid[ch] with a class while
 o_rd_busy[ch] is low and the head of that queue is valid. From the next cycle
 the head is invalid until the following frame is loaded, and o_rd_busy[ch]
-is high until the reader has fetched the last line of the frame. Channel ch
+is high until the reader has fetched the last line of the frame, or for a
+cut-through copy until its last word has gone to the editor. Channel ch
 below 8 is the express channel of port ch, and channel ch from 8 up is the
 preemptable channel of port ch - 8. Only one channel dequeues a given queue in
 a cycle.
@@ -146,13 +147,13 @@ frame is dequeued once the occupancy is at most 64 ns plus 50 ns.
 o_chan_idle[ch] is high while the channel has no frame dequeued, read or in
 transmission and the occupancy is at most that same value.
 
-A cut-through copy is charged at its class limit with both tags. The reader
-passes the stored length to the scheduler (o_cut_len_valid, o_cut_len) once
-the frame has ended good, in the cycle it reads the length, and pulses
-o_cut_started when the first word of the copy is taken by the editor or the
-copy is discarded. The scheduler computes the true wire time from the length
-and the tags of the copy and, within five cycles, subtracts the charge minus
-the true wire time from the occupancy. Until the copy has started, the occupancy
+A cut-through copy is charged at its class limit with both tags. Once the
+frame has ended good, the reader passes its stored length to the scheduler
+(o_cut_len_valid, o_cut_len), one pulse per copy. It pulses o_cut_started
+when the first word of the copy is taken by the editor or the copy is
+discarded. The scheduler computes the true wire time from the length and the
+tags of the copy and, within six cycles, subtracts the charge minus the true
+wire time from the occupancy. Until the copy has started, the occupancy
 does not fall below the wire time of the copy and the channel takes no other
 frame, because the occupancy bounds the wire only from the first beat. A copy
 that is dropped at its end, or that passes QMAX_SDU, keeps its charge.
@@ -202,7 +203,7 @@ port to an idle egress, from its first beat in to its first beat out. The
 event pipeline is given its budget of 10 cycles. Under load a cut-through line
 of a 10 Gb/s egress waits at most for the line of the other 10 Gb/s port at
 the read slot, one slot of 2 cycles. The lines that the reader needs first
-are written long before the dequeue, so the write slot adds nothing.
+are written before the dequeue, so the write slot adds nothing.
 
 .. table:: Cut-through latency budget from a 10 Gb/s port
 
@@ -228,9 +229,8 @@ are written long before the dequeue, so the write slot adds nothing.
 The event pipeline takes 17 cycles on this tree (rbt_psfp 7, buffer admission
 4, rbt_frer 6), so `make test` (``cut_through_latency``) measures 42 to 43
 cycles on an idle egress, 10 or 1 Gb/s, and at most 43 with the other ports
-loaded. The steps from the enqueue onward take 11 to 12
-cycles, or 14 under load, so the target holds up to an event pipeline of 20
-cycles.
+loaded. The steps from the enqueue onward take 11 to 12 cycles, or 14 under
+load, so the target holds up to an event pipeline of 20 cycles.
 
 The editor runs dry on the last word of a short frame unless the END verdict
 reaches the readers early enough, because that word waits for the verdict.
