@@ -16,6 +16,14 @@ void Scoreboard::expect(const Expected& expected) {
   if (expected_.count(key)) throw Failure(format("testbench: frame id %u sent twice", expected.id));
   expected_[key] = expected;
   flows_[flow_of(expected)].push_back(expected.id);
+
+  // A cut-through copy can be aborted before its frame has fully arrived.
+  auto early = early_aborts_.find(key);
+  if (early != early_aborts_.end()) {
+    std::pair<bool, Frame> seen = early->second;
+    early_aborts_.erase(early);
+    observe(expected.egress, seen.first, seen.second);
+  }
 }
 
 void Scoreboard::remove_from_flow(const Expected& expected) {
@@ -49,6 +57,10 @@ void Scoreboard::observe(int port, bool express, const Frame& frame) {
       throw Failure(format("port %d: frame id %u arrived after a later frame of its flow (order)", port, id));
     if (voided_ids_.count(id))
       throw Failure(format("port %d: frame id %u from before reset delivered after reset", port, id));
+    if (frame.fcs_error && !early_aborts_.count(key)) {
+      early_aborts_[key] = std::make_pair(express, frame);
+      return;
+    }
     throw Failure(format("port %d %s: unexpected frame id %u (%zu bytes, misrouted or duplicate)", port, channel,
                          id, frame.bytes.size()));
   }
@@ -122,9 +134,15 @@ void Scoreboard::void_pending() {
   voided += expected_.size();
   expected_.clear();
   flows_.clear();
+  early_aborts_.clear();
 }
 
 void Scoreboard::finish() {
+  if (!early_aborts_.empty()) {
+    const auto& first = *early_aborts_.begin();
+    throw Failure(format("port %d: unexpected aborted frame id %u (%zu copies never expected)", first.first.second,
+                         first.first.first, early_aborts_.size()));
+  }
   std::string lost;
   size_t      lost_count = 0;
   for (const auto& item : expected_) {

@@ -80,6 +80,8 @@ class Scoreboard {
   std::map<FlowKey, std::deque<uint32_t>>  flows_;
   std::set<CopyKey>                        skipped_;
   std::set<uint32_t>                       voided_ids_;
+  // Aborted cut-through copies that left before their frame had arrived
+  std::map<CopyKey, std::pair<bool, Frame>> early_aborts_;
 };
 
 }  // namespace tb
