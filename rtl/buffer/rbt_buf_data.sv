@@ -48,7 +48,6 @@ module rbt_buf_data
   // --------------------------------------------------------------------------
   logic                 wr_found;
   logic [NUM_PORTS-1:0] wr_onehot;
-  logic [   PORT_W-1:0] wr_index;
   logic                 wr_take;
 
   logic [NUM_PORTS-1:0] wr_first;
@@ -60,6 +59,8 @@ module rbt_buf_data
     assign wr_first[p] = i_wr_urgent[p] && is_fast_port(PORT_W'(p));
   end
 
+  // The write slot picks by the one-hot grant alone.
+  // verilator lint_off PINCONNECTEMPTY
   rbt_buf_arb #(
       .N(NUM_PORTS)
   ) u_wr_arb (
@@ -71,14 +72,17 @@ module rbt_buf_data
       .i_accept(wr_take),
       .o_valid (wr_found),
       .o_grant (wr_onehot),
-      .o_index (wr_index)
+      .o_index ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   assign o_wr_grant = wr_take ? wr_onehot : '0;
 
   logic                   wr_pend_r;
   logic [LINE_ADDR_W-1:0] wr_addr_r;
   logic [     LINE_W-1:0] wr_data_r;
+  logic [LINE_ADDR_W-1:0] wr_pick_addr;
+  logic [     LINE_W-1:0] wr_pick_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -90,10 +94,20 @@ module rbt_buf_data
     end
   end
 
+  // The one-hot grant picks the line, because the index comes later.
+  always_comb begin
+    wr_pick_addr = '0;
+    wr_pick_data = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      wr_pick_addr = wr_pick_addr | (wr_onehot[p] ? i_wr_addr[p] : '0);
+      wr_pick_data = wr_pick_data | (wr_onehot[p] ? i_wr_data[p] : '0);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (wr_take) begin
-      wr_addr_r <= i_wr_addr[wr_index];
-      wr_data_r <= i_wr_data[wr_index];
+      wr_addr_r <= wr_pick_addr;
+      wr_data_r <= wr_pick_data;
     end
   end
 
@@ -126,6 +140,7 @@ module rbt_buf_data
   logic                   rd_pend_r;
   logic [LINE_ADDR_W-1:0] rd_addr_r;
   logic [  CHANNEL_W-1:0] rd_chan_r;
+  logic [LINE_ADDR_W-1:0] rd_pick_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -137,9 +152,16 @@ module rbt_buf_data
     end
   end
 
+  always_comb begin
+    rd_pick_addr = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      rd_pick_addr = rd_pick_addr | (rd_onehot[ch] ? i_rd_addr[ch] : '0);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (rd_take) begin
-      rd_addr_r <= i_rd_addr[rd_index];
+      rd_addr_r <= rd_pick_addr;
       rd_chan_r <= rd_index;
     end
   end
