@@ -109,7 +109,12 @@ module rbt_stream_lookup
   // Hash stage: lookups first, a command key in free cycles
   // --------------------------------------------------------------------------
   stream_key_t                hash_key;
+  stream_key_t                da_key;
+  stream_key_t                sa_key;
   logic        [BUCKET_W-1:0] hash     [NUM_SUBTABLES];
+  logic        [BUCKET_W-1:0] da_hash  [NUM_SUBTABLES];
+  logic        [BUCKET_W-1:0] sa_hash  [NUM_SUBTABLES];
+  logic        [BUCKET_W-1:0] cmd_hash [NUM_SUBTABLES];
   logic                       bank_nxt;
 
   always_comb begin
@@ -122,11 +127,40 @@ module rbt_stream_lookup
     end
   end
 
-  rbt_stream_hash u_hash (
-      .i_key  (hash_key),
-      .o_hash0(hash[0]),
-      .o_hash1(hash[1])
+  // Each key has its own hash, so the key choice acts on eight bits and not
+  // in front of the XOR trees, which feed the staged RAM addresses.
+  assign da_key = '{kind: KIND_NULL, mac: fr_da_r, vid: fr_vid_r};
+  assign sa_key = '{kind: KIND_SOURCE, mac: fr_sa_r, vid: fr_vid_r};
+
+  rbt_stream_hash u_da_hash (
+      .i_key  (da_key),
+      .o_hash0(da_hash[0]),
+      .o_hash1(da_hash[1])
   );
+
+  rbt_stream_hash u_sa_hash (
+      .i_key  (sa_key),
+      .o_hash0(sa_hash[0]),
+      .o_hash1(sa_hash[1])
+  );
+
+  rbt_stream_hash u_cmd_hash (
+      .i_key  (i_cmd_key),
+      .o_hash0(cmd_hash[0]),
+      .o_hash1(cmd_hash[1])
+  );
+
+  always_comb begin
+    for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
+      if (!fr_valid_r) begin
+        hash[sub] = cmd_hash[sub];
+      end else if (fr_phase_r) begin
+        hash[sub] = sa_hash[sub];
+      end else begin
+        hash[sub] = da_hash[sub];
+      end
+    end
+  end
 
   // A frame reads both keys from the bank that is active when its DA key is
   // read, so a flip between the two keys cannot split the frame. The SA key
