@@ -260,3 +260,92 @@ reads one RAM and no RAM address is taken from another RAM's read data. The
 head cache takes the reload data straight from the link RAM in the second
 reload stage. The extra cycle of the node pool is covered by the prefetch
 FIFO of free nodes, and the free node count includes both read stages.
+
+4.3 Storage in Flip-Flops
+-------------------------
+
+Storage of more than 4,096 bits sits behind the RAM wrappers. The largest
+register groups that stay in flip-flops are listed below with the reason,
+in the order of their size as ``make synth`` reports them. A group counts
+all bits and generate copies of one variable.
+
+.. table:: Largest register groups
+
+   ===========================================  ======  ========================================
+   Register group                                 Bits  Reason
+   ===========================================  ======  ========================================
+   u_buffer/g_wr.u_wr.u_words.mem_r             17,152  write FIFO of each port, 16 words of 134
+                                                        bits
+   u_buffer/g_rd.u_rd.u_lines.mem_r             17,024  line FIFO of each reader, 4 lines of 266
+                                                        bits
+   u_edit/g_preempt.g_port.u_chan.u_fifo.mem_r   5,440  FIFO of each preemptable channel, 4
+                                                        words of 170 bits
+   u_edit/g_express.u_chan.u_fifo.mem_r          5,440  FIFO of each express channel, 4 words of
+                                                        170 bits
+   u_psfp/u_gates.u_lists.u_edge.nxt_edge_r      4,096  next edge time of the 64 stream gates,
+                                                        all compared with the time in every
+                                                        cycle
+   u_admit/u_commit.burst_sum_r                  2,816  burst sum per port and class, added over
+                                                        all classes at once for a bound
+   u_buffer/u_queue.head_r                       2,304  head cache, 64 queue heads that the
+                                                        scheduler reads at once
+   u_buffer/u_queue.u_jobs_lo.mem_r              2,176  job FIFO of the queue copy engine, low
+                                                        half, 64 jobs
+   u_buffer/u_queue.u_jobs_hi.mem_r              2,176  job FIFO of the queue copy engine, high
+                                                        half, 64 jobs
+   u_sched/g_port.u_port.u_analyzer.merged_r     2,112  run length per class in each list
+                                                        analyzer, arithmetic state
+   ===========================================  ======  ========================================
+
+The FIFOs in this table give their head word in the cycle of the pop. A RAM
+would read it one cycle later, which adds a cycle on the write and read
+paths of every cut-through frame, and no FIFO holds more than 2,176 bits.
+
+4.4 Units and Layout
+--------------------
+
+Synthesis keeps the eight units as modules of their own, with the ports of
+the RTL, so that layout can take the design one unit at a time from
+syn/config.mk and syn/rbt_top.sdc. No logic is optimised across unit
+borders. The cells and registers of each unit are given below, as
+``make synth`` reports them. The top level holds only the wiring between
+the units.
+
+.. table:: Cells and registers by unit
+
+   ===========  ========  =========  ==================
+   Unit            Cells  Registers  Layout
+   ===========  ========  =========  ==================
+   rbt_ingress    70,298     17,067  whole
+   rbt_psfp       60,671     13,493  whole
+   rbt_frer       26,217      5,868  whole
+   rbt_buffer    229,412     60,867  by sub-unit, below
+   rbt_sched     299,010     63,768  by sub-unit, below
+   rbt_edit       65,775     15,594  whole
+   rbt_admit      56,430     14,232  whole
+   rbt_regs        1,350        258  whole
+   rbt_top             8          0  wiring only
+   total         809,171    191,147
+   ===========  ========  =========  ==================
+
+rbt_sched and rbt_buffer are past 200,000 cells. rbt_sched holds eight equal
+copies of rbt_sched_port, which is laid out once and placed eight times.
+rbt_buffer holds eight copies of rbt_buf_wr and sixteen of rbt_buf_rd, laid
+out once each, and the cell store, links and queues as the remainder. The
+macros of each unit stay inside its own layout.
+
+4.5 Timing
+----------
+
+Setup is timed at the slow corner with ideal clocks and unbuffered nets, so
+a net that drives many macro pins shows its full load. Every RAM address,
+enable and write data net that reaches more than a few macro pins therefore
+starts at a register of its own (section 4.2), and a RAM address is never
+taken from the read data of another RAM. The paths that still miss the
+clock lie in control logic and are listed by unit with the measured results
+in the README.
+
+Hold at the fast corner is timed before clock tree synthesis and hold
+repair. A staged register drives its macro pins through no logic, so these
+paths show negative hold slack against the macro hold time of 50 ps and the
+clock uncertainty of 40 ps until layout inserts delay on them.
