@@ -209,7 +209,10 @@ and checked in this order:
 5. A frame that passes every check counts as passing.
 
 Frames without a handle, or whose filter is disabled, skip filtering.
-MATCHING counts when the header completes. A frame already dropped by an
+The filter row of a frame (FILTER_CFG and MAX_SDU) is read once, when its
+header completes, and the END of the frame is checked against that row. A
+write of either register applies to every frame whose header completes after
+the write response. MATCHING counts when the header completes. A frame already dropped by an
 earlier check (for example a receive error) counts as matching only. A
 yellow frame dropped by DROP_YELLOW counts in RED_DROP.
 

@@ -49,46 +49,190 @@ marked DROP_RX_ERR.
 2.2 Event Pipeline
 ------------------
 
-Events pass ingress, rbt_psfp, the admission stage of rbt_buffer, rbt_frer
-and the enqueue stage of rbt_buffer. Each stage has a fixed latency and takes
-one event per cycle with no backpressure. The entry arbiter in rbt_ingress
-serves START events of express frames first. The events of one port keep
-their order.
+Events leave the entry arbiter of rbt_ingress in the event register, which
+is stage 0 of the event pipeline. rbt_psfp, the admission stage of
+rbt_buffer and rbt_frer work side by side on the same event, each reading
+its own per-stream state from the handle in stage 0, and every event
+reaches the enqueue stage of rbt_buffer exactly six cycles later. The
+pipeline takes one event per cycle with no backpressure, and events leave
+in the order in which they entered, so the events of one port keep their
+order. The entry arbiter serves START events of express frames first.
 
-An END event repeats every START field of its frame, so a stage that acts
-only on END needs no per-port state of earlier stages. A stage that drops a
-frame at START records it per port and marks the END of that frame with the
-same drop code. A class change by an IPV at START is carried onto the END in
-the same way.
+The event record passes from unit to unit with the stage. rbt_psfp holds it
+in stages 0 to 2, the admission stage in stages 2 to 4 and rbt_frer in
+stages 4 to 6. In the build without FRER, rbt_evt_join holds stages 4 to 6
+and performs the stage 5 join described below. The stages are listed in the
+table below.
 
-.. table:: Event fields written per stage
+.. table:: Event pipeline stages
 
-   ===============  ==================================  =====================================
-   Stage            START                               END
-   ===============  ==================================  =====================================
-   rbt_ingress      port, hit, handle, mask, vid, pcp,  the START fields, length, drop =
-                    dei, tclass, rtag, seq_in           DROP_RX_ERR on a receive error
-   rbt_psfp         drop = DROP_FILTER, tclass by IPV   drop = DROP_SDU or DROP_RED, dei for
-                                                        yellow
-   buffer admit     drop = DROP_NOROOM, frame, cut      frame, cut
-   rbt_frer         seq_valid, seq for a cut frame      seq_valid, seq, drop = DROP_FRER,
-                                                        held
-   buffer enqueue   enqueue a cut frame                 enqueue, free, finish or abort
-   ===============  ==================================  =====================================
+   =====  ======================================  ======================================
+   Stage  START                                   END
+   =====  ======================================  ======================================
+   0      filter row, blocked flag, FRER_SEL and  FRER_SEL read by handle, frame record
+          admitted ports read by handle           of the port read, SDU check, meter
+                                                  request
+   1      blocked flag with forwarding, gate      drop = DROP_FILTER or DROP_SDU, class
+          state, drop = DROP_FILTER or class by   by IPV, meter buckets and stamp,
+          IPV, frame record of the port written   in-flight stamp search
+   2      demotion, queue classes, copies per     blocked flag write, elapsed cycles,
+          class, cut-through conditions           FRER_SEL registered
+   3      room check, first cell, cut-through,    partial products, admission record
+          admission record of the port written    read, drop = DROP_NOROOM, recovery
+                                                  state read
+   4      generation counter read                 refills, recovery state word,
+                                                  bypass matches, generation counter
+                                                  read
+   5      number taken for a cut frame            thresholds and bucket loop, vector
+                                                  recovery and in-order decision,
+                                                  number taken, final drop code
+   6      enqueue stage input                     enqueue stage input, write-back of
+                                                  recovery state and generation counter
+   =====  ======================================  ======================================
 
-rbt_frer has a fixed latency of six cycles. It also emits EVT_RELEASE events for held frames, carrying only the
-frame field. The enqueue stage reads the descriptor written at the END of
-that frame and enqueues it. rbt_frer never emits two events in one cycle.
+Stage 5 is the join. The bucket loop gives the color of an END, and in the
+same cycle rbt_frer applies vector recovery to it as if it had passed the
+meter. The output register of stage 6 then takes DROP_RED, DEI for yellow,
+DROP_FRER or the held flag. A number is taken only by a cut START that was
+admitted or by an END that passes every check, recovery included.
+
+The START of a cut-through frame spends the cycles below from the event
+register to a valid queue head. The last step belongs to the enqueue path
+of rbt_buffer (section 2.4).
+
+.. table:: Cut-through START by step
+
+   =============================================  ======
+   Step                                           Cycles
+   =============================================  ======
+   lookups by handle (stage 0)                    1
+   filter, gate and IPV (stage 1)                 1
+   demotion and cut-through conditions (stage 2)  1
+   room check, first cell, cut-through (stage 3)  1
+   admission result, counter read (stage 4)       1
+   number and join (stage 5)                      1
+   enqueue to valid head                          4
+   total                                          10
+   =============================================  ======
+
+The decisions of one event are made at fixed stages, so a later stage sees
+every earlier drop in the event record. A START drop is recorded per port
+and given to the END of the same frame as listed below, so that the END is
+dropped with the same code and is neither metered with tokens, recovered
+nor numbered.
+
+.. table:: Per-port frame records
+
+   ==========  =====================================  =======  =======
+   Unit        Record                                 Written  Read at
+                                                      at       END
+   ==========  =====================================  =======  =======
+   rbt_psfp    matched, dropped, IPV, meter used,     1        0
+               meter, MAX_SDU, BLOCK_OVERSIZE
+   admission   admitted, cut, first cell, copy mask   3        3
+   rbt_frer    number of a cut frame                  5        5
+   ==========  =====================================  =======  =======
+
+An END reads the meter fields of its record in stage 0, one stage before the
+START of its frame writes them. The entry arbiter therefore never issues the
+END of a port in the cycle right after the START of that port, and issues
+the event of another port, or none, in that cycle. This delays only the END.
+
+2.2.1 Drops After Admission
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A frame that was admitted at START can still be dropped at END by a receive
+error, the SDU check, the meter or recovery. The code is in the stage 6
+event, and the enqueue stage frees the cells of a store-and-forward frame or
+aborts every copy of a cut frame. Such a frame has taken no number, unless it
+was cut through, and recovery state is untouched unless recovery itself
+discarded it. A frame dropped by the SDU check or refused by the buffer is
+still metered without tokens, and a frame refused by the buffer still takes
+tokens when it passes the SDU check, as in the serial order of filtering,
+admission and recovery.
+
+2.2.2 Per-Stream Forwarding
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every piece of per-stream state is read and written at the same stages by
+every event kind, so two events of one stream meet only in the forwarding
+listed below. The read stage is the one in which the RAM is addressed. Each
+row lets an event see the writes of the events ahead of it that the RAM does
+not yet show.
+
+.. table:: Forwarding between events of one stream
+
+   =====================  ====  =====  ========================================
+   State                  Read  Write  Forwarding
+   =====================  ====  =====  ========================================
+   blocked flag           0     2      the two writes in flight, compared in
+                                       stage 1
+   meter buckets, stamp   0     6      in-flight stamp search in stage 1,
+                                       write-back of each cycle into stages 2
+                                       to 5, select for the loop decided a
+                                       stage early
+   filter counters        6     8      two forwarding registers
+   recovery state         3     6      states of stages 6, 7 and 8, matched in
+                                       stage 4
+   generation counter     4     6      counters of stages 6 and 7
+   recovery counters      5     6      one forwarding register
+   class usage            3     4      charges of the last four decisions
+                                       taken off the room, as before
+   =====================  ====  =====  ========================================
+
+The write-back of recovery state in stage 6 is enabled only when the event
+passed the meter, which stage 6 holds in a register. The state of stage 6
+offered to the bypass is the new state when the write is enabled and the
+state the operation started from otherwise. Both are registers, so the
+bypass select stays one multiplexer deeper than before and never waits for
+the bucket loop. The generation counter is forwarded the same way with the
+registered take bit.
+
+2.2.3 Recovery Operations
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Register accesses, timeouts and releases of rbt_frer enter stage 0 in cycles
+that carry no event, and pass stages 0 to 6 like events, so a release never
+overtakes an event of its function. The frame of a release must be in a
+register by stage 5, earlier than the state word allows, so the release
+reads its slot in stage 1 from a release view (one slot number per function,
+written by every write-back of recovery state) and reads the window at that
+slot in stage 3. The EVT_RELEASE leaves in its own slot at stage 6.
+
+Stage 5 recomputes the slot from the bypassed state. When the two differ, an
+operation of the same function ahead of the release has moved the release
+point or the held map, and the release takes no frame, changes no state and
+queues its function again. An operation ahead cannot park a frame in the
+chosen slot, because that slot holds the frame to be released, and only one
+release of a function is in flight.
+
+2.2.4 Stream Table Flips
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The handle of an event is fixed by its lookup. A flip during the pipeline
+changes no event in flight, and the END of a frame carries the handle of its
+START. The filter row, the admitted ports and the cut-through choice are
+taken once, at START. FRER_SEL is read by both events, so a commit between
+the START and the END of a frame can give the END another recovery or
+generation function. An END of a cut frame never enters recovery, and its
+number is the one taken at START.
 
 2.3 Buffer Admission
 --------------------
 
-On START the admission stage issues o_sel_valid and o_sel_handle. One cycle
-later rbt_frer answers whether the handle has a recovery function and
-rbt_admit answers the ports on which it is admitted. The stage then decides
-demotion, checks the class limits, allocates the first cell, which is the
-frame identifier, and decides cut-through from i_express_map, i_chan_idle and
-the queue state.
+The admission stage takes the stage 2 event, with the class that filtering
+gave it, the FRER_SEL recovery bit read by rbt_frer in stage 0, and the
+admitted ports that rbt_admit answers one cycle after o_sel_valid, which is
+raised in stage 0. In stage 2 it decides demotion, the queue class and the
+copy count per class, and the cut-through conditions from i_express_map,
+i_chan_idle and the queue state. In stage 3 it checks the class limits,
+allocates the first cell, which is the frame identifier, decides
+cut-through, and writes the admission record of the port. The result is
+registered in stage 4. An END reads the record in stage 3 and takes the
+first cell, the cut flag, the copy mask and DROP_NOROOM from it. A frame
+dropped by filtering at START is not admitted, and a frame that the buffer
+refuses is marked DROP_NOROOM before recovery, so it never reaches recovery
+and never takes a number.
 
 2.4 Queues and Readers
 ----------------------

@@ -114,7 +114,7 @@ as a user of such a bridge expects.
    No.  Decision
    ===  ====================================================================
    1    A frame counts as matching at START. Its END is checked (SDU, meter)
-        when it matched at START, with the filter row read at END.
+        when it matched at START, with the filter row read at START.
    2    A frame dropped by an earlier stage keeps that drop code and counts
         only as matching.
    3    A yellow frame dropped by DROP_YELLOW counts in RED_DROP with drop
