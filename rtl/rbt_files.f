@@ -12,6 +12,8 @@ ingress/rbt_ingress_regs.sv
 ingress/rbt_ingress.sv
 psfp/rbt_psfp_pkg.sv
 psfp/rbt_psfp_mul.sv
+psfp/rbt_psfp_meter_loop.sv
+psfp/rbt_psfp_meter_ctl.sv
 psfp/rbt_psfp_meter.sv
 psfp/rbt_psfp_count.sv
 psfp/rbt_psfp_filter.sv

@@ -23,64 +23,6 @@ module rbt_psfp_meter
     output cfg_rsp_t o_ctl_rsp
 );
 
-  typedef logic signed [TOKEN_W-1:0] token_t;
-
-  typedef enum logic [2:0] {
-    CTL_SWEEP,
-    CTL_IDLE,
-    CTL_DATA,
-    CTL_FILL,
-    CTL_DONE
-  } ctl_state_e;
-
-  // bucket state written back by a frame or by the control path
-  typedef struct packed {
-    logic                valid;
-    logic [METER_W-1:0]  meter;
-    logic                en_committed;
-    logic                en_excess;
-    logic                en_red;
-    logic                en_stamp;
-    logic [BUCKET_W-1:0] committed;
-    logic [BUCKET_W-1:0] excess;
-    logic                red;
-    logic [STAMP_W-1:0]  stamp;
-  } state_wr_t;
-
-  typedef struct packed {
-    logic [METER_W-1:0]  meter;
-    logic                charge;
-    logic [LEN_W-1:0]    length;
-    logic                dei;
-    logic [STAMP_W-1:0]  stamp;
-    meter_cfg_t          cfg;
-    logic [BUCKET_W-1:0] committed;
-    logic [BUCKET_W-1:0] excess;
-    logic                red;
-  } stage_t;
-
-  // thresholds prepared ahead of the bucket loop
-  typedef struct packed {
-    token_t committed_full;
-    token_t excess_full;
-    token_t add_committed;
-    token_t add_excess;
-    token_t over_limit;
-    token_t green_limit;
-    token_t green_offset;
-    token_t committed_less_len;
-    logic   green_when_full;
-    token_t excess_limit;
-    token_t yellow_limit;
-    token_t yellow_offset;
-    token_t coupled_offset;
-    token_t coupled_bias;
-    token_t coupled_yellow_bias;
-
-    token_t excess_less_len;
-    logic   yellow_when_full;
-  } prep_t;
-
   // frame and burst sizes, summed ahead of the products
   typedef struct packed {
     token_t committed_full;
@@ -121,55 +63,48 @@ module rbt_psfp_meter
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  ctl_state_e                 ctl_state_r;
-  ctl_state_e                 ctl_state_nxt;
-  logic       [  METER_W-1:0] sweep_index_r;
-  logic                       init_done_r;
-  cfg_rsp_t                   rsp_r;
-  cfg_rsp_t                   rsp_nxt;
-  state_wr_t                  fill_r;
-  state_wr_t                  fill_nxt;
+  logic                         fill_valid;
+  meter_wr_t                    fill;
 
-  logic                       ctl_read;
-  logic                       ram_rd_en;
-  logic       [  METER_W-1:0] ram_rd_addr;
-  logic                       cfg_wr_en;
-  logic       [  METER_W-1:0] cfg_wr_addr;
-  meter_cfg_t                 cfg_wr_data;
-  meter_cfg_t                 cfg_rd_data;
-  meter_cfg_t                 cfg_merged;
-  logic       [ BUCKET_W-1:0] committed_rd;
-  logic       [ BUCKET_W-1:0] excess_rd;
-  logic                       red_rd;
-  logic       [  STAMP_W-1:0] stamp_rd;
+  logic                         ctl_read;
+  logic                         ram_rd_en;
+  logic         [  METER_W-1:0] ram_rd_addr;
+  logic                         cfg_wr_en;
+  logic         [  METER_W-1:0] cfg_wr_addr;
+  meter_cfg_t                   cfg_wr_data;
+  meter_cfg_t                   cfg_rd_data;
+  logic         [ BUCKET_W-1:0] committed_rd;
+  logic         [ BUCKET_W-1:0] excess_rd;
+  logic                         red_rd;
+  logic         [  STAMP_W-1:0] stamp_rd;
 
-  state_wr_t                  wr_r;
-  state_wr_t                  wr_nxt;
-  state_wr_t                  wr_last_r;
+  meter_wr_t                    wr_r;
+  meter_wr_t                    wr_nxt;
+  meter_wr_t                    wr_last_r;
 
-  stage_t                     s2_r;
-  stage_t                     s3_r;
-  stage_t                     s4_r;
-  stage_t                     s5_r;
-  stage_t                     s6_r;
-  logic                       s2_valid_r;
-  logic                       s3_valid_r;
-  logic                       s4_valid_r;
-  logic                       s5_valid_r;
-  logic                       s6_valid_r;
-  logic       [         31:0] s2_high_less_r;
-  logic       [ELAPSED_W-1:0] elapsed_r;
-  logic                       s2_found_r;
-  logic       [          2:0] s2_found_age_r;
-  logic                       s2_found_fill_r;
-  logic                       wr_frame_r;
-  prep_t                      prep_r;
-  sizes_t                     sizes_r;
-  logic                       patch_hit_r;
+  meter_stage_t                 s2_r;
+  meter_stage_t                 s3_r;
+  meter_stage_t                 s4_r;
+  meter_stage_t                 s5_r;
+  meter_stage_t                 s6_r;
+  logic                         s2_valid_r;
+  logic                         s3_valid_r;
+  logic                         s4_valid_r;
+  logic                         s5_valid_r;
+  logic                         s6_valid_r;
+  logic         [         31:0] s2_high_less_r;
+  logic         [ELAPSED_W-1:0] elapsed_r;
+  logic                         s2_found_r;
+  logic         [          2:0] s2_found_age_r;
+  logic                         s2_found_fill_r;
+  logic                         wr_frame_r;
+  meter_prep_t                  prep_r;
+  sizes_t                       sizes_r;
+  logic                         patch_hit_r;
 
-  logic       [ELAPSED_W-1:0] elapsed;
-  logic       [ REFILL_W-1:0] add_committed;
-  logic       [ REFILL_W-1:0] add_excess;
+  logic         [ELAPSED_W-1:0] elapsed;
+  logic         [ REFILL_W-1:0] add_committed;
+  logic         [ REFILL_W-1:0] add_excess;
 
   // --------------------------------------------------------------------------
   // Forwarding of bucket writes
@@ -177,8 +112,8 @@ module rbt_psfp_meter
   // The stamp is not forwarded, because stage 1 finds it among the frames
   // in flight.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic stage_t patch(input stage_t stage, input state_wr_t wr);
-    stage_t result;
+  function automatic meter_stage_t patch(input meter_stage_t stage, input meter_wr_t wr);
+    meter_stage_t result;
     result = stage;
     if (wr.valid && wr.meter == stage.meter) begin
       if (wr.en_committed) result.committed = wr.committed;
@@ -317,12 +252,12 @@ module rbt_psfp_meter
   // --------------------------------------------------------------------------
   // Stage 2: read data, elapsed cycles
   // --------------------------------------------------------------------------
-  stage_t                 s2_data;
-  logic   [         32:0] low_diff;
-  logic                   same_high;
-  logic                   next_high;
-  logic   [ELAPSED_W-1:0] read_elapsed;
-  logic   [ELAPSED_W-1:0] found_elapsed;
+  meter_stage_t                 s2_data;
+  logic         [         32:0] low_diff;
+  logic                         same_high;
+  logic                         next_high;
+  logic         [ELAPSED_W-1:0] read_elapsed;
+  logic         [ELAPSED_W-1:0] found_elapsed;
 
   always_comb begin
     s2_data = s2_r;
@@ -433,87 +368,30 @@ module rbt_psfp_meter
   // --------------------------------------------------------------------------
   // Stage 6: bucket loop
   // --------------------------------------------------------------------------
-  // Every sum is taken against a threshold prepared in stage 5, so the loop
-  // from the write stage back to here holds one carry chain. The forwarding
-  // select is decided a stage early for the same reason. The loop values
-  // stay within the bucket width, so their top bits go unused.
-  /* verilator lint_off UNUSEDSIGNAL */
-  stage_t                s6_data;
-  token_t                bucket_c;
-  token_t                bucket_e;
-  token_t                coupled_sat;
-  token_t                coupled_fit;
-  logic                  over;
-  logic                  green_fits;
-  token_t                committed_refill;
-  token_t                committed_green;
-  logic                  coupled;
-  logic                  sat_a;
-  logic                  sat_b;
-  logic                  yellow_fits;
-  token_t                excess_refill;
-  token_t                excess_yellow;
-  logic                  red_in;
-  logic                  green;
-  logic                  yellow;
+  color_e                loop_color;
+  logic                  loop_drop_yellow;
   logic   [BUCKET_W-1:0] committed_new;
   logic   [BUCKET_W-1:0] excess_new;
   logic                  red_new;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    s6_data = s6_r;
-    if (patch_hit_r) begin
-      if (wr_r.en_committed) s6_data.committed = wr_r.committed;
-      if (wr_r.en_excess) s6_data.excess = wr_r.excess;
-      if (wr_r.en_red) s6_data.red = wr_r.red;
-    end
-    bucket_c         = token_t'(s6_data.committed);
-    bucket_e         = token_t'(s6_data.excess);
-
-    // three-operand sums, each one carry chain
-    coupled_sat      = bucket_c + bucket_e + prep_r.coupled_bias;
-    coupled_fit      = bucket_c + bucket_e + prep_r.coupled_yellow_bias;
-
-    // committed bucket
-    over             = bucket_c > prep_r.over_limit;
-    green_fits       = over ? prep_r.green_when_full : (bucket_c >= prep_r.green_limit);
-    committed_refill = over ? prep_r.committed_full : bucket_c + prep_r.add_committed;
-    committed_green  = over ? prep_r.committed_less_len : bucket_c + prep_r.green_offset;
-
-    // excess bucket, with the committed overflow when coupled
-    coupled          = s6_data.cfg.coupling && over;
-    sat_a            = bucket_e > prep_r.excess_limit;
-    sat_b            = !coupled_sat[TOKEN_W-1];
-    if (coupled) begin
-      yellow_fits = sat_b ? prep_r.yellow_when_full : !coupled_fit[TOKEN_W-1];
-      excess_refill = sat_b ? prep_r.excess_full : bucket_c + bucket_e + prep_r.coupled_offset;
-      excess_yellow = sat_b ? prep_r.excess_less_len
-                            : bucket_c + bucket_e + prep_r.coupled_yellow_bias;
-    end else begin
-      yellow_fits   = sat_a ? prep_r.yellow_when_full : (bucket_e >= prep_r.yellow_limit);
-      excess_refill = sat_a ? prep_r.excess_full : bucket_e + prep_r.add_excess;
-      excess_yellow = sat_a ? prep_r.excess_less_len : bucket_e + prep_r.yellow_offset;
-    end
-
-    // color
-    red_in        = s6_data.cfg.mark_all_red && s6_data.red;
-    green         = !red_in && !(s6_data.cfg.color_aware && s6_data.dei) && green_fits;
-    yellow        = !red_in && !green && yellow_fits;
-
-    committed_new = BUCKET_W'(committed_refill);
-    excess_new    = BUCKET_W'(excess_refill);
-    red_new       = s6_data.red;
-    if (s6_data.charge) begin
-      if (green) committed_new = BUCKET_W'(committed_green);
-      if (yellow) excess_new = BUCKET_W'(excess_yellow);
-      if (!green && !yellow && s6_data.cfg.mark_all_red) red_new = 1'b1;
-    end
-  end
+  rbt_psfp_meter_loop u_loop (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (s6_valid_r),
+      .i_stage      (s6_r),
+      .i_prep       (prep_r),
+      .i_patch_hit  (patch_hit_r),
+      .i_wr         (wr_r),
+      .o_color      (loop_color),
+      .o_drop_yellow(loop_drop_yellow),
+      .o_committed  (committed_new),
+      .o_excess     (excess_new),
+      .o_red        (red_new)
+  );
 
   assign o_res_valid       = s6_valid_r;
-  assign o_res_color       = green ? COLOR_GREEN : (yellow ? COLOR_YELLOW : COLOR_RED);
-  assign o_res_drop_yellow = s6_data.cfg.drop_yellow;
+  assign o_res_color       = loop_color;
+  assign o_res_drop_yellow = loop_drop_yellow;
 
   // --------------------------------------------------------------------------
   // Write stage
@@ -531,8 +409,8 @@ module rbt_psfp_meter
       wr_nxt.excess       = excess_new;
       wr_nxt.red          = red_new;
       wr_nxt.stamp        = s6_r.stamp;
-    end else if (ctl_state_r == CTL_SWEEP || ctl_state_r == CTL_FILL) begin
-      wr_nxt = fill_r;
+    end else if (fill_valid) begin
+      wr_nxt = fill;
     end
   end
 
@@ -546,156 +424,36 @@ module rbt_psfp_meter
       wr_last_r.valid <= wr_r.valid;
       wr_frame_r      <= s6_valid_r;
     end
-    wr_r[$bits(state_wr_t)-2:0]      <= wr_nxt[$bits(state_wr_t)-2:0];
+    wr_r[$bits(meter_wr_t)-2:0]      <= wr_nxt[$bits(meter_wr_t)-2:0];
     patch_hit_r                      <= wr_nxt.valid && (wr_nxt.meter == s5_r.meter);
-    wr_last_r[$bits(state_wr_t)-2:0] <= wr_r[$bits(state_wr_t)-2:0];
+    wr_last_r[$bits(meter_wr_t)-2:0] <= wr_r[$bits(meter_wr_t)-2:0];
   end
 
   // --------------------------------------------------------------------------
   // Register access and initialization sweep
   // --------------------------------------------------------------------------
-  assign ctl_read = (ctl_state_r == CTL_IDLE) && i_ctl_req.valid && !i_req_valid
-                 && (i_ctl_req.sel <= SEL_METER_CFG);
-
-  always_comb begin
-    cfg_merged = cfg_rd_data;
-    case (i_ctl_req.sel)
-      SEL_CIR: cfg_merged.cir = i_ctl_req.wdata;
-      SEL_CBS: cfg_merged.cbs = i_ctl_req.wdata[BURST_W-1:0];
-      SEL_EIR: cfg_merged.eir = i_ctl_req.wdata;
-      SEL_EBS: cfg_merged.ebs = i_ctl_req.wdata[BURST_W-1:0];
-      default: begin
-        cfg_merged.coupling     = i_ctl_req.wdata[0];
-        cfg_merged.color_aware  = i_ctl_req.wdata[1];
-        cfg_merged.drop_yellow  = i_ctl_req.wdata[2];
-        cfg_merged.mark_all_red = i_ctl_req.wdata[3];
-      end
-    endcase
-  end
-
-  always_comb begin
-    ctl_state_nxt = ctl_state_r;
-    rsp_nxt       = '0;
-    fill_nxt      = fill_r;
-    cfg_wr_en     = 1'b0;
-    cfg_wr_addr   = i_ctl_req.index[METER_W-1:0];
-    cfg_wr_data   = cfg_merged;
-
-    case (ctl_state_r)
-      CTL_SWEEP: begin
-        cfg_wr_en = 1'b1;
-        cfg_wr_addr = sweep_index_r;
-        cfg_wr_data = '0;
-        fill_nxt = '{
-            valid: 1'b1,
-            meter: sweep_index_r + 1'b1,
-            en_committed: 1'b1,
-            en_excess: 1'b1,
-            en_red: 1'b1,
-            en_stamp: 1'b1,
-            default: '0
-        };
-        if (sweep_index_r == METER_W'(NUM_METERS - 1)) begin
-          ctl_state_nxt = CTL_IDLE;
-        end
-      end
-
-      CTL_IDLE: begin
-        if (i_ctl_req.valid) begin
-          if (i_ctl_req.sel > SEL_METER_CFG) begin
-            rsp_nxt       = '{ready: 1'b1, err: 1'b1, rdata: '0};
-            ctl_state_nxt = CTL_DONE;
-          end else if (ctl_read) begin
-            ctl_state_nxt = CTL_DATA;
-          end
-        end
-      end
-
-      CTL_DATA: begin
-        if (!i_ctl_req.write) begin
-          rsp_nxt.ready = 1'b1;
-          case (i_ctl_req.sel)
-            SEL_CIR: rsp_nxt.rdata = cfg_rd_data.cir;
-            SEL_CBS: rsp_nxt.rdata = 32'(cfg_rd_data.cbs);
-            SEL_EIR: rsp_nxt.rdata = cfg_rd_data.eir;
-            SEL_EBS: rsp_nxt.rdata = 32'(cfg_rd_data.ebs);
-            default: begin
-              rsp_nxt.rdata = {
-                27'h0,
-                red_rd,
-                cfg_rd_data.mark_all_red,
-                cfg_rd_data.drop_yellow,
-                cfg_rd_data.color_aware,
-                cfg_rd_data.coupling
-              };
-            end
-          endcase
-          ctl_state_nxt = CTL_DONE;
-        end else begin
-          cfg_wr_en             = 1'b1;
-          fill_nxt              = '0;
-          fill_nxt.valid        = 1'b1;
-          fill_nxt.meter        = i_ctl_req.index[METER_W-1:0];
-          fill_nxt.committed    = {i_ctl_req.wdata[BURST_W-1:0], FRAC_W'(0)};
-          fill_nxt.excess       = {i_ctl_req.wdata[BURST_W-1:0], FRAC_W'(0)};
-          fill_nxt.en_committed = (i_ctl_req.sel == SEL_CBS);
-          fill_nxt.en_excess    = (i_ctl_req.sel == SEL_EBS);
-          fill_nxt.en_red       = (i_ctl_req.sel == SEL_METER_CFG) && !i_ctl_req.wdata[4];
-          if (fill_nxt.en_committed || fill_nxt.en_excess || fill_nxt.en_red) begin
-            ctl_state_nxt = CTL_FILL;
-          end else begin
-            rsp_nxt.ready = 1'b1;
-            ctl_state_nxt = CTL_DONE;
-          end
-        end
-      end
-
-      CTL_FILL: begin
-        if (!s6_valid_r) begin
-          rsp_nxt.ready = 1'b1;
-          ctl_state_nxt = CTL_DONE;
-        end
-      end
-
-      default: begin
-        ctl_state_nxt = CTL_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ctl_state_r <= CTL_SWEEP;
-      sweep_index_r <= '0;
-      init_done_r <= 1'b0;
-      rsp_r <= '0;
-      fill_r <= '{
-          valid: 1'b1,
-          en_committed: 1'b1,
-          en_excess: 1'b1,
-          en_red: 1'b1,
-          en_stamp: 1'b1,
-          default: '0
-      };
-    end else begin
-      ctl_state_r   <= ctl_state_nxt;
-      sweep_index_r <= sweep_index_r + METER_W'(ctl_state_r == CTL_SWEEP);
-      init_done_r   <= init_done_r || (ctl_state_r == CTL_SWEEP && ctl_state_nxt == CTL_IDLE);
-      rsp_r         <= rsp_nxt;
-      fill_r        <= fill_nxt;
-    end
-  end
-
-  assign o_ctl_rsp   = rsp_r;
-  assign o_init_done = init_done_r;
+  rbt_psfp_meter_ctl u_ctl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .i_frame_busy (s6_valid_r),
+      .o_init_done  (o_init_done),
+      .i_ctl_req    (i_ctl_req),
+      .o_ctl_rsp    (o_ctl_rsp),
+      .o_read       (ctl_read),
+      .i_cfg_rd_data(cfg_rd_data),
+      .i_red_rd     (red_rd),
+      .o_cfg_wr_en  (cfg_wr_en),
+      .o_cfg_wr_addr(cfg_wr_addr),
+      .o_cfg_wr_data(cfg_wr_data),
+      .o_fill_valid (fill_valid),
+      .o_fill       (fill)
+  );
 
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_frame_in_sweep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ctl_state_r == CTL_SWEEP |-> !i_req_valid);
   a_result_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid |-> ##(METER_LATENCY) o_res_valid);
@@ -708,12 +466,6 @@ module rbt_psfp_meter
   a_frame_stamp_age :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_r.valid && wr_frame_r |-> wr_r.stamp == {stamp_high_r, stamp_low_r} - STAMP_W'(6));
-  a_buckets_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s6_valid_r && s6_data.committed <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)})
-      |-> committed_new <= BUCKET_W'({s6_data.cfg.cbs, FRAC_W'(0)}));
-  a_rsp_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl_rsp.ready |=> !o_ctl_rsp.ready);
 `endif
 
 endmodule

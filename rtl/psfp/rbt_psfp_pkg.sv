@@ -63,6 +63,58 @@ package rbt_psfp_pkg;
     logic               coupling;
   } meter_cfg_t;
 
+  // --------------------------------------------------------------------------
+  // Meter pipeline records
+  // --------------------------------------------------------------------------
+  typedef logic signed [TOKEN_W-1:0] token_t;
+
+  // bucket state written back by a frame or by the control path
+  typedef struct packed {
+    logic                valid;
+    logic [METER_W-1:0]  meter;
+    logic                en_committed;
+    logic                en_excess;
+    logic                en_red;
+    logic                en_stamp;
+    logic [BUCKET_W-1:0] committed;
+    logic [BUCKET_W-1:0] excess;
+    logic                red;
+    logic [STAMP_W-1:0]  stamp;
+  } meter_wr_t;
+
+  typedef struct packed {
+    logic [METER_W-1:0]  meter;
+    logic                charge;
+    logic [LEN_W-1:0]    length;
+    logic                dei;
+    logic [STAMP_W-1:0]  stamp;
+    meter_cfg_t          cfg;
+    logic [BUCKET_W-1:0] committed;
+    logic [BUCKET_W-1:0] excess;
+    logic                red;
+  } meter_stage_t;
+
+  // thresholds prepared ahead of the bucket loop
+  typedef struct packed {
+    token_t committed_full;
+    token_t excess_full;
+    token_t add_committed;
+    token_t add_excess;
+    token_t over_limit;
+    token_t green_limit;
+    token_t green_offset;
+    token_t committed_less_len;
+    logic   green_when_full;
+    token_t excess_limit;
+    token_t yellow_limit;
+    token_t yellow_offset;
+    token_t coupled_offset;
+    token_t coupled_bias;
+    token_t coupled_yellow_bias;
+    token_t excess_less_len;
+    logic   yellow_when_full;
+  } meter_prep_t;
+
   typedef struct packed {
     logic               open;
     logic               ipv_valid;
