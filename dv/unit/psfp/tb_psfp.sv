@@ -834,6 +834,80 @@ module tb_psfp;
   endtask
 
   // --------------------------------------------------------------------------
+  // Events of one stream in consecutive cycles, with hand-computed counts
+  // --------------------------------------------------------------------------
+  function automatic evt_t one_event(input evt_kind_e kind, input int p, input int f,
+                                     input int length, input drop_e drop);
+    evt_t e;
+    e        = '0;
+    e.kind   = kind;
+    e.port   = PORT_W'(p);
+    e.hit    = 1'b1;
+    e.handle = HANDLE_W'(f);
+    e.length = LEN_W'(length);
+    e.drop   = drop;
+    return e;
+  endfunction
+
+  task automatic expect_counts(input int f, input int unsigned matching, input int unsigned passing,
+                               input int unsigned gate_drop, input int unsigned sdu_drop,
+                               input int unsigned red_drop);
+    int unsigned want[NUM_COUNT];
+    want = '{matching, passing, gate_drop, sdu_drop, red_drop};
+    for (int c = 0; c < NUM_COUNT; c++) begin
+      if (f_count[f][c] != want[c]) begin
+        $error("filter %0d counter %0d: model %0d, by hand %0d", f, c, f_count[f][c], want[c]);
+        errors++;
+      end
+    end
+    check_counters(f);
+  endtask
+
+  task automatic test_one_stream();
+    handles.delete();
+
+    // an oversize END blocks the filter for the START right behind it
+    set_filter(320, 1, 0, 0, 0, 0, 1, 500);
+    send(one_event(EVT_START, 0, 320, 0, DROP_NONE));
+    send(one_event(EVT_END, 0, 320, 800, DROP_NONE));
+    send(one_event(EVT_START, 1, 320, 0, DROP_NONE));
+    send(one_event(EVT_END, 1, 320, 100, DROP_NONE));
+    drain();
+    expect_counts(320, 2, 0, 1, 1, 0);
+
+    // two ENDs on one meter in consecutive cycles, no refill
+    set_meter(12, 0, 1000, 0, 0, 0, 0, 0, 0);
+    set_filter(321, 1, 0, 0, 1, 12, 0, 0);
+    set_filter(322, 1, 0, 0, 1, 12, 0, 500);
+    send(one_event(EVT_START, 2, 321, 0, DROP_NONE));
+    send(one_event(EVT_START, 3, 321, 0, DROP_NONE));
+    send(one_event(EVT_END, 2, 321, 600, DROP_NONE));
+    send(one_event(EVT_END, 3, 321, 600, DROP_NONE));
+
+    // an SDU drop takes no tokens from the END behind it
+    send(one_event(EVT_START, 4, 322, 0, DROP_NONE));
+    send(one_event(EVT_START, 5, 321, 0, DROP_NONE));
+    send(one_event(EVT_END, 4, 322, 600, DROP_NONE));
+    send(one_event(EVT_END, 5, 321, 300, DROP_NONE));
+
+    // END of a port as close behind its START as the entry arbiter allows
+    send(one_event(EVT_START, 6, 321, 0, DROP_NONE));
+    idle(1);
+    send(one_event(EVT_END, 6, 321, 100, DROP_NONE));
+    send(one_event(EVT_START, 6, 321, 0, DROP_NONE));
+    idle(1);
+    send(one_event(EVT_END, 6, 321, 60, DROP_NONE));
+    send(one_event(EVT_START, 7, 321, 0, DROP_NONE));
+    idle(1);
+    send(one_event(EVT_END, 7, 321, 60, DROP_RX_ERR));
+    drain();
+    expect_counts(321, 6, 3, 0, 0, 2);
+    expect_counts(322, 1, 0, 0, 1, 0);
+    wr(A_FILTER + 16'd320 * 32, 32'h0002_0001);
+    f_blocked[320] = 0;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Oversize frames with and without blocking
   // --------------------------------------------------------------------------
   task automatic test_oversize();
@@ -1334,10 +1408,10 @@ module tb_psfp;
   // A stream gate that runs a list when reset comes is disabled, open and
   // idle in the first cycle after initialization, and closes again once set.
   task automatic test_gate_reset();
-    sg_entry_t   list[$];
-    evt_t        e;
-    logic [31:0] data;
-    logic [15:0] at;
+    sg_entry_t        list [$];
+    evt_t             e;
+    logic      [31:0] data;
+    logic      [15:0] at;
     at   = A_GATE + 16'd30 * 256;
     list = '{'{0, 0, 3'd0, 4000}, '{1, 1, 3'd5, 1000}};
     handles.delete();
@@ -1421,6 +1495,8 @@ module tb_psfp;
     test_oversize();
     $display("back to back");
     test_back_to_back();
+    $display("one stream");
+    test_one_stream();
     $display("refill saturation");
     test_refill_saturation();
     $display("meter profiles");
