@@ -911,6 +911,122 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // Events of one stream in consecutive cycles, expected values by hand
+  // --------------------------------------------------------------------------
+  task automatic burst_expect(input evt_t list[$], input evt_t wants[$]);
+    foreach (list[i]) begin
+      sent_s s;
+      s.evt      = list[i];
+      s.want_out = wants[i];
+      s.check    = 1;
+      if (i == 0) @(posedge clk);
+      evt_valid <= 1'b1;
+      evt       <= list[i];
+      s.cycle = cycle + 1;
+      sent.push_back(s);
+      @(posedge clk);
+    end
+    evt_valid <= 1'b0;
+    evt       <= '0;
+  endtask
+
+  function automatic evt_t numbered(input evt_t e, input int seq);
+    evt_t w;
+    w           = e;
+    w.seq_valid = 1'b1;
+    w.seq       = 16'(seq);
+    return w;
+  endfunction
+
+  function automatic evt_t discarded(input evt_t e);
+    evt_t w;
+    w           = e;
+    w.drop      = DROP_FRER;
+    w.seq_valid = 1'b0;
+    w.seq       = '0;
+    return w;
+  endfunction
+
+  task automatic test_one_stream();
+    evt_t list[$];
+    evt_t wants[$];
+    evt_t e;
+    bit discard;
+    int expect_discard[$];
+
+    // both functions on one handle, the two copies of each number one cycle apart
+    set_sel(90, 1, 52, 1, 42);
+    set_rcv(42, 4, 0, 0, 0);
+    set_gen(52, 100);
+    expect_discard = {0, 1, -1, 0, -1, 0, 1};
+    for (int i = 0; i < 7; i++) begin
+      e = frame_end(90, 1, 7 + i / 2);
+      e.port = PORT_W'(i % 2);
+      list.push_back(e);
+    end
+    list[1].seq_in = 7;
+    list[2].seq_in = 8;
+    list[2].drop = DROP_RED;
+    list[3].seq_in = 8;
+    list[4].seq_in = 9;
+    list[4].drop = DROP_NOROOM;
+    list[5].seq_in = 9;
+    list[6].seq_in = 8;
+    wants = {
+      numbered(list[0], 100),
+      discarded(list[1]),
+      list[2],
+      numbered(list[3], 101),
+      list[4],
+      numbered(list[5], 102),
+      discarded(list[6])
+    };
+    gen_ref[52] = 103;
+    foreach (list[i]) begin
+      if (expect_discard[i] < 0) continue;
+      discard = rcv_of(42).frame(1, list[i].seq_in, list[i].frame);
+      frame_fn[list[i].frame] = 42;
+      if (discard != expect_discard[i]) fail($sformatf("reference disagrees on frame %0d", i));
+    end
+    burst_expect(list, wants);
+    idle(20);
+
+    // generation alone: a cut START and store-and-forward ENDs across the wrap
+    set_sel(91, 1, 53, 0, 0);
+    set_gen(53, 65534);
+    list.delete();
+    e = frame_end(91, 0, 0);
+    e.kind = EVT_START;
+    e.cut = 1;
+    e.port = 3'd2;
+    list.push_back(e);
+    e = frame_end(91, 0, 0);
+    e.port = 3'd3;
+    list.push_back(e);
+    e = list[0];
+    e.kind = EVT_END;
+    e.length = 11'd300;
+    list.push_back(e);
+    e = frame_end(91, 0, 0);
+    e.port = 3'd4;
+    list.push_back(e);
+    wants = {
+      numbered(list[0], 65534),
+      numbered(list[1], 65535),
+      numbered(list[2], 65534),
+      numbered(list[3], 0)
+    };
+    gen_ref[53] = 1;
+    cut_seq_valid[2] = 1;
+    cut_seq[2] = 65534;
+    burst_expect(list, wants);
+    idle(10);
+    expect_reg(A_GEN + 16'(4 * 53), 1, "GEN_SEQ 53 after the wrap");
+    drain(42);
+    check_counters(42);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -947,6 +1063,7 @@ module tb_frer;
     test_reset_with_held();
     test_rogue();
     test_back_to_back();
+    test_one_stream();
     test_flush_race();
     test_random(6);
     idle(50);
