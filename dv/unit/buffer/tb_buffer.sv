@@ -14,6 +14,7 @@ module tb_buffer;
   localparam int HOLD_CYCLES = 300;  // parked frames wait this long
   localparam int EDGE_LENGTHS[8] = '{319, 320, 321, 352, 353, 800, 1000, 1518};
   localparam int UNALIGNED_LENGTHS[4] = '{288, 300, 301, 330};
+  localparam int PAIR_LENGTHS[3] = '{200, 200, 1518};
 
   localparam int R_CELL_RES = 'h0000;
   localparam int R_CELL_SHR = 'h0004;
@@ -1249,6 +1250,38 @@ module tb_buffer;
     for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
     drain("class limits");
     check_idle("class limits");
+
+    // ---------------- one stream, STARTs in consecutive cycles ----------------
+    // Class 3 may hold 24 cells. Two frames of one stream start together on
+    // ports 0 and 1, so their STARTs reach admission one cycle apart.
+    apply_reset(3);
+    ready_pct    = 100;
+    model_limits = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b0;
+    cfg_cell_shr[3] = 24;
+    cfg_write(R_CELL_SHR + 16 * 3, 24);
+    set_cut(1'b0);
+    cfg_read(R_DROPS + 16 * 3, drops_before);
+    foreach (PAIR_LENGTHS[n]) begin
+      port_q[0].push_back(make_frame(0, PAIR_LENGTHS[n], 3, 8'h04, 12, 1'b1));
+      port_q[1].push_back(make_frame(1, PAIR_LENGTHS[n], 3, 8'h04, 12, 1'b1));
+      while (port_q[0].size() != 0 || drv_frame[0] != null || port_q[1].size() != 0 ||
+             drv_frame[1] != null || evt_q.size() != 0)
+      @(posedge clk);
+      repeat (60) @(posedge clk);
+    end
+    // both of 2 cells, then 2 cells and a refusal, then 12 cells and a refusal
+    cfg_expect(R_CELLS_USED + 16 * 3, 18, "one stream: CELLS_USED[3]");
+    cfg_expect(R_NODES_USED + 16 * 3, 4, "one stream: NODES_USED[3]");
+    cfg_expect(R_DROPS + 16 * 3, drops_before + 2, "one stream: CLASS_DROPS[3]");
+    if (m_cells[3] != 18 || m_drops[3] != 2) begin
+      $error("one stream: model counts %0d cells and %0d drops", m_cells[3], m_drops[3]);
+      errors++;
+    end
+    model_limits = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("one stream");
+    check_idle("one stream");
 
     // ---------------- cut-through ----------------
     apply_reset(2);
