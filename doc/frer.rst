@@ -236,6 +236,11 @@ latency. Counters are read back through the registers.
                            that arrive while it releases held frames
    test_rogue              counterexample 5
    test_back_to_back       one function on every cycle
+   test_one_stream         both copies of a number one cycle apart, frames
+                           dropped before recovery (DROP_RED, DROP_NOROOM)
+                           between them taking no number, a cut START and
+                           store-and-forward ENDs of one generation function
+                           across the wrap, expected values by hand
    test_flush_race         frames meeting a running flush (rule 8), and
                            clearing IN_ORDER with frames held
    test_random             four functions on two paths with drops,

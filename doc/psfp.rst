@@ -161,6 +161,11 @@ watchdog.
                           blocked flag
    back to back           one filter and one meter, then two filters on one
                           meter, at one event per cycle
+   one stream             an oversize END blocking the START right behind
+                          it, two ENDs on one meter in consecutive cycles,
+                          an SDU drop taking no tokens from the next END,
+                          an END two cycles behind its START, with counts
+                          worked out by hand
    meter profiles         eleven profiles (rates 0 to 2^32 - 1, bursts 0 to
                           16 MB) in all eight combinations of coupling,
                           color mode and DROP_YELLOW, MARK_ALL_RED, RED_STATE
