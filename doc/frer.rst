@@ -39,6 +39,12 @@ The stages are listed below.
    5      released frame read from the window, output register
    =====  ===================================================================
 
+These are the stages of the RTL on this tree. In the reviewed event
+pipeline of the Microarchitecture (section 2.2), the entry is stage 0 of
+that pipeline, the state is read in stage 3, the update runs in stage 5
+beside the bucket loop, and every side effect is written in stage 6 only
+when the frame passed the meter.
+
 The state of a function is one word of the state RAM: configuration,
 TakeAny, the highest number passed, the 32-bit history, the release point,
 a 64-bit map of held numbers, the flush target and the timer stamps. The

@@ -212,9 +212,13 @@ and checked in this order:
 
 Frames without a handle, or whose filter is disabled, skip filtering.
 The filter row of a frame (FILTER_CFG and MAX_SDU) is read once, when its
-header completes, and the END of the frame is checked against that row. A
-write of either register applies to every frame whose header completes after
-the write response. MATCHING counts when the header completes. A frame already dropped by an
+START event enters filtering, and the END of the frame is checked against
+that row. A write of either register applies to every frame whose header
+completes after the write response. A frame whose header completed before
+the response, but whose START still waited for the entry arbiter, may be
+checked against either row. An oversize END blocks its filter when
+BLOCK_OVERSIZE was set in the row of its frame, even if software cleared
+BLOCK_OVERSIZE and the blocked flag after the frame started. MATCHING counts when the header completes. A frame already dropped by an
 earlier check (for example a receive error) counts as matching only. A
 yellow frame dropped by DROP_YELLOW counts in RED_DROP.
 

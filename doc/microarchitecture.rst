@@ -71,30 +71,35 @@ table below.
    =====  ======================================  ======================================
    0      filter row, blocked flag, FRER_SEL and  FRER_SEL read by handle, frame record
           admitted ports read by handle           of the port read, SDU check, meter
-                                                  request
+                                                  request, in-flight stamp search
    1      blocked flag with forwarding, gate      drop = DROP_FILTER or DROP_SDU, class
           state, drop = DROP_FILTER or class by   by IPV, meter buckets and stamp,
-          IPV, frame record of the port written   in-flight stamp search
-   2      demotion, queue classes, copies per     blocked flag write, elapsed cycles,
+          IPV, frame record of the port written   elapsed cycles
+   2      demotion, queue classes, copies per     blocked flag write, partial products,
           class, cut-through conditions           FRER_SEL registered
-   3      room check, first cell, cut-through,    partial products, admission record
-          admission record of the port written    read, drop = DROP_NOROOM, recovery
-                                                  state read
-   4      generation counter read                 refills, recovery state word,
+   3      room check, first cell, cut-through,    refills, admission record read,
+          admission record of the port written    drop = DROP_NOROOM, recovery state
+                                                  read
+   4      generation counter read                 thresholds, recovery state word,
                                                   bypass matches, generation counter
                                                   read
-   5      number taken for a cut frame            thresholds and bucket loop, vector
+   5      number taken for a cut frame            bucket loop and color, vector
                                                   recovery and in-order decision,
-                                                  number taken, final drop code
-   6      enqueue stage input                     enqueue stage input, write-back of
-                                                  recovery state and generation counter
+                                                  number taken
+   6      join register, enqueue stage input      join register, enqueue stage input,
+                                                  every recovery side effect written
    =====  ======================================  ======================================
 
-Stage 5 is the join. The bucket loop gives the color of an END, and in the
-same cycle rbt_frer applies vector recovery to it as if it had passed the
-meter. The output register of stage 6 then takes DROP_RED, DEI for yellow,
-DROP_FRER or the held flag. A number is taken only by a cut START that was
-admitted or by an END that passes every check, recovery included.
+The meter engine keeps the stages it has on its own (search and request,
+elapsed cycles, partial products, refills, thresholds, loop). It is
+requested in stage 0, so the bucket loop of stage 5 gives the color of an
+END. In the same cycle rbt_frer applies vector recovery to the END as if it
+had passed the meter. Stage 6 is the join register. It holds the event, the
+color and the recovery verdict side by side, and the drop code, DEI and held
+flag presented to the enqueue stage are formed from these registers by two
+gate levels, so neither the bucket loop nor the recovery update drives more
+than a register. A number is taken only by a cut START that was admitted or
+by an END that passes every check, recovery included.
 
 The START of a cut-through frame spends the cycles below from the event
 register to a valid queue head. The last step belongs to the enqueue path
@@ -138,6 +143,10 @@ START of its frame writes them. The entry arbiter therefore never issues the
 END of a port in the cycle right after the START of that port, and issues
 the event of another port, or none, in that cycle. This delays only the END.
 
+The RTL on this tree still runs filtering, buffer admission and rbt_frer in
+series (section 2.5). The pipeline above is the reviewed design that
+replaces it.
+
 2.2.1 Drops After Admission
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -167,26 +176,31 @@ not yet show.
    =====================  ====  =====  ========================================
    blocked flag           0     2      the two writes in flight, compared in
                                        stage 1
-   meter buckets, stamp   0     6      in-flight stamp search in stage 1,
-                                       write-back of each cycle into stages 2
-                                       to 5, select for the loop decided a
-                                       stage early
+   meter buckets, stamp   0     6      in-flight stamp search in stage 0 over
+                                       stages 1 to 6, the write of stage 6
+                                       included, write-back of each cycle into
+                                       stages 1 to 5, select for the loop
+                                       decided a stage early
    filter counters        6     8      two forwarding registers
    recovery state         3     6      states of stages 6, 7 and 8, matched in
                                        stage 4
    generation counter     4     6      counters of stages 6 and 7
-   recovery counters      5     6      one forwarding register
+   recovery counters      5     6      one forwarding register, loaded only
+                                       by a committed operation
    class usage            3     4      charges of the last four decisions
                                        taken off the room, as before
    =====================  ====  =====  ========================================
 
-The write-back of recovery state in stage 6 is enabled only when the event
-passed the meter, which stage 6 holds in a register. The state of stage 6
-offered to the bypass is the new state when the write is enabled and the
-state the operation started from otherwise. Both are registers, so the
-bypass select stays one multiplexer deeper than before and never waits for
-the bucket loop. The generation counter is forwarded the same way with the
-registered take bit.
+An operation commits in stage 6 only when its event passed the meter, which
+the join register holds. Every side effect of recovery is written from
+stage 6 under that bit: the state word, the recovery counters and their
+forwarding register, the timer view used by the scanner, the release queue
+and its pending bit, the release view and the window park. An operation
+that does not commit is left out of the bypass matches of the operations
+behind it, which then take the state from further back, so the bypass needs
+no copy of the state an operation started from. The generation counter is
+forwarded the same way with the registered take bit. A red END therefore
+changes no recovery state, restamps no timer and counts nothing in rbt_frer.
 
 2.2.3 Recovery Operations
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -205,6 +219,13 @@ point or the held map, and the release takes no frame, changes no state and
 queues its function again. An operation ahead cannot park a frame in the
 chosen slot, because that slot holds the frame to be released, and only one
 release of a function is in flight.
+
+The window keeps one port. A park writes it in stage 6 and a release reads
+it in stage 3, so the two meet when a release follows a parking END by
+exactly three cycles. A release therefore enters stage 0 only when the
+operation then in stage 3 is not an END with a recovery function, and waits
+a cycle otherwise. An assertion checks that the window port is used at most
+once per cycle.
 
 2.2.4 Stream Table Flips
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -44,6 +44,12 @@ matched an enabled filter, whether START dropped it, and its IPV. It is read
 and written in stage 1, so the END of a runt one cycle behind its START sees
 it.
 
+The stages above are those of the RTL on this tree. The reviewed event
+pipeline of the Microarchitecture (section 2.2) replaces them. There the
+filter row is read at START only, the meter is requested in stage 0 from
+the frame record of the port, and the unit hands its event on after stage 1
+and the color of an END after the bucket loop of stage 5.
+
 1.1 Flow Meters
 ---------------
 
@@ -132,6 +138,9 @@ as a user of such a bridge expects.
    9    After a change the new oper list is copied into the admin bank.
    10   SG_CHANGE_LO and SG_CHANGE_HI keep the last change time after the
         swap.
+   11   An oversize END blocks its filter by the BLOCK_OVERSIZE of the row
+        read at START, so clearing BLOCK_OVERSIZE and the blocked flag while
+        an oversize frame is in progress leaves the filter blocked.
    ===  ====================================================================
 
 3 Verification
