@@ -911,6 +911,97 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // An overflow flush against the END at its target, at distances 1 to 9
+  // --------------------------------------------------------------------------
+  task automatic test_release_race();
+    set_sel(94, 0, 0, 1, 44);
+    for (int k = 1; k <= 9; k++) begin
+      int base;
+      base = 1000 + 20 * k;
+      set_rcv(44, 4, 1, 0, 0);
+      send(frame_end(94, 1, base));
+      send(frame_end(94, 1, base + 3));
+      // base + 5 gives up base + 1 and starts a flush to base + 2
+      if (k == 1) begin
+        send_burst({frame_end(94, 1, base + 5), frame_end(94, 1, base + 2)});
+      end else begin
+        send(frame_end(94, 1, base + 5));
+        idle(k - 2);
+        send(frame_end(94, 1, base + 2));
+      end
+      idle(40);
+      send(frame_end(94, 1, base + 4));
+      idle(40);
+      check_counters(44);
+      expect_reg(rcv_addr(44, R_LOST), k, "LOST after the overflow flushes");
+    end
+    drain(44);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A parking END and a release of another function at distances 1 to 9
+  // --------------------------------------------------------------------------
+  task automatic test_window_meet();
+    set_sel(95, 0, 0, 1, 45);
+    set_sel(96, 0, 0, 1, 46);
+    for (int k = 1; k <= 9; k++) begin
+      int f;
+      int g;
+      f = 2000 + 10 * k;
+      g = 3000 + 10 * k;
+      set_rcv(45, 8, 1, 0, 0);
+      set_rcv(46, 8, 1, 0, 0);
+      send(frame_end(96, 1, g));
+      send(frame_end(96, 1, g + 2));
+      send(frame_end(95, 1, f));
+      idle(20);
+      // g + 1 frees g + 2 for a release, f + 2 parks in the window
+      if (k == 1) begin
+        send_burst({frame_end(96, 1, g + 1), frame_end(95, 1, f + 2)});
+      end else begin
+        send(frame_end(96, 1, g + 1));
+        idle(k - 2);
+        send(frame_end(95, 1, f + 2));
+      end
+      idle(20);
+      send(frame_end(95, 1, f + 1));
+      idle(40);
+      check_counters(45);
+      check_counters(46);
+    end
+    drain(45);
+    drain(46);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Red frames are dropped before recovery and keep no reset timer running
+  // --------------------------------------------------------------------------
+  task automatic test_red_silence();
+    int   irq_before;
+    evt_t e;
+    set_sel(97, 0, 0, 1, 47);
+    set_rcv(47, 8, 0, 3, 0);
+    send(frame_end(97, 1, 500));
+    send(frame_end(97, 1, 501));
+    irq_before = irq_count;
+    for (int i = 0; i < 19; i++) begin
+      e = frame_end(97, 1, 502 + i);
+      e.drop = DROP_RED;
+      send(e);
+      idle(200);
+    end
+    if (irq_count != irq_before + 1)
+      fail($sformatf("reset timeout under red frames: %0d pulses", irq_count - irq_before));
+    rcv_of(47).reset();
+    // TakeAny after the reset passes a number seen before
+    send(frame_end(97, 1, 501));
+    idle(20);
+    check_counters(47);
+    expect_reg(rcv_addr(47, R_RESETS), 2, "RESETS after RCV_CFG and one timeout");
+    expect_reg(rcv_addr(47, R_PASSED), 3, "PASSED with the red frames left out");
+  endtask
+
+  // --------------------------------------------------------------------------
   // Events of one stream in consecutive cycles, expected values by hand
   // --------------------------------------------------------------------------
   task automatic burst_expect(input evt_t list[$], input evt_t wants[$]);
@@ -1064,6 +1155,9 @@ module tb_frer;
     test_rogue();
     test_back_to_back();
     test_one_stream();
+    test_release_race();
+    test_window_meet();
+    test_red_silence();
     test_flush_race();
     test_random(6);
     idle(50);
