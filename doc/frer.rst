@@ -247,6 +247,12 @@ latency. Counters are read back through the registers.
                            between them taking no number, a cut START and
                            store-and-forward ENDs of one generation function
                            across the wrap, expected values by hand
+   test_release_race       an overflow flush against the END at its target,
+                           1 to 9 cycles apart, LOST by hand
+   test_window_meet        a parking END of one function and a release of
+                           another, 1 to 9 cycles apart
+   test_red_silence        red frames for longer than RESET_TIMEOUT: one
+                           reset, RESETS and PASSED by hand
    test_flush_race         frames meeting a running flush (rule 8), and
                            clearing IN_ORDER with frames held
    test_random             four functions on two paths with drops,

@@ -173,8 +173,9 @@ watchdog.
    one stream             an oversize END blocking the START right behind
                           it, two ENDs on one meter in consecutive cycles,
                           an SDU drop taking no tokens from the next END,
-                          an END two cycles behind its START, with counts
-                          worked out by hand
+                          an END two cycles behind its START, two ENDs on
+                          a meter of one frame 1 to 8 cycles apart, with
+                          counts worked out by hand
    meter profiles         eleven profiles (rates 0 to 2^32 - 1, bursts 0 to
                           16 MB) in all eight combinations of coupling,
                           color mode and DROP_YELLOW, MARK_ALL_RED, RED_STATE
@@ -198,6 +199,11 @@ watchdog.
    counter wrap           elapsed time across the wrap of the low half of
                           the cycle counter
    =====================  =================================================
+
+A second testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
+FILTER_CFG between the START and the END of a frame and expects the END to
+be checked against the row of its START (decision 1 and 11). It fails on
+this tree, whose filter reads the row again at END.
 
 The results on the simulator and on Verilator are listed below.
 

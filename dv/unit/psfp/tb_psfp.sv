@@ -903,6 +903,19 @@ module tb_psfp;
     drain();
     expect_counts(321, 6, 3, 0, 0, 2);
     expect_counts(322, 1, 0, 0, 1, 0);
+
+    // two ENDs on a meter of one frame, 1 to 8 cycles apart: the second is red
+    set_filter(323, 1, 0, 0, 1, 13, 0, 0);
+    for (int d = 1; d <= 8; d++) begin
+      set_meter(13, 0, 1000, 0, 0, 0, 0, 0, 0);
+      send(one_event(EVT_START, 0, 323, 0, DROP_NONE));
+      send(one_event(EVT_START, 1, 323, 0, DROP_NONE));
+      send(one_event(EVT_END, 0, 323, 1000, DROP_NONE));
+      idle(d - 1);
+      send(one_event(EVT_END, 1, 323, 1000, DROP_NONE));
+      drain();
+    end
+    expect_counts(323, 16, 8, 0, 0, 8);
     wr(A_FILTER + 16'd320 * 32, 32'h0002_0001);
     f_blocked[320] = 0;
   endtask
