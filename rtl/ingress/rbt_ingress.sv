@@ -220,12 +220,25 @@ module rbt_ingress
   // --------------------------------------------------------------------------
   // Event entry arbiter
   // --------------------------------------------------------------------------
+  // The END of a port never follows the START of that port in the next
+  // cycle, because filtering reads the frame record of the START one stage
+  // after the START writes it.
+  logic [NUM_PORTS-1:0] evt_ready;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      evt_ready[p] = evt_valid[p]
+                  && !((evt_head[p].evt.kind == EVT_END) && evt_valid_r
+                       && (evt_r.kind == EVT_START) && (evt_r.port == PORT_W'(p)));
+    end
+  end
+
   rbt_rr_arbiter #(
       .N(NUM_PORTS)
   ) u_event_arb (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_req   (evt_valid),
+      .i_req   (evt_ready),
       .i_prio  (evt_express),
       .i_accept(1'b1),
       .o_valid (evt_pick_valid),
@@ -302,6 +315,12 @@ module rbt_ingress
       o_evt_valid |-> o_evt.kind inside {EVT_START, EVT_END});
   a_mask_excludes_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_valid |-> !o_evt.mask[o_evt.port]);
+  a_end_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_evt_valid && (o_evt.kind == EVT_START) |=> !(o_evt_valid && (o_evt.kind == EVT_END)
+      && (o_evt.port == $past(
+      o_evt.port
+  ))));
   a_no_rx_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> o_rx_tready == '0);
   a_init_done_stays :
