@@ -12,8 +12,12 @@ module rbt_psfp
     input logic [TIME_W-1:0] i_time_ns,
     input logic              i_time_step,
 
+    // event register of the entry arbiter, filtered event after stage 1,
+    // metered event after stage 5
     input  logic i_evt_valid,
     input  evt_t i_evt,
+    output logic o_mid_valid,
+    output evt_t o_mid_evt,
     output logic o_evt_valid,
     output evt_t o_evt,
 
@@ -70,6 +74,8 @@ module rbt_psfp
       .i_rst_n            (i_rst_n),
       .i_evt_valid        (i_evt_valid),
       .i_evt              (i_evt),
+      .o_mid_valid        (o_mid_valid),
+      .o_mid_evt          (o_mid_evt),
       .o_evt_valid        (o_evt_valid),
       .o_evt              (o_evt),
       .i_gate_state       (gate_state),
@@ -124,7 +130,7 @@ module rbt_psfp
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam int unsigned LATENCY = METER_LATENCY + 2;
+  localparam int unsigned LATENCY = METER_LATENCY + 1;
 
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evt_valid |-> ##(LATENCY) o_evt_valid);

@@ -10,6 +10,8 @@ module rbt_psfp_filter
 
     input  logic i_evt_valid,
     input  evt_t i_evt,
+    output logic o_mid_valid,
+    output evt_t o_mid_evt,
     output logic o_evt_valid,
     output evt_t o_evt,
 
@@ -31,7 +33,7 @@ module rbt_psfp_filter
     output cfg_rsp_t o_ctl_rsp
 );
 
-  localparam int unsigned DEPTH = METER_LATENCY;  // stages 2 to 6 wait for the meter
+  localparam int unsigned DEPTH = METER_LATENCY - 1;  // stages 2 to 5 wait for the meter
 
   typedef enum logic [2:0] {
     CTL_SWEEP,
@@ -48,12 +50,16 @@ module rbt_psfp_filter
     logic                blocked;
   } block_wr_t;
 
-  // frame recorded at START for its END
+  // frame recorded at START for its END, with the filter row of the START
   typedef struct packed {
     logic               matched;
     logic               dropped;
     logic               ipv_valid;
     logic [CLASS_W-1:0] ipv;
+    logic               meter_used;
+    logic [METER_W-1:0] meter;
+    logic               block_oversize;
+    logic [LEN_W-1:0]   max_sdu;
   } port_state_t;
 
   typedef struct packed {
@@ -90,6 +96,11 @@ module rbt_psfp_filter
 
   logic                           s1_valid_r;
   evt_t                           s1_evt_r;
+  // verilator lint_off UNUSEDSIGNAL
+  port_state_t                    rec0;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                           sdu_fail0;
+  logic                           sdu_fail1_r;
   port_state_t [   NUM_PORTS-1:0] port_state_r;
   port_state_t                    port_state_nxt;
   logic                           port_write;
@@ -144,6 +155,21 @@ module rbt_psfp_filter
   );
 
   // --------------------------------------------------------------------------
+  // Stage 0: meter request of an END from the record of its START
+  // --------------------------------------------------------------------------
+  always_comb begin
+    rec0 = port_state_r[i_evt.port];
+    sdu_fail0 = (rec0.max_sdu != '0) && (i_evt.length > rec0.max_sdu);
+    o_meter_valid  = i_evt_valid && (i_evt.kind == EVT_END) && i_evt.hit && rec0.matched
+                  && rec0.meter_used;
+    o_meter_index = rec0.meter;
+    o_meter_length = i_evt.length;
+    o_meter_dei = i_evt.dei;
+    // A frame dropped on its way still brings the buckets up to date.
+    o_meter_charge = (i_evt.drop == DROP_NONE) && !rec0.dropped && !sdu_fail0;
+  end
+
+  // --------------------------------------------------------------------------
   // Stage 1: filter, gate and maximum SDU
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -152,12 +178,15 @@ module rbt_psfp_filter
     end else begin
       s1_valid_r <= i_evt_valid;
     end
-    s1_evt_r <= i_evt;
+    s1_evt_r    <= i_evt;
+    sdu_fail1_r <= sdu_fail0;
   end
 
   logic        blocked;
   gate_state_t gate;
+  // verilator lint_off UNUSEDSIGNAL
   port_state_t state;
+  // verilator lint_on UNUSEDSIGNAL
   logic        enabled;
   logic        prior;
   logic        start_drop;
@@ -190,20 +219,18 @@ module rbt_psfp_filter
     block_wr_nxt   = '0;
     dp_block       = 1'b0;
 
-    o_meter_valid  = 1'b0;
-    o_meter_index  = cfg_rd_data.meter;
-    o_meter_charge = 1'b0;
-    o_meter_length = s1_evt_r.length;
-    o_meter_dei    = s1_evt_r.dei;
-
     s1_out         = '0;
     s1_out.evt     = s1_evt_r;
 
     if (s1_valid_r && s1_evt_r.kind == EVT_START) begin
       port_write = 1'b1;
       if (enabled) begin
-        port_state_nxt.matched = 1'b1;
-        s1_out.mask[CNT_MATCHING] = 1'b1;
+        port_state_nxt.matched        = 1'b1;
+        s1_out.mask[CNT_MATCHING]     = 1'b1;
+        port_state_nxt.meter_used     = cfg_rd_data.meter_used;
+        port_state_nxt.meter          = cfg_rd_data.meter;
+        port_state_nxt.block_oversize = cfg_rd_data.block_oversize;
+        port_state_nxt.max_sdu        = cfg_rd_data.max_sdu;
         if (!prior && start_drop) begin
           port_state_nxt.dropped = 1'b1;
           s1_out.evt.drop = DROP_FILTER;
@@ -225,22 +252,19 @@ module rbt_psfp_filter
         s1_out.evt.tclass = state.ipv;
       end
       if (matched_end && !prior && !state.dropped) begin
-        sdu_fail = (cfg_rd_data.max_sdu != '0) && (s1_evt_r.length > cfg_rd_data.max_sdu);
+        sdu_fail = sdu_fail1_r;
         if (sdu_fail) begin
           s1_out.evt.drop = DROP_SDU;
           s1_out.mask[CNT_SDU_DROP] = 1'b1;
-          if (cfg_rd_data.block_oversize) begin
+          if (state.block_oversize) begin
             dp_block     = 1'b1;
             block_wr_nxt = '{valid: 1'b1, handle: s1_evt_r.handle, blocked: 1'b1};
           end
         end else begin
           s1_out.judge   = 1'b1;
-          s1_out.metered = cfg_rd_data.meter_used;
+          s1_out.metered = state.meter_used;
         end
       end
-      // A frame dropped on its way still brings the buckets up to date.
-      o_meter_valid  = matched_end && cfg_rd_data.meter_used;
-      o_meter_charge = s1_out.metered;
     end
 
     if (!dp_block && ctl_state_r == CTL_SWEEP) begin
@@ -313,6 +337,8 @@ module rbt_psfp_filter
 
   assign o_evt_valid = out_valid_r;
   assign o_evt       = out_evt_r;
+  assign o_mid_valid = s1_valid_r;
+  assign o_mid_evt   = s1_out.evt;
 
   rbt_psfp_count u_count (
       .i_clk       (i_clk),
@@ -460,7 +486,13 @@ module rbt_psfp_filter
       stage_valid_r[DEPTH-1] && last.metered |-> i_meter_valid);
   a_meter_only_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_meter_valid |-> s1_valid_r && s1_evt_r.kind == EVT_END);
+      o_meter_valid |-> i_evt_valid && i_evt.kind == EVT_END);
+  // The record of a START is written in stage 1 and read by its END in
+  // stage 0, so the entry arbiter keeps the two a cycle apart.
+  a_end_after_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid && (i_evt.kind == EVT_END) && s1_valid_r && (s1_evt_r.kind == EVT_START)
+      |-> s1_evt_r.port != i_evt.port);
   a_no_event_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ctl_state_r == CTL_SWEEP |-> !i_evt_valid);

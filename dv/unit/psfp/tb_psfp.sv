@@ -9,7 +9,7 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int LATENCY = 7;
+  localparam int LATENCY = 6;
   localparam longint WATCHDOG = 1_500_000;
   localparam int NUM_COUNT = 5;
   localparam int C_MATCHING = 0;
@@ -117,6 +117,11 @@ module tb_psfp;
   bit                    p_dropped        [  NUM_PORTS];
   bit                    p_ipv_valid      [  NUM_PORTS];
   logic            [2:0] p_ipv            [  NUM_PORTS];
+  // filter row taken at START
+  int                    p_max_sdu        [  NUM_PORTS];
+  bit                    p_block          [  NUM_PORTS];
+  bit                    p_meter_used     [  NUM_PORTS];
+  int                    p_meter          [  NUM_PORTS];
 
   // stream gate model: open, IPV valid and IPV per gate
   bit                    g_open           [ NUM_SGATES];
@@ -343,7 +348,11 @@ module tb_psfp;
       p_ipv_valid[p] = 0;
       if (e.hit && f_enable[f] && f_gate_used[f]) gate_sample(f_gate[f], longint'(time_ns));
       if (e.hit && f_enable[f]) begin
-        p_matched[p] = 1;
+        p_matched[p]    = 1;
+        p_max_sdu[p]    = f_max_sdu[f];
+        p_block[p]      = f_block[f];
+        p_meter_used[p] = f_meter_used[f];
+        p_meter[p]      = f_meter[f];
         f_count[f][C_MATCHING]++;
         if (!prior) begin
           if (f_blocked[f] || (f_gate_used[f] && !g_open[f_gate[f]])) begin
@@ -363,14 +372,14 @@ module tb_psfp;
       if (p_dropped[p] && !prior) r.drop = DROP_FILTER;
       if (p_ipv_valid[p]) r.tclass = p_ipv[p];
       if (matched && !prior && !p_dropped[p]) begin
-        if (f_max_sdu[f] != 0 && int'(e.length) > f_max_sdu[f]) begin
+        if (p_max_sdu[p] != 0 && int'(e.length) > p_max_sdu[p]) begin
           r.drop = DROP_SDU;
           f_count[f][C_SDU_DROP]++;
-          if (f_block[f]) f_blocked[f] = 1;
-          if (f_meter_used[f]) void'(meter_frame(f_meter[f], stamp, int'(e.length), e.dei, 0));
-        end else if (f_meter_used[f]) begin
-          color = meter_frame(f_meter[f], stamp, int'(e.length), e.dei, 1);
-          if (color == 0 || (color == 1 && !m_drop_yellow[f_meter[f]])) begin
+          if (p_block[p]) f_blocked[f] = 1;
+          if (p_meter_used[p]) void'(meter_frame(p_meter[p], stamp, int'(e.length), e.dei, 0));
+        end else if (p_meter_used[p]) begin
+          color = meter_frame(p_meter[p], stamp, int'(e.length), e.dei, 1);
+          if (color == 0 || (color == 1 && !m_drop_yellow[p_meter[p]])) begin
             f_count[f][C_PASSING]++;
             if (color == 1) r.dei = 1'b1;
           end else begin
@@ -380,8 +389,8 @@ module tb_psfp;
         end else begin
           f_count[f][C_PASSING]++;
         end
-      end else if (matched && f_meter_used[f]) begin
-        void'(meter_frame(f_meter[f], stamp, int'(e.length), e.dei, 0));
+      end else if (matched && p_meter_used[p]) begin
+        void'(meter_frame(p_meter[p], stamp, int'(e.length), e.dei, 0));
       end
       p_matched[p]   = 0;
       p_dropped[p]   = 0;
@@ -429,12 +438,24 @@ module tb_psfp;
     end
   end
 
+  // The entry arbiter never issues the END of a port in the cycle after the
+  // START of that port (Microarchitecture, Event Pipeline).
+  longint last_start_cycle = -10;
+  int     last_start_port = -1;
+
   task automatic send(input evt_t e);
     expect_t x;
+    if (e.kind == EVT_END && int'(e.port) == last_start_port && last_start_cycle == cyc - 1) begin
+      idle(1);
+    end
+    if (e.kind == EVT_START) begin
+      last_start_cycle = cyc;
+      last_start_port  = int'(e.port);
+    end
     evt_valid = 1'b1;
     evt       = e;
     x.cycle   = cyc + LATENCY;
-    x.evt     = model_event(e, longint'(cyc) + 1);
+    x.evt     = model_event(e, longint'(cyc));
     x.care    = !skip_handle[e.handle];
     expect_q.push_back(x);
     @(posedge clk);
