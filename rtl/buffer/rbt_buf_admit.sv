@@ -8,17 +8,15 @@ module rbt_buf_admit
     input logic i_clk,
     input logic i_rst_n,
 
-    // event stage
+    // filtered event after stage 1, admitted event after stage 3
     input  logic i_evt_valid,
     input  evt_t i_evt,
     output logic o_evt_valid,
     output evt_t o_evt,
 
-    // handle lookups
-    output logic                 o_sel_valid,
-    output logic [ HANDLE_W-1:0] o_sel_handle,
-    input  logic                 i_sel_recovery,
-    input  logic [NUM_PORTS-1:0] i_sel_admitted,
+    // handle lookups of the START, answered in the cycle of i_evt
+    input logic                 i_sel_recovery,
+    input logic [NUM_PORTS-1:0] i_sel_admitted,
 
     // settings
     input logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] i_cell_reserved,
@@ -66,31 +64,12 @@ module rbt_buf_admit
   localparam int unsigned HIST = 4;  // cycles before a charge shows in room_r
 
   // --------------------------------------------------------------------------
-  // Stage 1: request the handle lookups
-  // --------------------------------------------------------------------------
-  logic v1_r;
-  evt_t e1_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      v1_r <= 1'b0;
-    end else begin
-      v1_r <= i_evt_valid;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    e1_r <= i_evt;
-  end
-
-  assign o_sel_valid  = v1_r && (e1_r.kind == EVT_START);
-  assign o_sel_handle = e1_r.handle;
-
-  // --------------------------------------------------------------------------
   // Stage 2: demotion and queue classes
   // --------------------------------------------------------------------------
   logic                 v2_r;
   evt_t                 e2_r;
+  logic                 recovery2_r;
+  logic [NUM_PORTS-1:0] admitted2_r;
   logic                 recovery2;
   logic [NUM_PORTS-1:0] admitted2;
 
@@ -98,17 +77,18 @@ module rbt_buf_admit
     if (!i_rst_n) begin
       v2_r <= 1'b0;
     end else begin
-      v2_r <= v1_r;
+      v2_r <= i_evt_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e2_r <= e1_r;
+    e2_r        <= i_evt;
+    recovery2_r <= i_sel_recovery;
+    admitted2_r <= i_sel_admitted;
   end
 
-  // answers arrive in the cycle after the request
-  assign recovery2 = i_sel_recovery && e2_r.hit;
-  assign admitted2 = e2_r.hit ? i_sel_admitted : '0;
+  assign recovery2 = recovery2_r && e2_r.hit;
+  assign admitted2 = e2_r.hit ? admitted2_r : '0;
 
   logic    [  NUM_PORTS-1:0]               demote2;
   qclass_t                                 qclass2;

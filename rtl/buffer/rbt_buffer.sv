@@ -13,17 +13,16 @@ module rbt_buffer
     output logic     [NUM_PORTS-1:0] o_wr_ready,
     input  wr_word_t [NUM_PORTS-1:0] i_wr_word,
 
-    // admission stage
+    // admission stage, filtered event after stage 1 to admitted event
+    // after stage 3
     input  logic i_adm_evt_valid,
     input  evt_t i_adm_evt,
     output logic o_adm_evt_valid,
     output evt_t o_adm_evt,
 
-    // per-handle lookups answered one cycle after the request
-    output logic                 o_sel_valid,
-    output logic [ HANDLE_W-1:0] o_sel_handle,
-    input  logic                 i_sel_recovery,
-    input  logic [NUM_PORTS-1:0] i_sel_admitted,
+    // per-handle lookups of a START, in the cycle of its filtered event
+    input logic                 i_sel_recovery,
+    input logic [NUM_PORTS-1:0] i_sel_admitted,
 
     // enqueue stage
     input logic i_enq_evt_valid,
@@ -221,8 +220,6 @@ module rbt_buffer
       .i_evt             (i_adm_evt),
       .o_evt_valid       (o_adm_evt_valid),
       .o_evt             (o_adm_evt),
-      .o_sel_valid       (o_sel_valid),
-      .o_sel_handle      (o_sel_handle),
       .i_sel_recovery    (i_sel_recovery),
       .i_sel_admitted    (i_sel_admitted),
       .i_cell_reserved   (cell_reserved),

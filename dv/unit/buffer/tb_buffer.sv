@@ -48,8 +48,6 @@ module tb_buffer;
   evt_t                                                    adm_in;
   logic                                                    adm_out_valid;
   evt_t                                                    adm_out;
-  logic                                                    sel_valid;
-  logic     [    HANDLE_W-1:0]                             sel_handle;
   logic                                                    sel_recovery;
   logic     [   NUM_PORTS-1:0]                             sel_admitted;
   logic                                                    enq_valid;
@@ -82,8 +80,6 @@ module tb_buffer;
       .i_adm_evt         (adm_in),
       .o_adm_evt_valid   (adm_out_valid),
       .o_adm_evt         (adm_out),
-      .o_sel_valid       (sel_valid),
-      .o_sel_handle      (sel_handle),
       .i_sel_recovery    (sel_recovery),
       .i_sel_admitted    (sel_admitted),
       .i_enq_evt_valid   (enq_valid),
@@ -529,22 +525,23 @@ module tb_buffer;
         end
       end
 
-      // ---------------- filter stage output ----------------
-      if (evt_q.size() != 0) begin
-        adm_in       <= evt_q.pop_front();
-        adm_in_valid <= 1'b1;
-      end else begin
-        adm_in_valid <= 1'b0;
-      end
-
-      // ---------------- handle lookups ----------------
+      // ---------------- filter stage output and handle lookups ----------------
+      // The lookups of a START are answered in the cycle of its filtered event.
       sel_recovery <= 1'b0;
       sel_admitted <= '0;
-      if (sel_valid) begin
-        int h;
-        h = int'(sel_handle);
-        sel_recovery <= recovery_tab.exists(h) ? recovery_tab[h] : 1'b0;
-        sel_admitted <= admitted_ports.exists(h) ? admitted_ports[h] : 8'h00;
+      if (evt_q.size() != 0) begin
+        evt_t e;
+        int   h;
+        e = evt_q.pop_front();
+        h = int'(e.handle);
+        adm_in       <= e;
+        adm_in_valid <= 1'b1;
+        if (e.kind == EVT_START) begin
+          sel_recovery <= recovery_tab.exists(h) ? recovery_tab[h] : 1'b0;
+          sel_admitted <= admitted_ports.exists(h) ? admitted_ports[h] : 8'h00;
+        end
+      end else begin
+        adm_in_valid <= 1'b0;
       end
 
       // ---------------- admission output, elimination model ----------------
