@@ -8,9 +8,22 @@ module rbt_frer
     input logic i_clk,
     input logic i_rst_n,
 
-    // events after buffer admission, to the enqueue stage
-    input  logic i_evt_valid,
-    input  evt_t i_evt,
+    // event register of the entry arbiter (stage 0)
+    input logic i_entry_valid,
+    input evt_t i_entry,
+
+    // the same event after buffer admission (stage 4)
+    input logic i_evt_valid,
+    input evt_t i_evt,
+
+    // the same event after the meter (stage 6), of which only the drop code,
+    // DEI and kind are read
+    // verilator lint_off UNUSEDSIGNAL
+    input logic i_metered_valid,
+    input evt_t i_metered,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // event to the enqueue stage (stage 6)
     output logic o_evt_valid,
     output evt_t o_evt,
 
@@ -29,48 +42,57 @@ module rbt_frer
   // Stage registers
   // --------------------------------------------------------------------------
   typedef struct packed {
-    logic                 valid;
-    op_e                  op;
-    evt_t                 evt;
-    logic [FRER_FN_W-1:0] fn;
-    cfg_target_e          cfg_target;
-    logic                 cfg_write;
-    logic [RCV_REG_W-1:0] cfg_reg;
-    logic [31:0]          cfg_wdata;
+    logic                  valid;
+    op_e                   op;
+    evt_t                  evt;
+    logic [FRER_FN_W-1:0]  fn;
+    cfg_target_e           cfg_target;
+    logic                  cfg_write;
+    logic [RCV_REG_W-1:0]  cfg_reg;
+    logic [31:0]           cfg_wdata;
+    logic [WIN_ADDR_W-1:0] spec_addr;
   } stage_t;
 
   typedef struct packed {
+    logic                 rcv_used;
     logic                 rcv_act;
+    logic                 gen_used;
     logic                 gen_act;
     logic [FRER_FN_W-1:0] gen_fn;
     logic [31:0]          rdata;
     logic                 err;
   } work_t;
 
-  // The last stage reads only part of the operation record.
+  // The later stages read only part of the operation record.
   // verilator lint_off UNUSEDSIGNAL
   stage_t                                   s1_r;
   stage_t                                   s2_r;
-  work_t                                    w2_r;
   stage_t                                   s3_r;
   stage_t                                   s4_r;
+  stage_t                                   s5_r;
+  stage_t                                   s6_r;
+  work_t                                    w2_r;
   work_t                                    w3_r;
   work_t                                    w4_r;
+  work_t                                    w5_r;
+  work_t                                    w6_r;
   // verilator lint_on UNUSEDSIGNAL
   work_t                                    w2_nxt;
-  work_t                                    w4_nxt;
+  work_t                                    w5_nxt;
+  work_t                                    w6_nxt;
   stage_t                                   s0;
   stage_t                                   s2_nxt;
-  verdict_e                                 verdict4_r;
-  logic                                     gen_take4_r;
-  logic                                     out_valid_r;
-  evt_t                                     out_evt_r;
-  logic                                     ev5_valid_r;
-  evt_t                                     ev5_r;
+  stage_t                                   s5_nxt;
+  verdict_e                                 verdict6_r;
+  logic                                     take6_r;
+  logic        [      SEQ_W-1:0]            gen6_r;
+  logic                                     rel6_r;
+  logic                                     abort6_r;
+  logic        [     CELL_W-1:0]            spec_frame5_r;
+  logic        [     CELL_W-1:0]            rel_frame6_r;
+  logic                                     commit6;
+  logic                                     red6;
   evt_t                                     out_evt;
-  logic                                     out_valid;
-  evt_t                                     last_evt;
-  logic                                     last_valid;
   cfg_rsp_t                                 rsp_r;
   logic                                     cfg_busy_r;
   logic                                     irq_r;
@@ -101,8 +123,10 @@ module rbt_frer
   logic        [           31:0]            rcv_rdata;
   logic                                     rcv_err;
   logic                                     rcv_irq;
-  logic                                     rel_valid;
-  logic        [     CELL_W-1:0]            rel_frame;
+  logic                                     release_now;
+  logic        [ WIN_ADDR_W-1:0]            release_addr;
+  logic        [     SLOT_W-1:0]            view_slot;
+  logic        [     CELL_W-1:0]            spec_data;
   logic                                     done_valid;
   logic        [  FRER_FN_W-1:0]            done_fn;
   logic                                     done_release;
@@ -119,6 +143,7 @@ module rbt_frer
   // release queue
   logic        [NUM_FRER_FN-1:0]            pending_r;
   logic                                     rq_push;
+  logic        [  FRER_FN_W-1:0]            rq_push_fn;
   logic                                     rq_full;
   logic                                     rq_empty;
   logic        [  FRER_FN_W-1:0]            rq_head;
@@ -166,17 +191,18 @@ module rbt_frer
   always_comb begin
     // The request is still valid in the cycle of the answer.
     cfg_ready_to_go = i_cfg_req.valid && !cfg_busy_r && !rsp_r.ready && init_done_r;
-    inject_cfg = !i_evt_valid && cfg_ready_to_go;
-    inject_timer = !i_evt_valid && !cfg_ready_to_go && init_done_r && tmr_req_valid;
-    inject_release = !i_evt_valid && !cfg_ready_to_go && init_done_r && !tmr_req_valid && !rq_empty;
+    inject_cfg = !i_entry_valid && cfg_ready_to_go;
+    inject_timer = !i_entry_valid && !cfg_ready_to_go && init_done_r && tmr_req_valid;
+    inject_release = !i_entry_valid && !cfg_ready_to_go && init_done_r && !tmr_req_valid &&
+                     !rq_empty;
 
     s0 = '0;
-    s0.evt = i_evt;
+    s0.evt = i_entry;
     s0.cfg_target = cfg_target;
     s0.cfg_write = i_cfg_req.write;
     s0.cfg_reg = i_cfg_req.addr[RCV_REG_W+1:2];
     s0.cfg_wdata = i_cfg_req.wdata;
-    if (i_evt_valid) begin
+    if (i_entry_valid) begin
       s0.valid = 1'b1;
       s0.op    = OP_EVENT;
     end else if (inject_cfg) begin
@@ -194,8 +220,8 @@ module rbt_frer
       s0.fn    = rq_head;
     end
 
-    sel_rd_en     = i_evt_valid || (inject_cfg && (cfg_target == CFG_SEL));
-    sel_rd_handle = i_evt_valid ? i_evt.handle : i_cfg_req.addr[HANDLE_W+1:2];
+    sel_rd_en     = i_entry_valid || (inject_cfg && (cfg_target == CFG_SEL));
+    sel_rd_handle = i_entry_valid ? i_entry.handle : i_cfg_req.addr[HANDLE_W+1:2];
     sel_wr_en     = !init_done_r || (inject_cfg && (cfg_target == CFG_SEL) && i_cfg_req.write);
     sel_wr_handle = !init_done_r ? sweep_r : i_cfg_req.addr[HANDLE_W+1:2];
     sel_wr_data   = '0;
@@ -222,18 +248,14 @@ module rbt_frer
   );
 
   // --------------------------------------------------------------------------
-  // Stage 1: selection known, recovery state read
+  // Stage 1: selection known, release slot from the view
   // --------------------------------------------------------------------------
   always_comb begin
     w2_nxt = '0;
     if (s1_r.op == OP_EVENT) begin
-      w2_nxt.rcv_act = s1_r.evt.hit && sel_data.rcv_used && (s1_r.evt.kind == EVT_END) &&
-                       (s1_r.evt.drop == DROP_NONE) && !s1_r.evt.cut;
-      w2_nxt.gen_act = s1_r.evt.hit && sel_data.gen_used &&
-                       (((s1_r.evt.kind == EVT_END) && (s1_r.evt.drop == DROP_NONE) &&
-                         !s1_r.evt.cut) ||
-                        ((s1_r.evt.kind == EVT_START) && s1_r.evt.cut));
-      w2_nxt.gen_fn = sel_data.gen_fn;
+      w2_nxt.rcv_used = s1_r.evt.hit && sel_data.rcv_used && (s1_r.evt.kind == EVT_END);
+      w2_nxt.gen_used = s1_r.evt.hit && sel_data.gen_used;
+      w2_nxt.gen_fn   = sel_data.gen_fn;
     end else if (s1_r.op == OP_CFG) begin
       w2_nxt.gen_fn = s1_r.fn;
       w2_nxt.err = (s1_r.cfg_target == CFG_NONE);
@@ -241,27 +263,50 @@ module rbt_frer
         7'd0, sel_data.rcv_used, sel_data.rcv_fn, 7'd0, sel_data.gen_used, sel_data.gen_fn
       };
     end
-    rcv_rd_en = s1_r.valid && (((s1_r.op == OP_EVENT) && w2_nxt.rcv_act) ||
-                               (s1_r.op == OP_RELEASE) || (s1_r.op == OP_TIMER) ||
-                               ((s1_r.op == OP_CFG) && (s1_r.cfg_target == CFG_RCV)));
-    rcv_rd_fn = (s1_r.op == OP_EVENT) ? sel_data.rcv_fn : s1_r.fn;
     s2_nxt = s1_r;
-    s2_nxt.fn = rcv_rd_fn;
+    if (s1_r.op == OP_EVENT) begin
+      s2_nxt.fn = sel_data.rcv_fn;
+    end
+    s2_nxt.spec_addr = {s1_r.fn, view_slot};
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: recovery
+  // Stage 3: recovery state read, window read of a release
+  // --------------------------------------------------------------------------
+  assign rcv_rd_en = s3_r.valid && (((s3_r.op == OP_EVENT) && w3_r.rcv_used) ||
+                                    (s3_r.op == OP_RELEASE) || (s3_r.op == OP_TIMER) ||
+                                    ((s3_r.op == OP_CFG) && (s3_r.cfg_target == CFG_RCV)));
+  assign rcv_rd_fn = s3_r.fn;
+
+  // --------------------------------------------------------------------------
+  // Stage 4: admitted event joins, generation counter read
   // --------------------------------------------------------------------------
   always_comb begin
-    rcv_op_valid = s3_r.valid && (((s3_r.op == OP_EVENT) && w3_r.rcv_act) ||
-                                  (s3_r.op == OP_RELEASE) || (s3_r.op == OP_TIMER) ||
-                                  ((s3_r.op == OP_CFG) && (s3_r.cfg_target == CFG_RCV)));
-    w4_nxt = w3_r;
-    if (s3_r.op == OP_CFG) begin
-      if (s3_r.cfg_target == CFG_RCV) begin
-        w4_nxt.err = rcv_err;
-      end else if (s3_r.cfg_target == CFG_SEL) begin
-        w4_nxt.err = w3_r.err;
+    s5_nxt = s4_r;
+    w5_nxt = w4_r;
+    if (s4_r.op == OP_EVENT) begin
+      s5_nxt.evt = i_evt;
+      w5_nxt.rcv_act = w4_r.rcv_used && (i_evt.drop == DROP_NONE) && !i_evt.cut;
+      w5_nxt.gen_act = w4_r.gen_used &&
+                       (((i_evt.kind == EVT_END) && (i_evt.drop == DROP_NONE) && !i_evt.cut) ||
+                        ((i_evt.kind == EVT_START) && i_evt.cut && (i_evt.drop == DROP_NONE)));
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 5: recovery
+  // --------------------------------------------------------------------------
+  assign rcv_op_valid = s5_r.valid && (((s5_r.op == OP_EVENT) && w5_r.rcv_act) ||
+                                       (s5_r.op == OP_RELEASE) || (s5_r.op == OP_TIMER) ||
+                                       ((s5_r.op == OP_CFG) && (s5_r.cfg_target == CFG_RCV)));
+
+  always_comb begin
+    w6_nxt = w5_r;
+    if (s5_r.op == OP_CFG) begin
+      if (s5_r.cfg_target == CFG_RCV) begin
+        w6_nxt.err = rcv_err;
+      end else if (s5_r.cfg_target == CFG_SEL) begin
+        w6_nxt.err = w5_r.err;
       end
     end
   end
@@ -271,22 +316,29 @@ module rbt_frer
       .i_rst_n       (i_rst_n),
       .i_rd_en       (rcv_rd_en),
       .i_rd_fn       (rcv_rd_fn),
+      .i_view_rd_en  (s0.valid && (s0.op == OP_RELEASE)),
+      .i_view_rd_fn  (s0.fn),
+      .o_view_slot   (view_slot),
+      .i_spec_rd_en  (s3_r.valid && (s3_r.op == OP_RELEASE)),
+      .i_spec_rd_addr(s3_r.spec_addr),
+      .o_spec_rd_data(spec_data),
       .i_op_valid    (rcv_op_valid),
-      .i_op          (s3_r.op),
-      .i_fn          (s3_r.fn),
-      .i_rtag        (s3_r.evt.rtag),
-      .i_seq         (s3_r.evt.seq_in),
-      .i_frame       (s3_r.evt.frame),
-      .i_cfg_write   (s3_r.cfg_write),
-      .i_cfg_reg     (s3_r.cfg_reg),
-      .i_cfg_wdata   (s3_r.cfg_wdata[US_W-1:0]),
+      .i_op          (s5_r.op),
+      .i_fn          (s5_r.fn),
+      .i_rtag        (s5_r.evt.rtag),
+      .i_seq         (s5_r.evt.seq_in),
+      .i_frame       (s5_r.evt.frame),
+      .i_cfg_write   (s5_r.cfg_write),
+      .i_cfg_reg     (s5_r.cfg_reg),
+      .i_cfg_wdata   (s5_r.cfg_wdata[US_W-1:0]),
       .i_now_us      (now_us),
       .o_verdict     (verdict),
       .o_cfg_rdata   (rcv_rdata),
       .o_cfg_err     (rcv_err),
       .o_irq         (rcv_irq),
-      .o_rel_valid   (rel_valid),
-      .o_rel_frame   (rel_frame),
+      .o_release     (release_now),
+      .o_release_addr(release_addr),
+      .i_commit      (commit6),
       .o_done_valid  (done_valid),
       .o_done_fn     (done_fn),
       .o_done_release(done_release),
@@ -299,81 +351,89 @@ module rbt_frer
   );
 
   // --------------------------------------------------------------------------
-  // Stage 4: generation, release and output
+  // Stage 6: commit, generation update and join
   // --------------------------------------------------------------------------
-  assign gen_upd_valid = s4_r.valid &&
-      (((s4_r.op == OP_EVENT) && gen_take4_r) ||
-       ((s4_r.op == OP_CFG) && (s4_r.cfg_target == CFG_GEN) && s4_r.cfg_write));
+  // An END turned red by the meter, and a release whose slot moved, change
+  // nothing. The meter result and the verdict meet only behind registers.
+  assign red6 = i_metered_valid && (i_metered.kind == EVT_END) && (i_metered.drop == DROP_RED)
+             && (s6_r.evt.drop == DROP_NONE);
+  assign commit6 = !(s6_r.valid && (s6_r.op == OP_EVENT) && red6) && !abort6_r;
+
+  assign gen_upd_valid = s6_r.valid &&
+      (((s6_r.op == OP_EVENT) && take6_r && commit6) ||
+       ((s6_r.op == OP_CFG) && (s6_r.cfg_target == CFG_GEN) && s6_r.cfg_write));
 
   rbt_frer_gen u_gen (
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_rd_en     (s3_r.valid && (w3_r.gen_act || ((s3_r.op == OP_CFG) &&
-                                                    (s3_r.cfg_target == CFG_GEN)))),
-      .i_rd_fn(w3_r.gen_fn),
-      .i_upd_valid(gen_upd_valid),
-      .i_upd_fn(w4_r.gen_fn),
-      .i_take(s4_r.op == OP_EVENT),
-      .i_load(s4_r.op == OP_CFG),
-      .i_load_value(s4_r.cfg_wdata[SEQ_W-1:0]),
+      .i_rd_en(s4_r.valid && ((s4_r.op == OP_EVENT) || ((s4_r.op == OP_CFG) &&
+                                                        (s4_r.cfg_target == CFG_GEN)))),
+      .i_rd_fn(w4_r.gen_fn),
+      .i_cur_fn(w5_r.gen_fn),
       .o_value(gen_value),
+      .i_upd_valid(gen_upd_valid),
+      .i_upd_fn(w6_r.gen_fn),
+      .i_upd_value(gen6_r),
+      .i_take(s6_r.op == OP_EVENT),
+      .i_load(s6_r.op == OP_CFG),
+      .i_load_value(s6_r.cfg_wdata[SEQ_W-1:0]),
       .i_clear(clear_fn),
       .i_clear_fn(sweep_r[FRER_FN_W-1:0])
   );
 
   always_comb begin
-    out_evt   = s4_r.evt;
-    out_valid = 1'b0;
-    if (s4_r.valid && (s4_r.op == OP_EVENT)) begin
-      out_valid = 1'b1;
-      if (s4_r.evt.cut) begin
-        if (s4_r.evt.kind == EVT_START) begin
-          out_evt.seq_valid = gen_take4_r || s4_r.evt.rtag;
-          out_evt.seq       = gen_take4_r ? gen_value : s4_r.evt.seq_in;
-        end else if (s4_r.evt.kind == EVT_END) begin
-          out_evt.seq_valid = cut_seq_valid_r[s4_r.evt.port];
-          out_evt.seq       = cut_seq_r[s4_r.evt.port];
+    out_evt = s6_r.evt;
+    if (s6_r.valid && (s6_r.op == OP_EVENT)) begin
+      out_evt.dei = i_metered.dei;
+      if (s6_r.evt.cut) begin
+        if (s6_r.evt.kind == EVT_START) begin
+          out_evt.seq_valid = take6_r || s6_r.evt.rtag;
+          out_evt.seq       = take6_r ? gen6_r : s6_r.evt.seq_in;
+        end else if (s6_r.evt.kind == EVT_END) begin
+          out_evt.seq_valid = cut_seq_valid_r[s6_r.evt.port];
+          out_evt.seq       = cut_seq_r[s6_r.evt.port];
+          if (red6) begin
+            out_evt.drop = DROP_RED;
+          end
         end
-      end else if ((s4_r.evt.kind == EVT_END) && (s4_r.evt.drop == DROP_NONE)) begin
-        if (verdict4_r == VERDICT_DISCARD) begin
+      end else if ((s6_r.evt.kind == EVT_END) && (s6_r.evt.drop == DROP_NONE)) begin
+        if (red6) begin
+          out_evt.drop = DROP_RED;
+        end else if (verdict6_r == VERDICT_DISCARD) begin
           out_evt.drop      = DROP_FRER;
           out_evt.seq_valid = 1'b0;
           out_evt.seq       = '0;
         end else begin
-          out_evt.held = (verdict4_r == VERDICT_HOLD);
-          if (gen_take4_r) begin
+          out_evt.held = (verdict6_r == VERDICT_HOLD);
+          if (take6_r) begin
             out_evt.seq_valid = 1'b1;
-            out_evt.seq       = gen_value;
-          end else if (w4_r.rcv_act) begin
+            out_evt.seq       = gen6_r;
+          end else if (w6_r.rcv_act) begin
             out_evt.seq_valid = 1'b0;
             out_evt.seq       = '0;
           end else begin
-            out_evt.seq_valid = s4_r.evt.rtag;
-            out_evt.seq       = s4_r.evt.seq_in;
+            out_evt.seq_valid = s6_r.evt.rtag;
+            out_evt.seq       = s6_r.evt.seq_in;
           end
         end
       end
+    end else if (rel6_r) begin
+      out_evt       = '0;
+      out_evt.kind  = EVT_RELEASE;
+      out_evt.frame = rel_frame6_r;
     end
   end
 
-  // --------------------------------------------------------------------------
-  // Stage 5: a released frame takes a slot that no event holds
-  // --------------------------------------------------------------------------
-  always_comb begin
-    last_valid = ev5_valid_r;
-    last_evt   = ev5_r;
-    if (!ev5_valid_r && rel_valid) begin
-      last_valid     = 1'b1;
-      last_evt       = '0;
-      last_evt.kind  = EVT_RELEASE;
-      last_evt.frame = rel_frame;
-    end
-  end
+  assign o_evt_valid = (s6_r.valid && (s6_r.op == OP_EVENT)) || rel6_r;
+  assign o_evt = out_evt;
 
   // --------------------------------------------------------------------------
   // Release queue: each function waits in it at most once
   // --------------------------------------------------------------------------
-  assign rq_push = done_valid && work_left && (done_release || !pending_r[done_fn]);
+  // A release whose slot moved goes back into the queue, and its pending bit
+  // stays set.
+  assign rq_push = (done_valid && work_left && (done_release || !pending_r[done_fn])) || abort6_r;
+  assign rq_push_fn = abort6_r ? s6_r.fn : done_fn;
 
   // The fill count is not needed, because a function enters at most once.
   // verilator lint_off PINCONNECTEMPTY
@@ -384,7 +444,7 @@ module rbt_frer
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (rq_push),
-      .i_data (done_fn),
+      .i_data (rq_push_fn),
       .o_full (rq_full),
       .i_pop  (inject_release),
       .o_data (rq_head),
@@ -428,41 +488,51 @@ module rbt_frer
     if (!i_rst_n) begin
       s1_r            <= '0;
       s2_r            <= '0;
-      w2_r            <= '0;
       s3_r            <= '0;
       s4_r            <= '0;
+      s5_r            <= '0;
+      s6_r            <= '0;
+      w2_r            <= '0;
       w3_r            <= '0;
       w4_r            <= '0;
-      verdict4_r      <= VERDICT_NONE;
-      gen_take4_r     <= 1'b0;
-      out_valid_r     <= 1'b0;
-      out_evt_r       <= '0;
-      ev5_valid_r     <= 1'b0;
-      ev5_r           <= '0;
+      w5_r            <= '0;
+      w6_r            <= '0;
+      verdict6_r      <= VERDICT_NONE;
+      take6_r         <= 1'b0;
+      gen6_r          <= '0;
+      rel6_r          <= 1'b0;
+      abort6_r        <= 1'b0;
+      spec_frame5_r   <= '0;
+      rel_frame6_r    <= '0;
       rsp_r           <= '0;
       cfg_busy_r      <= 1'b0;
       irq_r           <= 1'b0;
       cut_seq_valid_r <= '0;
       cut_seq_r       <= '0;
     end else begin
-      s1_r        <= s0;
-      s2_r        <= s2_nxt;
-      w2_r        <= w2_nxt;
-      s3_r        <= s2_r;
-      s4_r        <= s3_r;
-      w3_r        <= w2_r;
-      w4_r        <= w4_nxt;
-      verdict4_r  <= verdict;
-      gen_take4_r <= w3_r.gen_act && (verdict != VERDICT_DISCARD);
-      ev5_valid_r <= out_valid;
-      ev5_r       <= out_evt;
-      out_valid_r <= last_valid;
-      out_evt_r   <= last_evt;
-      irq_r       <= rcv_irq;
+      s1_r          <= s0;
+      s2_r          <= s2_nxt;
+      s3_r          <= s2_r;
+      s4_r          <= s3_r;
+      s5_r          <= s5_nxt;
+      s6_r          <= s5_r;
+      w2_r          <= w2_nxt;
+      w3_r          <= w2_r;
+      w4_r          <= w3_r;
+      w5_r          <= w5_nxt;
+      w6_r          <= w6_nxt;
+      verdict6_r    <= verdict;
+      take6_r       <= w5_r.gen_act && (verdict != VERDICT_DISCARD);
+      gen6_r        <= gen_value;
+      spec_frame5_r <= spec_data;
+      rel6_r        <= release_now && (release_addr == s5_r.spec_addr);
+      abort6_r      <= release_now && (release_addr != s5_r.spec_addr);
+      rel_frame6_r  <= spec_frame5_r;
+      irq_r         <= rcv_irq;
 
-      if (s4_r.valid && (s4_r.op == OP_EVENT) && s4_r.evt.cut && (s4_r.evt.kind == EVT_START)) begin
-        cut_seq_valid_r[s4_r.evt.port] <= out_evt.seq_valid;
-        cut_seq_r[s4_r.evt.port]       <= out_evt.seq;
+      if (o_evt_valid && (o_evt.kind == EVT_START) && s6_r.evt.cut) begin
+        cut_seq_valid_r[s6_r.evt.port] <= out_evt.seq_valid;
+        cut_seq_r[s6_r.evt.port]       <= out_evt.seq;
       end
 
       // register answer
@@ -470,48 +540,55 @@ module rbt_frer
       if (inject_cfg) begin
         cfg_busy_r <= 1'b1;
       end
-      if (s4_r.valid && (s4_r.op == OP_CFG)) begin
+      if (s6_r.valid && (s6_r.op == OP_CFG)) begin
         rsp_r.ready <= 1'b1;
-        rsp_r.err   <= w4_r.err;
-        unique case (s4_r.cfg_target)
-          CFG_GEN: rsp_r.rdata <= {16'd0, gen_value};
+        rsp_r.err   <= w6_r.err;
+        unique case (s6_r.cfg_target)
+          CFG_GEN: rsp_r.rdata <= {16'd0, gen6_r};
           CFG_RCV: rsp_r.rdata <= rcv_rdata;
-          default: rsp_r.rdata <= w4_r.rdata;
+          default: rsp_r.rdata <= w6_r.rdata;
         endcase
         cfg_busy_r <= 1'b0;
       end
     end
   end
 
-  assign o_evt_valid = out_valid_r;
-  assign o_evt       = out_evt_r;
-  assign o_cfg_rsp   = rsp_r;
-  assign o_irq_frer  = irq_r;
+  assign o_cfg_rsp  = rsp_r;
+  assign o_irq_frer = irq_r;
 
 `ifndef SYNTHESIS
   // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
   a_no_event_in_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_evt_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_entry_valid);
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rq_push |-> !rq_full);
   a_release_free_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ev5_valid_r |-> !rel_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rel6_r |-> !(s6_r.valid && (s6_r.op == OP_EVENT)));
   a_release_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rel_valid |-> $past(
-      s4_r.valid && (s4_r.op == OP_RELEASE)
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_now |-> s5_r.valid && (s5_r.op == OP_RELEASE));
   a_no_release_input :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_evt_valid |-> (i_evt.kind != EVT_RELEASE));
+      i_entry_valid |-> (i_entry.kind != EVT_RELEASE));
+  a_admitted_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid == (s4_r.valid && (s4_r.op == OP_EVENT)));
+  a_admitted_same :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_evt_valid |-> (i_evt.port == s4_r.evt.port) && (i_evt.kind == s4_r.evt.kind));
+  a_metered_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_metered_valid == (s6_r.valid && (s6_r.op == OP_EVENT)));
   a_cfg_one_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.ready |=> !rsp_r.ready);
   a_cfg_answer_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_r.ready |-> i_cfg_req.valid);
   a_cut_no_recovery :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_r.valid && (s3_r.op == OP_EVENT) && s3_r.evt.cut |-> !w3_r.rcv_act);
+      s5_r.valid && (s5_r.op == OP_EVENT) && s5_r.evt.cut |-> !w5_r.rcv_act);
 `endif
 
 endmodule

@@ -8,17 +8,21 @@ module rbt_frer_gen
     input logic i_clk,
     input logic i_rst_n,
 
-    // read, one cycle ahead of the update
+    // read, one cycle ahead of the value
     input logic                 i_rd_en,
     input logic [FRER_FN_W-1:0] i_rd_fn,
 
-    // update: take a number, or load one from the register
-    input  logic                 i_upd_valid,
-    input  logic [FRER_FN_W-1:0] i_upd_fn,
-    input  logic                 i_take,
-    input  logic                 i_load,
-    input  logic [    SEQ_W-1:0] i_load_value,
+    // value for the operation one cycle after the read
+    input  logic [FRER_FN_W-1:0] i_cur_fn,
     output logic [    SEQ_W-1:0] o_value,
+
+    // update one cycle after the value: take a number, or load one
+    input logic                 i_upd_valid,
+    input logic [FRER_FN_W-1:0] i_upd_fn,
+    input logic [    SEQ_W-1:0] i_upd_value,
+    input logic                 i_take,
+    input logic                 i_load,
+    input logic [    SEQ_W-1:0] i_load_value,
 
     // initialization sweep
     input logic                 i_clear,
@@ -26,7 +30,6 @@ module rbt_frer_gen
 );
 
   logic [    SEQ_W-1:0] ram_data;
-  logic [    SEQ_W-1:0] current;
   logic                 wr_en;
   logic [FRER_FN_W-1:0] wr_fn;
   logic [    SEQ_W-1:0] wr_data;
@@ -48,21 +51,32 @@ module rbt_frer_gen
   );
 
   // --------------------------------------------------------------------------
-  // Update with bypass
+  // Update
   // --------------------------------------------------------------------------
-  // The write of the operation one ahead lands on the same edge as this
-  // read, so the RAM returns the old count and the registered copy is used.
   always_comb begin
-    current = (fwd_valid_r && (fwd_fn_r == i_upd_fn)) ? fwd_data_r : ram_data;
-    o_value = current;
-    wr_en   = i_clear | (i_upd_valid & (i_take | i_load));
-    wr_fn   = i_clear ? i_clear_fn : i_upd_fn;
+    wr_en = i_clear | (i_upd_valid & (i_take | i_load));
+    wr_fn = i_clear ? i_clear_fn : i_upd_fn;
     if (i_clear) begin
       wr_data = '0;
     end else if (i_load) begin
       wr_data = i_load_value;
     end else begin
-      wr_data = current + 1'b1;
+      wr_data = i_upd_value + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Value with bypass
+  // --------------------------------------------------------------------------
+  // The read misses the update of the operation one ahead, which is written
+  // now, and that of the operation two ahead, written on the edge of the read.
+  always_comb begin
+    if (wr_en && (wr_fn == i_cur_fn)) begin
+      o_value = wr_data;
+    end else if (fwd_valid_r && (fwd_fn_r == i_cur_fn)) begin
+      o_value = fwd_data_r;
+    end else begin
+      o_value = ram_data;
     end
   end
 

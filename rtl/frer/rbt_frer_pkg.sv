@@ -162,4 +162,34 @@ package rbt_frer_pkg;
     return st;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Window slots
+  // --------------------------------------------------------------------------
+  // index of the first set bit, NUM_SLOTS when none
+  function automatic logic [SLOT_W:0] first_set(input logic [NUM_SLOTS-1:0] bits);
+    logic [SLOT_W:0] k;
+    k = (SLOT_W + 1)'(NUM_SLOTS);
+    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        k = (SLOT_W + 1)'(i);
+      end
+    end
+    return k;
+  endfunction
+
+  function automatic logic [NUM_SLOTS-1:0] rotate_right(input logic [NUM_SLOTS-1:0] bits,
+                                                        input logic [SLOT_W-1:0] amount);
+    logic [NUM_SLOTS-1:0] result;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      result[i] = bits[SLOT_W'(i)+amount];
+    end
+    return result;
+  endfunction
+
+  // slot that the next release of a function reads
+  function automatic logic [SLOT_W-1:0] next_slot(input logic [NUM_SLOTS-1:0] held,
+                                                  input logic [SLOT_W-1:0] rel_slot);
+    return SLOT_W'((SLOT_W + 1)'(rel_slot) + first_set(rotate_right(held, rel_slot)));
+  endfunction
+
 endpackage

@@ -12,6 +12,16 @@ module rbt_frer_rcv
     input logic                 i_rd_en,
     input logic [FRER_FN_W-1:0] i_rd_fn,
 
+    // release view read, data one cycle later
+    input  logic                 i_view_rd_en,
+    input  logic [FRER_FN_W-1:0] i_view_rd_fn,
+    output logic [   SLOT_W-1:0] o_view_slot,
+
+    // window read of a release, data one cycle later
+    input  logic                  i_spec_rd_en,
+    input  logic [WIN_ADDR_W-1:0] i_spec_rd_addr,
+    output logic [    CELL_W-1:0] o_spec_rd_data,
+
     // operation, answered in the same cycle but for read data
     input  logic                     i_op_valid,
     input  op_e                      i_op,
@@ -28,9 +38,14 @@ module rbt_frer_rcv
     output logic                     o_cfg_err,
     output logic                     o_irq,
 
-    // pending release work one cycle later, released frame two cycles later
-    output logic                 o_rel_valid,
-    output logic [   CELL_W-1:0] o_rel_frame,
+    // release decided by the operation, and the window slot it takes
+    output logic                  o_release,
+    output logic [WIN_ADDR_W-1:0] o_release_addr,
+
+    // the operation one cycle later commits its writes
+    input logic i_commit,
+
+    // pending release work one cycle later
     output logic                 o_done_valid,
     output logic [FRER_FN_W-1:0] o_done_fn,
     output logic                 o_done_release,
@@ -67,9 +82,7 @@ module rbt_frer_rcv
   logic       [ FRER_FN_W-1:0] fn4_r;
   rcv_state_t                  st4_r;
   logic                        release4_r;
-  logic                        rel_valid4_r;
-  logic                        rel_valid5_r;
-  logic                        win_en_r;
+  logic                        commit4;
   logic                        win_we_r;
   logic       [WIN_ADDR_W-1:0] win_addr_r;
   logic       [    CELL_W-1:0] win_frame_r;
@@ -83,7 +96,9 @@ module rbt_frer_rcv
   logic       [WIN_ADDR_W-1:0] win_wr_addr;
   logic                        win_rd_en;
   logic       [WIN_ADDR_W-1:0] win_rd_addr;
-  logic       [    CELL_W-1:0] win_rd_data;
+  logic                        win_park;
+  logic                        win_en;
+  logic       [WIN_ADDR_W-1:0] win_addr;
 
   // --------------------------------------------------------------------------
   // State RAM
@@ -93,7 +108,7 @@ module rbt_frer_rcv
       .WIDTH(RCV_STATE_W)
   ) u_state (
       .i_clk    (i_clk),
-      .i_wr_en  (i_clear | valid4_r),
+      .i_wr_en  (i_clear | commit4),
       .i_wr_addr(i_clear ? i_clear_fn : fn4_r),
       .i_wr_data(i_clear ? rcv_state_reset() : st4_r),
       .i_rd_en  (i_rd_en),
@@ -104,19 +119,105 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   // Window of held frame identifiers
   // --------------------------------------------------------------------------
-  // One port is enough, because an operation either parks a frame or
-  // releases one. The access is registered, so the slot address never meets
-  // the RAM pins in the cycle that computes it.
+  // One port serves the park of the write-back stage and the early read of a
+  // release. The read goes first, and a park that meets it waits in a small
+  // queue that writes in cycles without a read. Reads are from operations
+  // three cycles younger than parks, so at most three parks wait.
+  localparam int unsigned PARK_DEPTH = 4;
+  localparam int unsigned PARK_CNT_W = 3;
+
+  logic [PARK_DEPTH-1:0][WIN_ADDR_W-1:0] park_addr_r;
+  logic [PARK_DEPTH-1:0][    CELL_W-1:0] park_frame_r;
+  logic [PARK_CNT_W-1:0]                 park_count_r;
+  logic                                  park_head;
+  logic                                  park_push;
+  logic [PARK_CNT_W-1:0]                 park_count_nxt;
+  logic                                  fwd_hit;
+  logic [    CELL_W-1:0]                 fwd_frame;
+  logic                                  fwd_hit_r;
+  logic [    CELL_W-1:0]                 fwd_frame_r;
+  logic [    CELL_W-1:0]                 win_rd_data;
+  logic [WIN_ADDR_W-1:0]                 win_wr_addr_q;
+  logic [    CELL_W-1:0]                 win_wr_frame_q;
+
+  assign commit4  = valid4_r && i_commit;
+  assign win_park = win_we_r && commit4;
+
+  always_comb begin
+    // write the oldest waiting park, or the new one, when no read needs the port
+    park_head      = !i_spec_rd_en && (park_count_r != '0);
+    park_push      = win_park && (i_spec_rd_en || (park_count_r != '0));
+    win_en         = i_spec_rd_en || park_head || (win_park && !park_push);
+    win_wr_addr_q  = park_head ? park_addr_r[0] : win_addr_r;
+    win_wr_frame_q = park_head ? park_frame_r[0] : win_frame_r;
+    win_addr       = i_spec_rd_en ? i_spec_rd_addr : win_wr_addr_q;
+    park_count_nxt = park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_head);
+
+    // a read takes the youngest waiting frame of its slot
+    fwd_hit        = 1'b0;
+    fwd_frame      = '0;
+    for (int k = 0; k < PARK_DEPTH; k++) begin
+      if ((PARK_CNT_W'(k) < park_count_r) && (park_addr_r[k] == i_spec_rd_addr)) begin
+        fwd_hit   = 1'b1;
+        fwd_frame = park_frame_r[k];
+      end
+    end
+    if (win_park && (win_addr_r == i_spec_rd_addr)) begin
+      fwd_hit   = 1'b1;
+      fwd_frame = win_frame_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_count_r <= '0;
+      fwd_hit_r    <= 1'b0;
+    end else begin
+      park_count_r <= park_count_nxt;
+      fwd_hit_r    <= i_spec_rd_en && fwd_hit;
+    end
+    fwd_frame_r <= fwd_frame;
+    // shift out the head, then append at the new tail
+    for (int k = 0; k < PARK_DEPTH; k++) begin
+      if (park_head && (k < PARK_DEPTH - 1)) begin
+        park_addr_r[k]  <= park_addr_r[k+1];
+        park_frame_r[k] <= park_frame_r[k+1];
+      end
+      if (park_push && (PARK_CNT_W'(k) == park_count_r - PARK_CNT_W'(park_head))) begin
+        park_addr_r[k]  <= win_addr_r;
+        park_frame_r[k] <= win_frame_r;
+      end
+    end
+  end
+
   rbt_ram_1p #(
       .DEPTH(NUM_WIN),
       .WIDTH(CELL_W)
   ) u_window (
       .i_clk  (i_clk),
-      .i_en   (win_en_r),
-      .i_we   (win_we_r),
-      .i_addr (win_addr_r),
-      .i_wdata(win_frame_r),
+      .i_en   (win_en),
+      .i_we   (!i_spec_rd_en),
+      .i_addr (win_addr),
+      .i_wdata(win_wr_frame_q),
       .o_rdata(win_rd_data)
+  );
+
+  assign o_spec_rd_data = fwd_hit_r ? fwd_frame_r : win_rd_data;
+
+  // --------------------------------------------------------------------------
+  // Release view: the slot that the next release of each function reads
+  // --------------------------------------------------------------------------
+  rbt_ram_1r1w #(
+      .DEPTH(NUM_FRER_FN),
+      .WIDTH(SLOT_W)
+  ) u_view (
+      .i_clk    (i_clk),
+      .i_wr_en  (commit4),
+      .i_wr_addr(fn4_r),
+      .i_wr_data(next_slot(st4_r.held, st4_r.rel[SLOT_W-1:0])),
+      .i_rd_en  (i_view_rd_en),
+      .i_rd_addr(i_view_rd_fn),
+      .o_rd_data(o_view_slot)
   );
 
   // --------------------------------------------------------------------------
@@ -137,13 +238,14 @@ module rbt_frer_rcv
       ram_q_r   <= ram_data;
       rd_fn_q_r <= i_rd_fn;
       match4_r  <= i_op_valid && (i_fn == rd_fn_q_r);
-      match5_r  <= valid4_r && (fn4_r == rd_fn_q_r);
+      match5_r  <= commit4 && (fn4_r == rd_fn_q_r);
       match6_r  <= valid5_r && (fn5_r == rd_fn_q_r);
     end
   end
 
+  // An operation that did not commit leaves the state of the ones before it.
   always_comb begin
-    if (match4_r) begin
+    if (match4_r && i_commit) begin
       cur = st4_r;
     end else if (match5_r) begin
       cur = st5_r;
@@ -189,7 +291,7 @@ module rbt_frer_rcv
       .i_rst_n    (i_rst_n),
       .i_rd_en    (i_op_valid),
       .i_rd_fn    (i_fn),
-      .i_upd_valid(valid4_r),
+      .i_upd_valid(commit4),
       .i_upd_fn   (fn4_r),
       .i_inc      (inc4_r),
       .o_value    (count),
@@ -220,9 +322,6 @@ module rbt_frer_rcv
       fn4_r        <= '0;
       st4_r        <= '0;
       release4_r   <= 1'b0;
-      rel_valid4_r <= 1'b0;
-      rel_valid5_r <= 1'b0;
-      win_en_r     <= 1'b0;
       win_we_r     <= 1'b0;
       win_addr_r   <= '0;
       win_frame_r  <= '0;
@@ -238,13 +337,10 @@ module rbt_frer_rcv
       fn4_r        <= i_fn;
       st4_r        <= nxt;
       release4_r   <= i_op_valid && (i_op == OP_RELEASE);
-      rel_valid4_r <= i_op_valid && release_now;
-      rel_valid5_r <= rel_valid4_r;
-      win_en_r     <= win_wr_en | win_rd_en;
       win_we_r     <= win_wr_en;
-      win_addr_r   <= win_wr_en ? win_wr_addr : win_rd_addr;
+      win_addr_r   <= win_wr_addr;
       win_frame_r  <= i_frame;
-      valid5_r     <= valid4_r;
+      valid5_r     <= commit4;
       fn5_r        <= fn4_r;
       st5_r        <= st4_r;
       st6_r        <= st5_r;
@@ -254,14 +350,14 @@ module rbt_frer_rcv
     end
   end
 
-  assign o_rel_valid = rel_valid5_r;
-  assign o_rel_frame = win_rd_data;
-  assign o_done_valid = valid4_r;
+  assign o_release = i_op_valid && release_now;
+  assign o_release_addr = win_rd_addr;
+  assign o_done_valid = commit4;
   assign o_done_fn = fn4_r;
   assign o_done_release = release4_r;
   assign o_work_left = !st4_r.take_any && (st4_r.held[st4_r.rel[SLOT_W-1:0]] || st4_r.flushing);
 
-  assign o_tmr_wr_en = i_clear | valid4_r;
+  assign o_tmr_wr_en = i_clear | commit4;
   assign o_tmr_wr_fn = i_clear ? i_clear_fn : fn4_r;
   assign o_tmr_wr_data.reset_armed = !i_clear && !st4_r.take_any && !st4_r.reset_pending;
   assign o_tmr_wr_data.last_us = st4_r.last_us;
@@ -277,6 +373,8 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   a_window_one_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(win_wr_en && win_rd_en));
+  a_park_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) park_count_r < PARK_CNT_W'(PARK_DEPTH));
   // An event never moves the release point past a flush target, so only a
   // release operation ends a flush.
   logic [SEQ_W-1:0] flush_gap;

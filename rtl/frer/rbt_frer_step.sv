@@ -75,27 +75,6 @@ module rbt_frer_step
   // Helpers
   // --------------------------------------------------------------------------
 
-  // index of the first set bit, NUM_SLOTS when none
-  function automatic logic [SLOT_W:0] first_set(input logic [NUM_SLOTS-1:0] bits);
-    logic [SLOT_W:0] k;
-    k = (SLOT_W + 1)'(NUM_SLOTS);
-    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        k = (SLOT_W + 1)'(i);
-      end
-    end
-    return k;
-  endfunction
-
-  function automatic logic [NUM_SLOTS-1:0] rotate_right(input logic [NUM_SLOTS-1:0] bits,
-                                                        input logic [SLOT_W-1:0] amount);
-    logic [NUM_SLOTS-1:0] result;
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      result[i] = bits[SLOT_W'(i)+amount];
-    end
-    return result;
-  endfunction
-
   // low n bits set, n from 0 to 32
   function automatic logic [MAX_HISTORY-1:0] low_mask(input logic [HIST_LEN_W-1:0] n);
     logic [MAX_HISTORY-1:0] mask;

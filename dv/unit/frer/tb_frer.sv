@@ -177,20 +177,48 @@ module tb_frer;
 
   always #1.0416 clk = ~clk;
 
+  // The unit sees each event three times: at the entry register (stage 0),
+  // after buffer admission (stage 4) and after the meter (stage 6). A drop by
+  // the meter (DROP_RED) is not known before stage 6.
+  logic [6:1] stage_valid;
+  evt_t       stage_evt   [6:1];
+  evt_t       admitted;
+  evt_t       metered;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[5:1], evt_valid};
+    end
+    stage_evt[1] <= evt;
+    for (int k = 2; k <= 6; k++) stage_evt[k] <= stage_evt[k-1];
+  end
+
+  always_comb begin
+    admitted = stage_evt[4];
+    metered  = stage_evt[6];
+    if (admitted.kind == EVT_END && admitted.drop == DROP_RED) admitted.drop = DROP_NONE;
+  end
+
   rbt_frer u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_evt_valid   (evt_valid),
-      .i_evt         (evt),
-      .o_evt_valid   (out_valid),
-      .o_evt         (out_evt),
-      .i_sel_valid   (sel_valid),
-      .i_sel_handle  (sel_handle),
-      .o_sel_recovery(sel_recovery),
-      .o_init_done   (init_done),
-      .i_cfg_req     (cfg_req),
-      .o_cfg_rsp     (cfg_rsp),
-      .o_irq_frer    (irq)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_entry_valid  (evt_valid),
+      .i_entry        (evt),
+      .i_evt_valid    (stage_valid[4]),
+      .i_evt          (admitted),
+      .i_metered_valid(stage_valid[6]),
+      .i_metered      (metered),
+      .o_evt_valid    (out_valid),
+      .o_evt          (out_evt),
+      .i_sel_valid    (sel_valid),
+      .i_sel_handle   (sel_handle),
+      .o_sel_recovery (sel_recovery),
+      .o_init_done    (init_done),
+      .i_cfg_req      (cfg_req),
+      .o_cfg_rsp      (cfg_rsp),
+      .o_irq_frer     (irq)
   );
 
   longint cycle = 0;
