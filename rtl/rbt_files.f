@@ -46,6 +46,7 @@ buffer/rbt_buf_queue.sv
 buffer/rbt_buf_release.sv
 buffer/rbt_buf_rd.sv
 buffer/rbt_buf_regs.sv
+buffer/rbt_evt_join.sv
 buffer/rbt_buffer.sv
 sched/rbt_sched_time.sv
 sched/rbt_sched_chan.sv

@@ -85,6 +85,8 @@ module rbt_top
 
   logic                                                     ingress_evt_valid;
   evt_t                                                     ingress_evt;
+  logic                                                     mid_evt_valid;
+  evt_t                                                     mid_evt;
   logic                                                     psfp_evt_valid;
   evt_t                                                     psfp_evt;
   logic                                                     adm_evt_valid;
@@ -166,6 +168,10 @@ module rbt_top
       .o_irq_table    (irq_event[0])
   );
 
+  // per-handle lookups of a START, answered in stage 1
+  assign sel_valid  = ingress_evt_valid && (ingress_evt.kind == EVT_START);
+  assign sel_handle = ingress_evt.handle;
+
   // --------------------------------------------------------------------------
   // Filtering and policing
   // --------------------------------------------------------------------------
@@ -176,6 +182,8 @@ module rbt_top
       .i_time_step(time_step),
       .i_evt_valid(ingress_evt_valid),
       .i_evt      (ingress_evt),
+      .o_mid_valid(mid_evt_valid),
+      .o_mid_evt  (mid_evt),
       .o_evt_valid(psfp_evt_valid),
       .o_evt      (psfp_evt),
       .o_init_done(psfp_init_done),
@@ -189,23 +197,35 @@ module rbt_top
   // --------------------------------------------------------------------------
   if (FRER_EN) begin : g_frer
     rbt_frer u_frer (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .i_evt_valid   (adm_evt_valid),
-        .i_evt         (adm_evt),
-        .o_evt_valid   (enq_evt_valid),
-        .o_evt         (enq_evt),
-        .i_sel_valid   (sel_valid),
-        .i_sel_handle  (sel_handle),
-        .o_sel_recovery(sel_recovery),
-        .o_init_done   (frer_init_done),
-        .i_cfg_req     (cfg_req[UNIT_FRER]),
-        .o_cfg_rsp     (cfg_rsp[UNIT_FRER]),
-        .o_irq_frer    (irq_event[2])
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_entry_valid  (ingress_evt_valid),
+        .i_entry        (ingress_evt),
+        .i_evt_valid    (adm_evt_valid),
+        .i_evt          (adm_evt),
+        .i_metered_valid(psfp_evt_valid),
+        .i_metered      (psfp_evt),
+        .o_evt_valid    (enq_evt_valid),
+        .o_evt          (enq_evt),
+        .i_sel_valid    (sel_valid),
+        .i_sel_handle   (sel_handle),
+        .o_sel_recovery (sel_recovery),
+        .o_init_done    (frer_init_done),
+        .i_cfg_req      (cfg_req[UNIT_FRER]),
+        .o_cfg_rsp      (cfg_rsp[UNIT_FRER]),
+        .o_irq_frer     (irq_event[2])
     );
   end else begin : g_no_frer
-    assign enq_evt_valid      = adm_evt_valid;
-    assign enq_evt            = adm_evt;
+    rbt_evt_join u_join (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_evt_valid    (adm_evt_valid),
+        .i_evt          (adm_evt),
+        .i_metered_valid(psfp_evt_valid),
+        .i_metered      (psfp_evt),
+        .o_evt_valid    (enq_evt_valid),
+        .o_evt          (enq_evt)
+    );
     assign sel_recovery       = 1'b0;
     assign frer_init_done     = 1'b1;
     assign irq_event[2]       = 1'b0;
@@ -221,12 +241,10 @@ module rbt_top
       .i_wr_valid        (wr_valid),
       .o_wr_ready        (wr_ready),
       .i_wr_word         (wr_word),
-      .i_adm_evt_valid   (psfp_evt_valid),
-      .i_adm_evt         (psfp_evt),
+      .i_adm_evt_valid   (mid_evt_valid),
+      .i_adm_evt         (mid_evt),
       .o_adm_evt_valid   (adm_evt_valid),
       .o_adm_evt         (adm_evt),
-      .o_sel_valid       (sel_valid),
-      .o_sel_handle      (sel_handle),
       .i_sel_recovery    (sel_recovery),
       .i_sel_admitted    (sel_admitted),
       .i_enq_evt_valid   (enq_evt_valid),

@@ -72,6 +72,8 @@ module tb_event_latency;
   logic [         31:0]                  rdata;
   logic [          1:0]                  rresp;
   logic                                  irq;
+  logic [NUM_PORTS-1:0]                  tx_ready;
+  int                                    tx_credit      [NUM_PORTS];
 
   rbt_top u_top (
       .i_clk         (clk),
@@ -120,8 +122,6 @@ module tb_event_latency;
   // --------------------------------------------------------------------------
   // Transmit MACs at line rate, one beat per 6.4 ns or 64 ns
   // --------------------------------------------------------------------------
-  logic [NUM_PORTS-1:0] tx_ready;
-  int                   tx_credit[NUM_PORTS];
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
