@@ -78,18 +78,19 @@ in dv/README.rst and to the unit documents.
    S6    An oversize cut-through frame is checked    high      A cut-through copy ends with tuser     ``tb_buffer`` (QMAX_SDU edges)
          at its class QMAX_SDU by the guard band               once it passes QMAX_SDU.
          and then overruns the gate close.
-   E1    A held END parks in stage 6 while the       high      A release enters stage 0 only when     ``tb_frer``
-         release of another function reads the                 the operation in stage 3 is not an     (test_window_meet), assertion
-         one-port window in stage 3, three cycles              END with a recovery function. One      on the window port with the
-         later. One access is lost, so cells leak              window access per cycle is asserted.   RTL
-         or a wrong frame is released.
+   E1    A held END parks in stage 6 while the       high      The read goes first and the park       ``tb_frer`` (test_window_meet,
+         release of another function reads the                 waits in a four-entry park queue that  test_random), assertion
+         one-port window in stage 3, three cycles              the read also searches. At most three  a_park_room
+         later. One access is lost, so cells leak              parks can wait, which is asserted.
+         or a wrong frame is released.                         Holding releases back instead starved
+                                                               them under load.
    E2    Two ENDs on one meter six cycles apart.     medium    The stamp search runs in stage 0 with  ``tb_psfp`` (one stream, meter
          The second addresses the bucket RAM while             the request and covers the write of    distance 1 to 8)
          the first writes it, and a search in stage            stage 6, as the meter engine does on
          1 has already lost the first.                         its own.
    E3    Thresholds and the bucket loop in one       medium    The meter keeps its own stage plan     no run yet (synthesis trial of
-         stage, with the drop code muxed after the             (loop in stage 5). Color, verdict and  rbt_psfp and the join with the
-         loop, miss the clock.                                 event are registered side by side in   RTL)
+         stage, with the drop code muxed after the             (loop in stage 5). Color, verdict and  rbt_psfp and rbt_frer)
+         loop, miss the clock.                                 event are registered side by side in
                                                                stage 6 and the drop code is formed
                                                                after that register.
    E4    Only the state word and the generation      medium    Every recovery side effect (state,     ``tb_frer`` (test_one_stream,
@@ -97,16 +98,16 @@ in dv/README.rst and to the unit documents.
          counts as PASSED, and red frames restamp              release view, park) is written in
          the timer so the reset never fires.                   stage 6 under the registered pass
                                                                bit.
-   E5    The row read at START is not stated at the  low       Interface Specification 4.3 states     ``tb_psfp_row``, which fails
-         ports: a write while a START waits in the             that either row may apply to a frame   until the RTL reads the row at
-         entry arbiter, and BLOCK_OVERSIZE cleared             whose START waited, and that the END   START (known issue)
+   E5    The row read at START is not stated at the  low       Interface Specification 4.3 states     ``tb_psfp_row``
+         ports: a write while a START waits in the             that either row may apply to a frame
+         entry arbiter, and BLOCK_OVERSIZE cleared             whose START waited, and that the END
          while an oversize frame is in progress.               blocks by the START row (decision 11
                                                                of the filtering document).
-   E6    Worked case 8 held a state that the hold    low       The case now uses a reset flush that   ``tb_frer``
-         timeout rule cannot produce.                          a passing frame withdraws, which       (test_release_race)
-                                                               really moves the release slot.
-   E7    The unit documents and section 2.5 still    low       The unit documents name the reviewed   none (documents)
-         describe the serial pipeline, and this                stages beside those of the RTL, which
-         table had no row for the change.                      section 2.5 still measures, and the
-                                                               rows above are added.
+   E6    Worked case 8 held a state that the hold    low       The case now uses an overflow flush    ``tb_frer``
+         timeout rule cannot produce.                          and the END at its target.             (test_release_race), which
+                                                                                                      never reaches the abort of a
+                                                                                                      release
+   E7    The unit documents and section 2.5 still    low       The unit documents and section 2.5     none (documents)
+         describe the serial pipeline, and this                describe the side-by-side pipeline,
+         table had no row for the change.                      and the rows above are added.
    ====  ==========================================  ========  =====================================  ==============================

@@ -10,11 +10,12 @@ Rebab-TSN Replication and Elimination
 1 Design
 ========
 
-rbt_frer sits in the event pipeline between buffer admission and the
-enqueue stage. It takes at most one event per cycle, never applies
-backpressure, and delivers every event exactly six cycles after it arrived.
-Held frames leave later as EVT_RELEASE events, which use output cycles that
-carry no incoming event.
+rbt_frer works beside filtering and buffer admission in the event pipeline
+(Microarchitecture, section 2.2). It takes the event register of the entry
+arbiter in stage 0, the admitted event in stage 4 and the metered event in
+stage 6, and delivers every event to the enqueue stage in stage 6. It takes
+at most one event per cycle and never applies backpressure. Held frames
+leave later as EVT_RELEASE events, in output cycles that carry no event.
 
 Every piece of work passes the same pipeline as one operation. An incoming
 event always takes the entry slot. In a cycle without an event, the slot
@@ -29,42 +30,50 @@ The stages are listed below.
    =====  ===================================================================
    Stage  Work
    =====  ===================================================================
-   0      entry choice, FRER_SEL read by handle
-   1      selection known, recovery state read by function
-   2      state word registered, bypass matches found
-   3      bypass, vector recovery, in-order decision, generation and counter
-          reads
-   4      state and timer view written back, counters updated, generation
-          number taken, release queue updated, window access, event built
-   5      released frame read from the window, output register
+   0      entry choice, FRER_SEL read by handle, release view read
+   1      selection known
+   2      release slot registered
+   3      recovery state read by function, window read of a release
+   4      admitted event joins, state word registered, bypass matches,
+          generation counter read
+   5      bypass, vector recovery, in-order decision, number, slot check of
+          a release, counter read
+   6      join register, then under the pass bit: state, counters, timer
+          view, release view and generation counter written, release queue
+          updated, park
    =====  ===================================================================
-
-These are the stages of the RTL on this tree. In the reviewed event
-pipeline of the Microarchitecture (section 2.2), the entry is stage 0 of
-that pipeline, the state is read in stage 3, the update runs in stage 5
-beside the bucket loop, and every side effect is written in stage 6 only
-when the frame passed the meter.
 
 The state of a function is one word of the state RAM: configuration,
 TakeAny, the highest number passed, the 32-bit history, the release point,
 a 64-bit map of held numbers, the flush target and the timer stamps. The
-word is registered before use, so the update in stage 3 starts from
+word is registered before use, so the update in stage 5 starts from
 flip-flops. The registered word cannot show the writes of the three
-operations ahead of it, so stage 3 takes the state from stage 4, 5 or 6
-when the function matches. The matches are compared in stage 2, so the
-select also comes from flip-flops. The seven counters of a function live in
-a RAM of their own and are updated in stage 4 from increments that stage 3
-computes, which keeps their adders out of the update loop. The counters and
-the generation counters each have one forwarding register, because their
-read and write are one stage apart.
+operations ahead of it, so stage 5 takes the state from stage 6, 7 or 8
+when the function matches. The matches are compared in stage 4, so the
+select also comes from flip-flops.
+
+Recovery runs in stage 5 as if the frame had passed the meter, whose color
+appears in the same cycle. An operation commits in stage 6 only when the
+metered event of that stage is not red and a release did not abort. Every
+write of the operation waits for that bit, and an operation that does not
+commit drops out of the bypass, so the next operation takes the state from
+further back. The seven counters of a function live in a RAM of their own,
+read in stage 5 and updated in stage 6, with one forwarding register. The
+generation counter is read in stage 4, takes the updates of stages 6 and 7
+by bypass, and is written in stage 6.
 
 Held frame identifiers are parked in a one-port window RAM of 64 slots per
-function, indexed by the number modulo 64. An operation either parks a frame
-or releases one, so one port is enough. The access is registered in stage 4,
-because the slot address comes late in stage 3 and the window spans many
-macros. A held range never spans more than 2 x 32 - 1 numbers, so a slot is
-free whenever it is written. A frame whose slot is still taken is
-discarded, which the event budget rules out.
+function, indexed by the number modulo 64. A held END parks its frame in
+stage 6. A release must have its frame in a register by stage 5, so it reads
+its slot from a release view (the next slot to release of each function,
+written by every commit) in stage 0 and the window in stage 3. Stage 5
+recomputes the slot from the bypassed state, and a release whose slot
+moved takes no frame, commits nothing and goes back into the queue. When a
+release read and a park meet, the read goes first and the park waits in a
+park queue of four entries, which the read also searches. A held range
+never spans more than 2 x 32 - 1 numbers, so a slot is free whenever it is
+written. A frame whose slot is still taken is discarded, which the event
+budget rules out.
 
 Releases are driven by a queue of function numbers. A function enters the
 queue when an operation leaves it with release work (a held frame at the
@@ -74,7 +83,7 @@ release of a function is in flight at a time.
 
 A scanner reads a timer view of one function per cycle and raises a request
 when a reset or hold timeout has expired. The request is checked again
-against the current state in stage 3, so a stale view does no harm. A
+against the current state in stage 5, so a stale view does no harm. A
 timeout fires once the microsecond count since the stamp exceeds the
 setting, between the setting and the setting plus 2 us later. Stamps have
 17 bits, so that a setting of 65,535 us can still expire.
@@ -172,6 +181,10 @@ same.
 -----------------------------
 
 Neither model has counters, tagless frames, generation or register reads.
+The pipeline model keeps the serial pipeline, with the read two stages
+ahead of the update and three forwarding copies, which the side-by-side
+pipeline keeps as well. It has no pass bit of the meter, no release view
+with its slot check and no park queue.
 The message model runs the release stage one number per step, while the
 design skips a run of missing numbers in one operation. The pipeline model
 checks that the design matches its own sequential algorithm, not that the
@@ -221,8 +234,10 @@ of the unit testbench.
 tb_frer in dv/unit/frer has its own reference recovery function written
 from 802.1CB and the rules above. The reference releases at once, so only
 the order of deliveries per function is compared, and tagless frames may
-leave anywhere among them. Output fields are compared exactly at the fixed
-latency. Counters are read back through the registers.
+leave anywhere among them. Each event is presented at stage 0, again as
+the admitted event at stage 4 and again as the metered event at stage 6,
+where a DROP_RED of an END first shows. Output fields are compared exactly
+at the fixed latency. Counters are read back through the registers.
 
 .. table:: Unit tests
 
@@ -262,20 +277,24 @@ latency. Counters are read back through the registers.
                            access as soon as initialization ends
    ======================  ===================================================
 
-The testbench passes on seeds 1 to 10 under the simulator, from a random
-initial state of the design as well, and builds and passes under Verilator,
-where every line of rtl/frer is covered but the unreachable default of the
-operation case. Removing the oldest forwarding register of the
-state bypass makes it fail.
+On the serial pipeline the testbench passed on seeds 1 to 10 under the
+simulator, from a random initial state as well, and under Verilator, where
+every line of rtl/frer was covered but the unreachable default of the
+operation case. Removing the oldest forwarding register of the state bypass
+made it fail. On the side-by-side pipeline it passes on the seeds listed in
+the table below. No test reaches the abort of a release whose slot moved
+(2,764 releases on seed 1, none aborted).
 
 6 Known Limits
 ==============
 
-A synthesis trial, run by hand, of rbt_frer alone with the ASAP7 RAM views, RVT cells at
+The figures below come from the serial pipeline. A synthesis trial, run by hand, of rbt_frer alone with the ASAP7 RAM views, RVT cells at
 the slow corner and 30% of the period outside on every port gave about
 40,800 cells, 9,800 of them registers. The longest register path is the
-state update of stage 3 (from the bypass select to the state register),
-which the estimate of the layout meets with about 50 ps to spare. The only
+state update, then in stage 3 (from the bypass select to the state register),
+which the estimate of the layout meets with about 50 ps to spare. In the
+side-by-side pipeline the update runs in stage 5 and its bypass select has
+one more AND with the registered pass bit. The only
 failing paths in the netlist are the window enables and addresses, each one
 net to the 64 window macros, which synthesis leaves unbuffered. The layout
 has not been run.
@@ -284,9 +303,8 @@ The window takes 64 macros of 256 x 32 bits for 11-bit entries, because the
 one-port wrapper picks its macro by area. A wider macro would save most of
 them.
 
-The pipeline adds six cycles to the event path. The cut-through estimate of
-the Architecture document allows six cycles for the whole event pipeline,
-so that estimate grows by about the latency of this unit.
+The unit adds no stages of its own to the event pipeline, which reaches the
+enqueue stage in stage 6 with or without FRER.
 
 A frame that arrives while a reset or overflow flush of its function is
 still releasing frames is judged against the state of the flush (rules 8

@@ -143,10 +143,6 @@ START of its frame writes them. The entry arbiter therefore never issues the
 END of a port in the cycle right after the START of that port, and issues
 the event of another port, or none, in that cycle. This delays only the END.
 
-The RTL on this tree still runs filtering, buffer admission and rbt_frer in
-series (section 2.5). The pipeline above is the reviewed design that
-replaces it.
-
 2.2.1 Drops After Admission
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -209,7 +205,7 @@ Register accesses, timeouts and releases of rbt_frer enter stage 0 in cycles
 that carry no event, and pass stages 0 to 6 like events, so a release never
 overtakes an event of its function. The frame of a release must be in a
 register by stage 5, earlier than the state word allows, so the release
-reads its slot in stage 1 from a release view (one slot number per function,
+reads its slot in stage 0 from a release view (one slot number per function,
 written by every write-back of recovery state) and reads the window at that
 slot in stage 3. The EVT_RELEASE leaves in its own slot at stage 6.
 
@@ -222,10 +218,14 @@ release of a function is in flight.
 
 The window keeps one port. A park writes it in stage 6 and a release reads
 it in stage 3, so the two meet when a release follows a parking END by
-exactly three cycles. A release therefore enters stage 0 only when the
-operation then in stage 3 is not an END with a recovery function, and waits
-a cycle otherwise. An assertion checks that the window port is used at most
-once per cycle.
+exactly three cycles. The read goes first, and the park waits in a park
+queue of four entries that writes in the next cycle without a read. A read
+takes the youngest waiting frame of its slot from the queue. Reads come from
+operations that entered three cycles after the parks they meet, and at most
+one operation enters per cycle, so at most three parks ever wait, which an
+assertion checks. Holding a release back while a park could meet it was
+tried first and starved the releases of a busy function until its held
+range passed 64 numbers.
 
 2.2.4 Stream Table Flips
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -241,10 +241,11 @@ number is the one taken at START.
 2.3 Buffer Admission
 --------------------
 
-The admission stage takes the stage 2 event, with the class that filtering
-gave it, the FRER_SEL recovery bit read by rbt_frer in stage 0, and the
-admitted ports that rbt_admit answers one cycle after o_sel_valid, which is
-raised in stage 0. In stage 2 it decides demotion, the queue class and the
+The admission stage registers the stage 1 event of rbt_psfp, with the class
+that filtering gave it, together with the answers of two lookups that
+rbt_top raises from the event register for every START in stage 0: the
+recovery bit of FRER_SEL (rbt_frer) and the admitted ports (rbt_admit).
+Both answer one cycle later. In stage 2 it decides demotion, the queue class and the
 copy count per class, and the cut-through conditions from i_express_map,
 i_chan_idle and the queue state. In stage 3 it checks the class limits,
 allocates the first cell, which is the frame identifier, decides
@@ -303,18 +304,18 @@ port, one slot of 2 cycles, at the write slot and at the read slot.
    Step                                Cycles
    ==================================  ======
    receive to START                    about 14
-   rbt_psfp                            7
-   buffer admission                    4
-   rbt_frer                            6
+   event pipeline to enqueue stage     6
    enqueue to valid head               4
    head to dequeue                     8
    reader and editor to first beat     7
    ==================================  ======
 
-The sum is about 50 cycles against the 48 allowed, because the event
-pipeline takes 21 cycles where the plan gave it 6. From a 1 Gb/s port the
-reader lead of two lines alone takes about 246 cycles, so that target cannot
-be met.
+The sum is about 39 cycles against the 48 allowed. The event pipeline
+figures are those that the unit test tb_event_latency prints (6 cycles to
+the enqueue stage, 10 to a valid head), and the fastest frame of the top
+test cut_through_latency leaves 39 cycles after its first beat in. From a
+1 Gb/s port the reader lead of two lines alone takes about 246 cycles, so
+that target cannot be met.
 
 3 Control Path
 ==============

@@ -10,45 +10,43 @@ Rebab-TSN Filtering and Policing
 1 Design
 ========
 
-rbt_psfp sits in the event pipeline between rbt_ingress and buffer
-admission. It takes at most one event per cycle, never applies backpressure
-and delivers every event exactly seven cycles after it arrived. Events
-without a stream handle, or whose filter is disabled, leave unchanged.
+rbt_psfp takes the event register of the entry arbiter (stage 0 of the
+event pipeline, Microarchitecture section 2.2), takes at most one event per
+cycle and never applies backpressure. It hands every event to buffer
+admission after its stage 1 decisions and delivers the metered event exactly
+six cycles after it arrived. Events without a stream handle, or whose filter
+is disabled, leave unchanged.
 
 The filter table is read with the handle of the incoming event, so the
-event input must come from a register. START decides the stream gate and
-IPV in stage 1. END decides the maximum SDU in stage 1 and the meter color
-in stage 6, and the event leaves from the stage 7 register. The stages are
-listed below.
+event input must come from a register. START reads the filter row, decides
+the stream gate and IPV in stage 1 and records the row in the frame record
+of its port. END takes the row from that record, so it can request the meter
+in stage 0, and gets its color in stage 5. The stages are listed below.
 
 .. table:: Pipeline stages
 
    =====  ===================================================================
    Stage  Work
    =====  ===================================================================
-   0      filter row and blocked flag read by handle
-   1      gate state, blocked flag with forwarding, per-port frame state,
-          SDU check, meter configuration and bucket reads, search for an
-          update of the same meter still in flight
-   2      bucket words with forwarding, elapsed cycles
-   3      partial products of elapsed cycles times CIR and EIR
-   4      saturated refills from one sum of the partial products, frame
+   0      filter row and blocked flag read by handle, frame record read, SDU
+          check and meter request of an END, in-flight stamp search
+   1      gate state, blocked flag with forwarding, frame record written,
+          drop code and IPV, event handed to buffer admission, bucket words
+          with forwarding, elapsed cycles
+   2      partial products of elapsed cycles times CIR and EIR
+   3      saturated refills from one sum of the partial products, frame
           and burst sizes in bucket units
-   5      thresholds for the bucket loop
-   6      bucket loop and color, counter read, final drop code
-   7      output register, bucket write-back, counter increment
+   4      thresholds for the bucket loop
+   5      bucket loop and color, counter read, final drop code
+   6      output register, bucket write-back, counter increment
    =====  ===================================================================
 
-The per-port frame state holds, from START to END, whether the frame
-matched an enabled filter, whether START dropped it, and its IPV. It is read
-and written in stage 1, so the END of a runt one cycle behind its START sees
-it.
-
-The stages above are those of the RTL on this tree. The reviewed event
-pipeline of the Microarchitecture (section 2.2) replaces them. There the
-filter row is read at START only, the meter is requested in stage 0 from
-the frame record of the port, and the unit hands its event on after stage 1
-and the color of an END after the bucket loop of stage 5.
+The frame record of a port holds, from START to END, whether the frame
+matched an enabled filter, whether START dropped it, its IPV, and the
+filter row of the START (meter use and index, MAX_SDU and BLOCK_OVERSIZE).
+It is written in stage 1 and read by the END in stage 0, so the entry
+arbiter never issues the END of a port in the cycle after its START, which
+an assertion checks.
 
 1.1 Flow Meters
 ---------------
@@ -60,15 +58,16 @@ stamp times the rate. The elapsed count saturates at 2^32 - 1 cycles
 (8.9 s), and a refill saturates above CBS plus EBS, which keeps the coupled
 overflow exact. A time step of i_time_ns has no effect on policing.
 
-Stage 6 is a one-cycle loop from the write-back register to itself. Every
-bucket value is compared against a threshold prepared in stage 5, and each
-comparison or new value is one carry chain of at most three operands, so
-the loop holds one 48-bit add and a few selects. Back-to-back ENDs on one
-meter see each other's update: stage 1 finds the stamp of the youngest
-update in flight, stages 2 to 5 take the write-back of each cycle, and the
-loop takes it through a select decided one stage earlier. A write to CBS or
-EBS fills that bucket through the same write-back slot, so frames in flight
-see it in order.
+The bucket loop is a one-cycle loop from the write-back register to
+itself. Every bucket value is compared against a threshold prepared a stage
+earlier, and each comparison or new value is one carry chain of at most
+three operands, so the loop holds one 48-bit add and a few selects.
+Back-to-back ENDs on one meter see each other's update: the request stage
+finds the stamp of the youngest update in flight, the write of the
+write-back stage included, the following stages take the write-back of
+each cycle, and the loop takes it through a select decided one stage
+earlier. A write to CBS or EBS fills that bucket through the same write-back
+slot, so frames in flight see it in order.
 
 An END whose frame was dropped before the meter (receive error, START drop,
 SDU) brings the buckets up to date without taking tokens. Refills compose,
@@ -78,7 +77,7 @@ so this does not change later colors.
 ------------
 
 The five counters of a filter are one 160-bit word of a RAM, read in stage
-6, incremented in stage 7 and written back in the cycle after. Two
+5, incremented in stage 6 and written back in the cycle after. Two
 forwarding registers cover increments of the same filter in the next two
 cycles. MATCHING and GATE_DROP are counted at
 START, SDU_DROP, RED_DROP and PASSING at END.
@@ -231,7 +230,7 @@ hits with a chance of about one in the entry length in ns.
 Synthesis of rbt_psfp with the RAMs as black boxes, at the slow corner of
 ASAP7 RVT cells and 2,083 ps, gave about 49,000 cells, 12,000 of them
 registers. The estimate misses the clock by 15 ps in the bucket loop of
-stage 6, whose three-operand 48-bit sums are built as long carry chains, and
-the thresholds of stage 5 and the elapsed count after the stamp RAM are
+stage 5, whose three-operand 48-bit sums are built as long carry chains, and
+the thresholds of stage 4 and the elapsed count after the stamp RAM are
 within a few picoseconds of it. Carrying the sum of both buckets as a third
 loop value would make every loop sum a two-operand one.
