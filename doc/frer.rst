@@ -281,9 +281,10 @@ On the serial pipeline the testbench passed on seeds 1 to 10 under the
 simulator, from a random initial state as well, and under Verilator, where
 every line of rtl/frer was covered but the unreachable default of the
 operation case. Removing the oldest forwarding register of the state bypass
-made it fail. On the side-by-side pipeline it passes on the seeds listed in
-the table below. No test reaches the abort of a release whose slot moved
-(2,764 releases on seed 1, none aborted).
+made it fail. On the side-by-side pipeline it passes seeds 1 to 3 under the
+simulator (make test with TEST_SEED), which were the only runs repeated. No
+test reaches the abort of a release whose slot moved (about 1,400 releases
+on seed 1, none aborted).
 
 6 Known Limits
 ==============

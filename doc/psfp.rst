@@ -201,28 +201,27 @@ watchdog.
 
 A second testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
 FILTER_CFG between the START and the END of a frame and expects the END to
-be checked against the row of its START (decision 1 and 11). It fails on
-this tree, whose filter reads the row again at END.
+be checked against the row of its START (decision 1 and 11).
 
-The results on the simulator and on Verilator are listed below.
+The results of the side-by-side event pipeline on the simulator are listed
+below, each run by make test on one seed (TEST_SEED).
 
 .. table:: Results
 
    ===========================================  ===========================
    Run                                          Result
    ===========================================  ===========================
-   simulator, seeds 1 to 10                     pass, about 170,000 events
-                                                each
-   simulator, seed 11 from a random start       pass
-   Verilator, seeds 1 to 3                      pass
-   Verilator line coverage of the unit          98 %
-   hand mutants (forwarding, loop, gates)       22 of 25 killed
+   tb_psfp, seeds 1 to 3                        pass
+   tb_psfp_row, seeds 1 to 3                    pass
    ===========================================  ===========================
 
-Two surviving mutants are equivalent (a compare at a bucket boundary where
-both branches give the full bucket, and a job priority). The third moves the
-restart walk by one at an exact entry boundary, which a random time step
-hits with a chance of about one in the entry length in ns.
+On the serial pipeline the testbench had also passed seeds 1 to 10, a random
+start and Verilator seeds 1 to 3, with 98 % line coverage of the unit and 22
+of 25 hand mutants killed. Two surviving mutants were equivalent (a compare
+at a bucket boundary where both branches give the full bucket, and a job
+priority). The third moved the restart walk by one at an exact entry
+boundary, which a random time step hits with a chance of about one in the
+entry length in ns. These runs have not been repeated.
 
 4 Synthesis Trial
 =================
