@@ -177,7 +177,7 @@ not yet show.
                                        included, write-back of each cycle into
                                        stages 1 to 5, select for the loop
                                        decided a stage early
-   filter counters        6     8      two forwarding registers
+   filter counters        5     7      two forwarding registers
    recovery state         3     6      states of stages 6, 7 and 8, matched in
                                        stage 4
    generation counter     4     6      counters of stages 6 and 7

@@ -12,8 +12,8 @@ module rbt_psfp
     input logic [TIME_W-1:0] i_time_ns,
     input logic              i_time_step,
 
-    // event register of the entry arbiter, filtered event after stage 1,
-    // metered event after stage 5
+    // event register of the entry arbiter, filtered event of stage 1,
+    // metered event of stage 6
     input  logic i_evt_valid,
     input  evt_t i_evt,
     output logic o_mid_valid,
