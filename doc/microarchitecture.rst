@@ -49,46 +49,212 @@ marked DROP_RX_ERR.
 2.2 Event Pipeline
 ------------------
 
-Events pass ingress, rbt_psfp, the admission stage of rbt_buffer, rbt_frer
-and the enqueue stage of rbt_buffer. Each stage has a fixed latency and takes
-one event per cycle with no backpressure. The entry arbiter in rbt_ingress
-serves START events of express frames first. The events of one port keep
-their order.
+Events leave the entry arbiter of rbt_ingress in the event register, which
+is stage 0 of the event pipeline. rbt_psfp, the admission stage of
+rbt_buffer and rbt_frer work side by side on the same event, each reading
+its own per-stream state from the handle in stage 0, and every event
+reaches the enqueue stage of rbt_buffer exactly six cycles later. The
+pipeline takes one event per cycle with no backpressure, and events leave
+in the order in which they entered, so the events of one port keep their
+order. The entry arbiter serves START events of express frames first.
 
-An END event repeats every START field of its frame, so a stage that acts
-only on END needs no per-port state of earlier stages. A stage that drops a
-frame at START records it per port and marks the END of that frame with the
-same drop code. A class change by an IPV at START is carried onto the END in
-the same way.
+The event record passes from unit to unit with the stage. rbt_psfp holds it
+in stages 0 to 2, the admission stage in stages 2 to 4 and rbt_frer in
+stages 4 to 6. In the build without FRER, rbt_evt_join holds stages 4 to 6
+and performs the stage 5 join described below. The stages are listed in the
+table below.
 
-.. table:: Event fields written per stage
+.. table:: Event pipeline stages
 
-   ===============  ==================================  =====================================
-   Stage            START                               END
-   ===============  ==================================  =====================================
-   rbt_ingress      port, hit, handle, mask, vid, pcp,  the START fields, length, drop =
-                    dei, tclass, rtag, seq_in           DROP_RX_ERR on a receive error
-   rbt_psfp         drop = DROP_FILTER, tclass by IPV   drop = DROP_SDU or DROP_RED, dei for
-                                                        yellow
-   buffer admit     drop = DROP_NOROOM, frame, cut      frame, cut
-   rbt_frer         seq_valid, seq for a cut frame      seq_valid, seq, drop = DROP_FRER,
-                                                        held
-   buffer enqueue   enqueue a cut frame                 enqueue, free, finish or abort
-   ===============  ==================================  =====================================
+   =====  ======================================  ======================================
+   Stage  START                                   END
+   =====  ======================================  ======================================
+   0      filter row, blocked flag, FRER_SEL and  FRER_SEL read by handle, frame record
+          admitted ports read by handle           of the port read, SDU check, meter
+                                                  request, in-flight stamp search
+   1      blocked flag with forwarding, gate      drop = DROP_FILTER or DROP_SDU, class
+          state, drop = DROP_FILTER or class by   by IPV, meter buckets and stamp,
+          IPV, frame record of the port written   elapsed cycles
+   2      demotion, queue classes, copies per     blocked flag write, partial products,
+          class, cut-through conditions           FRER_SEL registered
+   3      room check, first cell, cut-through,    refills, admission record read,
+          admission record of the port written    drop = DROP_NOROOM, recovery state
+                                                  read
+   4      generation counter read                 thresholds, recovery state word,
+                                                  bypass matches, generation counter
+                                                  read
+   5      number taken for a cut frame            bucket loop and color, vector
+                                                  recovery and in-order decision,
+                                                  number taken
+   6      join register, enqueue stage input      join register, enqueue stage input,
+                                                  every recovery side effect written
+   =====  ======================================  ======================================
 
-rbt_frer has a fixed latency of six cycles. It also emits EVT_RELEASE events for held frames, carrying only the
-frame field. The enqueue stage reads the descriptor written at the END of
-that frame and enqueues it. rbt_frer never emits two events in one cycle.
+The meter engine keeps the stages it has on its own (search and request,
+elapsed cycles, partial products, refills, thresholds, loop). It is
+requested in stage 0, so the bucket loop of stage 5 gives the color of an
+END. In the same cycle rbt_frer applies vector recovery to the END as if it
+had passed the meter. Stage 6 is the join register. It holds the event, the
+color and the recovery verdict side by side, and the drop code, DEI and held
+flag presented to the enqueue stage are formed from these registers by two
+gate levels, so neither the bucket loop nor the recovery update drives more
+than a register. A number is taken only by a cut START that was admitted or
+by an END that passes every check, recovery included.
+
+The START of a cut-through frame spends the cycles below from the event
+register to a valid queue head. The last step belongs to the enqueue path
+of rbt_buffer (section 2.4).
+
+.. table:: Cut-through START by step
+
+   =============================================  ======
+   Step                                           Cycles
+   =============================================  ======
+   lookups by handle (stage 0)                    1
+   filter, gate and IPV (stage 1)                 1
+   demotion and cut-through conditions (stage 2)  1
+   room check, first cell, cut-through (stage 3)  1
+   admission result, counter read (stage 4)       1
+   number and join (stage 5)                      1
+   enqueue to valid head                          4
+   total                                          10
+   =============================================  ======
+
+The decisions of one event are made at fixed stages, so a later stage sees
+every earlier drop in the event record. A START drop is recorded per port
+and given to the END of the same frame as listed below, so that the END is
+dropped with the same code and is neither metered with tokens, recovered
+nor numbered.
+
+.. table:: Per-port frame records
+
+   ==========  =====================================  =======  =======
+   Unit        Record                                 Written  Read at
+                                                      at       END
+   ==========  =====================================  =======  =======
+   rbt_psfp    matched, dropped, IPV, meter used,     1        0
+               meter, MAX_SDU, BLOCK_OVERSIZE
+   admission   admitted, cut, first cell, copy mask   3        3
+   rbt_frer    number of a cut frame                  5        5
+   ==========  =====================================  =======  =======
+
+An END reads the meter fields of its record in stage 0, one stage before the
+START of its frame writes them. The entry arbiter therefore never issues the
+END of a port in the cycle right after the START of that port, and issues
+the event of another port, or none, in that cycle. This delays only the END.
+
+2.2.1 Drops After Admission
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A frame that was admitted at START can still be dropped at END by a receive
+error, the SDU check, the meter or recovery. The code is in the stage 6
+event, and the enqueue stage frees the cells of a store-and-forward frame or
+aborts every copy of a cut frame. Such a frame has taken no number, unless it
+was cut through, and recovery state is untouched unless recovery itself
+discarded it. A frame dropped by the SDU check or refused by the buffer is
+still metered without tokens, and a frame refused by the buffer still takes
+tokens when it passes the SDU check, as in the serial order of filtering,
+admission and recovery.
+
+2.2.2 Per-Stream Forwarding
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every piece of per-stream state is read and written at the same stages by
+every event kind, so two events of one stream meet only in the forwarding
+listed below. The read stage is the one in which the RAM is addressed. Each
+row lets an event see the writes of the events ahead of it that the RAM does
+not yet show.
+
+.. table:: Forwarding between events of one stream
+
+   =====================  ====  =====  ========================================
+   State                  Read  Write  Forwarding
+   =====================  ====  =====  ========================================
+   blocked flag           0     2      the two writes in flight, compared in
+                                       stage 1
+   meter buckets, stamp   0     6      in-flight stamp search in stage 0 over
+                                       stages 1 to 6, the write of stage 6
+                                       included, write-back of each cycle into
+                                       stages 1 to 5, select for the loop
+                                       decided a stage early
+   filter counters        5     7      two forwarding registers
+   recovery state         3     6      states of stages 6, 7 and 8, matched in
+                                       stage 4
+   generation counter     4     6      counters of stages 6 and 7
+   recovery counters      5     6      one forwarding register, loaded only
+                                       by a committed operation
+   class usage            3     4      charges of the last four decisions
+                                       taken off the room, as before
+   =====================  ====  =====  ========================================
+
+An operation commits in stage 6 only when its event passed the meter, which
+the join register holds. Every side effect of recovery is written from
+stage 6 under that bit: the state word, the recovery counters and their
+forwarding register, the timer view used by the scanner, the release queue
+and its pending bit, the release view and the window park. An operation
+that does not commit is left out of the bypass matches of the operations
+behind it, which then take the state from further back, so the bypass needs
+no copy of the state an operation started from. The generation counter is
+forwarded the same way with the registered take bit. A red END therefore
+changes no recovery state, restamps no timer and counts nothing in rbt_frer.
+
+2.2.3 Recovery Operations
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Register accesses, timeouts and releases of rbt_frer enter stage 0 in cycles
+that carry no event, and pass stages 0 to 6 like events, so a release never
+overtakes an event of its function. The frame of a release must be in a
+register by stage 5, earlier than the state word allows, so the release
+reads its slot in stage 0 from a release view (one slot number per function,
+written by every write-back of recovery state) and reads the window at that
+slot in stage 3. The EVT_RELEASE leaves in its own slot at stage 6.
+
+Stage 5 recomputes the slot from the bypassed state. When the two differ, an
+operation of the same function ahead of the release has moved the release
+point or the held map, and the release takes no frame, changes no state and
+queues its function again. An operation ahead cannot park a frame in the
+chosen slot, because that slot holds the frame to be released, and only one
+release of a function is in flight.
+
+The window keeps one port. A park writes it in stage 6 and a release reads
+it in stage 3, so the two meet when a release follows a parking END by
+exactly three cycles. The read goes first, and the park waits in a park
+queue of four entries that writes in the next cycle without a read. A read
+takes the youngest waiting frame of its slot from the queue. Reads come from
+operations that entered three cycles after the parks they meet, and at most
+one operation enters per cycle, so at most three parks ever wait, which an
+assertion checks. Holding a release back while a park could meet it was
+tried first and starved the releases of a busy function until its held
+range passed 64 numbers.
+
+2.2.4 Stream Table Flips
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The handle of an event is fixed by its lookup. A flip during the pipeline
+changes no event in flight, and the END of a frame carries the handle of its
+START. The filter row, the admitted ports and the cut-through choice are
+taken once, at START. FRER_SEL is read by both events, so a commit between
+the START and the END of a frame can give the END another recovery or
+generation function. An END of a cut frame never enters recovery, and its
+number is the one taken at START.
 
 2.3 Buffer Admission
 --------------------
 
-On START the admission stage issues o_sel_valid and o_sel_handle. One cycle
-later rbt_frer answers whether the handle has a recovery function and
-rbt_admit answers the ports on which it is admitted. The stage then decides
-demotion, checks the class limits, allocates the first cell, which is the
-frame identifier, and decides cut-through from i_express_map, i_chan_idle and
-the queue state.
+The admission stage registers the stage 1 event of rbt_psfp, with the class
+that filtering gave it, together with the answers of two lookups that
+rbt_top raises from the event register for every START in stage 0: the
+recovery bit of FRER_SEL (rbt_frer) and the admitted ports (rbt_admit).
+Both answer one cycle later. In stage 2 it decides demotion, the queue class and the
+copy count per class, and the cut-through conditions from i_express_map,
+i_chan_idle and the queue state. In stage 3 it checks the class limits,
+allocates the first cell, which is the frame identifier, decides
+cut-through, and writes the admission record of the port. The result is
+registered in stage 4. An END reads the record in stage 3 and takes the
+first cell, the cut flag, the copy mask and DROP_NOROOM from it. A frame
+dropped by filtering at START is not admitted, and a frame that the buffer
+refuses is marked DROP_NOROOM before recovery, so it never reaches recovery
+and never takes a number.
 
 2.4 Queues and Readers
 ----------------------
@@ -200,7 +366,7 @@ the MAC.
 
 The table gives the budget of each step for an express frame from a 10 Gb/s
 port to an idle egress, from its first beat in to its first beat out. The
-event pipeline is given its budget of 10 cycles. Under load a cut-through line
+event pipeline has a budget of 6 cycles to the enqueue stage. Under load a cut-through line
 of a 10 Gb/s egress waits at most for the line of the other 10 Gb/s port at
 the read slot, one slot of 2 cycles. The lines that the reader needs first
 are written before the dequeue, so the write slot adds nothing.
@@ -211,8 +377,8 @@ are written before the dequeue, so the write slot adds nothing.
    Step                                      Cycles  Held by
    ========================================  ======  ===========================
    receive to START                          14      parser, header complete
-   event pipeline                            10      rbt_psfp, buffer admission,
-                                                     rbt_frer
+   event pipeline to enqueue stage           6       rbt_psfp, buffer admission
+                                                     and rbt_frer side by side
    enqueue to valid head                     3       result read, job FIFO,
                                                      copy into the head cache
    head to dequeue                           1       guard result ready ahead
@@ -222,26 +388,23 @@ are written before the dequeue, so the write slot adds nothing.
    line read to first word                   4       three-cycle return, line
                                                      FIFO
    first word to first beat                  1       editor output register
-   total                                     35 to   target 48
-                                             38
+   total                                     31 to   target 48
+                                             34
    ========================================  ======  ===========================
 
-The event pipeline takes 17 cycles on this tree (rbt_psfp 7, buffer admission
-4, rbt_frer 6), so `make test` (``cut_through_latency``) measures 42 to 43
-cycles on an idle egress, 10 or 1 Gb/s, and at most 43 with the other ports
-loaded. The steps from the enqueue onward take 11 to 12 cycles, or 14 under
-load, so the target holds up to an event pipeline of 20 cycles.
+The event pipeline takes 6 cycles from the entry arbiter to the enqueue stage
+on this tree, as the unit test ``tb_event_latency`` prints. `make test`
+(``cut_through_latency``) measures @IDLE@ cycles on an idle egress, 10 or
+1 Gb/s, and at most @LOADED@ with the other ports loaded.
 
 The editor runs dry on the last word of a short frame unless the END verdict
 reaches the readers early enough, because that word waits for the verdict.
 The first-beat latency must exceed the time from the last beat in to the
 verdict at the readers by about the wire time of the last line (13 cycles at
-10 Gb/s) plus the few cycles from the verdict to the editor. With the
-verdict taken at the admission output, the difference is the lead of START
-over END at the parser (about 9 cycles) plus rbt_frer and the steps from the
-enqueue onward, 26 cycles on this tree. A shorter rbt_frer, or a verdict
-taken later than the admission output, takes cycles off that difference, and
-a shorter rbt_psfp or admission stage does not change it.
+10 Gb/s) plus the few cycles from the verdict to the editor. The top-level tests
+that send short cut-through frames (``cut_through_latency``,
+``cut_through_contention`` and ``cut_through_rate_10g``) fail on any gap in
+a transmitted frame, so they check this margin.
 
 From a 1 Gb/s port a beat arrives every 31 cycles, and the reader lead of two
 lines alone takes 8 beats, so that target cannot be met. `make test` measures

@@ -16,6 +16,8 @@ ingress/rbt_ingress_regs.sv
 ingress/rbt_ingress.sv
 psfp/rbt_psfp_pkg.sv
 psfp/rbt_psfp_mul.sv
+psfp/rbt_psfp_meter_loop.sv
+psfp/rbt_psfp_meter_ctl.sv
 psfp/rbt_psfp_meter.sv
 psfp/rbt_psfp_count.sv
 psfp/rbt_psfp_filter.sv
@@ -45,6 +47,7 @@ buffer/rbt_buf_queue.sv
 buffer/rbt_buf_release.sv
 buffer/rbt_buf_rd.sv
 buffer/rbt_buf_regs.sv
+buffer/rbt_evt_join.sv
 buffer/rbt_buffer.sv
 sched/rbt_sched_time.sv
 sched/rbt_sched_chan.sv

@@ -177,20 +177,48 @@ module tb_frer;
 
   always #1.0416 clk = ~clk;
 
+  // The unit sees each event three times: at the entry register (stage 0),
+  // after buffer admission (stage 4) and after the meter (stage 6). A drop by
+  // the meter (DROP_RED) is not known before stage 6.
+  logic [6:1] stage_valid;
+  evt_t       stage_evt   [6:1];
+  evt_t       admitted;
+  evt_t       metered;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+    end else begin
+      stage_valid <= {stage_valid[5:1], evt_valid};
+    end
+    stage_evt[1] <= evt;
+    for (int k = 2; k <= 6; k++) stage_evt[k] <= stage_evt[k-1];
+  end
+
+  always_comb begin
+    admitted = stage_evt[4];
+    metered  = stage_evt[6];
+    if (admitted.kind == EVT_END && admitted.drop == DROP_RED) admitted.drop = DROP_NONE;
+  end
+
   rbt_frer u_dut (
-      .i_clk         (clk),
-      .i_rst_n       (rst_n),
-      .i_evt_valid   (evt_valid),
-      .i_evt         (evt),
-      .o_evt_valid   (out_valid),
-      .o_evt         (out_evt),
-      .i_sel_valid   (sel_valid),
-      .i_sel_handle  (sel_handle),
-      .o_sel_recovery(sel_recovery),
-      .o_init_done   (init_done),
-      .i_cfg_req     (cfg_req),
-      .o_cfg_rsp     (cfg_rsp),
-      .o_irq_frer    (irq)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_entry_valid  (evt_valid),
+      .i_entry        (evt),
+      .i_evt_valid    (stage_valid[4]),
+      .i_evt          (admitted),
+      .i_metered_valid(stage_valid[6]),
+      .i_metered      (metered),
+      .o_evt_valid    (out_valid),
+      .o_evt          (out_evt),
+      .i_sel_valid    (sel_valid),
+      .i_sel_handle   (sel_handle),
+      .o_sel_recovery (sel_recovery),
+      .o_init_done    (init_done),
+      .i_cfg_req      (cfg_req),
+      .o_cfg_rsp      (cfg_rsp),
+      .o_irq_frer     (irq)
   );
 
   longint cycle = 0;
@@ -911,6 +939,213 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // An overflow flush against the END at its target, at distances 1 to 9
+  // --------------------------------------------------------------------------
+  task automatic test_release_race();
+    set_sel(94, 0, 0, 1, 44);
+    for (int k = 1; k <= 9; k++) begin
+      int base;
+      base = 1000 + 20 * k;
+      set_rcv(44, 4, 1, 0, 0);
+      send(frame_end(94, 1, base));
+      send(frame_end(94, 1, base + 3));
+      // base + 5 gives up base + 1 and starts a flush to base + 2
+      if (k == 1) begin
+        send_burst({frame_end(94, 1, base + 5), frame_end(94, 1, base + 2)});
+      end else begin
+        send(frame_end(94, 1, base + 5));
+        idle(k - 2);
+        send(frame_end(94, 1, base + 2));
+      end
+      idle(40);
+      send(frame_end(94, 1, base + 4));
+      idle(40);
+      check_counters(44);
+      expect_reg(rcv_addr(44, R_LOST), k, "LOST after the overflow flushes");
+    end
+    drain(44);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // A parking END and a release of another function at distances 1 to 9
+  // --------------------------------------------------------------------------
+  task automatic test_window_meet();
+    set_sel(95, 0, 0, 1, 45);
+    set_sel(96, 0, 0, 1, 46);
+    for (int k = 1; k <= 9; k++) begin
+      int f;
+      int g;
+      f = 2000 + 10 * k;
+      g = 3000 + 10 * k;
+      set_rcv(45, 8, 1, 0, 0);
+      set_rcv(46, 8, 1, 0, 0);
+      send(frame_end(96, 1, g));
+      send(frame_end(96, 1, g + 2));
+      send(frame_end(95, 1, f));
+      idle(20);
+      // g + 1 frees g + 2 for a release, f + 2 parks in the window
+      if (k == 1) begin
+        send_burst({frame_end(96, 1, g + 1), frame_end(95, 1, f + 2)});
+      end else begin
+        send(frame_end(96, 1, g + 1));
+        idle(k - 2);
+        send(frame_end(95, 1, f + 2));
+      end
+      idle(20);
+      send(frame_end(95, 1, f + 1));
+      idle(40);
+      check_counters(45);
+      check_counters(46);
+    end
+    drain(45);
+    drain(46);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Red frames are dropped before recovery and keep no reset timer running
+  // --------------------------------------------------------------------------
+  task automatic test_red_silence();
+    int   irq_before;
+    evt_t e;
+    set_sel(97, 0, 0, 1, 47);
+    set_rcv(47, 8, 0, 3, 0);
+    send(frame_end(97, 1, 500));
+    send(frame_end(97, 1, 501));
+    irq_before = irq_count;
+    for (int i = 0; i < 19; i++) begin
+      e = frame_end(97, 1, 502 + i);
+      e.drop = DROP_RED;
+      send(e);
+      idle(200);
+    end
+    if (irq_count != irq_before + 1)
+      fail($sformatf("reset timeout under red frames: %0d pulses", irq_count - irq_before));
+    rcv_of(47).reset();
+    // TakeAny after the reset passes a number seen before
+    send(frame_end(97, 1, 501));
+    idle(20);
+    check_counters(47);
+    expect_reg(rcv_addr(47, R_RESETS), 2, "RESETS after RCV_CFG and one timeout");
+    expect_reg(rcv_addr(47, R_PASSED), 3, "PASSED with the red frames left out");
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Events of one stream in consecutive cycles, expected values by hand
+  // --------------------------------------------------------------------------
+  task automatic burst_expect(input evt_t list[$], input evt_t wants[$]);
+    foreach (list[i]) begin
+      sent_s s;
+      s.evt      = list[i];
+      s.want_out = wants[i];
+      s.check    = 1;
+      if (i == 0) @(posedge clk);
+      evt_valid <= 1'b1;
+      evt       <= list[i];
+      s.cycle = cycle + 1;
+      sent.push_back(s);
+      @(posedge clk);
+    end
+    evt_valid <= 1'b0;
+    evt       <= '0;
+  endtask
+
+  function automatic evt_t numbered(input evt_t e, input int seq);
+    evt_t w;
+    w           = e;
+    w.seq_valid = 1'b1;
+    w.seq       = 16'(seq);
+    return w;
+  endfunction
+
+  function automatic evt_t discarded(input evt_t e);
+    evt_t w;
+    w           = e;
+    w.drop      = DROP_FRER;
+    w.seq_valid = 1'b0;
+    w.seq       = '0;
+    return w;
+  endfunction
+
+  task automatic test_one_stream();
+    evt_t list[$];
+    evt_t wants[$];
+    evt_t e;
+    bit discard;
+    int expect_discard[$];
+
+    // both functions on one handle, the two copies of each number one cycle apart
+    set_sel(90, 1, 52, 1, 42);
+    set_rcv(42, 4, 0, 0, 0);
+    set_gen(52, 100);
+    expect_discard = {0, 1, -1, 0, -1, 0, 1};
+    for (int i = 0; i < 7; i++) begin
+      e = frame_end(90, 1, 7 + i / 2);
+      e.port = PORT_W'(i % 2);
+      list.push_back(e);
+    end
+    list[1].seq_in = 7;
+    list[2].seq_in = 8;
+    list[2].drop = DROP_RED;
+    list[3].seq_in = 8;
+    list[4].seq_in = 9;
+    list[4].drop = DROP_NOROOM;
+    list[5].seq_in = 9;
+    list[6].seq_in = 8;
+    wants = {
+      numbered(list[0], 100),
+      discarded(list[1]),
+      list[2],
+      numbered(list[3], 101),
+      list[4],
+      numbered(list[5], 102),
+      discarded(list[6])
+    };
+    gen_ref[52] = 103;
+    foreach (list[i]) begin
+      if (expect_discard[i] < 0) continue;
+      discard = rcv_of(42).frame(1, list[i].seq_in, list[i].frame);
+      frame_fn[list[i].frame] = 42;
+      if (discard != expect_discard[i]) fail($sformatf("reference disagrees on frame %0d", i));
+    end
+    burst_expect(list, wants);
+    idle(20);
+
+    // generation alone: a cut START and store-and-forward ENDs across the wrap
+    set_sel(91, 1, 53, 0, 0);
+    set_gen(53, 65534);
+    list.delete();
+    e = frame_end(91, 0, 0);
+    e.kind = EVT_START;
+    e.cut = 1;
+    e.port = 3'd2;
+    list.push_back(e);
+    e = frame_end(91, 0, 0);
+    e.port = 3'd3;
+    list.push_back(e);
+    e = list[0];
+    e.kind = EVT_END;
+    e.length = 11'd300;
+    list.push_back(e);
+    e = frame_end(91, 0, 0);
+    e.port = 3'd4;
+    list.push_back(e);
+    wants = {
+      numbered(list[0], 65534),
+      numbered(list[1], 65535),
+      numbered(list[2], 65534),
+      numbered(list[3], 0)
+    };
+    gen_ref[53] = 1;
+    cut_seq_valid[2] = 1;
+    cut_seq[2] = 65534;
+    burst_expect(list, wants);
+    idle(10);
+    expect_reg(A_GEN + 16'(4 * 53), 1, "GEN_SEQ 53 after the wrap");
+    drain(42);
+    check_counters(42);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -947,6 +1182,10 @@ module tb_frer;
     test_reset_with_held();
     test_rogue();
     test_back_to_back();
+    test_one_stream();
+    test_release_race();
+    test_window_meet();
+    test_red_silence();
     test_flush_race();
     test_random(6);
     idle(50);

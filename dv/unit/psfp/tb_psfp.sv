@@ -9,7 +9,7 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  localparam int LATENCY = 7;
+  localparam int LATENCY = 6;
   localparam longint WATCHDOG = 1_500_000;
   localparam int NUM_COUNT = 5;
   localparam int C_MATCHING = 0;
@@ -117,6 +117,11 @@ module tb_psfp;
   bit                    p_dropped        [  NUM_PORTS];
   bit                    p_ipv_valid      [  NUM_PORTS];
   logic            [2:0] p_ipv            [  NUM_PORTS];
+  // filter row taken at START
+  int                    p_max_sdu        [  NUM_PORTS];
+  bit                    p_block          [  NUM_PORTS];
+  bit                    p_meter_used     [  NUM_PORTS];
+  int                    p_meter          [  NUM_PORTS];
 
   // stream gate model: open, IPV valid and IPV per gate
   bit                    g_open           [ NUM_SGATES];
@@ -343,7 +348,11 @@ module tb_psfp;
       p_ipv_valid[p] = 0;
       if (e.hit && f_enable[f] && f_gate_used[f]) gate_sample(f_gate[f], longint'(time_ns));
       if (e.hit && f_enable[f]) begin
-        p_matched[p] = 1;
+        p_matched[p]    = 1;
+        p_max_sdu[p]    = f_max_sdu[f];
+        p_block[p]      = f_block[f];
+        p_meter_used[p] = f_meter_used[f];
+        p_meter[p]      = f_meter[f];
         f_count[f][C_MATCHING]++;
         if (!prior) begin
           if (f_blocked[f] || (f_gate_used[f] && !g_open[f_gate[f]])) begin
@@ -363,14 +372,14 @@ module tb_psfp;
       if (p_dropped[p] && !prior) r.drop = DROP_FILTER;
       if (p_ipv_valid[p]) r.tclass = p_ipv[p];
       if (matched && !prior && !p_dropped[p]) begin
-        if (f_max_sdu[f] != 0 && int'(e.length) > f_max_sdu[f]) begin
+        if (p_max_sdu[p] != 0 && int'(e.length) > p_max_sdu[p]) begin
           r.drop = DROP_SDU;
           f_count[f][C_SDU_DROP]++;
-          if (f_block[f]) f_blocked[f] = 1;
-          if (f_meter_used[f]) void'(meter_frame(f_meter[f], stamp, int'(e.length), e.dei, 0));
-        end else if (f_meter_used[f]) begin
-          color = meter_frame(f_meter[f], stamp, int'(e.length), e.dei, 1);
-          if (color == 0 || (color == 1 && !m_drop_yellow[f_meter[f]])) begin
+          if (p_block[p]) f_blocked[f] = 1;
+          if (p_meter_used[p]) void'(meter_frame(p_meter[p], stamp, int'(e.length), e.dei, 0));
+        end else if (p_meter_used[p]) begin
+          color = meter_frame(p_meter[p], stamp, int'(e.length), e.dei, 1);
+          if (color == 0 || (color == 1 && !m_drop_yellow[p_meter[p]])) begin
             f_count[f][C_PASSING]++;
             if (color == 1) r.dei = 1'b1;
           end else begin
@@ -380,8 +389,8 @@ module tb_psfp;
         end else begin
           f_count[f][C_PASSING]++;
         end
-      end else if (matched && f_meter_used[f]) begin
-        void'(meter_frame(f_meter[f], stamp, int'(e.length), e.dei, 0));
+      end else if (matched && p_meter_used[p]) begin
+        void'(meter_frame(p_meter[p], stamp, int'(e.length), e.dei, 0));
       end
       p_matched[p]   = 0;
       p_dropped[p]   = 0;
@@ -429,12 +438,24 @@ module tb_psfp;
     end
   end
 
+  // The entry arbiter never issues the END of a port in the cycle after the
+  // START of that port (Microarchitecture, Event Pipeline).
+  longint last_start_cycle = -10;
+  int     last_start_port = -1;
+
   task automatic send(input evt_t e);
     expect_t x;
+    if (e.kind == EVT_END && int'(e.port) == last_start_port && last_start_cycle == cyc - 1) begin
+      idle(1);
+    end
+    if (e.kind == EVT_START) begin
+      last_start_cycle = cyc;
+      last_start_port  = int'(e.port);
+    end
     evt_valid = 1'b1;
     evt       = e;
     x.cycle   = cyc + LATENCY;
-    x.evt     = model_event(e, longint'(cyc) + 1);
+    x.evt     = model_event(e, longint'(cyc));
     x.care    = !skip_handle[e.handle];
     expect_q.push_back(x);
     @(posedge clk);
@@ -831,6 +852,93 @@ module tb_psfp;
     finish_frames();
     check_counters(5);
     check_counters(6);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Events of one stream in consecutive cycles, with hand-computed counts
+  // --------------------------------------------------------------------------
+  function automatic evt_t one_event(input evt_kind_e kind, input int p, input int f,
+                                     input int length, input drop_e drop);
+    evt_t e;
+    e        = '0;
+    e.kind   = kind;
+    e.port   = PORT_W'(p);
+    e.hit    = 1'b1;
+    e.handle = HANDLE_W'(f);
+    e.length = LEN_W'(length);
+    e.drop   = drop;
+    return e;
+  endfunction
+
+  task automatic expect_counts(input int f, input int unsigned matching, input int unsigned passing,
+                               input int unsigned gate_drop, input int unsigned sdu_drop,
+                               input int unsigned red_drop);
+    int unsigned want[NUM_COUNT];
+    want = '{matching, passing, gate_drop, sdu_drop, red_drop};
+    for (int c = 0; c < NUM_COUNT; c++) begin
+      if (f_count[f][c] != want[c]) begin
+        $error("filter %0d counter %0d: model %0d, by hand %0d", f, c, f_count[f][c], want[c]);
+        errors++;
+      end
+    end
+    check_counters(f);
+  endtask
+
+  task automatic test_one_stream();
+    handles.delete();
+
+    // an oversize END blocks the filter for the START right behind it
+    set_filter(320, 1, 0, 0, 0, 0, 1, 500);
+    send(one_event(EVT_START, 0, 320, 0, DROP_NONE));
+    send(one_event(EVT_END, 0, 320, 800, DROP_NONE));
+    send(one_event(EVT_START, 1, 320, 0, DROP_NONE));
+    send(one_event(EVT_END, 1, 320, 100, DROP_NONE));
+    drain();
+    expect_counts(320, 2, 0, 1, 1, 0);
+
+    // two ENDs on one meter in consecutive cycles, no refill
+    set_meter(12, 0, 1000, 0, 0, 0, 0, 0, 0);
+    set_filter(321, 1, 0, 0, 1, 12, 0, 0);
+    set_filter(322, 1, 0, 0, 1, 12, 0, 500);
+    send(one_event(EVT_START, 2, 321, 0, DROP_NONE));
+    send(one_event(EVT_START, 3, 321, 0, DROP_NONE));
+    send(one_event(EVT_END, 2, 321, 600, DROP_NONE));
+    send(one_event(EVT_END, 3, 321, 600, DROP_NONE));
+
+    // an SDU drop takes no tokens from the END behind it
+    send(one_event(EVT_START, 4, 322, 0, DROP_NONE));
+    send(one_event(EVT_START, 5, 321, 0, DROP_NONE));
+    send(one_event(EVT_END, 4, 322, 600, DROP_NONE));
+    send(one_event(EVT_END, 5, 321, 300, DROP_NONE));
+
+    // END of a port as close behind its START as the entry arbiter allows
+    send(one_event(EVT_START, 6, 321, 0, DROP_NONE));
+    idle(1);
+    send(one_event(EVT_END, 6, 321, 100, DROP_NONE));
+    send(one_event(EVT_START, 6, 321, 0, DROP_NONE));
+    idle(1);
+    send(one_event(EVT_END, 6, 321, 60, DROP_NONE));
+    send(one_event(EVT_START, 7, 321, 0, DROP_NONE));
+    idle(1);
+    send(one_event(EVT_END, 7, 321, 60, DROP_RX_ERR));
+    drain();
+    expect_counts(321, 6, 3, 0, 0, 2);
+    expect_counts(322, 1, 0, 0, 1, 0);
+
+    // two ENDs on a meter of one frame, 1 to 8 cycles apart: the second is red
+    set_filter(323, 1, 0, 0, 1, 13, 0, 0);
+    for (int d = 1; d <= 8; d++) begin
+      set_meter(13, 0, 1000, 0, 0, 0, 0, 0, 0);
+      send(one_event(EVT_START, 0, 323, 0, DROP_NONE));
+      send(one_event(EVT_START, 1, 323, 0, DROP_NONE));
+      send(one_event(EVT_END, 0, 323, 1000, DROP_NONE));
+      idle(d - 1);
+      send(one_event(EVT_END, 1, 323, 1000, DROP_NONE));
+      drain();
+    end
+    expect_counts(323, 16, 8, 0, 0, 8);
+    wr(A_FILTER + 16'd320 * 32, 32'h0002_0001);
+    f_blocked[320] = 0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -1334,10 +1442,10 @@ module tb_psfp;
   // A stream gate that runs a list when reset comes is disabled, open and
   // idle in the first cycle after initialization, and closes again once set.
   task automatic test_gate_reset();
-    sg_entry_t   list[$];
-    evt_t        e;
-    logic [31:0] data;
-    logic [15:0] at;
+    sg_entry_t        list [$];
+    evt_t             e;
+    logic      [31:0] data;
+    logic      [15:0] at;
     at   = A_GATE + 16'd30 * 256;
     list = '{'{0, 0, 3'd0, 4000}, '{1, 1, 3'd5, 1000}};
     handles.delete();
@@ -1421,6 +1529,8 @@ module tb_psfp;
     test_oversize();
     $display("back to back");
     test_back_to_back();
+    $display("one stream");
+    test_one_stream();
     $display("refill saturation");
     test_refill_saturation();
     $display("meter profiles");
