@@ -418,7 +418,7 @@ void test_psfp_gates(Env& env) {
 // each edge with the gates checked least recently after an edge.
 void test_psfp_gate_edges(Env& env) {
   start(env);
-  const uint32_t interval_ns = 2000;
+  const uint32_t interval_ns = 1650;  // the edge limit of the Stream Gates section
   const int      gate_count  = 64;
   const int      handle_base = 300;
   const int      list_cycles = 16;
