@@ -28,8 +28,10 @@ DV_PYTHON       ?= /usr/bin/python3
 DV_CASES        := $(DV_ROOT)/dv/tests/cases
 
 DV_CXXFLAGS     ?= -std=c++17 -O2
-# Small output files at -O1 build three times faster than the defaults and
-# run about as fast.
+# Under plain Verilator, small output files at -O1 build three times faster
+# than the defaults and run about as fast. The simulator compiles the design
+# itself and passes only the harness to the C++ compiler, so OPT_FAST,
+# OPT_SLOW and --output-split do not change its run time (see tools/).
 DV_VFLAGS       ?= --cc --exe --build -j $(DV_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique --top-module rbt_top --output-split 3000 \
                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
