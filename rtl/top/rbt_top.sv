@@ -441,7 +441,7 @@ module rbt_top
 
   typedef enum logic [1:0] {
     EVT_IF_INGRESS,
-    EVT_IF_PSFP,
+    EVT_IF_FILTERED,
     EVT_IF_ADMIT,
     EVT_IF_ENQUEUE
   } evt_if_e;
@@ -457,8 +457,8 @@ module rbt_top
   logic                                      init_done_r;
   logic [NUM_CHANNELS-1:0]                   rd_busy_r;
 
-  assign evt_if_valid = {enq_evt_valid, adm_evt_valid, psfp_evt_valid, ingress_evt_valid};
-  assign evt_if       = {enq_evt, adm_evt, psfp_evt, ingress_evt};
+  assign evt_if_valid = {enq_evt_valid, adm_evt_valid, mid_evt_valid, ingress_evt_valid};
+  assign evt_if       = {enq_evt, adm_evt, mid_evt, ingress_evt};
 
   // Releases of held frames carry no START or END and are not counted.
   always_comb begin

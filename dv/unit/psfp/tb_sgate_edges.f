@@ -2,6 +2,8 @@ rtl/pkg/rbt_pkg.sv
 rtl/psfp/rbt_psfp_pkg.sv
 rtl/common/rbt_ram_1r1w.sv
 rtl/psfp/rbt_psfp_mul.sv
+rtl/psfp/rbt_psfp_meter_loop.sv
+rtl/psfp/rbt_psfp_meter_ctl.sv
 rtl/psfp/rbt_psfp_meter.sv
 rtl/psfp/rbt_psfp_count.sv
 rtl/psfp/rbt_psfp_filter.sv
