@@ -52,8 +52,8 @@ in dv/README.rst and to the unit documents.
    R9    Path A drops number 5 and path B lags.      high      In-order release stage per recovery    ``tb_frer``, ``make model``
          Vector recovery alone sends 4, 6, 5.                  function with a hold timeout.
    R10   Cut-through lines wait behind seven other   high      Cut-through priority at every shared   ``cut_through_latency``,
-         ports at the write and read slots and the             slot, minimum reader lead. From a      which still misses the 48-cycle
-         reader runs dry.                                      1 Gb/s port the target cannot be met.  target (known issue)
+         ports at the write and read slots and the             slot, minimum reader lead. From a      ``cut_through_contention``
+         reader runs dry.                                      1 Gb/s port the target cannot be met.
    R11   A swap from a 250 us to a 1 ms cycle makes  high      A swap to another cycle time is        ``admission_directed``
          the per-cycle bursts four times larger.               refused while the port holds           (cycle_change), ``tb_admit``
                                                                reservations.
@@ -61,7 +61,7 @@ in dv/README.rst and to the unit documents.
          reservation in class 7 starves an admitted            lowest class in RESERVED_CLASSES is
          class 5 stream.                                       demoted, and PORT_BE_CLASS lies below
                                                                it.
-   S2    Eight simultaneous cut-through frames wait  high      10 Gb/s cut-through lines are served   no test yet
+   S2    Eight simultaneous cut-through frames wait  high      10 Gb/s cut-through lines are served   ``cut_through_contention``
          14 cycles at each slot, so latency reaches            before 1 Gb/s ones at both slots, so
          56 cycles and the reader runs dry.                    a 10 Gb/s line waits at most one
                                                                other 10 Gb/s line per slot.
