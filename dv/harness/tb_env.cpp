@@ -71,6 +71,7 @@ Env::~Env() {
 // One clock cycle
 // ----------------------------------------------------------------------------
 void Env::tick() {
+  if (on_cycle_hook) on_cycle_hook();
   uint64_t now = cycle * UNITS_PER_CYCLE;
 
   // drive
@@ -425,7 +426,6 @@ void Env::on_rx_frame(int port, const Frame& frame) {
 
 void Env::on_tx_frame(const TxCollected& collected) {
   if (pcap_tx_[collected.port]) pcap_tx_[collected.port]->write(time.ns(), collected.frame.bytes);
-  if (on_tx_hook) on_tx_hook(collected);
   if (options.trace) {
     uint32_t id = 0;
     bool     known = find_id(collected.frame.bytes, id);

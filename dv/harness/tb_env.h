@@ -131,6 +131,8 @@ class Env {
   uint64_t frames_sent       = 0;
   std::function<void(int, const Frame&)> on_rx_hook;
   std::function<void(const TxCollected&)> on_tx_hook;
+  // called at the start of every cycle, also inside register accesses
+  std::function<void()>                  on_cycle_hook;
   GateChecker                            gate_checker{model.sched};
 
  private:

@@ -66,6 +66,8 @@ class SchedModel {
   // Change time of a CONFIG_CHANGE approved at time now
   uint64_t change_time(int port, uint64_t now) const;
   void     confirm_change(int port, uint64_t change);
+  // The admission controller refused the change, so nothing is pending.
+  void     refuse_change(int port) { ports_[port].pending = false; }
 
   // One sample of i_time_ns; returns true when it is a time step
   bool advance(uint64_t time_ns);
