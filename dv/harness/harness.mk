@@ -40,7 +40,7 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
                      test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp \
-                     tb_sched_model.cpp test_gates.cpp)
+                     tb_sched_model.cpp test_gates.cpp test_live.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -53,7 +53,7 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # Tests
 # ----------------------------------------------------------------------------
 # The longest tests come first, so that they start before the short ones.
-TOP_TESTS := admission_latency overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) \
+TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9) admission_latency overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) \
              line_rate_mix line_rate_1522 cut_through_rate_1g line_rate_64 line_rate_streams \
              cut_through_contention cut_through_rate_10g \
              frer_radio frer_recovery psfp_gates psfp_meter_change psfp_gate_edges psfp_meter \

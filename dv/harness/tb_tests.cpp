@@ -814,6 +814,7 @@ void test_gate_time_step(Env& env);
 void test_cbs_shaping(Env& env);
 void test_cbs_gate_frozen(Env& env);
 void test_preempt_hold(Env& env);
+void test_uc1_live(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -866,6 +867,16 @@ const std::vector<TestInfo>& test_list() {
       {"cbs_shaping", 400000, test_cbs_shaping},
       {"cbs_gate_frozen", 400000, test_cbs_gate_frozen},
       {"preempt_hold", 400000, test_preempt_hold},
+      {"uc1_live_0", 600000, test_uc1_live},
+      {"uc1_live_1", 600000, test_uc1_live},
+      {"uc1_live_2", 600000, test_uc1_live},
+      {"uc1_live_3", 600000, test_uc1_live},
+      {"uc1_live_4", 600000, test_uc1_live},
+      {"uc1_live_5", 600000, test_uc1_live},
+      {"uc1_live_6", 600000, test_uc1_live},
+      {"uc1_live_7", 600000, test_uc1_live},
+      {"uc1_live_8", 600000, test_uc1_live},
+      {"uc1_live_9", 600000, test_uc1_live},
   };
   return tests;
 }

@@ -1,0 +1,712 @@
+// ============================================================================
+// test_live.cpp : live reconfiguration under best-effort overload
+// ============================================================================
+#include <algorithm>
+#include <array>
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <vector>
+
+#include "admit_bench.h"
+#include "rbt_regs.h"
+#include "tb_env.h"
+#include "verilated.h"
+
+namespace tb {
+
+void test_uc1_live(Env& env);
+
+namespace {
+
+// The changes are split over parts that run side by side. The harness make
+// include lists one test per part.
+constexpr int LIVE_CHANGES = 1000;
+constexpr int LIVE_PARTS   = 10;
+
+constexpr uint16_t STREAM_VID      = 10;
+constexpr int      MAX_STREAMS     = 10;
+constexpr int      INITIAL_STREAMS = 6;
+constexpr int      FIRST_HANDLE    = 32;
+constexpr uint32_t ACC_LAT         = 400000;
+constexpr uint64_t FIRST_LEAD_NS   = 12000;
+constexpr uint64_t SWAP_LEAD_NS    = 6000;
+constexpr uint64_t SWAP_GUARD_NS   = 4000;
+constexpr uint64_t PLAN_LEAD_NS    = 14000;
+constexpr uint64_t PAUSE_LIMIT     = 20000;
+constexpr uint64_t PAUSE_SLACK     = 64;
+constexpr uint64_t QUIET_LIMIT     = 200000;
+constexpr uint32_t BE_CELLS        = 36;
+constexpr uint32_t BE_NODES        = 72;
+constexpr uint32_t RESERVED_CELLS  = 128;
+constexpr uint32_t RESERVED_NODES  = 128;
+constexpr uint8_t  RESERVED        = 0xC0;
+
+// Best effort from each 10 Gb/s port to every other port and from each
+// 1 Gb/s port to both 10 Gb/s ports, so every egress is oversubscribed
+const std::array<uint8_t, NUM_PORTS> BE_MASK = {0xFE, 0xFD, 0x03, 0x03, 0x03, 0x03, 0x03, 0x03};
+
+enum Kind { LIST_SWAP, STREAM_ADD, STREAM_REMOVE, METER_CHANGE, ADMISSION_COMMIT, KINDS };
+const char* const KIND_NAMES[KINDS] = {"list_swap", "stream_add", "stream_remove", "meter_change",
+                                       "admission_commit"};
+
+struct Stream {
+  int      handle    = 0;
+  int      ingress   = 0;
+  uint8_t  mask      = 0;
+  int      cls       = 7;
+  uint32_t max_frame = 64;
+  uint32_t fpi       = 1;
+  int      meter     = -1;
+  bool     live      = false;
+  bool     paused    = false;
+  uint32_t in_flight = 0;
+  uint64_t sent      = 0;
+};
+
+struct WaitingCopy {
+  uint64_t rx_last = 0;
+  uint32_t bound   = 0;
+  int      cls     = 0;
+};
+
+uint64_t stream_mac(int handle) { return 0x02000000D000ull | static_cast<uint64_t>(handle); }
+
+// ----------------------------------------------------------------------------
+// Lists
+// ----------------------------------------------------------------------------
+// Every list opens all classes for at least 14 us, so that a full-size
+// best-effort frame fits at 1 Gb/s, and closes class 6 or 7 in at most one
+// short entry, so that most adds stay finite.
+GateList live_list(std::mt19937_64& rng, uint32_t cycle, uint64_t base, bool preempt) {
+  auto op = [&] {
+    if (!preempt || rng() % 5) return uint8_t(RBT_SCH_OP_SET_GATES);
+    return uint8_t(rng() % 2 ? RBT_SCH_OP_SET_AND_HOLD : RBT_SCH_OP_SET_AND_RELEASE);
+  };
+
+  GateList list;
+  list.base      = base;
+  list.cycle     = cycle;
+  list.cycle_ext = rng() % 3 ? 0 : static_cast<uint32_t>(rng() % (cycle / 4));
+
+  std::vector<GateEntry> middle;
+  int count = static_cast<int>(rng() % 3);
+  for (int i = 0; i < count; i++)
+    middle.push_back({static_cast<uint8_t>(rng() | RESERVED), op(), 500 + static_cast<uint32_t>(rng() % 2500)});
+  if (rng() % 3) {
+    uint8_t  shut     = rng() % 3 == 0 ? RESERVED : static_cast<uint8_t>(1u << (6 + rng() % 2));
+    uint32_t interval = 800 + static_cast<uint32_t>(rng() % (rng() % 4 ? 1700 : 5200));
+    middle.push_back({static_cast<uint8_t>(rng() & ~shut), op(), interval});
+  }
+  std::shuffle(middle.begin(), middle.end(), rng);
+
+  uint32_t open = 14000 + static_cast<uint32_t>(rng() % 3000);
+  list.entries.push_back({0xFF, op(), open});
+  uint32_t used = open;
+  for (const GateEntry& item : middle) {
+    if (used + item.interval + 1000 > cycle) break;
+    list.entries.push_back(item);
+    used += item.interval;
+  }
+  list.entries.push_back({static_cast<uint8_t>(rng() | RESERVED | 1u), op(), cycle - used});
+  return list;
+}
+
+// ----------------------------------------------------------------------------
+// Traffic, latency and changes
+// ----------------------------------------------------------------------------
+class LiveBench {
+ public:
+  LiveBench(Env& environment, AdmitBench& admit) : env(environment), bench(admit) {}
+
+  Env&        env;
+  AdmitBench& bench;
+  uint32_t    cycle_ns   = 25000;
+  uint64_t    grid_ns    = 0;
+  uint64_t    next_cycle = 0;
+  bool        streams_on = false;
+  bool        be_on      = false;
+  int         next_handle = FIRST_HANDLE;
+  int         next_meter  = 0;
+
+  std::vector<Stream>                                         streams;
+  std::array<std::deque<std::pair<uint64_t, int>>, NUM_PORTS> due;
+  std::map<uint32_t, int>                                     stream_of_id;
+  std::map<std::pair<uint32_t, int>, WaitingCopy>             waiting;
+  std::array<std::array<uint32_t, NUM_CLASSES>, NUM_PORTS>    bound_now{};
+
+  std::array<uint64_t, KINDS> done{};
+  std::array<uint64_t, KINDS> refused{};
+  std::array<uint64_t, NUM_PORTS> be_frames{};
+  uint64_t    stream_frames = 0;
+  uint64_t    checked       = 0;
+  uint64_t    late          = 0;
+  uint64_t    worst_latency = 0;
+  uint32_t    worst_bound   = 0;
+  double      worst_ratio   = 0;
+  uint64_t    pause_cycles  = 0;
+  std::string first_late;
+
+  void hook() {
+    for (auto& row : bound_now) row.fill(~0u);
+    env.on_cycle_hook = [this] { on_cycle(); };
+    env.on_rx_hook    = [this](int port, const Frame& frame) { on_rx(port, frame); };
+    env.on_tx_hook    = [this](const TxCollected& collected) { on_tx(collected); };
+  }
+
+  void unhook() {
+    env.on_cycle_hook = nullptr;
+    env.on_rx_hook    = nullptr;
+    env.on_tx_hook    = nullptr;
+  }
+
+  // Bursts of a list cycle are planned before any best-effort frame that
+  // could still be entering at its start has begun.
+  void plan(uint64_t start_ns) {
+    for (int s = 0; s < int(streams.size()); s++) {
+      const Stream& stream = streams[s];
+      if (!stream.live) continue;
+      uint64_t byte_ns = fast_port(stream.ingress) ? 1 : 8;
+      uint64_t span    = uint64_t(stream.fpi) * (stream.max_frame + 24) * byte_ns + 2000;
+      uint64_t offset  = env.rng() % (cycle_ns - span);
+      for (uint32_t i = 0; i < stream.fpi; i++) due[stream.ingress].push_back({start_ns + offset, s});
+    }
+    for (auto& queue : due)
+      std::stable_sort(queue.begin(), queue.end(),
+                       [](const auto& left, const auto& right) { return left.first < right.first; });
+  }
+
+  Frame stream_frame(const Stream& stream) {
+    FrameSpec spec;
+    spec.da     = stream_mac(stream.handle);
+    spec.sa     = 0x020000000100ull | static_cast<uint64_t>(stream.ingress);
+    spec.vid    = STREAM_VID;
+    spec.pcp    = stream.cls;
+    spec.length = env.rng() % 3 == 0 ? stream.max_frame : 64 + env.rng() % (stream.max_frame - 63);
+    Frame frame;
+    frame.bytes = build_frame(spec);
+    return frame;
+  }
+
+  // Best-effort frames keep every source busy, but end before the next
+  // stream frame of their port is due.
+  void top_up(int port, uint64_t now_ns) {
+    if (!be_on || !env.rx[port].idle()) return;
+    uint64_t byte_ns = fast_port(port) ? 1 : 8;
+    uint64_t room    = ~0ull;
+    if (!due[port].empty()) room = due[port].front().first > now_ns ? due[port].front().first - now_ns : 0;
+    uint64_t fits = room / byte_ns;
+    if (fits < 64 + 24 + 48) return;
+    FrameSpec spec;
+    spec.da     = 0x02000000BE00ull | static_cast<uint64_t>(port);
+    spec.sa     = 0x020000000200ull | static_cast<uint64_t>(port);
+    spec.length = env.rng() % 2 ? MAX_STORED : 64 + env.rng() % (MAX_STORED - 63);
+    spec.length = std::min<size_t>(spec.length, fits - 24 - 48);
+    env.send(port, spec);
+    be_frames[port]++;
+  }
+
+  void on_cycle() {
+    uint64_t now = env.time.ns();
+    if (streams_on && now + PLAN_LEAD_NS >= grid_ns + next_cycle * cycle_ns) {
+      plan(grid_ns + next_cycle * cycle_ns);
+      next_cycle++;
+    }
+    for (int port = 0; port < NUM_PORTS; port++) {
+      while (!due[port].empty() && due[port].front().first <= now) {
+        int s = due[port].front().second;
+        due[port].pop_front();
+        Stream& stream = streams[s];
+        if (!stream.live || stream.paused) continue;
+        uint32_t id      = env.send(port, stream_frame(stream));
+        stream_of_id[id] = s;
+        stream.in_flight++;
+        stream.sent++;
+        stream_frames++;
+      }
+      top_up(port, now);
+    }
+  }
+
+  // Copies on the ports where the stream is admitted when its last beat
+  // arrives are measured against the bound of their class.
+  void on_rx(int, const Frame& frame) {
+    auto found = stream_of_id.find(frame.id);
+    if (found == stream_of_id.end()) return;
+    Stream& stream = streams[found->second];
+    stream.in_flight--;
+    uint8_t admitted = env.model.admitted_ports[stream.handle] & stream.mask;
+    for (int port = 0; port < NUM_PORTS; port++) {
+      if (!((admitted >> port) & 1)) continue;
+      WaitingCopy copy;
+      copy.rx_last = frame.last_cycle;
+      copy.bound   = bound_now[port][stream.cls];
+      copy.cls     = stream.cls;
+      waiting[{frame.id, port}] = copy;
+    }
+  }
+
+  // A cycle is 125/6 units of 0.1 ns, so the compare is done in sixths.
+  void on_tx(const TxCollected& collected) {
+    uint32_t id = 0;
+    if (!find_id(collected.frame.bytes, id)) return;
+    auto found = waiting.find({id, collected.port});
+    if (found == waiting.end()) return;
+    const WaitingCopy& copy    = found->second;
+    uint64_t           latency = collected.frame.last_cycle - copy.rx_last;
+    double             units   = static_cast<double>(latency) * 125.0 / 6.0;
+    double             ratio   = copy.bound ? units / copy.bound : 1e9;
+    checked++;
+    if (ratio > worst_ratio) {
+      worst_ratio   = ratio;
+      worst_latency = latency;
+      worst_bound   = copy.bound;
+    }
+    if (latency * 125 > uint64_t(copy.bound) * 6) {
+      std::string text = format("port %d class %d frame id %u: latency %llu cycles (%.0f x 0.1 ns) above its "
+                                "bound %u (Admission Arithmetic, Units and Rates)",
+                                collected.port, copy.cls, id, (unsigned long long)latency, units, copy.bound);
+      if (late++ < 6) std::printf("late: %s\n", text.c_str());
+      if (first_late.empty()) first_late = text;
+    }
+    waiting.erase(found);
+  }
+
+  // BOUND of the reserved classes after a decision on the port, compared with
+  // the model. A copy that waits while a reservation is added on its port is
+  // measured against the larger bound.
+  void take_bounds(int port) {
+    for (int c = 6; c < NUM_CLASSES; c++) {
+      bench.check_class(port, c);
+      bound_now[port][c] = bench.read(RBT_AD_BOUND(port, c));
+    }
+    for (auto& [key, copy] : waiting)
+      if (key.second == port) copy.bound = std::max(copy.bound, bound_now[port][copy.cls]);
+  }
+
+  // ------------------------------------------------------------------------
+  // Requests
+  // ------------------------------------------------------------------------
+  // A pending change near its change time takes effect before the next
+  // request on its port, so that the model decides under the same list.
+  void swap_due(bool all) {
+    uint64_t now = env.time.ns();
+    for (int p = 0; p < NUM_PORTS; p++) {
+      if (!bench.model.pending(p)) continue;
+      if (bench.model.change_time(p) + 200 <= now || (all && bench.model.change_time(p) <= now + SWAP_GUARD_NS))
+        bench.wait_swap(p);
+    }
+  }
+
+  void before_request(int port) {
+    if (bench.model.pending(port) && bench.model.change_time(port) <= env.time.ns() + SWAP_GUARD_NS)
+      bench.wait_swap(port);
+  }
+
+  bool decide(const AdmitRequest& request) {
+    before_request(request.port);
+    bench.push(request);
+    bool accepted = bench.pending_results.back().second.accepted;
+    bench.collect_all();
+    take_bounds(request.port);
+    return accepted;
+  }
+
+  AdmitRequest add_request(const Stream& stream, int port, bool flip) {
+    AdmitRequest request;
+    request.kind             = AdmitKind::add;
+    request.handle           = stream.handle;
+    request.port             = port;
+    request.flip             = flip;
+    request.params.cls       = stream.cls;
+    request.params.max_frame = stream.max_frame;
+    request.params.fpi       = stream.fpi;
+    request.params.acc_lat   = ACC_LAT;
+
+    // A handle keeps one budget on every port. A new one is spread around
+    // its bound, so that about one add in six misses it.
+    const Reservation* held = bench.model.params_of(stream.handle);
+    if (held) {
+      request.params.budget = held->budget;
+    } else {
+      uint64_t extra = uint64_t(stream.fpi) * bench.model.wire(port, stream.max_frame);
+      uint64_t bound = bench.model.bounds(port, stream.cls, extra).larger();
+      if (bound == INFINITE_BOUND || bound > 20000000) bound = 20000000;
+      request.params.budget = static_cast<uint32_t>(ACC_LAT + bound * (85 + env.rng() % 300) / 100);
+    }
+    return request;
+  }
+
+  AdmitRequest remove_request(const Stream& stream, int port) {
+    AdmitRequest request;
+    request.kind       = AdmitKind::remove;
+    request.handle     = stream.handle;
+    request.port       = port;
+    request.params.cls = stream.cls;
+    return request;
+  }
+
+  void follow_admission(const Stream& stream) {
+    env.model.admitted_ports[stream.handle] = bench.model.admitted(stream.handle);
+  }
+
+  // Frames of a stream whose reservation changes are held back until the
+  // last one has entered, because its class is decided in the frame.
+  void pause(Stream& stream) {
+    uint64_t start = env.cycle;
+    stream.paused  = true;
+    env.run_until([&] { return stream.in_flight == 0; }, PAUSE_LIMIT, "a paused stream to enter");
+    env.run(PAUSE_SLACK);
+    pause_cycles += env.cycle - start;
+  }
+
+  // stream table
+  void table_command(const Stream& stream, uint32_t command) {
+    bench.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(stream_mac(stream.handle)));
+    bench.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(stream_mac(stream.handle) >> 32, STREAM_VID, RBT_ST_KIND_DA));
+    if (command == RBT_ST_CMD_INSERT) bench.write_ok(RBT_ST_ENTRY, RBT_ST_ENTRY_VAL(stream.handle, stream.mask));
+    bench.write_ok(RBT_ST_CMD, command);
+    uint32_t result = RBT_ST_RESULT(bench.read(RBT_ST_CMD_STATUS));
+    if (result != env.model.last_result)
+      throw Failure(format("stream table command %u for handle %d gave result %u, expected %u", command,
+                           stream.handle, result, env.model.last_result));
+  }
+
+  void wait_copy() {
+    uint64_t start = env.cycle;
+    while (bench.read(RBT_ST_CMD_STATUS) & RBT_ST_STATUS_BUSY)
+      if (env.cycle - start > 100000) throw Failure("stream table copy after FLIP never finished");
+  }
+
+  // Meters are set well above every stream rate and burst, so that each
+  // frame stays green far from a threshold whatever the change.
+  void write_meter(int meter) {
+    uint32_t cir = (1u << 20) / 2 + static_cast<uint32_t>(env.rng() % (3u << 20));
+    uint32_t eir = static_cast<uint32_t>(env.rng() % (2u << 20));
+    uint32_t cbs = 20000 + static_cast<uint32_t>(env.rng() % 40000);
+    uint32_t ebs = static_cast<uint32_t>(env.rng() % 20000);
+    bench.write_ok(RBT_METER_CIR(meter), cir);
+    bench.write_ok(RBT_METER_EIR(meter), eir);
+    bench.write_ok(RBT_METER_CBS(meter), cbs);
+    bench.write_ok(RBT_METER_EBS(meter), ebs);
+    bench.write_ok(RBT_METER_CFG(meter), env.rng() % 2 ? RBT_METER_COUPLING : 0u);
+  }
+
+  // ------------------------------------------------------------------------
+  // Changes
+  // ------------------------------------------------------------------------
+  bool list_swap() {
+    int port = static_cast<int>(env.rng() % NUM_PORTS);
+    if (bench.model.pending(port)) return false;
+    uint64_t earliest = env.time.ns() + SWAP_LEAD_NS + env.rng() % cycle_ns;
+    uint64_t base     = grid_ns + ((earliest - grid_ns) / cycle_ns + 1) * cycle_ns;
+    bench.program_list(port, live_list(env.rng, cycle_ns, base, env.preempt_en));
+    bench.request_change(port);
+    bench.collect_all();
+    if (bench.model.pending(port)) {
+      env.model.sched.confirm_change(port, bench.model.change_time(port));
+    } else {
+      env.model.sched.refuse_change(port);
+      refused[LIST_SWAP]++;
+    }
+    take_bounds(port);
+    return true;
+  }
+
+  bool stream_add() {
+    if (live_count() >= MAX_STREAMS) return false;
+
+    // A 1 Gb/s port carries at most one stream, so that its bursts enter on
+    // time.
+    Stream stream;
+    stream.ingress = static_cast<int>(env.rng() % NUM_PORTS);
+    for (const Stream& other : streams)
+      if (other.live && other.ingress == stream.ingress && !fast_port(stream.ingress)) return false;
+    stream.handle = next_handle++;
+    int first     = (stream.ingress + 1 + static_cast<int>(env.rng() % (NUM_PORTS - 1))) % NUM_PORTS;
+    stream.mask   = static_cast<uint8_t>(1u << first);
+    if (env.rng() % 2) {
+      int second = (stream.ingress + 1 + static_cast<int>(env.rng() % (NUM_PORTS - 1))) % NUM_PORTS;
+      stream.mask |= static_cast<uint8_t>(1u << second);
+    }
+    stream.cls       = 6 + static_cast<int>(env.rng() % 2);
+    bool slow        = (stream.mask & 0xFC) || !fast_port(stream.ingress);
+    stream.max_frame = 64 + static_cast<uint32_t>(env.rng() % (slow ? 237 : 1137));
+    stream.fpi       = 1 + static_cast<uint32_t>(env.rng() % (fast_port(stream.ingress) ? 4 : 2));
+    if (env.rng() % 3 == 0) {
+      stream.meter = next_meter++;
+      write_meter(stream.meter);
+      bench.write_ok(RBT_PSFP_FILTER_CFG(stream.handle), RBT_FILTER_ENABLE | RBT_FILTER_METER(stream.meter));
+    }
+
+    // The key is staged in the shadow bank, and the accepted add flips it
+    // live in the same cycle as the reservation.
+    table_command(stream, RBT_ST_CMD_INSERT);
+    bool accepted = decide(add_request(stream, first, true));
+    if (accepted) {
+      env.model.active = env.model.shadow;
+      stream.live      = true;
+    } else {
+      env.model.shadow = env.model.active;
+      refused[STREAM_ADD]++;
+    }
+    follow_admission(stream);
+    streams.push_back(stream);
+    return true;
+  }
+
+  int live_count() const {
+    int count = 0;
+    for (const Stream& stream : streams) count += stream.live;
+    return count;
+  }
+
+  Stream* pick_live() {
+    std::vector<int> live;
+    for (int s = 0; s < int(streams.size()); s++)
+      if (streams[s].live) live.push_back(s);
+    if (live.empty()) return nullptr;
+    return &streams[live[env.rng() % live.size()]];
+  }
+
+  bool stream_remove() {
+    Stream* stream = pick_live();
+    if (!stream) return false;
+    pause(*stream);
+    uint8_t held = bench.model.admitted(stream->handle);
+    for (int port = 0; port < NUM_PORTS; port++)
+      if ((held >> port) & 1) decide(remove_request(*stream, port));
+    follow_admission(*stream);
+    table_command(*stream, RBT_ST_CMD_DELETE);
+    bench.write_ok(RBT_ST_CMD, RBT_ST_CMD_FLIP);
+    wait_copy();
+    stream->live = false;
+    return true;
+  }
+
+  bool meter_change() {
+    Stream* stream = pick_live();
+    if (!stream) return false;
+    if (stream->meter < 0) {
+      stream->meter = next_meter++;
+      write_meter(stream->meter);
+      bench.write_ok(RBT_PSFP_FILTER_CFG(stream->handle), RBT_FILTER_ENABLE | RBT_FILTER_METER(stream->meter));
+    } else {
+      write_meter(stream->meter);
+    }
+    return true;
+  }
+
+  // An add on a port of the stream mask that does not hold it, a removal
+  // from one of two ports, or a removal and a new add on a single port
+  bool admission_commit() {
+    Stream* stream = pick_live();
+    if (!stream) return false;
+    uint8_t held  = bench.model.admitted(stream->handle);
+    uint8_t spare = stream->mask & static_cast<uint8_t>(~held);
+    pause(*stream);
+    bool accepted = true;
+    if (spare) {
+      int port = __builtin_ctz(spare);
+      accepted = decide(add_request(*stream, port, false));
+    } else if (__builtin_popcount(held) > 1) {
+      int port = env.rng() % 2 ? __builtin_ctz(held) : 31 - __builtin_clz(held);
+      accepted = decide(remove_request(*stream, port));
+    } else {
+      int port = __builtin_ctz(held);
+      decide(remove_request(*stream, port));
+      follow_admission(*stream);
+      accepted = decide(add_request(*stream, port, false));
+    }
+    if (!accepted) refused[ADMISSION_COMMIT]++;
+    follow_admission(*stream);
+    stream->paused = false;
+    return true;
+  }
+
+  bool change(Kind kind) {
+    switch (kind) {
+      case LIST_SWAP:        return list_swap();
+      case STREAM_ADD:       return stream_add();
+      case STREAM_REMOVE:    return stream_remove();
+      case METER_CHANGE:     return meter_change();
+      default:               return admission_commit();
+    }
+  }
+
+  // Stream traffic stops and every measured copy leaves.
+  void quiet() {
+    streams_on = false;
+    be_on      = false;
+    for (auto& queue : due) queue.clear();
+    uint64_t start = env.cycle;
+    while (!waiting.empty()) {
+      if (env.cycle - start > QUIET_LIMIT)
+        throw Failure(format("%zu admitted copies still not sent %llu cycles after the streams stopped",
+                             waiting.size(), (unsigned long long)QUIET_LIMIT));
+      env.tick();
+    }
+  }
+};
+
+void run_live(Env& env, int part) {
+  int         wanted    = LIVE_CHANGES / LIVE_PARTS;
+  const char* count_arg = env.context->commandArgsPlusMatch("live_changes=");
+  if (count_arg[0]) wanted = std::atoi(count_arg + std::strlen("+live_changes="));
+
+  // Each part draws its own list cycle, changes and traffic from its own seed.
+  uint64_t seed = env.options.seed * 1000003ull + 15485863ull * static_cast<uint64_t>(part + 1);
+  env.rng.seed(seed);
+  env.figure(format("live_part_of_%d", LIVE_PARTS), part, "");
+  env.figure("live_seed", static_cast<double>(seed), "");
+
+  env.reset();
+  AdmitBench bench(env);
+  bench.mirror = true;
+  LiveBench live(env, bench);
+  static const uint32_t CYCLES[] = {20000, 25000, 30000};
+  live.cycle_ns = CYCLES[env.rng() % 3];
+  env.figure("list_cycle", live.cycle_ns, "ns");
+
+  // ports, classes and buffer limits
+  for (int p = 0; p < NUM_PORTS; p++) bench.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, BE_MASK[p]));
+  for (int c = 6; c < NUM_CLASSES; c++) {
+    bench.write_ok(RBT_BUF_CELL_RESERVED(c), RESERVED_CELLS);
+    bench.write_ok(RBT_BUF_NODE_RESERVED(c), RESERVED_NODES);
+  }
+  bench.write_ok(RBT_BUF_CELL_SHARED_MAX(0), BE_CELLS);
+  bench.write_ok(RBT_BUF_NODE_SHARED_MAX(0), BE_NODES);
+  env.droppable_classes = 0x01;
+  for (int p = 0; p < NUM_PORTS; p++) bench.set_classes(p, RESERVED, 0);
+
+  // Best effort starts, then every port takes its first list on one grid.
+  live.hook();
+  live.be_on   = true;
+  live.grid_ns = env.time.ns() + FIRST_LEAD_NS;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    bench.program_list(p, live_list(env.rng, live.cycle_ns, live.grid_ns, env.preempt_en));
+    bench.request_change(p);
+  }
+  bench.collect_all();
+  for (int p = 0; p < NUM_PORTS; p++) {
+    env.model.sched.confirm_change(p, bench.model.change_time(p));
+    bench.wait_swap(p);
+    live.take_bounds(p);
+  }
+  live.next_cycle = (env.time.ns() - live.grid_ns) / live.cycle_ns + 1;
+  live.streams_on = true;
+
+  // A first set of streams is admitted before the changes start, so that
+  // every change meets running streams.
+  for (int tries = 0; tries < 3 * INITIAL_STREAMS && live.live_count() < INITIAL_STREAMS; tries++)
+    live.stream_add();
+  live.refused[STREAM_ADD] = 0;
+  env.figure("initial_streams", live.live_count(), "streams");
+
+  // changes
+  static const int WEIGHTS[KINDS] = {20, 20, 10, 15, 35};
+  auto started = std::chrono::steady_clock::now();
+  int  changes = 0;
+  while (changes < wanted) {
+    live.swap_due(false);
+    int roll = static_cast<int>(env.rng() % 100);
+    int kind = 0;
+    while (roll >= WEIGHTS[kind]) roll -= WEIGHTS[kind++];
+    if (!live.change(static_cast<Kind>(kind))) continue;
+    live.done[kind]++;
+    changes++;
+    env.run(env.rng() % 400);
+    if (changes % 20 == 0 || env.options.trace) {
+      std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
+      std::printf("changes %d: cycle %llu, %d streams, %llu stream frames, %llu copies measured, worst ratio "
+                  "%.3f, %llu late, %.0f s\n",
+                  changes, (unsigned long long)env.cycle, live.live_count(), (unsigned long long)live.stream_frames,
+                  (unsigned long long)live.checked, live.worst_ratio, (unsigned long long)live.late, wall.count());
+      std::fflush(stdout);
+    }
+  }
+  live.swap_due(true);
+  bench.check_state();
+
+  // Traffic stops, and a best-effort frame that waits for its window is let
+  // out before the end checks.
+  live.quiet();
+  uint64_t drain_start = env.cycle;
+  while ((env.read_ok(RBT_BUF_FREE_CELLS) & 0xFFFu) != 2048 || !env.traffic_idle()) {
+    if (env.cycle - drain_start > QUIET_LIMIT) break;
+    env.run(200);
+  }
+  live.unhook();
+  env.finish();
+  uint32_t drops = env.read_ok(RBT_BUF_CLASS_DROPS(6)) + env.read_ok(RBT_BUF_CLASS_DROPS(7));
+
+  // figures
+  for (int kind = 0; kind < KINDS; kind++) {
+    env.figure(format("changes_%s", KIND_NAMES[kind]), static_cast<double>(live.done[kind]), "changes");
+    env.figure(format("changes_%s_refused", KIND_NAMES[kind]), static_cast<double>(live.refused[kind]),
+               "changes");
+  }
+  env.figure("changes", changes, "changes");
+  env.figure("streams_drawn", static_cast<double>(live.streams.size()), "streams");
+  env.figure("stream_frames_sent", static_cast<double>(live.stream_frames), "frames");
+  uint64_t best_effort = 0;
+  for (uint64_t count : live.be_frames) best_effort += count;
+  env.figure("best_effort_frames_sent", static_cast<double>(best_effort), "frames");
+  env.figure("frames_checked", static_cast<double>(env.scoreboard.delivered), "copies");
+  env.figure("admitted_copies_measured", static_cast<double>(live.checked), "copies");
+  env.figure("late_copies", static_cast<double>(live.late), "copies");
+  env.figure("worst_latency", static_cast<double>(live.worst_latency), "cycles");
+  env.figure("worst_latency_bound", live.worst_bound, "x 0.1 ns");
+  env.figure("worst_latency_to_bound", live.worst_ratio, "");
+  env.figure("stream_pause", static_cast<double>(live.pause_cycles), "cycles");
+  const GateChecker& checker = env.gate_checker;
+  env.figure("gate_cycles_checked", static_cast<double>(checker.checked_cycles), "cycles");
+  env.figure("gate_edges", static_cast<double>(checker.gate_edges), "edges");
+  env.figure("hold_edges", static_cast<double>(checker.hold_edges), "edges");
+  for (size_t lag = 0; lag < checker.edge_lag.size(); lag++)
+    env.figure(format("gate_edges_at_lag_%zu", lag), static_cast<double>(checker.edge_lag[lag]), "edges");
+  uint64_t swaps = 0;
+  for (int p = 0; p < NUM_PORTS; p++) swaps += env.model.sched.swap_count(p);
+  env.figure("list_swaps_taken", static_cast<double>(swaps), "changes");
+  env.figure("register_accesses", static_cast<double>(env.axil.accesses), "accesses");
+
+  if (drops) throw Failure(format("CLASS_DROPS of the reserved classes 6 and 7 read %u, expected 0", drops));
+  if (env.scoreboard.dropped == 0) throw Failure("no best-effort copy was dropped, so no egress was overloaded");
+  if (live.checked == 0) throw Failure("no admitted copy was measured");
+  if (live.late)
+    throw Failure(format("%llu admitted copies above their bound, first: %s", (unsigned long long)live.late,
+                         live.first_late.c_str()));
+}
+
+}  // namespace
+
+// The part is the number at the end of the test name.
+void test_uc1_live(Env& env) {
+  const std::string& name   = env.options.test;
+  size_t             digits = name.find_last_not_of("0123456789") + 1;
+  if (digits == name.size()) throw Failure(format("testbench: test name %s has no part number", name.c_str()));
+  int part = std::atoi(name.c_str() + digits);
+  if (part >= LIVE_PARTS) throw Failure(format("testbench: part %d of %d live parts", part, LIVE_PARTS));
+
+  auto started = std::chrono::steady_clock::now();
+  auto report  = [&] {
+    std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
+    env.figure("cycles", static_cast<double>(env.cycle), "cycles");
+    env.figure("wall_time", wall.count(), "s");
+  };
+  try {
+    run_live(env, part);
+  } catch (const Failure&) {
+    env.on_cycle_hook = nullptr;
+    env.on_rx_hook    = nullptr;
+    env.on_tx_hook    = nullptr;
+    report();
+    throw;
+  }
+  report();
+}
+
+}  // namespace tb
