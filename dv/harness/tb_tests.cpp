@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <map>
 #include <set>
 
 #include "rbt_regs.h"
@@ -387,64 +388,132 @@ static void test_bad_frames(Env& env) {
 // ----------------------------------------------------------------------------
 // overload
 // ----------------------------------------------------------------------------
+// Class 0 is brought to its node limit of every shared node with few copies
+// queued on the 1 Gb/s ports, because those drain 64-byte frames at only one
+// per 338 cycles. The 10 Gb/s transmit MACs stop while the buffer fills, so
+// frames of one or two copies hold their nodes, and the flood to every port
+// comes last.
 static void test_overload(Env& env) {
   start(env);
   const int reserved_cells = 96;
   const int reserved_nodes = 96;
+  const uint32_t node_limit = 4096 - reserved_nodes;
+  const uint32_t cell_limit = 2048 - reserved_cells;
   env.write_ok(RBT_BUF_CELL_RESERVED(7), reserved_cells);
   env.write_ok(RBT_BUF_NODE_RESERVED(7), reserved_nodes);
-  env.write_ok(RBT_BUF_CELL_SHARED_MAX(0), 2048 - reserved_cells);
-  env.write_ok(RBT_BUF_NODE_SHARED_MAX(0), 4096 - reserved_nodes);
+  env.write_ok(RBT_BUF_CELL_SHARED_MAX(0), cell_limit);
+  env.write_ok(RBT_BUF_NODE_SHARED_MAX(0), node_limit);
   env.droppable_classes = 0x7F;
 
-  // 64-byte best-effort floods from both 10 Gb/s ports to every port
-  const int flood_frames = 800;
-  for (int i = 0; i < flood_frames; i++) {
-    for (int p = 0; p < 2; p++) {
-      FrameSpec spec;
-      spec.da     = port_mac(9, 0x300 + i % 7);
-      spec.sa     = port_mac(p, 0x30);
-      spec.length = 64;
-      env.send(p, spec);
-    }
-  }
-
-  // class 7 command stream, port 2 to port 3, beside the flood
+  // Unknown DAs go to the other 10 Gb/s port, or from a 1 Gb/s port to both.
+  // The flood DA reaches every port.
+  set_default_masks(env, {0x02, 0x01, 0x03, 0x03, 0x03, 0x03, 0x03, 0x03});
+  const uint64_t flood_da = port_mac(9, 0x300);
+  table_insert(env, StreamKey{flood_da, 1, RBT_ST_KIND_DA}, 9, 0xFF);
   table_insert(env, StreamKey{port_mac(3, 0x77), 20, RBT_ST_KIND_DA}, 77, 0x08);
   table_flip(env);
-  int commands = 0;
-  uint64_t stop = env.cycle + 40000;
-  while (env.cycle < stop) {
-    if (env.rx[2].idle()) {
+
+  // copies expected and seen for every best-effort frame
+  std::map<uint32_t, int> copies_of;
+  std::map<uint32_t, int> copies_seen;
+  env.on_tx_hook = [&](const TxCollected& collected) {
+    uint32_t id = 0;
+    if (find_id(collected.frame.bytes, id) && copies_of.count(id)) copies_seen[id]++;
+  };
+  auto flood = [&](int port, uint64_t da, int copies, int count) {
+    for (int i = 0; i < count; i++) {
       FrameSpec spec;
-      spec.da     = port_mac(3, 0x77);
-      spec.sa     = port_mac(2, 0x77);
-      spec.vid    = 20;
-      spec.pcp    = 7;
-      spec.length = random_length(env.rng, 64, 1518);
-      env.send(2, spec);
-      commands++;
+      spec.da     = da;
+      spec.sa     = port_mac(port, 0x30);
+      spec.length = 64;
+      copies_of[env.send(port, spec)] = copies;
     }
+  };
+
+  // class 7 command stream, port 2 to port 3, beside the flood
+  int  commands = 0;
+  auto command  = [&] {
+    if (!env.rx[2].idle()) return;
+    FrameSpec spec;
+    spec.da     = port_mac(3, 0x77);
+    spec.sa     = port_mac(2, 0x77);
+    spec.vid    = 20;
+    spec.pcp    = 7;
+    spec.length = random_length(env.rng, 64, 1518);
+    env.send(2, spec);
+    commands++;
+  };
+  auto run_commands = [&](uint64_t cycles) {
+    uint64_t stop = env.cycle + cycles;
+    while (env.cycle < stop) {
+      command();
+      env.run(500);
+    }
+  };
+
+  // fill: two-copy frames from five 1 Gb/s ports and one-copy frames
+  // between the 10 Gb/s ports, held by their stopped MACs
+  env.tx[0].stopped = true;
+  env.tx[1].stopped = true;
+  for (int p = 3; p < NUM_PORTS; p++) flood(p, port_mac(0, 0x300 + p), 2, 80);
+  for (int p = 0; p < 2; p++) flood(p, port_mac(1 - p, 0x300), 1, 550);
+  auto flooding = [&] {
+    for (int p = 0; p < NUM_PORTS; p++)
+      if (p != 2 && !env.rx[p].idle()) return true;
+    return false;
+  };
+  while (flooding()) {
+    command();
     env.run(500);
   }
 
+  // The flood to every port takes the rest of the nodes, and more of it
+  // keeps class 0 at its limit while the command stream runs.
+  for (int p = 0; p < 2; p++) flood(p, flood_da, 7, 200);
+  run_commands(8000);
+  for (int p = 0; p < 2; p++) flood(p, flood_da, 7, 250);
+  run_commands(4000);
+  uint32_t nodes_used = env.read_ok(RBT_BUF_NODES_USED(0));
+  uint32_t cells_used = env.read_ok(RBT_BUF_CELLS_USED(0));
   uint32_t free_nodes = env.read_ok(RBT_BUF_FREE_NODES) & 0x1FFFu;
   uint32_t free_cells = env.read_ok(RBT_BUF_FREE_CELLS) & 0xFFFu;
+  run_commands(8000);
+  env.figure("class0_nodes_under_flood", nodes_used, "nodes");
+  env.figure("class0_cells_under_flood", cells_used, "cells");
   env.figure("free_nodes_under_flood", free_nodes, "nodes");
   env.figure("free_cells_under_flood", free_cells, "cells");
+
+  env.tx[0].stopped = false;
+  env.tx[1].stopped = false;
   unpace(env);
   env.finish();
+  env.on_tx_hook = nullptr;
 
   uint32_t drops_best_effort = env.read_ok(RBT_BUF_CLASS_DROPS(0));
   uint32_t drops_command     = env.read_ok(RBT_BUF_CLASS_DROPS(7));
+  uint64_t frames_dropped    = 0;
+  for (const auto& [id, copies] : copies_of) {
+    int seen = copies_seen.count(id) ? copies_seen[id] : 0;
+    check(seen == 0 || seen == copies,
+          format("best-effort frame id %u left on %d of its %d ports (a frame is admitted or refused whole)", id,
+                 seen, copies));
+    frames_dropped += seen == 0;
+  }
   env.figure("class0_drops", drops_best_effort, "frames");
+  env.figure("class0_frames_missing", static_cast<double>(frames_dropped), "frames");
   env.figure("class7_drops", drops_command, "frames");
   env.figure("class7_frames", commands, "frames");
   check(drops_command == 0, format("CLASS_DROPS[7] reads %u, expected 0", drops_command));
   check(drops_best_effort > 0, "the flood never reached the best-effort limit (no class 0 drop)");
-  check(env.scoreboard.dropped_per_class[0] == 7ull * drops_best_effort,
-        format("%llu class 0 copies missing on the wire, but CLASS_DROPS[0] counts %u frames of 7 copies",
-               (unsigned long long)env.scoreboard.dropped_per_class[0], drops_best_effort));
+  check(frames_dropped == drops_best_effort,
+        format("%llu best-effort frames missing on the wire, but CLASS_DROPS[0] counts %u",
+               (unsigned long long)frames_dropped, drops_best_effort));
+  check(nodes_used + 7 > node_limit,
+        format("class 0 held %u nodes under the flood, below its limit of %u less one frame of 7 copies",
+               nodes_used, node_limit));
+  check(cells_used + 12 <= cell_limit,
+        format("class 0 held %u cells under the flood, so its cell limit of %u could have refused frames first",
+               cells_used, cell_limit));
 }
 
 // ----------------------------------------------------------------------------
