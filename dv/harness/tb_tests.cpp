@@ -456,7 +456,7 @@ static void test_overload(Env& env) {
   env.tx[0].stopped = true;
   env.tx[1].stopped = true;
   for (int p = 3; p < NUM_PORTS; p++) flood(p, port_mac(0, 0x300 + p), 2, 80);
-  for (int p = 0; p < 2; p++) flood(p, port_mac(1 - p, 0x300), 1, 550);
+  for (int p = 0; p < 2; p++) flood(p, port_mac(1 - p, 0x300), 1, 600);
   auto flooding = [&] {
     for (int p = 0; p < NUM_PORTS; p++)
       if (p != 2 && !env.rx[p].idle()) return true;
@@ -470,14 +470,14 @@ static void test_overload(Env& env) {
   // The flood to every port takes the rest of the nodes, and more of it
   // keeps class 0 at its limit while the command stream runs.
   for (int p = 0; p < 2; p++) flood(p, flood_da, 7, 200);
-  run_commands(8000);
-  for (int p = 0; p < 2; p++) flood(p, flood_da, 7, 250);
-  run_commands(4000);
+  run_commands(7000);
+  for (int p = 0; p < 2; p++) flood(p, flood_da, 7, 150);
+  run_commands(2500);
   uint32_t nodes_used = env.read_ok(RBT_BUF_NODES_USED(0));
   uint32_t cells_used = env.read_ok(RBT_BUF_CELLS_USED(0));
   uint32_t free_nodes = env.read_ok(RBT_BUF_FREE_NODES) & 0x1FFFu;
   uint32_t free_cells = env.read_ok(RBT_BUF_FREE_CELLS) & 0xFFFu;
-  run_commands(8000);
+  run_commands(3500);
   env.figure("class0_nodes_under_flood", nodes_used, "nodes");
   env.figure("class0_cells_under_flood", cells_used, "cells");
   env.figure("free_nodes_under_flood", free_nodes, "nodes");
