@@ -28,8 +28,8 @@ constexpr int LIVE_CHANGES = 1000;
 constexpr int LIVE_PARTS   = 10;
 
 constexpr uint16_t STREAM_VID      = 10;
-constexpr int      MAX_STREAMS     = 10;
-constexpr int      INITIAL_STREAMS = 6;
+constexpr int      MAX_STREAMS     = 12;
+constexpr int      INITIAL_STREAMS = 8;
 constexpr int      FIRST_HANDLE    = 32;
 constexpr uint32_t ACC_LAT         = 400000;
 constexpr uint64_t FIRST_LEAD_NS   = 12000;
@@ -567,7 +567,7 @@ void run_live(Env& env, int part) {
   AdmitBench bench(env);
   bench.mirror = true;
   LiveBench live(env, bench);
-  static const uint32_t CYCLES[] = {20000, 25000, 30000};
+  static const uint32_t CYCLES[] = {18000, 20000, 22000};
   live.cycle_ns = CYCLES[env.rng() % 3];
   env.figure("list_cycle", live.cycle_ns, "ns");
 
