@@ -39,15 +39,27 @@ constexpr uint64_t PLAN_LEAD_NS    = 14000;
 constexpr uint64_t PAUSE_LIMIT     = 20000;
 constexpr uint64_t PAUSE_SLACK     = 64;
 constexpr uint64_t QUIET_LIMIT     = 200000;
-constexpr uint32_t BE_CELLS        = 36;
-constexpr uint32_t BE_NODES        = 72;
+constexpr int      BE_HANDLE       = 1;
 constexpr uint32_t RESERVED_CELLS  = 128;
 constexpr uint32_t RESERVED_NODES  = 128;
 constexpr uint8_t  RESERVED        = 0xC0;
 
-// Best effort from each 10 Gb/s port to every other port and from each
-// 1 Gb/s port to both 10 Gb/s ports, so every egress is oversubscribed
-const std::array<uint8_t, NUM_PORTS> BE_MASK = {0xFE, 0xFD, 0x03, 0x03, 0x03, 0x03, 0x03, 0x03};
+// Best effort takes class 0 toward the 1 Gb/s ports and class 1 toward the
+// 10 Gb/s ports, each with its own small pool, so that the slow queues
+// cannot hold every node while the fast egress runs dry.
+struct BestEffort {
+  int      cls;
+  uint32_t cells;
+  uint32_t nodes;
+};
+const BestEffort BE_CLASSES[] = {{0, 36, 12}, {1, 120, 60}};
+
+// Each 10 Gb/s port sends 40% of its frames to every 1 Gb/s port and the rest
+// to the other 10 Gb/s port, and each 1 Gb/s port sends to both 10 Gb/s
+// ports, so every egress is oversubscribed.
+constexpr uint8_t SLOW_PORTS = 0xFC;
+constexpr uint8_t FAST_PORTS = 0x03;
+uint64_t best_effort_mac(int port, bool slow) { return 0x02000000BE00ull | (slow ? 0x10u : 0x20u) | uint64_t(port); }
 
 enum Kind { LIST_SWAP, STREAM_ADD, STREAM_REMOVE, METER_CHANGE, ADMISSION_COMMIT, KINDS };
 const char* const KIND_NAMES[KINDS] = {"list_swap", "stream_add", "stream_remove", "meter_change",
@@ -201,8 +213,13 @@ class LiveBench {
     uint64_t fits = room / byte_ns;
     if (fits < 64 + 24 + 48) return;
     FrameSpec spec;
-    spec.da     = 0x02000000BE00ull | static_cast<uint64_t>(port);
+    bool slow   = fast_port(port) && env.rng() % 5 < 2;
+    spec.da     = best_effort_mac(port, slow);
     spec.sa     = 0x020000000200ull | static_cast<uint64_t>(port);
+    if (fast_port(port) && !slow) {
+      spec.vid = 1;
+      spec.pcp = 1;
+    }
     spec.length = env.rng() % 2 ? MAX_STORED : 64 + env.rng() % (MAX_STORED - 63);
     spec.length = std::min<size_t>(spec.length, fits - 24 - 48);
     env.send(port, spec);
@@ -365,8 +382,12 @@ class LiveBench {
 
   // stream table
   void table_command(const Stream& stream, uint32_t command) {
-    bench.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(stream_mac(stream.handle)));
-    bench.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(stream_mac(stream.handle) >> 32, STREAM_VID, RBT_ST_KIND_DA));
+    table_command(stream, command, stream_mac(stream.handle), STREAM_VID);
+  }
+
+  void table_command(const Stream& stream, uint32_t command, uint64_t mac, uint16_t vid) {
+    bench.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(mac));
+    bench.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(mac >> 32, vid, RBT_ST_KIND_DA));
     if (command == RBT_ST_CMD_INSERT) bench.write_ok(RBT_ST_ENTRY, RBT_ST_ENTRY_VAL(stream.handle, stream.mask));
     bench.write_ok(RBT_ST_CMD, command);
     uint32_t result = RBT_ST_RESULT(bench.read(RBT_ST_CMD_STATUS));
@@ -572,15 +593,30 @@ void run_live(Env& env, int part) {
   env.figure("list_cycle", live.cycle_ns, "ns");
 
   // ports, classes and buffer limits
-  for (int p = 0; p < NUM_PORTS; p++) bench.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, BE_MASK[p]));
+  for (int p = 0; p < NUM_PORTS; p++)
+    bench.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, fast_port(p) ? 0 : 1, fast_port(p) ? 0 : FAST_PORTS));
   for (int c = 6; c < NUM_CLASSES; c++) {
     bench.write_ok(RBT_BUF_CELL_RESERVED(c), RESERVED_CELLS);
     bench.write_ok(RBT_BUF_NODE_RESERVED(c), RESERVED_NODES);
   }
-  bench.write_ok(RBT_BUF_CELL_SHARED_MAX(0), BE_CELLS);
-  bench.write_ok(RBT_BUF_NODE_SHARED_MAX(0), BE_NODES);
-  env.droppable_classes = 0x01;
+  for (const BestEffort& best : BE_CLASSES) {
+    bench.write_ok(RBT_BUF_CELL_SHARED_MAX(best.cls), best.cells);
+    bench.write_ok(RBT_BUF_NODE_SHARED_MAX(best.cls), best.nodes);
+  }
+  env.droppable_classes = 0x03;
   for (int p = 0; p < NUM_PORTS; p++) bench.set_classes(p, RESERVED, 0);
+
+  // best-effort keys of the 10 Gb/s ports
+  for (int p = 0; p < 2; p++) {
+    for (bool slow : {true, false}) {
+      Stream key;
+      key.handle = BE_HANDLE + 2 * p + slow;
+      key.mask   = slow ? SLOW_PORTS : static_cast<uint8_t>(1u << (1 - p));
+      live.table_command(key, RBT_ST_CMD_INSERT, best_effort_mac(p, slow), 1);
+    }
+  }
+  bench.write_ok(RBT_ST_CMD, RBT_ST_CMD_FLIP);
+  live.wait_copy();
 
   // Best effort starts, then every port takes its first list on one grid.
   live.hook();
