@@ -136,11 +136,11 @@ class LiveBench {
 
   Env&        env;
   AdmitBench& bench;
-  uint32_t    cycle_ns   = 25000;
-  uint64_t    grid_ns    = 0;
-  uint64_t    next_cycle = 0;
-  bool        streams_on = false;
-  bool        be_on      = false;
+  uint32_t    cycle_ns    = 25000;
+  uint64_t    grid_ns     = 0;
+  uint64_t    next_cycle  = 0;
+  bool        streams_on  = false;
+  bool        be_on       = false;
   int         next_handle = FIRST_HANDLE;
   int         next_meter  = 0;
 
@@ -587,6 +587,7 @@ void run_live(Env& env, int part) {
   env.reset();
   AdmitBench bench(env);
   bench.mirror = true;
+  if (env.options.store_only) bench.write_ok(RBT_BUF_CTRL, 0);
   LiveBench live(env, bench);
   static const uint32_t CYCLES[] = {18000, 20000, 22000};
   live.cycle_ns = CYCLES[env.rng() % 3];
