@@ -5,6 +5,7 @@
 
 #include <algorithm>
 #include <array>
+#include <chrono>
 #include <cstdio>
 #include <map>
 #include <set>
@@ -394,6 +395,7 @@ static void test_bad_frames(Env& env) {
 // frames of one or two copies hold their nodes, and the flood to every port
 // comes last.
 static void test_overload(Env& env) {
+  auto started = std::chrono::steady_clock::now();
   start(env);
   const int reserved_cells = 96;
   const int reserved_nodes = 96;
@@ -503,6 +505,8 @@ static void test_overload(Env& env) {
   env.figure("class0_frames_missing", static_cast<double>(frames_dropped), "frames");
   env.figure("class7_drops", drops_command, "frames");
   env.figure("class7_frames", commands, "frames");
+  std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
+  env.figure("wall_time", wall.count(), "s");
   check(drops_command == 0, format("CLASS_DROPS[7] reads %u, expected 0", drops_command));
   check(drops_best_effort > 0, "the flood never reached the best-effort limit (no class 0 drop)");
   check(frames_dropped == drops_best_effort,
