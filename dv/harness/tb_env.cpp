@@ -71,6 +71,7 @@ Env::~Env() {
 // One clock cycle
 // ----------------------------------------------------------------------------
 void Env::tick() {
+  if (on_cycle_hook) on_cycle_hook();
   uint64_t now = cycle * UNITS_PER_CYCLE;
 
   // drive
