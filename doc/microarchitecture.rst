@@ -347,8 +347,8 @@ frame and passes its first word to the editor only once two lines are granted
 or the last line is in. It reads its last line as soon as the writer has
 written it, and holds only the last word until the END verdict, which then
 sets the abort flag of that word. The readers take the verdict from the
-output of the admission stage, because rbt_frer never drops a cut-through
-frame. A reader stays busy with a cut-through copy until its last word has
+stage 6 event at the enqueue stage, because the meter color and the drop
+code of recovery join the event only there. A reader stays busy with a cut-through copy until its last word has
 gone to the editor. A copy aborted before its first line is read is
 discarded without a word. A reader ends its copy with abort once it has
 passed the class QMAX_SDU without reaching the end.

@@ -378,14 +378,13 @@ module rbt_buffer
     assign cut_busy[p] = prog_r[p].active;
   end
 
-  // The END verdict of a cut-through frame is final once admission has
-  // passed it, because replication never drops such a frame. The readers
-  // take it there, eight cycles before the enqueue stage, to keep the last
-  // line of a short frame from starving the editor.
-  assign cut_end       = o_adm_evt_valid && (o_adm_evt.kind == EVT_END) && o_adm_evt.cut;
-  assign cut_end_port  = o_adm_evt.port;
-  assign cut_end_frame = o_adm_evt.frame;
-  assign cut_end_drop  = (o_adm_evt.drop != DROP_NONE);
+  // The readers take the END verdict of a cut-through frame at the enqueue
+  // stage, because the meter color and the SDU check only join the event
+  // there. No earlier stage carries every drop code.
+  assign cut_end       = i_enq_evt_valid && (i_enq_evt.kind == EVT_END) && i_enq_evt.cut;
+  assign cut_end_port  = i_enq_evt.port;
+  assign cut_end_frame = i_enq_evt.frame;
+  assign cut_end_drop  = (i_enq_evt.drop != DROP_NONE);
 
   // --------------------------------------------------------------------------
   // Enqueue stage
