@@ -355,8 +355,24 @@ passed the class QMAX_SDU without reaching the end.
 
 Both the write slot and the read slot serve requests in tiers, round robin
 within each tier. The first write tier holds cut-through writes of 10 Gb/s
-ports, and the first read tier cut-through reads for 10 Gb/s egress channels.
-Other cut-through lines come next, then the rest.
+ports, other cut-through writes come next, then the rest. The read tiers are
+given in the table below.
+
+.. table:: Read slot tiers
+
+   ====  ===============================================================
+   Tier  Line reads
+   ====  ===============================================================
+   1     cut-through copies of 10 Gb/s channels
+   2     stored frames of 10 Gb/s channels, and cut-through copies of
+         1 Gb/s channels that hold fewer than two lines
+   3     the rest
+   ====  ===============================================================
+
+A 1 Gb/s cut-through copy leaves tier 2 once it holds two lines, because the
+copies of a 10 Gb/s frame flooded to several 1 Gb/s ports would otherwise
+take every read slot while their FIFOs fill at the writer's rate, and a stored
+10 Gb/s frame would run dry.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
 the MAC.

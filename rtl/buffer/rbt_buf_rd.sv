@@ -110,6 +110,7 @@ module rbt_buf_rd
   logic                           may_read;
   logic                           over_sdu;
   logic                           credit_ok;
+  logic                           lead_short;
   logic                           open_now;
 
   // in-flight and buffered lines
@@ -160,8 +161,13 @@ module rbt_buf_rd
 
   assign o_rd_req    = (state_r == ST_READ) && !need_link_r && credit_ok && may_read
                      && !(desc_r.cut && ((prog.ended && prog.drop) || over_sdu));
-  assign o_rd_first = desc_r.cut && FAST;
-  assign o_rd_urgent = desc_r.cut;
+  // Read slot tiers. A 1 Gb/s cut-through reader stays urgent only until it
+  // holds its lead, because the copies of a 10 Gb/s frame flooded to several
+  // 1 Gb/s ports would otherwise fill their line FIFOs at the writer's rate
+  // and take every slot from a stored 10 Gb/s frame.
+  assign lead_short  = (32'(line_count) + 32'(meta_count)) < CUT_START_LINES;
+  assign o_rd_first  = desc_r.cut && FAST;
+  assign o_rd_urgent = FAST || (desc_r.cut && lead_short);
   assign o_rd_addr = {cell_r, line_r[LINE_SEL_W-1:0]};
 
   assign o_link_req  = (state_r == ST_READ) && need_link_r && !link_wait_r
