@@ -343,8 +343,8 @@ other reader and no enqueue compete, the first word of a stored frame is
 offered within 12 cycles of its dequeue, because a reader asks for its
 descriptor only in the cycle of the dequeue. A
 cut-through reader never passes the progress published by the writer of its
-frame and passes its first word to the editor only once two lines are granted
-or the last line is in. It reads its last line as soon as the writer has
+frame and passes its first word to the editor only once two lines are in its
+line FIFO or the last line is in. It reads its last line as soon as the writer has
 written it, and holds only the last word until the END verdict, which then
 sets the abort flag of that word. The readers take the verdict from the
 stage 6 event at the enqueue stage, because the meter color and the drop
@@ -403,9 +403,11 @@ are written before the dequeue, so the write slot adds nothing.
    read slot, other 10 Gb/s reader           0 to 2  under load only
    line read to first word                   4       three-cycle return, line
                                                      FIFO
+   second line in hand                       2       one read slot behind the
+                                                     first line
    first word to first beat                  1       editor output register
-   total                                     31 to   target 48
-                                             34
+   total                                     33 to   target 48
+                                             36
    ========================================  ======  ===========================
 
 The event pipeline takes 6 cycles from the entry arbiter to the enqueue stage

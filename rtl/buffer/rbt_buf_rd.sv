@@ -430,12 +430,13 @@ module rbt_buf_rd
   // A stored frame starts toward the editor only with START_LINES lines in
   // hand, or all of it, which covers the longest wait for a read slot. A
   // cut-through frame, which the editor starts at once, waits until its
-  // lead of CUT_START_LINES is granted, so that a late read slot or a late
-  // END verdict does not starve the editor. A granted line returns a fixed
-  // three cycles later and counts toward the lead.
+  // lead of CUT_START_LINES is in hand, so that a late read slot or a late
+  // END verdict does not starve the editor. Lines still in flight do not
+  // count, because a cell boundary can stack a late next cell at the writer,
+  // the link lookup and a busy read slot on one line.
   assign edesc_head = edit_desc_t'(edesc_bits);
   assign start_ok   = ((edesc_head.length == '0)
-                       ? ((32'(line_count) + 32'(meta_count)) >= CUT_START_LINES)
+                       ? (32'(line_count) >= CUT_START_LINES)
                        : (32'(line_count) >= START_LINES))
                     || (whole_r != '0);
   assign last_word = !line_head.two || word_hi_r;
