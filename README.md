@@ -7,12 +7,13 @@ slave carries configuration, statistics and admission requests. The target
 process is ASAP7.
 
 ```
- rx[7:0] ─► rbt_ingress ──────── 128-bit words ──────► rbt_buffer ─ words ─► rbt_edit ─► txe[7:0] express
- 64b AXIS   parsers, tag removal,            START/END  cells, queues,         tags,       txp[7:0] preemptable
-            stream table ─► rbt_psfp ─► buffer admit    readers               padding
-                            filters,        │ ─► rbt_frer ─► enqueue     ▲ dequeue
-                            gates, meters   │   generation, recovery     │
- i_time_ns ─────────────────────────────────┴──────────────────► rbt_sched ─► o_mm_hold, o_gate_state
+ rx[7:0] ─► rbt_ingress ───────── 128-bit words ─────────► rbt_buffer ─ words ─► rbt_edit ─► txe[7:0] express
+ 64b AXIS   parsers, tag removal,             START/END   cells, queues,         tags,       txp[7:0] preemptable
+            stream table ─┬─► rbt_psfp ──────┐           readers                padding
+                          │   filters, gates, meters     ▲ admit, enqueue  ▲ dequeue
+                          ├─► buffer admission ──────────┤                 │
+                          └─► rbt_frer ──────────────────┘ (side by side)  │
+ i_time_ns ───────────────────────────────────────────────────► rbt_sched ─► o_mm_hold, o_gate_state
                                                                  gate lists, guard band, shapers
  AXI4-Lite ─► rbt_regs ─ register windows ─► every unit          │ list summaries, swap approval
                  └──────────────► rbt_admit ◄────────────────────┘ (commit flips the stream table)
@@ -51,8 +52,10 @@ header is include/rbt_regs.h.
 
 The test command is `make ci`, which runs lint, elaboration, every unit and
 top-level test, and the mutants, and ends with the line `N passed, N failed`.
-`.ci/run` installs tshark and python3-scapy and calls it. Other targets are `make synth` (full-size synthesis at 480 MHz), and
-`make model` (the Murphi models of replication and elimination). The
+`.ci/run` installs tshark and python3-scapy and calls it. Other targets are
+`make synth` (full-size synthesis at 480 MHz, with a report of cells,
+registers and worst paths per unit) and `make model` (the Murphi models of
+replication and elimination, which need the rumur package). The
 commands of the synthesis, layout, simulation and equivalence tools are kept
 in tools/, and tools/README.rst gives their versions and the step each one
 runs.
@@ -61,25 +64,42 @@ runs.
 
 The figures below were measured on this tree. Each names the make target that
 produced it. Targets are the requirements' figures and are not adjusted to
-the results.
+the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 26 passed, 0 failed, 1 listed below as a known issue | `make test` |
+| Unit and top-level tests | all pass | {TESTS} | `make test` |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
-| Line rate, every port, 64 to 1,522-byte frames | no loss | no loss, receive ready never low | `make test` (`line_rate`) |
-| Admission bounds over 10,000 random requests | equal to the C++ model | equal, 10,000 decisions | `make test` (`admission_random`) |
-| Express first beat out after first beat in, idle egress, 10 Gb/s ingress | 48 cycles | 51 to 56 cycles | `make test` (`cut_through_latency`) |
-| The same from a 1 Gb/s ingress | reported (review R10) | 230 to 259 cycles | `make test` (`cut_through_latency`) |
-| Mutants, 30 deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent | `make mutants` |
-| Protocol models of replication and elimination | no error, under five minutes each | both pass, 148 s and 75 s | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, nets not yet buffered | 480 MHz, slack at least 0 | -921 ps (stream table RAM address fanning out to 64 macros) | `make synth` |
-| Setup by the synthesis estimate of the layout (wires, clock tree, buffers) | slack at least 0 | +6 ps | `make synth` |
-| Hold at the fast corner, ideal clocks | slack at least 0 | -31.8 ps before the clock tree and hold repair, into macro data pins | `make synth` |
-| Cells, full design | reported | 904,158, of them 216,771 registers | `make synth` |
-| `make ci` run time on 8 cores | about 10 minutes | 8.2 minutes | `.ci/run` |
+| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | {LINERATE} | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
+| Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | {CTRATE} | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
+| Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | {CTLAT} | `make test` (`cut_through_latency`) |
+| The same with eight cut-through frames started together (review S2) | 48 cycles | {CTCONT} | `make test` (`cut_through_contention`) |
+| The same from a 1 Gb/s ingress | reported (review R10) | {CT1G} | `make test` (`cut_through_latency`) |
+| Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | {ADMRAND} | `make test` (`admission_random_0` to `_9`) |
+| Measured latency of admitted copies against the bound in force | at most the bound | {ADMLAT} | `make test` (`admission_latency`) |
+| Live reconfiguration, 1,000 random changes in ten parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | {UC1} | `make test` (`uc1_live_0` to `_9`) |
+| Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | {UC3} | `make test` (`frer_radio`) |
+| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | {MUTANTS} | `make mutants` |
+| Protocol models of replication and elimination | no error, under five minutes each | both pass, 84 s and 52 s | `make model` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | {SETUP} | `make synth` |
+| Hold at the fast corner, ideal clocks | slack at least 0 | {HOLD} | `make synth` |
+| Cells and registers, full design | reported | {CELLS} | `make synth` |
+| `make ci` run time on 8 cores | about 10 minutes | {CITIME} | `.ci/run` |
 
+The table below gives cells, registers and the worst setup slack of each unit
+from `make synth`. Every unit is kept as a module of its own, so that layout
+can take the units one at a time (doc/microarchitecture.rst, section 4).
+
+{UNITS}
+
+The ten largest register groups are the buffer write FIFOs and reader line
+FIFOs, the editor express and preemptable FIFOs, the stream gate next-edge
+times, the admission burst sums, the queue head cache, the two halves of the
+queue job FIFO and the scheduler analyzer run lengths. Their sizes and the
+twenty worst paths are printed by `make synth` and listed below.
+
+{PATHS}
 
 ## Known issues
 
@@ -88,13 +108,12 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| `cut_through_latency` | The first beat of an express frame leaves 51 to 56 cycles after it arrives from a 10 Gb/s port on an idle egress, against 48. The event pipeline takes about 21 cycles (filtering 7, buffer admission 4, FRER 6, enqueue 4) where the plan allowed 6, and the scheduler spends 8 cycles from head to dequeue. From a 1 Gb/s port the figure is 230 to 259 cycles, which the plan already expected (review R10). |
-| `cut_through_latency` | The scheduler charges a cut-through frame at the QMAX_SDU of its class and never corrects the charge when the frame ends, so the egress counts as busy for a full-size frame after every cut-through frame (up to 4,852 cycles on a 1 Gb/s egress). The correction needs the true end of the frame on the wire, which the MAC contract does not yet bound. |
-| - | Hold at the fast corner misses by 31.8 ps on paths into macro data pins before any clock tree or hold repair, which layout has not yet been run to do. |
-| - | Timing at 480 MHz is not closed. With ideal clocks and before buffering, the stream table RAM address misses by 921 ps and the buffer queue node address by about 800 ps, because each drives up to 64 macros. The synthesis estimate of the layout meets the clock by only 6 ps, which is inside its error, and no layout has been run. |
+| `uc1_live_4` | Two admitted class 6 copies on port 6 leave 1.09 times their bound (276,167 against 253,680 in units of 0.1 ns) in a run with cut-through on. The same seed passes with store-and-forward. Credit-based shapers still charge a cut-through frame at the QMAX_SDU of its class, and the admission bound does not yet account for the cut-through charge, which is the likely cause. |
+| - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the buffer descriptor and cell link RAM addresses from the readers, and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
-| - | Use case 1 (1,000 live changes under overload), the latency half of use case 2 (measured latency of admitted traffic against its bound) and use case 3 (replication over two lossy radio paths with tshark decoding the R-TAGs) have no top-level test yet. The reference model does not model filtering, recovery, gate lists or shapers, so those units are tested by their own testbenches only. Review findings R2, S2 and the preemptable guard band have no test. |
-| - | The 64 stream gates run on one shared sequencer with the common divider rather than on copies of the common gate list engine, which would not fit. Their edges are on time only when the edges of each gate are at least 1,650 ns apart, a limit of the specification that `tb_sgate_edges` checks with all 64 gates switching together, and after a time step the gates restart one after another (about 17 us for all). |
-| - | A stream gate edge reaches the filters in the fifth cycle counted from the first cycle whose sampled time is at or after the edge, three cycles after the port gate lists, because the time, the compare and the state are each registered once more for the 64 gates. The requirement allows one cycle. |
+| - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
+| - | Stream gates do not yet run entries past the nominal cycle end in an extended cycle, as port lists now do, and a restarted stream gate shows the entry found from its snapshot until the edges that passed during the restart are applied. A stream gate edge reaches the filters in the fifth cycle after its time is sampled, against the one cycle that the requirements give for gate edges. |
+| - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
+| - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
+| - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
-
