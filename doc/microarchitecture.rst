@@ -364,15 +364,17 @@ given in the table below.
    Tier  Line reads
    ====  ===============================================================
    1     cut-through copies of 10 Gb/s channels
-   2     stored frames of 10 Gb/s channels, and cut-through copies of
-         1 Gb/s channels that hold fewer than two lines
-   3     the rest
+   2     cut-through copies of 1 Gb/s channels that hold fewer than two
+         lines
+   3     the rest, stored frames of every channel among them
    ====  ===============================================================
 
 A 1 Gb/s cut-through copy leaves tier 2 once it holds two lines, because the
 copies of a 10 Gb/s frame flooded to several 1 Gb/s ports would otherwise
 take every read slot while their FIFOs fill at the writer's rate, and a stored
-10 Gb/s frame would run dry.
+10 Gb/s frame would run dry. Stored frames of 10 Gb/s channels stay in the
+last tier with those of 1 Gb/s channels, because a higher tier for them cost a
+1 Gb/s port about a tenth of its line rate in ``line_rate_mix``.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
 the MAC.

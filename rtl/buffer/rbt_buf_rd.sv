@@ -164,10 +164,11 @@ module rbt_buf_rd
   // Read slot tiers. A 1 Gb/s cut-through reader stays urgent only until it
   // holds its lead, because the copies of a 10 Gb/s frame flooded to several
   // 1 Gb/s ports would otherwise fill their line FIFOs at the writer's rate
-  // and take every slot from a stored 10 Gb/s frame.
-  assign lead_short  = (32'(line_count) + 32'(meta_count)) < CUT_START_LINES;
-  assign o_rd_first  = desc_r.cut && FAST;
-  assign o_rd_urgent = FAST || (desc_r.cut && lead_short);
+  // and take every slot from a stored 10 Gb/s frame. Stored frames share the
+  // last tier, so that a 10 Gb/s reader never starves a 1 Gb/s one.
+  assign lead_short = (32'(line_count) + 32'(meta_count)) < CUT_START_LINES;
+  assign o_rd_first = desc_r.cut && FAST;
+  assign o_rd_urgent = desc_r.cut && (FAST || lead_short);
   assign o_rd_addr = {cell_r, line_r[LINE_SEL_W-1:0]};
 
   assign o_link_req  = (state_r == ST_READ) && need_link_r && !link_wait_r
