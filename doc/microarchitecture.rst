@@ -414,8 +414,8 @@ are written before the dequeue, so the write slot adds nothing.
 
 The event pipeline takes 6 cycles from the entry arbiter to the enqueue stage
 on this tree, as the unit test ``tb_event_latency`` prints. `make test`
-(``cut_through_latency``) measures @IDLE@ cycles on an idle egress, 10 or
-1 Gb/s, and at most @LOADED@ with the other ports loaded.
+(``cut_through_latency``) measures 36 to 40 cycles on an idle egress, 10 or
+1 Gb/s, and at most 40 with the other ports loaded.
 
 The editor runs dry on the last word of a short frame unless the END verdict
 reaches the readers early enough, because that word waits for the verdict.
@@ -595,16 +595,16 @@ the units.
    ===========  ========  =========  ==================
    Unit            Cells  Registers  Layout
    ===========  ========  =========  ==================
-   rbt_ingress    70,298     17,067  whole
-   rbt_psfp       60,671     13,493  whole
-   rbt_frer       26,217      5,868  whole
-   rbt_buffer    229,412     60,867  by sub-unit, below
-   rbt_sched     299,010     63,768  by sub-unit, below
-   rbt_edit       65,775     15,594  whole
-   rbt_admit      56,430     14,232  whole
-   rbt_regs        1,350        258  whole
-   rbt_top             8          0  wiring only
-   total         809,171    191,147
+   rbt_ingress    70,787     17,067  whole
+   rbt_psfp       60,778     13,589  whole
+   rbt_frer       35,306      7,730  whole
+   rbt_buffer    229,488     60,699  by sub-unit, below
+   rbt_sched     315,880     67,233  by sub-unit, below
+   rbt_edit       65,373     15,594  whole
+   rbt_admit      55,017     14,232  whole
+   rbt_regs        1,357        258  whole
+   rbt_top            12          0  wiring only
+   total         833,998    196,402
    ===========  ========  =========  ==================
 
 rbt_sched and rbt_buffer are past 200,000 cells. rbt_sched holds eight equal

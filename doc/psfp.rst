@@ -272,7 +272,9 @@ entry length in ns. These runs have not been repeated.
 
 Synthesis of rbt_psfp with the RAMs as black boxes, at the slow corner of
 ASAP7 RVT cells and 2,083 ps, gave about 49,000 cells, 12,000 of them
-registers. The estimate misses the clock by 15 ps in the bucket loop of
+registers. The trial was run on the serial event pipeline and has not been
+repeated since the stages were rearranged. The worst path of rbt_psfp in the
+full design is given by ``make synth``. The estimate misses the clock by 15 ps in the bucket loop of
 stage 5, whose three-operand 48-bit sums are built as long carry chains, and
 the thresholds of stage 4 and the elapsed count after the stamp RAM are
 within a few picoseconds of it. Carrying the sum of both buckets as a third

@@ -68,38 +68,72 @@ the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | {TESTS} | `make test` |
+| Unit and top-level tests | all pass | 73 passed, 0 failed, 1 listed below as a known issue | `make test` |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
-| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | {LINERATE} | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
-| Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | {CTRATE} | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
-| Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | {CTLAT} | `make test` (`cut_through_latency`) |
-| The same with eight cut-through frames started together (review S2) | 48 cycles | {CTCONT} | `make test` (`cut_through_contention`) |
-| The same from a 1 Gb/s ingress | reported (review R10) | {CT1G} | `make test` (`cut_through_latency`) |
-| Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | {ADMRAND} | `make test` (`admission_random_0` to `_9`) |
-| Measured latency of admitted copies against the bound in force | at most the bound | {ADMLAT} | `make test` (`admission_latency`) |
-| Live reconfiguration, 1,000 random changes in ten parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | {UC1} | `make test` (`uc1_live_0` to `_9`) |
-| Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | {UC3} | `make test` (`frer_radio`) |
-| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | {MUTANTS} | `make mutants` |
+| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.11 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
+| Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | no loss, egress 100.00 % of offered, every copy after the first cut through (lead at most 15 cycles against at least 31 stored) | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
+| Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | 40 cycles (idle egress 36 to 40, loaded 36 to 40) | `make test` (`cut_through_latency`) |
+| The same with eight cut-through frames started together (review S2) | 48 cycles | 44 cycles, no frame ran dry | `make test` (`cut_through_contention`) |
+| The same from a 1 Gb/s ingress | reported (review R10) | 261 cycles (293 with eight frames started together) | `make test` (`cut_through_latency`) |
+| Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_9`) |
+| Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.54 | `make test` (`admission_latency`) |
+| Live reconfiguration, 1,000 random changes in ten parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 9 of 10 parts pass, 1,000 changes, 4,088 copies checked. Worst latency to bound 0.70 in the passing parts and 1.09 in `uc1_live_4` (known issue). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_9`) |
+| Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
+| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass, 84 s and 52 s | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | {SETUP} | `make synth` |
-| Hold at the fast corner, ideal clocks | slack at least 0 | {HOLD} | `make synth` |
-| Cells and registers, full design | reported | {CELLS} | `make synth` |
-| `make ci` run time on 8 cores | about 10 minutes | {CITIME} | `.ci/run` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -1,365.4 ps (recovery window address of the side-by-side event pipeline), total negative slack -3,275,406 ps | `make synth` |
+| Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
+| Cells and registers, full design | reported | 833,998 cells, of them 196,402 registers | `make synth` |
+| `make ci` run time on 8 cores | about 10 minutes | 13.1 minutes, with a synthesis run sharing the machine | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
 can take the units one at a time (doc/microarchitecture.rst, section 4).
 
-{UNITS}
+| Unit | Cells | Registers | Worst setup slack (ps) |
+|---|---|---|---|
+| rbt_admit | 55,017 | 14,232 | -210.1 |
+| rbt_buffer | 229,488 | 60,699 | -825.2 |
+| rbt_edit | 65,373 | 15,594 | -211.8 |
+| rbt_frer | 35,306 | 7,730 | -1365.4 |
+| rbt_ingress | 70,787 | 17,067 | -114.5 |
+| rbt_psfp | 60,778 | 13,589 | -273.9 |
+| rbt_regs | 1,357 | 258 | met |
+| rbt_sched | 315,880 | 67,233 | -338.4 |
+| total | 833,998 | 196,402 | -1365.4 |
 
-The ten largest register groups are the buffer write FIFOs and reader line
-FIFOs, the editor express and preemptable FIFOs, the stream gate next-edge
-times, the admission burst sums, the queue head cache, the two halves of the
-queue job FIFO and the scheduler analyzer run lengths. Their sizes and the
-twenty worst paths are printed by `make synth` and listed below.
+The ten largest register groups, in bits, are the buffer write FIFOs
+(17,152) and reader line FIFOs (17,024), the editor express and preemptable
+FIFOs (5,440 each), the stream gate next-edge times (4,096), the admission
+burst sums (2,816), the queue head cache (2,304), the two halves of the queue
+job FIFO (2,176 each) and the scheduler analyzer run lengths (2,112). The
+microarchitecture document (section 4) says why each stays in flip-flops.
+The twenty worst paths that `make synth` prints, one per pair of start and
+end groups, are listed below.
 
-{PATHS}
+| Slack (ps) | From | To | Start point | End point |
+|---|---|---|---|---|
+| -1365.4 | rbt_frer | rbt_frer | `g_frer.u_frer/s3_r` | `g_frer.u_frer/u_rcv.u_window.g_macros.g_rows.g_cols.g_256x32.u_macro` |
+| -825.2 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/u_desc.g_macros.g_rows.g_cols.g_128x64.u_macro` |
+| -496.5 | rbt_buffer | rbt_buffer | `u_buffer/g_rd.u_rd.desc_r` | `u_buffer/u_cells.u_link.g_macros.g_rows.g_cols.g_128x64.u_macro` |
+| -453.1 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/u_rcv.st4_r` |
+| -439.4 | rbt_frer | rbt_frer | `g_frer.u_frer/s6_r` | `g_frer.u_frer/u_rcv.u_count.fwd_data_r` |
+| -404.4 | rbt_frer | rbt_frer | `g_frer.u_frer/s6_r` | `g_frer.u_frer/u_rcv.u_count.u_counters.g_macros.g_rows.g_cols.g_128x64.u_macro` |
+| -371.8 | rbt_buffer | rbt_buffer | `u_buffer/u_release.u_close_arb.next_r` | `u_buffer/u_release.written_r` |
+| -365.2 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.u_link.g_macros.g_stage.write_r` |
+| -338.4 | inputs | rbt_sched | `i_time_ns` | `u_sched/u_time.limit_lo_r` |
+| -331.0 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/take6_r` |
+| -324.0 | rbt_buffer | rbt_buffer | `u_buffer/u_release.u_zero.rd_ptr_r` | `u_buffer/u_release.fr_item_r` |
+| -323.9 | rbt_buffer | rbt_buffer | `u_buffer/g_rd.u_rd.state_r` | `u_buffer/u_release.wb_frame_r` |
+| -320.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_banks.oper_bank_r` | `u_sched/g_port.u_port.u_engine.u_calc.walk_sum_r` |
+| -312.2 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.count_r` |
+| -299.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.u_guard.need_r` |
+| -293.3 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/u_rcv.inc4_r` |
+| -293.1 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.reload_r` |
+| -287.6 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/verdict6_r` |
+| -285.7 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.u_link.g_macros.g_stage.waddr_r` |
+| -273.9 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.elapsed_r` | `u_psfp/u_meter.u_mul_excess.part_r` |
 
 ## Known issues
 
@@ -108,8 +142,8 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| `uc1_live_4` | Two admitted class 6 copies on port 6 leave 1.09 times their bound (276,167 against 253,680 in units of 0.1 ns) in a run with cut-through on. The same seed passes with store-and-forward. Credit-based shapers still charge a cut-through frame at the QMAX_SDU of its class, and the admission bound does not yet account for the cut-through charge, which is the likely cause. |
-| - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the buffer descriptor and cell link RAM addresses from the readers, and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
+| `uc1_live_4` | Two admitted class 6 copies on port 6 leave 1.09 times their bound (275,979 against 253,680 in units of 0.1 ns) in a run with cut-through on. The same seed passes with store-and-forward. Credit-based shapers still charge a cut-through frame at the QMAX_SDU of its class, and the admission bound does not yet account for the cut-through charge, which is the likely cause. |
+| - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the enqueue-stage event into the buffer descriptor RAM, the cell link RAM address from the readers, the recovery state update and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
 | - | Stream gates do not yet run entries past the nominal cycle end in an extended cycle, as port lists now do, and a restarted stream gate shows the entry found from its snapshot until the edges that passed during the restart are applied. A stream gate edge reaches the filters in the fifth cycle after its time is sampled, against the one cycle that the requirements give for gate edges. |
