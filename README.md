@@ -85,7 +85,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -1,365.4 ps (recovery window address of the side-by-side event pipeline), total negative slack -3,275,406 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
 | Cells and registers, full design | reported | 833,998 cells, of them 196,402 registers | `make synth` |
-| `make ci` run time on 8 cores | about 10 minutes | 13.1 minutes, with a synthesis run sharing the machine | `.ci/run` |
+| `make ci` run time on 8 cores | about 10 minutes | 10.8 minutes | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -150,6 +150,5 @@ test covers the issue yet.
 | - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
 | - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
 | - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
-| - | `make ci` takes 13.1 minutes on 8 cores against the aim of about ten. The simulator runs about 1,600 cycles per second, and no build option tried made the model faster (tools/README.rst). |
 | - | The stimulus of `uc1_live_0` to `_9` sends each admitted stream once per list cycle of 18 to 22 us, so each part times only 30 to 75 admitted copies. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
