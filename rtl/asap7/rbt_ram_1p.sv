@@ -112,7 +112,6 @@ module rbt_ram_1p #(
   localparam int unsigned DATA_ROWS = 4;
   localparam int unsigned DATA_COPIES = (ROWS + DATA_ROWS - 1) / DATA_ROWS;
   localparam int unsigned SELECT_BITS = 16;
-  localparam int unsigned SLICES = (WIDTH + SELECT_BITS - 1) / SELECT_BITS;
 
   if (DEPTH * WIDTH <= MACRO_MIN_BITS) begin : g_flops
 
@@ -236,40 +235,19 @@ module rbt_ram_1p #(
     end
 
     if (ROWS > 1) begin : g_select
-
-      // ----------------------------------------------------------------------
-      // Output select
-      // ----------------------------------------------------------------------
-      // The row of the last read steers the output, which holds like the
-      // macros. Every SELECT_BITS output bits have their own one-hot copy of
-      // that row, so no select register drives more than a slice of the
-      // multiplexer. The keep attribute stops synthesis from joining them.
-      (* keep *) logic [SLICES-1:0][ROWS-1:0] read_sel_r;
-      logic [ROWS-1:0] bit_sel[WIDTH];
-
-      always_ff @(posedge i_clk) begin
-        if (read_any) begin
-          for (int slice = 0; slice < SLICES; slice++) begin
-            for (int r = 0; r < ROWS; r++) begin
-              read_sel_r[slice][r] <= (read_row == ROW_W'(r));
-            end
-          end
-        end
-      end
-
-      for (genvar b = 0; b < WIDTH; b++) begin : g_bit
-        assign bit_sel[b] = read_sel_r[b/SELECT_BITS];
-      end
-
-      always_comb begin
-        o_rdata = '0;
-        for (int b = 0; b < WIDTH; b++) begin
-          for (int r = 0; r < ROWS; r++) begin
-            o_rdata[b] = o_rdata[b] | (rdata[r][b] & bit_sel[b][r]);
-          end
-        end
-      end
-
+      rbt_ram_select #(
+          .WIDTH      (WIDTH),
+          .ROWS       (ROWS),
+          .ROW_WIDTH  (COLS * M_WIDTH),
+          .SELECT_BITS(SELECT_BITS),
+          .ROW_W      (ROW_W)
+      ) u_select (
+          .i_clk     (i_clk),
+          .i_read    (read_any),
+          .i_read_row(read_row),
+          .i_rdata   (rdata),
+          .o_rdata   (o_rdata)
+      );
     end else begin : g_one_select
       assign o_rdata = rdata[0][WIDTH-1:0];
     end

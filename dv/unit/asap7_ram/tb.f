@@ -1,3 +1,4 @@
+rtl/asap7/rbt_ram_select.sv
 rtl/asap7/rbt_ram_1p.sv
 rtl/asap7/rbt_ram_1r1w.sv
 dv/macros/rbt_fakeram_model.sv
