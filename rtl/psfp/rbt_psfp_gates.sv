@@ -37,7 +37,6 @@ module rbt_psfp_gates
   cfg_rsp_t                     rsp_nxt;
   logic        [NUM_SGATES-1:0] enable_r;
   gate_state_t [NUM_SGATES-1:0] idle_r;
-  gate_state_t [NUM_SGATES-1:0] state_r;
 
   logic                         admin_en;
   logic                         admin_we;
@@ -73,6 +72,7 @@ module rbt_psfp_gates
       .i_rst_n     (i_rst_n),
       .i_time_ns   (i_time_ns),
       .i_time_step (i_time_step),
+      .i_enable    (enable_r),
       .i_idle_state(idle_r),
       .o_state     (list_state),
       .o_restarting(list_restarting),
@@ -93,27 +93,18 @@ module rbt_psfp_gates
   );
 
   // --------------------------------------------------------------------------
-  // Gate states seen by the filters
+  // Gate states and swap interrupt
   // --------------------------------------------------------------------------
+  // The lists register the gate states, with the enable already applied.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int g = 0; g < NUM_SGATES; g++) begin
-        state_r[g] <= '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
-      end
       o_irq_gate <= 1'b0;
     end else begin
-      for (int g = 0; g < NUM_SGATES; g++) begin
-        if (enable_r[g]) begin
-          state_r[g] <= list_state[g];
-        end else begin
-          state_r[g] <= '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
-        end
-      end
       o_irq_gate <= list_swap;
     end
   end
 
-  assign o_gate_state = state_r;
+  assign o_gate_state = list_state;
 
   // --------------------------------------------------------------------------
   // Admin parameters
@@ -225,9 +216,9 @@ module rbt_psfp_gates
                   20'h0,
                   4'(list_entry[gate]),
                   1'b0,
-                  state_r[gate].ipv_valid,
-                  state_r[gate].ipv,
-                  state_r[gate].open,
+                  list_state[gate].ipv_valid,
+                  list_state[gate].ipv,
+                  list_state[gate].open,
                   list_restarting[gate],
                   list_pending[gate]
                 };

@@ -145,7 +145,8 @@ package rbt_psfp_pkg;
   typedef enum logic [1:0] {
     SG_IDLE,    // no oper list, the admin state holds
     SG_RUN,
-    SG_RESTART  // finding the position after a time step
+    SG_RESTART,  // finding the position after a time step
+    SG_ALIGN     // position found, catching up with the time
   } sg_mode_e;
 
   typedef enum logic [1:0] {

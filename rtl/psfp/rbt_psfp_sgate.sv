@@ -12,6 +12,7 @@ module rbt_psfp_sgate
     input logic [TIME_W-1:0] i_time_ns,
     input logic              i_time_step,
 
+    input  logic        [NUM_SGATES-1:0] i_enable,
     input  gate_state_t [NUM_SGATES-1:0] i_idle_state,
     output gate_state_t [NUM_SGATES-1:0] o_state,
     output logic        [NUM_SGATES-1:0] o_restarting,
@@ -42,7 +43,7 @@ module rbt_psfp_sgate
   sg_mode_e    [  NUM_SGATES-1:0] gate_mode;
   logic        [  NUM_SGATES-1:0] gate_bank;
   logic        [  NUM_SGATES-1:0] gate_pending;
-  gate_state_t [  NUM_SGATES-1:0] gate_state;
+  gate_state_t [  NUM_SGATES-1:0] gate_seen;
   sg_slot_t    [  NUM_SGATES-1:0] gate_slot;
   sg_edge_e    [  NUM_SGATES-1:0] gate_applied;
   logic        [  NUM_SGATES-1:0] gate_need;
@@ -50,7 +51,6 @@ module rbt_psfp_sgate
   logic        [  NUM_SGATES-1:0] gate_copy;
 
   logic        [      TIME_W-1:0] time_r;
-  logic                           step_r;
 
   // sequencer
   seq_e                           seq_r;
@@ -115,13 +115,10 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   // Sampled time
   // --------------------------------------------------------------------------
-  // Time is registered once here, because it fans out to every gate compare.
+  // The sequencer takes its snapshots of the time a cycle late, which only
+  // moves a restart or a change time calculation. The gate compares take the
+  // time as it comes.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      step_r <= 1'b0;
-    end else begin
-      step_r <= i_time_step;
-    end
     time_r <= i_time_ns;
   end
 
@@ -131,8 +128,10 @@ module rbt_psfp_sgate
   rbt_psfp_sgate_edge u_edge (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_time_ns      (time_r),
-      .i_time_step    (step_r),
+      .i_time_ns      (i_time_ns),
+      .i_time_step    (i_time_step),
+      .i_enable       (i_enable),
+      .i_idle_state   (i_idle_state),
       .i_locked       (locked),
       .i_gate         (gate_r),
       .i_set_next     (set_nxt),
@@ -150,7 +149,7 @@ module rbt_psfp_sgate
       .o_mode         (gate_mode),
       .o_bank         (gate_bank),
       .o_pending      (gate_pending),
-      .o_state        (gate_state),
+      .o_seen         (gate_seen),
       .o_slot         (gate_slot),
       .o_applied      (gate_applied),
       .o_need         (gate_need),
@@ -160,8 +159,10 @@ module rbt_psfp_sgate
   );
 
   // --------------------------------------------------------------------------
-  // Job picks: restarts, then next edges, then copies, then registers
+  // Job picks: next edges, then restarts, then copies, then registers
   // --------------------------------------------------------------------------
+  // Next edges go first, so that a restart job delays the edges of running
+  // gates by at most its own length.
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
       want_restart[g] = gate_restart[g];
@@ -179,17 +180,17 @@ module rbt_psfp_sgate
       end
     end
     for (int g = NUM_SGATES - 1; g >= 0; g--) begin
-      if (want_next[g]) begin
-        pick_found = 1'b1;
-        pick_gate  = SGATE_W'(g);
-        pick_job   = JOB_NEXT;
-      end
-    end
-    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
       if (want_restart[g]) begin
         pick_found = 1'b1;
         pick_gate  = SGATE_W'(g);
         pick_job   = JOB_RESTART;
+      end
+    end
+    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
+      if (want_next[g]) begin
+        pick_found = 1'b1;
+        pick_gate  = SGATE_W'(g);
+        pick_job   = JOB_NEXT;
       end
     end
     // register jobs wait while the same gate has list work queued
@@ -480,7 +481,19 @@ module rbt_psfp_sgate
       SQ_RS_CS_HI: begin
         locked   = 1'b1;
         slot_nxt = '0;
-        seq_nxt  = SQ_WALK_RD;
+        seq_nxt  = SQ_RS_EX_LO;
+      end
+      SQ_RS_EX_LO: begin
+        locked  = 1'b1;
+        seq_nxt = SQ_RS_EX_HI;
+      end
+      SQ_RS_EX_HI: begin
+        locked  = 1'b1;
+        seq_nxt = SQ_RS_EX_SET;
+      end
+      SQ_RS_EX_SET: begin
+        locked  = 1'b1;
+        seq_nxt = SQ_WALK_RD;
       end
       SQ_WALK_RD: begin
         locked = 1'b1;
@@ -539,7 +552,8 @@ module rbt_psfp_sgate
           locked  = 1'b1;
           job_nxt = JOB_NEXT;
           seq_nxt = SQ_PICK;
-        end else if (gate_mode[gate_r] == SG_RUN && !gate_need[gate_r]) begin
+        end else if ((gate_mode[gate_r] == SG_RUN || gate_mode[gate_r] == SG_ALIGN)
+                     && !gate_need[gate_r]) begin
           locked   = 1'b1;
           slot_nxt = gate_slot[gate_r];
           job_nxt  = JOB_NEXT;
@@ -575,7 +589,7 @@ module rbt_psfp_sgate
 
     // A time step abandons the job under way. Register jobs are still held
     // and start again, list work is redone by the restarts.
-    if (step_r && seq_r != SQ_SWEEP && seq_r != SQ_IDLE) begin
+    if (i_time_step && seq_r != SQ_SWEEP && seq_r != SQ_IDLE) begin
       seq_nxt       = SQ_IDLE;
       done          = 1'b0;
       set_nxt       = 1'b0;
@@ -621,11 +635,11 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
-      o_state[g]      = (gate_mode[g] == SG_IDLE) ? i_idle_state[g] : gate_state[g];
-      o_restarting[g] = (gate_mode[g] == SG_RESTART);
+      o_restarting[g] = (gate_mode[g] == SG_RESTART) || (gate_mode[g] == SG_ALIGN);
     end
   end
 
+  assign o_state      = gate_seen;
   assign o_pending    = gate_pending;
   assign o_entry      = gate_slot;
   assign o_swap       = gate_swap;
@@ -644,7 +658,7 @@ module rbt_psfp_sgate
       seq_r == SQ_CM_PLACE |-> !gate_pending[gate_r]);
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !step_r
+      job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
       |-> i_job_valid);
   a_one_job_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -11,6 +11,9 @@ module rbt_psfp_sgate_edge
     input logic [TIME_W-1:0] i_time_ns,
     input logic              i_time_step,
 
+    input logic        [NUM_SGATES-1:0] i_enable,
+    input gate_state_t [NUM_SGATES-1:0] i_idle_state,
+
     // results of the sequencer job for gate i_gate
     input logic                      i_locked,
     input logic        [SGATE_W-1:0] i_gate,
@@ -30,7 +33,7 @@ module rbt_psfp_sgate_edge
     output sg_mode_e    [NUM_SGATES-1:0] o_mode,
     output logic        [NUM_SGATES-1:0] o_bank,
     output logic        [NUM_SGATES-1:0] o_pending,
-    output gate_state_t [NUM_SGATES-1:0] o_state,
+    output gate_state_t [NUM_SGATES-1:0] o_seen,
     output sg_slot_t    [NUM_SGATES-1:0] o_slot,
     output sg_edge_e    [NUM_SGATES-1:0] o_applied,
     output logic        [NUM_SGATES-1:0] o_need,
@@ -40,12 +43,14 @@ module rbt_psfp_sgate_edge
 );
 
   localparam int unsigned HALF_W = TIME_W / 2;
+  localparam gate_state_t OPEN = '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
 
   sg_mode_e    [NUM_SGATES-1:0]             mode_r;
   logic        [NUM_SGATES-1:0]             bank_r;
   logic        [NUM_SGATES-1:0]             pending_r;
   gate_state_t [NUM_SGATES-1:0]             cur_state_r;
   sg_slot_t    [NUM_SGATES-1:0]             cur_slot_r;
+  gate_state_t [NUM_SGATES-1:0]             seen_r;
   sg_edge_e    [NUM_SGATES-1:0]             applied_r;
   logic        [NUM_SGATES-1:0]             need_r;
   logic        [NUM_SGATES-1:0]             restart_r;
@@ -56,31 +61,32 @@ module rbt_psfp_sgate_edge
   gate_state_t [NUM_SGATES-1:0]             nxt_state_r;
   sg_slot_t    [NUM_SGATES-1:0]             nxt_slot_r;
   sg_edge_e    [NUM_SGATES-1:0]             nxt_kind_r;
-  logic        [NUM_SGATES-1:0]             fresh_r;
-  logic        [NUM_SGATES-1:0]             hi_gt_r;
-  logic        [NUM_SGATES-1:0]             hi_eq_r;
-  logic        [NUM_SGATES-1:0]             lo_ge_r;
   logic        [NUM_SGATES-1:0]             due;
   logic        [NUM_SGATES-1:0]             apply;
+  logic        [NUM_SGATES-1:0]             aligned;
+  logic                                     take;
 
   // --------------------------------------------------------------------------
-  // Edge compare per gate, split over two cycles
+  // Edge compare per gate
   // --------------------------------------------------------------------------
-  // A gate whose edge was just written waits one cycle for a fresh compare.
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      hi_gt_r[g] <= i_time_ns[TIME_W-1:HALF_W] > nxt_edge_r[g][TIME_W-1:HALF_W];
-      hi_eq_r[g] <= i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W];
-      lo_ge_r[g] <= i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0];
-    end
-  end
-
+  // The sampled time meets the edge registers directly, with the halves
+  // compared side by side, so that the state the filters read changes in
+  // the cycle after the first sample at or past the edge. A register stage
+  // here would make every edge a cycle late.
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
-      due[g]   = nxt_valid_r[g] && fresh_r[g] && (hi_gt_r[g] || (hi_eq_r[g] && lo_ge_r[g]));
+      due[g] = nxt_valid_r[g]
+             && (i_time_ns[TIME_W-1:HALF_W] > nxt_edge_r[g][TIME_W-1:HALF_W]
+                 || (i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W]
+                     && i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0]));
       apply[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && !i_time_step;
+      aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] && !due[g] && !i_time_step;
     end
   end
+
+  // Job results of a step cycle are dropped, because the sequencer abandons
+  // its job in that cycle too.
+  assign take = !i_time_step;
 
   // --------------------------------------------------------------------------
   // Per-gate state
@@ -89,7 +95,7 @@ module rbt_psfp_sgate_edge
     if (!i_rst_n) begin
       for (int g = 0; g < NUM_SGATES; g++) begin
         mode_r[g]      <= SG_IDLE;
-        cur_state_r[g] <= '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
+        cur_state_r[g] <= OPEN;
         applied_r[g]   <= SG_EDGE_NONE;
         nxt_kind_r[g]  <= SG_EDGE_NONE;
       end
@@ -100,11 +106,9 @@ module rbt_psfp_sgate_edge
       need_r      <= '0;
       restart_r   <= '0;
       copy_r      <= '0;
-      fresh_r     <= '0;
       swap_r      <= 1'b0;
     end else begin
-      swap_r  <= 1'b0;
-      fresh_r <= nxt_valid_r;
+      swap_r <= 1'b0;
       for (int g = 0; g < NUM_SGATES; g++) begin
         // edge reached
         if (apply[g]) begin
@@ -112,15 +116,21 @@ module rbt_psfp_sgate_edge
           cur_slot_r[g]  <= nxt_slot_r[g];
           applied_r[g]   <= nxt_kind_r[g];
           nxt_valid_r[g] <= 1'b0;
-          fresh_r[g]     <= 1'b0;
           need_r[g]      <= 1'b1;
           if (nxt_kind_r[g] == SG_EDGE_SWAP) begin
-            mode_r[g]    <= SG_RUN;
             bank_r[g]    <= !bank_r[g];
             pending_r[g] <= 1'b0;
             copy_r[g]    <= 1'b1;
             swap_r       <= 1'b1;
+            if (mode_r[g] == SG_IDLE) begin
+              mode_r[g] <= SG_RUN;
+            end
           end
+        end
+
+        // a restarted list runs once its next edge lies ahead of the time
+        if (aligned[g]) begin
+          mode_r[g] <= SG_RUN;
         end
 
         // time step: running lists restart and keep their state
@@ -129,27 +139,25 @@ module rbt_psfp_sgate_edge
           restart_r[g]   <= 1'b1;
           need_r[g]      <= 1'b0;
           nxt_valid_r[g] <= 1'b0;
-          fresh_r[g]     <= 1'b0;
         end
       end
 
       // job results
-      if (i_set_next) begin
+      if (i_set_next && take) begin
         nxt_valid_r[i_gate] <= 1'b1;
         nxt_kind_r[i_gate]  <= i_next_kind;
         nxt_slot_r[i_gate]  <= i_next_slot;
         nxt_state_r[i_gate] <= i_next_state;
-        fresh_r[i_gate]     <= 1'b0;
       end
-      if (i_set_current) begin
+      if (i_set_current && take) begin
         cur_state_r[i_gate] <= i_current_state;
         cur_slot_r[i_gate]  <= i_current_slot;
-        mode_r[i_gate]      <= SG_RUN;
+        mode_r[i_gate]      <= SG_ALIGN;
       end
-      if (i_set_pending) pending_r[i_gate] <= 1'b1;
-      if (i_clear_need) need_r[i_gate] <= 1'b0;
-      if (i_clear_restart) restart_r[i_gate] <= 1'b0;
-      if (i_clear_copy) copy_r[i_gate] <= 1'b0;
+      if (i_set_pending && take) pending_r[i_gate] <= 1'b1;
+      if (i_clear_need && take) need_r[i_gate] <= 1'b0;
+      if (i_clear_restart && take) restart_r[i_gate] <= 1'b0;
+      if (i_clear_copy && take) copy_r[i_gate] <= 1'b0;
     end
   end
 
@@ -160,10 +168,35 @@ module rbt_psfp_sgate_edge
     end
   end
 
+  // --------------------------------------------------------------------------
+  // State seen by the filters
+  // --------------------------------------------------------------------------
+  // A restarting gate holds what it showed before the step, until its list
+  // has caught up with the time.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        seen_r[g] <= OPEN;
+      end
+    end else begin
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        if (!i_enable[g]) begin
+          seen_r[g] <= OPEN;
+        end else if (apply[g] && (mode_r[g] == SG_IDLE || mode_r[g] == SG_RUN)) begin
+          seen_r[g] <= nxt_state_r[g];
+        end else if (mode_r[g] == SG_IDLE) begin
+          seen_r[g] <= i_idle_state[g];
+        end else if (mode_r[g] == SG_RUN || aligned[g]) begin
+          seen_r[g] <= cur_state_r[g];
+        end
+      end
+    end
+  end
+
   assign o_mode    = mode_r;
   assign o_bank    = bank_r;
   assign o_pending = pending_r;
-  assign o_state   = cur_state_r;
+  assign o_seen    = seen_r;
   assign o_slot    = cur_slot_r;
   assign o_applied = applied_r;
   assign o_need    = need_r;
@@ -193,6 +226,18 @@ module rbt_psfp_sgate_edge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_locked |-> !apply[i_gate]);
   a_next_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_next |-> i_locked);
+
+  for (genvar g = 0; g < NUM_SGATES; g++) begin : g_hold
+    a_restart_holds :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        mode_r[g] inside {SG_RESTART, SG_ALIGN} && $past(
+        mode_r[g]
+    ) inside {SG_RESTART, SG_ALIGN} && i_enable[g] && $past(
+        i_enable[g]
+    ) |-> $stable(
+        seen_r[g]
+    ));
+  end
 `endif
 
 endmodule

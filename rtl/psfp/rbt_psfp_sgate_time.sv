@@ -72,8 +72,10 @@ module rbt_psfp_sgate_time
   logic        [    TIME_W-1:0] diff_nxt;
   logic                         neg_r;
   logic                         neg_nxt;
-  logic        [INTERVAL_W-1:0] pos_r;
-  logic        [INTERVAL_W-1:0] pos_nxt;
+  logic        [     OFF_W-1:0] pos_r;
+  logic        [     OFF_W-1:0] pos_nxt;
+  logic        [    TIME_W-1:0] prev_start_r;
+  logic        [    TIME_W-1:0] prev_start_nxt;
   logic                         has_next_r;
   logic                         has_next_nxt;
   logic        [    TIME_W-1:0] edge_at_r;
@@ -130,6 +132,7 @@ module rbt_psfp_sgate_time
     diff_nxt       = diff_r;
     neg_nxt        = neg_r;
     pos_nxt        = pos_r;
+    prev_start_nxt = prev_start_r;
     has_next_nxt   = has_next_r;
     edge_at_nxt    = edge_at_r;
     walk_state_nxt = walk_state_r;
@@ -171,8 +174,11 @@ module rbt_psfp_sgate_time
       SQ_GAP: begin
         sum_nxt = ((i_kind == SG_EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(i_entry.gap);
       end
+      // The entry end is kept whole: a cycle that ends with the change runs
+      // its entries past the nominal cycle end, and the cycle end is picked
+      // before any entry end at or after it.
       SQ_END: begin
-        fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+        fin_nxt = sum_r;
         if (i_kind == SG_EDGE_ENTRY && !i_pending) begin
           cend_nxt  = ctx_r.cycle_end;
           cswap_nxt = ctx_r.cycle_swap;
@@ -195,9 +201,11 @@ module rbt_psfp_sgate_time
       end
       SQ_CH_DECIDE: begin
         // The change cuts this cycle short, or extends it when the next
-        // cycle would start no more than the extension before the change. A
+        // cycle would start less than the extension before the change. A
         // change at the cycle end swaps there without starting a new cycle.
-        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0 && {1'b0, diff_r[HALF_W-1:0]} <= reach_r)) begin
+        if (neg_r || (diff_r[TIME_W-1:HALF_W] == '0
+                      && (diff_r[HALF_W-1:0] <= ctx_r.oper.cycle
+                          || {1'b0, diff_r[HALF_W-1:0]} < reach_r))) begin
           cend_nxt  = ctx_r.change;
           cswap_nxt = 1'b1;
         end
@@ -205,7 +213,8 @@ module rbt_psfp_sgate_time
 
       // entry end as an absolute time
       SQ_EE_LO: begin
-        has_next_nxt = ({1'b0, i_slot} + 1'b1 < ctx_r.oper.len) && (fin_r < OFF_W'(ctx_r.oper.cycle));
+        has_next_nxt = ({1'b0, i_slot} + 1'b1 < ctx_r.oper.len)
+                     && (cswap_r || fin_r < OFF_W'(ctx_r.oper.cycle));
         lo_nxt = {1'b0, start_r[HALF_W-1:0]} + {1'b0, fin_r[HALF_W-1:0]};
       end
       SQ_EE_HI: begin
@@ -253,14 +262,36 @@ module rbt_psfp_sgate_time
         end
       end
       SQ_RS_POS: begin
-        pos_nxt = (neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder : div_remainder;
+        pos_nxt = OFF_W'((neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder
+                                                        : div_remainder);
       end
       SQ_RS_CS_LO: begin
-        lo_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
+        lo_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r[HALF_W-1:0]};
       end
       SQ_RS_CS_HI: begin
         start_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         acc_nxt   = '0;
+      end
+
+      // A time that lies less than the extension before a pending change
+      // belongs to the previous cycle, which runs on to the change.
+      SQ_RS_EX_LO: begin
+        ch_lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
+        alt_nxt   = {1'b0, start_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.cycle};
+      end
+      SQ_RS_EX_HI: begin
+        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
+            {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
+            - (HALF_W + 1)'(ch_lo_r[HALF_W]);
+        diff_nxt[HALF_W-1:0] = ch_lo_r[HALF_W-1:0];
+        prev_start_nxt = {start_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]), alt_r[HALF_W-1:0]};
+      end
+      SQ_RS_EX_SET: begin
+        if (i_pending && !neg_r && diff_r[TIME_W-1:HALF_W] == '0 && diff_r[HALF_W-1:0] != '0
+            && diff_r[HALF_W-1:0] < ctx_r.oper.ext) begin
+          start_nxt = prev_start_r;
+          pos_nxt   = pos_r + OFF_W'(ctx_r.oper.cycle);
+        end
       end
       SQ_WALK_ADD: begin
         sum_nxt        = acc_r + OFF_W'(i_entry.gap);
@@ -268,7 +299,7 @@ module rbt_psfp_sgate_time
       end
       SQ_WALK_CMP: begin
         if (o_walk_stop) begin
-          fin_nxt = (sum_r >= OFF_W'(ctx_r.oper.cycle)) ? OFF_W'(ctx_r.oper.cycle) : sum_r;
+          fin_nxt = sum_r;
         end else begin
           acc_nxt = sum_r;
         end
@@ -295,7 +326,7 @@ module rbt_psfp_sgate_time
       end
       SQ_CM_BACK_LO: begin
         lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
-        pos_nxt = div_remainder;
+        pos_nxt = OFF_W'(div_remainder);
       end
       SQ_CM_BACK_HI: begin
         ctx_nxt.change = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
@@ -316,7 +347,7 @@ module rbt_psfp_sgate_time
           start_nxt        = ctx_r.start;
           fin_nxt          = ctx_r.fin;
           has_next_nxt     = 1'b0;
-        end else if (i_mode == SG_RUN && !i_need) begin
+        end else if ((i_mode == SG_RUN || i_mode == SG_ALIGN) && !i_need) begin
           start_nxt = ctx_r.start;
           fin_nxt   = ctx_r.fin;
         end
@@ -345,6 +376,7 @@ module rbt_psfp_sgate_time
     diff_r       <= diff_nxt;
     neg_r        <= neg_nxt;
     pos_r        <= pos_nxt;
+    prev_start_r <= prev_start_nxt;
     has_next_r   <= has_next_nxt;
     edge_at_r    <= edge_at_nxt;
     walk_state_r <= walk_state_nxt;
@@ -356,8 +388,7 @@ module rbt_psfp_sgate_time
   assign o_entry_first = has_next_r && (edge_at_r[TIME_W-1:HALF_W] < cend_r[TIME_W-1:HALF_W]
                                         || (edge_at_r[TIME_W-1:HALF_W] == cend_r[TIME_W-1:HALF_W]
                                             && edge_at_r[HALF_W-1:0] < cend_r[HALF_W-1:0]));
-  assign o_walk_stop = sum_r > OFF_W'(pos_r) || ({1'b0, i_slot} + 1'b1 >= ctx_r.oper.len)
-                     || sum_r >= OFF_W'(ctx_r.oper.cycle);
+  assign o_walk_stop = sum_r > pos_r || ({1'b0, i_slot} + 1'b1 >= ctx_r.oper.len);
   assign o_change_now = neg_r || diff_r == '0;
   assign o_cycle_swap = cswap_r;
   assign o_walk_state = walk_state_r;
@@ -370,9 +401,12 @@ module rbt_psfp_sgate_time
 `ifndef SYNTHESIS
   a_div_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
-  a_fin_in_cycle :
+  a_entry_before_cycle_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_seq == SQ_EE_LO |-> fin_r <= OFF_W'(ctx_r.oper.cycle));
+      i_seq == SQ_PAY && i_kind == SG_EDGE_ENTRY |-> edge_at_r < cend_r);
+  a_walk_in_reach :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_seq == SQ_WALK_RD |-> pos_r < OFF_W'(ctx_r.oper.cycle) + OFF_W'(ctx_r.oper.ext));
 `endif
 
 endmodule

@@ -265,18 +265,23 @@ module tb_psfp;
   // --------------------------------------------------------------------------
   // Reference stream gate
   // --------------------------------------------------------------------------
-  // entry of list l that holds time t
-  function automatic int gate_entry(int g, int l, longint t);
-    longint position;
+  // entry of list l at a position in its cycle, the last one holding
+  function automatic int entry_at(int g, int l, longint position);
     longint start;
-    position = (t - sg_base[g][l]) % sg_cycle[g][l];
-    if (position < 0) position += sg_cycle[g][l];
     start = 0;
     for (int i = 0; i < sg_len[g][l]; i++) begin
       if (i == sg_len[g][l] - 1 || position < start + sg_e_gap[g][l][i]) return i;
       start += sg_e_gap[g][l][i];
     end
     return 0;
+  endfunction
+
+  // entry of list l that holds time t
+  function automatic int gate_entry(int g, int l, longint t);
+    longint position;
+    position = (t - sg_base[g][l]) % sg_cycle[g][l];
+    if (position < 0) position += sg_cycle[g][l];
+    return entry_at(g, l, position);
   endfunction
 
   // open, IPV valid, IPV, list and entry at time t
@@ -289,15 +294,18 @@ module tb_psfp;
     else return {sg_admin_open[g], sg_admin_ipv_v[g], sg_admin_ipv[g], 5'h1E};
     i = gate_entry(g, l, t);
 
-    // A cycle that would end less than the oper extension before the
-    // change runs on to the change, holding its last state.
+    // When the next cycle would begin less than the oper extension before
+    // the change, the cycle before it runs on to the change. Its entries keep
+    // their own lengths past the nominal end, and the last one holds.
     if (l == 0 && sg_pending[g]) begin
       longint start;
       start = t - ((t - sg_base[g][0]) % sg_cycle[g][0]);
       if (t < sg_base[g][0] && (t - sg_base[g][0]) % sg_cycle[g][0] != 0) begin
         start -= sg_cycle[g][0];
       end
-      if (sg_change[g] <= start + sg_ext[g][0]) i = gate_entry(g, 0, start - 1);
+      if (sg_change[g] < start + sg_ext[g][0]) begin
+        i = entry_at(g, 0, t - (start - sg_cycle[g][0]));
+      end
     end
     return {sg_e_open[g][l][i], sg_e_ipv_v[g][l][i], sg_e_ipv[g][l][i], 1'(l), 4'(i)};
   endfunction
@@ -1304,30 +1312,47 @@ module tb_psfp;
              ipv_count);
   endtask
 
-  // change times off the cycle boundary: an extended and a shortened cycle
+  // change times off the cycle boundary: extended and shortened cycles
   task automatic test_gate_changes();
     sg_entry_t list_d[$];
     sg_entry_t list_e[$];
+    sg_entry_t list_f[$];
     longint    base;
     longint    start;
 
     list_d = '{'{1, 1, 3'd3, 3000}, '{0, 0, 3'd0, 3000}, '{1, 0, 3'd0, 4000}};
     list_e = '{'{1, 1, 3'd1, 2000}, '{1, 1, 3'd6, 3000}};
+
+    // Entries 3 and 4 lie past the nominal cycle end, so they run only in
+    // the cycle that the change extends.
+    list_f = '{
+        '{1, 1, 3'd2, 3000},
+        '{0, 0, 3'd0, 3000},
+        '{1, 0, 3'd0, 3000},
+        '{0, 0, 3'd0, 2000},
+        '{1, 1, 3'd4, 1500}
+    };
     set_filter(610, 1, 1, 20, 0, 0, 0, 0);
     set_filter(611, 1, 1, 21, 0, 0, 0, 0);
-    handles = '{610, 611, 602};
+    set_filter(612, 1, 1, 22, 0, 0, 0, 0);
+    handles = '{610, 611, 612, 602};
     sg_ctrl(20, 1, 1, 0, 0);
     sg_ctrl(21, 1, 1, 0, 0);
+    sg_ctrl(22, 1, 1, 0, 0);
     base = longint'(time_ns) + 5_000;
     sg_list(20, list_d, base, 10_000, 4_000);
     sg_list(21, list_d, base, 10_000, 4_000);
+    sg_list(22, list_f, base, 9_000, 4_000);
     traffic(3000, 50, 1518);
     sg_retire(20);
     sg_retire(21);
+    sg_retire(22);
 
     start = base + ((longint'(time_ns) - base) / 10_000 + 4) * 10_000;
     sg_list(20, list_e, start + 2_500, 5_000);
     sg_list(21, list_e, start + 6_000, 5_000);
+    start = base + ((longint'(time_ns) - base) / 9_000 + 4) * 9_000;
+    sg_list(22, list_e, start + 3_700, 5_000);
     traffic(12_000, 50, 1518);
     finish_frames();
     foreach (handles[i]) check_counters(handles[i]);

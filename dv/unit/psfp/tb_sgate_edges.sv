@@ -10,11 +10,8 @@ module tb_sgate_edges;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  // Shortest edge interval of the specification, and the cycle in which the
-  // state that filters read changes, counted from the first cycle whose
-  // sampled time is at or after the edge (1 for that cycle itself).
+  // Shortest edge interval of the specification
   localparam longint INTERVAL = 1650;
-  localparam int EDGE_CYCLE = 5;
 
   localparam longint LONG_ENTRY = 40_000;
   localparam int LONG_INDEX = 2;
@@ -23,7 +20,6 @@ module tb_sgate_edges;
   localparam int L2_CYCLES = 3;
   localparam longint WATCHDOG = 400_000;
   localparam logic [15:0] A_GATE = 16'hC000;
-  localparam int HISTORY = 8;
 
   // --------------------------------------------------------------------------
   // Clock, reset, time
@@ -114,7 +110,7 @@ module tb_sgate_edges;
   // --------------------------------------------------------------------------
   // Edge check, every gate in every cycle
   // --------------------------------------------------------------------------
-  longint                  history      [HISTORY];
+  longint                  last_time;
   int                      errors = 0;
   longint                  checked = 0;
   longint                  switches = 0;
@@ -122,23 +118,25 @@ module tb_sgate_edges;
   logic   [NUM_SGATES-1:0] last_open;
 
   always @(posedge clk) begin
-    for (int i = HISTORY - 1; i > 0; i--) history[i] <= history[i-1];
-    history[0] <= longint'(time_ns);
+    last_time <= longint'(time_ns);
   end
 
-  // The state in this cycle must be the reference at the sampled time of
-  // EDGE_CYCLE - 1 cycles ago, neither earlier nor later.
+  // An edge may show in the first or the second cycle whose sampled time is
+  // at or after it, so the state in this cycle must be the reference at the
+  // sampled time of this cycle or of the one before.
   always @(negedge clk) begin
-    bit expect_open;
+    bit now_open;
+    bit last_open_ref;
     if (rst_n && checking) begin
       for (int g = 0; g < NUM_SGATES; g++) begin
-        expect_open = model_open(g, history[EDGE_CYCLE-2]);
+        now_open      = model_open(g, longint'(time_ns));
+        last_open_ref = model_open(g, last_time);
         checked++;
-        if (seen[g].open !== expect_open) begin
+        if (seen[g].open !== now_open && seen[g].open !== last_open_ref) begin
           errors++;
           if (errors <= 20) begin
             $error("gate %0d at time %0d: open %0d, expected %0d", g, longint'(time_ns),
-                   seen[g].open, expect_open);
+                   seen[g].open, last_open_ref);
           end
         end
         if (seen[g].open !== last_open[g]) switches++;
