@@ -9,7 +9,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS rbt_pkg.sv rbt_psfp_pkg.sv rbt_psfp_sgate_pkg.sv rbt_ram_1p.sv rbt_divider.sv rbt_psfp_sgate_edge.sv rbt_psfp_sgate_time.sv rbt_psfp_sgate.sv rbt_psfp_gates.sv fv_sgate_init.sv --top fv_sgate_init
+read_slang -D SYNTHESIS rbt_pkg.sv rbt_psfp_pkg.sv rbt_psfp_sgate_pkg.sv rbt_ram_1p.sv rbt_divider.sv rbt_psfp_sgate_edge.sv rbt_psfp_sgate_time.sv rbt_psfp_sgate_pick.sv rbt_psfp_sgate.sv rbt_psfp_gates.sv fv_sgate_init.sv --top fv_sgate_init
 prep -top fv_sgate_init
 
 [files]
@@ -20,6 +20,7 @@ prep -top fv_sgate_init
 ../../rtl/common/rbt_divider.sv
 ../../rtl/psfp/rbt_psfp_sgate_edge.sv
 ../../rtl/psfp/rbt_psfp_sgate_time.sv
+../../rtl/psfp/rbt_psfp_sgate_pick.sv
 ../../rtl/psfp/rbt_psfp_sgate.sv
 ../../rtl/psfp/rbt_psfp_gates.sv
 fv_sgate_init.sv

@@ -90,9 +90,6 @@ module rbt_psfp_sgate
   logic                           clear_copy;
 
   // picks
-  logic        [  NUM_SGATES-1:0] want_restart;
-  logic        [  NUM_SGATES-1:0] want_next;
-  logic        [  NUM_SGATES-1:0] want_copy;
   logic                           pick_found;
   logic        [     SGATE_W-1:0] pick_gate;
   job_e                           pick_job;
@@ -159,48 +156,18 @@ module rbt_psfp_sgate
   );
 
   // --------------------------------------------------------------------------
-  // Job picks: next edges, then restarts, then copies, then registers
+  // Job pick
   // --------------------------------------------------------------------------
-  // Next edges go first, so that a restart job delays the edges of running
-  // gates by at most its own length.
-  always_comb begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      want_restart[g] = gate_restart[g];
-      want_next[g]    = gate_need[g] && !gate_restart[g];
-      want_copy[g]    = gate_copy[g];
-    end
-    pick_found = 1'b0;
-    pick_gate  = '0;
-    pick_job   = JOB_NONE;
-    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
-      if (want_copy[g]) begin
-        pick_found = 1'b1;
-        pick_gate  = SGATE_W'(g);
-        pick_job   = JOB_COPY;
-      end
-    end
-    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
-      if (want_restart[g]) begin
-        pick_found = 1'b1;
-        pick_gate  = SGATE_W'(g);
-        pick_job   = JOB_RESTART;
-      end
-    end
-    for (int g = NUM_SGATES - 1; g >= 0; g--) begin
-      if (want_next[g]) begin
-        pick_found = 1'b1;
-        pick_gate  = SGATE_W'(g);
-        pick_job   = JOB_NEXT;
-      end
-    end
-    // register jobs wait while the same gate has list work queued
-    if (!pick_found && i_job_valid && !gate_need[i_job_gate] && !gate_copy[i_job_gate]
-        && !gate_restart[i_job_gate]) begin
-      pick_found = 1'b1;
-      pick_gate  = i_job_gate;
-      pick_job   = JOB_REG;
-    end
-  end
+  rbt_psfp_sgate_pick u_pick (
+      .i_need     (gate_need),
+      .i_restart  (gate_restart),
+      .i_copy     (gate_copy),
+      .i_job_valid(i_job_valid),
+      .i_job_gate (i_job_gate),
+      .o_found    (pick_found),
+      .o_gate     (pick_gate),
+      .o_job      (pick_job)
+  );
 
   // --------------------------------------------------------------------------
   // Tables

@@ -12,6 +12,7 @@ rtl/common/rbt_divider.sv
 rtl/psfp/rbt_psfp_sgate_pkg.sv
 rtl/psfp/rbt_psfp_sgate_edge.sv
 rtl/psfp/rbt_psfp_sgate_time.sv
+rtl/psfp/rbt_psfp_sgate_pick.sv
 rtl/psfp/rbt_psfp_sgate.sv
 rtl/psfp/rbt_psfp_gates.sv
 rtl/psfp/rbt_psfp_regs.sv
