@@ -417,20 +417,20 @@ new oper list is also kept in the admin bank.
 5.3 Stream Gates
 ----------------
 
-The 64 stream gates follow the same rules with 16 entries per list, except
-for the timing of their edges. An entry holds the gate state (open or
-closed), an optional IPV and an interval. Stream gate changes do not pass
-through admission. While a change is pending, SG_CTRL accepts writes that
-leave CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A
-disabled stream gate is open with no IPV, and its list keeps running.
+The 64 stream gates follow the same rules with 16 entries per list,
+extended cycles included. An entry holds the gate state (open or closed), an
+optional IPV and an interval. Stream gate changes do not pass through
+admission. While a change is pending, SG_CTRL accepts writes that leave
+CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
+stream gate is open with no IPV, and its list keeps running.
 
-The state that frames see changes in the fifth cycle counted from the first
-cycle whose sampled time is at or after the edge. This holds for every edge
-of every gate, also when all 64 gates switch in the same cycle, as long as
-the edges of each gate are at least 1,650 ns apart and no register access to
-the stream gates is in progress in the 1,650 ns before the edge. The 1,650 ns
-is a limit of this specification. Closer edges are accepted, and an edge may
-then be applied late.
+As for the port gates, the state that frames see changes in the first or
+second cycle whose sampled time is at or after the edge. This holds for
+every edge of every gate, also when all 64 gates switch in the same cycle,
+as long as the edges of each gate keep the spacing of section 9 and neither
+a register access to the stream gates nor a stream gate restart (section
+5.5) is in progress within that spacing before the edge. Closer edges are
+accepted, and an edge may then be applied late.
 
 5.4 List Analysis
 -----------------
@@ -455,8 +455,17 @@ the entry that holds that position. A restarting port list keeps every gate
 of the port closed. The gates close at the first sample after the step, in
 place of any edge that this sample reaches, and they open again with the
 entry that holds the time at which the restart ends, which may lie in a
-later cycle than the one the restart began in. A restarting stream gate
-keeps its state. A pending change keeps its change time.
+later cycle than the one the restart began in. A pending change keeps its
+change time.
+
+A restarting stream gate keeps the state that frames saw in the cycle of
+the step. It leaves the restart once its list has found the entry that holds
+the current time and its next edge lies ahead of that time, and it then
+shows that entry. A time that lies in the extension of a cycle before a
+pending change (section 5.2) belongs to the extended cycle. SG_STATUS bit 1
+(restarting) is set from the cycle after the step until the gate shows its
+list again. The stream gates restart one after another, so the restarts of
+all 64 gates take about 20 us.
 
 6 Registers
 ===========
@@ -993,6 +1002,8 @@ The numbers below are limits of this specification.
    buffer cells, queue nodes           2,048, 4,096
    port list entries, stream gate      128, 16
    entries
+   spacing of the edges of one stream  1,650 ns
+   gate, for edges on time
    recovery history                    2 to 32
    admission requests queued           4
    admission results held              8

@@ -86,15 +86,19 @@ START, SDU_DROP, RED_DROP and PASSING at END.
 ----------------
 
 The 64 stream gates share one list sequencer. Per gate, flip-flops hold the
-current state and entry, the mode (idle, running, restarting) and the next
-edge with the state it brings. Each gate compares its next edge with the
-time in two registered halves, so every gate switches in parallel. The state
-that the filters read changes in the fifth cycle counted from the first
-cycle whose sampled time is at or after the edge.
+current state and entry, the mode (idle, running, restarting, aligning), the
+next edge with the state it brings, and the state that the filters read.
+Each gate compares its next edge with the sampled time in the cycle the time
+arrives, as two 32-bit compares side by side, so every gate switches in
+parallel. The state that the filters read is registered from that compare,
+with the enable and the admin state applied, and changes in the second cycle
+whose sampled time is at or after the edge. A register between the time and
+the compare would make every edge one cycle late, so the path from the time
+input is a 32-bit compare and a few gates.
 
 After a switch, the sequencer computes the following edge of that gate from
 the list context in RAM (cycle start, entry end, cycle end or change time).
-It runs one job at a time, restarts first, then next edges, list copies and
+It runs one job at a time, next edges first, then restarts, list copies and
 register accesses, each in gate order. A job is never interrupted, except by
 a time step. The job lengths are listed below.
 
@@ -109,30 +113,45 @@ a time step. The job lengths are listed below.
    copy of the new oper list after a change         18
    register access to a list entry                  3
    CONFIG_CHANGE                                    about 80
-   restart after a time step                        about 130
+   restart after a time step                        about 135
    ===============================================  ===========
 
 A job for a gate with a change pending computes the cycle end and the
 distance to the change in the same two cycles and then decides which one
-ends the cycle. A gate switches on time when the job for its following edge
-ends no later than the first cycle whose sampled time reaches that edge.
-The longest wait comes when all 64 gates switch in the same cycle just after
-a list copy has started. The copy holds the sequencer for 17 more cycles,
-and then 63 gates with a change pending and the gate that was copied
-follow, so the last job ends 2 + 17 + 63 x 12 + 11 = 786 cycles after the
-first cycle whose sampled time reached the edge, which is 1,638 ns at
-2.083 ns a cycle. With up to 2 ns more for the resolution of the time,
-rounded up, every edge of every gate is on time when the edges of each gate
-are at least 1,650 ns apart and no register access to the stream gates is in
-progress in the 1,650 ns before an edge. The interface specification states
-this as a limit. Closer edges, or an access in that time, can make the gates
-of higher numbers switch late by up to the backlog of the sequencer.
+ends the cycle. The cycle ends with the change when the change lies in it,
+or when the next cycle would begin less than OPER_CYCLE_EXT before the
+change. Entry ends are then not clipped at the nominal cycle end, so the
+entries past it take their turn and the cycle end (the change) is picked
+before any entry end at or after it.
+
+A gate switches on time when the job for its following edge ends before the
+first cycle whose sampled time reaches that edge. The longest wait comes
+when all 64 gates switch in the same cycle just after a list copy has
+started. The copy holds the sequencer for 17 more cycles, and then 63 gates
+with a change pending and the gate that was copied follow, so the last job
+ends 17 + 63 x 12 + 11 = 784 cycles after the first cycle whose sampled time
+reached the edge, which is 1,633 ns at 2.083 ns a cycle. With up to 2 ns
+more for the resolution of the time, rounded up, every edge of every gate is
+on time when the edges of each gate are at least 1,650 ns apart and no
+register access or restart is in progress in the 1,650 ns before an edge.
+The interface specification states this as a limit. Closer edges, or an
+access or restart in that time, can make the gates of higher numbers switch
+late by up to the backlog of the sequencer.
+
+After a time step every running gate holds the state that the filters read
+and waits for its restart job. The job takes the time, finds the position in
+the oper cycle with the shared divider, moves the cycle start back by one
+cycle when the position lies in the extension before a pending change, walks
+the entries to the one that holds the position and computes its next edge.
+The gate is then aligning. Its list takes the edges that passed during the
+job through normal next-edge jobs, while the filters still read the held
+state. The first cycle in which its next edge lies ahead of the sampled time
+ends the restart, and the state of the current entry is registered for the
+filters. With 64 running gates the restarts take about 18 us.
 
 A CONFIG_CHANGE computes the change time with the shared divider and then
 places the change against the running cycle. Its register write answers
-once the change time is known, after about 80 cycles. After a time step
-every running gate holds its state and restarts one after another, about
-130 cycles each, so 64 running gates take about 17 us.
+once the change time is known, after about 80 cycles.
 
 The common gate list engine was not used. It keeps its state in registers
 with no way to save and restore it, so it cannot be time-shared, and 64
@@ -182,9 +201,10 @@ accesses and compares every output event, field by field, with a reference
 model written from the specification: a filter model, a MEF 10.3 bandwidth
 profile meter in exact integer arithmetic, and a stream gate model that
 computes the state of each list from the time, including pending changes
-and extended cycles. A gate is not sampled within 8 ns of an edge, nor while
-it restarts after a time step, except in the first 120 ns of the restart,
-where it must hold the state it had. Counters are read through the registers
+and extended cycles, whose entries run past the nominal cycle end. A gate is
+not sampled within 8 ns of an edge, nor while it restarts after a time step,
+except in the first 120 ns of the restart, where it must hold the state it
+had. Counters are read through the registers
 and compared with the model. Every test runs on fixed seeds under a cycle
 watchdog.
 
@@ -221,7 +241,9 @@ watchdog.
                           admin state before the change, frozen registers,
                           change interrupt, a swap under traffic, time steps
                           forward, back and before the list base
-   gate changes           extended and shortened cycles at a change
+   gate changes           extended and shortened cycles at a change, and
+                          an extended cycle that runs two entries past its
+                          nominal end
    many gates             64 random lists and a time step
    reset                  reset in mid-traffic, a read waiting through
                           initialization, reset values
@@ -231,17 +253,28 @@ watchdog.
                           the cycle counter
    =====================  =================================================
 
-A second testbench, dv/unit/psfp/tb_sgate_edges.sv, checks the edge limit.
-All 64 gates run the same lists from the same base, with entries of
-1,650 ns and one long entry for the register writes. The second cycle runs
-with a change pending on 63 gates, while gate 0 takes its list again at the
-start of that cycle, so that its list copy runs as the next edge of every
-gate comes. After the change the 63 gates run a list of 16 entries of
-1,650 ns. In every cycle the state of every gate is compared with a list
-model at the sampled time of four cycles earlier, so an edge applied one
-cycle early or late fails.
+A second testbench, dv/unit/psfp/tb_sgate_edges.sv, checks the edge timing
+at the edge limit. All 64 gates run the same lists from the same base, with
+entries of 1,650 ns and one long entry for the register writes. The second
+cycle runs with a change pending on 63 gates, while gate 0 takes its list
+again at the start of that cycle, so that its list copy runs as the next
+edge of every gate comes. After the change the 63 gates run a list of 16
+entries of 1,650 ns. In every cycle the state of every gate must equal a
+list model at the sampled time of that cycle or of the cycle before, so an
+edge shown before the first or after the second cycle whose sampled time
+reaches it fails.
 
-A third testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
+A third testbench, dv/unit/psfp/tb_sgate_restart.sv, takes all 64 gates
+through five time steps: forward, back, into the extension of a cycle before
+a pending change, back before the list base, and a short one forward. Gates
+0 to 3 run lists with two entries past the nominal cycle end and take a
+second list at a change that extends the cycle before it, and the other
+gates run random lists whose edges are at least 1,650 ns apart. In every
+cycle a restarting gate must show the state it had in the cycle of the step,
+a gate that has left its restart must follow the list model as in
+tb_sgate_edges, and every gate must leave its restart within 30,000 cycles.
+
+A fourth testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
 FILTER_CFG between the START and the END of a frame and expects the END to
 be checked against the row of its START (decision 1 and 11).
 
