@@ -93,6 +93,7 @@ module rbt_psfp_sgate
   logic                           pick_found;
   logic        [     SGATE_W-1:0] pick_gate;
   job_e                           pick_job;
+  logic        [     SGATE_W-1:0] list_gate;
 
   // tables
   logic                           ctx_en;
@@ -166,7 +167,8 @@ module rbt_psfp_sgate
       .i_job_gate (i_job_gate),
       .o_found    (pick_found),
       .o_gate     (pick_gate),
-      .o_job      (pick_job)
+      .o_job      (pick_job),
+      .o_list_gate(list_gate)
   );
 
   // --------------------------------------------------------------------------
@@ -293,7 +295,7 @@ module rbt_psfp_sgate
         if (pick_found) begin
           job_nxt  = pick_job;
           gate_nxt = pick_gate;
-          kind_nxt = gate_applied[pick_gate];
+          kind_nxt = gate_applied[list_gate];
           seq_nxt  = SQ_START;
         end
       end

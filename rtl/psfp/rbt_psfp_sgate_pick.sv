@@ -15,7 +15,8 @@ module rbt_psfp_sgate_pick
 
     output logic               o_found,
     output logic [SGATE_W-1:0] o_gate,
-    output job_e               o_job
+    output job_e               o_job,
+    output logic [SGATE_W-1:0] o_list_gate
 );
 
   logic [NUM_SGATES-1:0] want_next;
@@ -54,7 +55,10 @@ module rbt_psfp_sgate_pick
       end
     end
 
-    // register jobs wait while the same gate has list work queued
+    // Register jobs wait while the same gate has list work queued. The gate
+    // of the list work is given apart, so that the kind of its last edge is
+    // read without the register request in the path.
+    o_list_gate = o_gate;
     if (!o_found && i_job_valid && !i_need[i_job_gate] && !i_copy[i_job_gate]
         && !i_restart[i_job_gate]) begin
       o_found = 1'b1;

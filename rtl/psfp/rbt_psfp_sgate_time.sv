@@ -76,6 +76,10 @@ module rbt_psfp_sgate_time
   logic        [     OFF_W-1:0] pos_nxt;
   logic        [    TIME_W-1:0] prev_start_r;
   logic        [    TIME_W-1:0] prev_start_nxt;
+  logic        [      HALF_W:0] prev_lo_r;
+  logic        [      HALF_W:0] prev_lo_nxt;
+  logic                         in_ext_r;
+  logic                         in_ext_nxt;
   logic                         has_next_r;
   logic                         has_next_nxt;
   logic        [    TIME_W-1:0] edge_at_r;
@@ -115,6 +119,7 @@ module rbt_psfp_sgate_time
   // --------------------------------------------------------------------------
   always_comb begin
     logic    [HALF_W-1:0] hi_diff;
+    logic    [  HALF_W:0] ext_hi;
     sg_ctx_t              loaded;
 
     ctx_nxt        = ctx_r;
@@ -133,6 +138,8 @@ module rbt_psfp_sgate_time
     neg_nxt        = neg_r;
     pos_nxt        = pos_r;
     prev_start_nxt = prev_start_r;
+    prev_lo_nxt    = prev_lo_r;
+    in_ext_nxt     = in_ext_r;
     has_next_nxt   = has_next_r;
     edge_at_nxt    = edge_at_r;
     walk_state_nxt = walk_state_r;
@@ -145,6 +152,7 @@ module rbt_psfp_sgate_time
 
     loaded         = i_ctx;
     hi_diff        = '0;
+    ext_hi         = '0;
 
     case (i_seq)
       SQ_SWEEP: begin
@@ -276,19 +284,20 @@ module rbt_psfp_sgate_time
       // A time that lies less than the extension before a pending change
       // belongs to the previous cycle, which runs on to the change.
       SQ_RS_EX_LO: begin
-        ch_lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
-        alt_nxt   = {1'b0, start_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.cycle};
+        ch_lo_nxt   = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
+        prev_lo_nxt = {1'b0, start_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.cycle};
       end
       SQ_RS_EX_HI: begin
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(ch_lo_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = ch_lo_r[HALF_W-1:0];
-        prev_start_nxt = {start_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]), alt_r[HALF_W-1:0]};
+        ext_hi = {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
+               - (HALF_W + 1)'(ch_lo_r[HALF_W]);
+        in_ext_nxt = (ext_hi == '0) && (ch_lo_r[HALF_W-1:0] != '0)
+                   && (ch_lo_r[HALF_W-1:0] < ctx_r.oper.ext);
+        prev_start_nxt = {
+          start_r[TIME_W-1:HALF_W] - HALF_W'(prev_lo_r[HALF_W]), prev_lo_r[HALF_W-1:0]
+        };
       end
       SQ_RS_EX_SET: begin
-        if (i_pending && !neg_r && diff_r[TIME_W-1:HALF_W] == '0 && diff_r[HALF_W-1:0] != '0
-            && diff_r[HALF_W-1:0] < ctx_r.oper.ext) begin
+        if (i_pending && in_ext_r) begin
           start_nxt = prev_start_r;
           pos_nxt   = pos_r + OFF_W'(ctx_r.oper.cycle);
         end
@@ -377,6 +386,8 @@ module rbt_psfp_sgate_time
     neg_r        <= neg_nxt;
     pos_r        <= pos_nxt;
     prev_start_r <= prev_start_nxt;
+    prev_lo_r    <= prev_lo_nxt;
+    in_ext_r     <= in_ext_nxt;
     has_next_r   <= has_next_nxt;
     edge_at_r    <= edge_at_nxt;
     walk_state_r <= walk_state_nxt;
