@@ -290,6 +290,9 @@ below, each run by make test on one seed (TEST_SEED).
    tb_psfp_row, seeds 1 to 3                    pass
    tb_sgate_edges, seed 1                       pass, 5,154 switches
                                                 checked
+   tb_sgate_restart, seeds 1 to 3               pass, 320 restarts each,
+                                                the longest 8,665 cycles
+                                                from the step
    ===========================================  ===========================
 
 On the serial pipeline the testbench had also passed seeds 1 to 10, a random

@@ -146,7 +146,7 @@ test covers the issue yet.
 | - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the enqueue-stage event into the buffer descriptor RAM, the cell link RAM address from the readers, the recovery state update and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
-| - | Stream gates do not yet run entries past the nominal cycle end in an extended cycle, as port lists now do, and a restarted stream gate shows the entry found from its snapshot until the edges that passed during the restart are applied. A stream gate edge reaches the filters in the fifth cycle after its time is sampled, against the one cycle that the requirements give for gate edges. |
+| - | A stream gate edge reaches the filters within one cycle of schedule only while the edges of that gate are at least 1,650 ns apart and no register access to the stream gates and no stream gate restart is in progress in the 1,650 ns before it, a limit that the specification states. Closer edges can be applied late by the backlog of the shared list sequencer, and no test runs such lists. |
 | - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
 | - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
 | - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
