@@ -269,6 +269,16 @@ def seeded_shuffle(items, seed):
     return [items[int(index)] for index in order]
 
 
+def list_text(listing):
+    """Text of a file list with the lists it names by -f (from the tree top) or -F."""
+    text = listing.read_text(encoding="utf-8")
+    for option, nested in re.findall(r"^\s*(-[fF])\s+(\S+)", text, re.M):
+        nested_path = (ROOT if option == "-f" else listing.parent) / nested
+        if nested_path.is_file():
+            text += list_text(nested_path)
+    return text
+
+
 def unit_test(unit, path):
     """The unit's own testbench whose file list holds the file, else a top-level test."""
     name = unit.removeprefix("rbt_")
@@ -278,7 +288,7 @@ def unit_test(unit, path):
         listing = bench.with_suffix(".f")
         if not listing.is_file():
             listing = folder / "tb.f"
-        if listing.is_file() and str(path.relative_to(ROOT)) in listing.read_text(encoding="utf-8"):
+        if listing.is_file() and str(path.relative_to(ROOT)) in list_text(listing):
             return bench.stem
     return TOP_TEST_DEFAULT
 
