@@ -462,7 +462,9 @@ A restarting stream gate keeps the state that frames saw in the cycle of
 the step. It leaves the restart once its list has found the entry that holds
 the current time and its next edge lies ahead of that time, and it then
 shows that entry. A time that lies in the extension of a cycle before a
-pending change (section 5.2) belongs to the extended cycle. SG_STATUS bit 1
+pending change (section 5.2) belongs to the extended cycle. A stream gate
+whose list has not started yet, and that a step takes past its change time,
+swaps in the cycle of the step and restarts in the same way. SG_STATUS bit 1
 (restarting) is set from the cycle after the step until the gate shows its
 list again. The stream gates restart one after another, so the restarts of
 all 64 gates take about 20 us.

@@ -149,6 +149,13 @@ state. The first cycle in which its next edge lies ahead of the sampled time
 ends the restart, and the state of the current entry is registered for the
 filters. With 64 running gates the restarts take about 18 us.
 
+A gate without a running list whose change a step passes swaps in the cycle
+of the step and restarts like a running gate. The oper parameters of a
+swapped list move from the pending slot of the context to the oper slot in
+the next job of the gate, next edge or restart, which a promote flag per
+gate marks. A restart that follows a swap before its next-edge job ended
+therefore still takes the new parameters.
+
 A CONFIG_CHANGE computes the change time with the shared divider and then
 places the change against the running cycle. Its register write answers
 once the change time is known, after about 80 cycles.
@@ -273,6 +280,8 @@ gates run random lists whose edges are at least 1,650 ns apart. In every
 cycle a restarting gate must show the state it had in the cycle of the step,
 a gate that has left its restart must follow the list model as in
 tb_sgate_edges, and every gate must leave its restart within 30,000 cycles.
+Gates 4 to 7 start their lists after the time that the first step jumps
+over, so they swap and restart in that step.
 
 A fourth testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
 FILTER_CFG between the START and the END of a frame and expects the END to

@@ -49,6 +49,7 @@ module rbt_psfp_sgate
   logic        [  NUM_SGATES-1:0] gate_need;
   logic        [  NUM_SGATES-1:0] gate_restart;
   logic        [  NUM_SGATES-1:0] gate_copy;
+  logic        [  NUM_SGATES-1:0] gate_promote;
 
   logic        [      TIME_W-1:0] time_r;
 
@@ -88,6 +89,7 @@ module rbt_psfp_sgate
   logic                           clear_need;
   logic                           clear_restart;
   logic                           clear_copy;
+  logic                           clear_promote;
 
   // picks
   logic                           pick_found;
@@ -144,6 +146,7 @@ module rbt_psfp_sgate
       .i_clear_need   (clear_need),
       .i_clear_restart(clear_restart),
       .i_clear_copy   (clear_copy),
+      .i_clear_promote(clear_promote),
       .o_mode         (gate_mode),
       .o_bank         (gate_bank),
       .o_pending      (gate_pending),
@@ -153,6 +156,7 @@ module rbt_psfp_sgate
       .o_need         (gate_need),
       .o_restart      (gate_restart),
       .o_copy         (gate_copy),
+      .o_promote      (gate_promote),
       .o_swap         (gate_swap)
   );
 
@@ -214,6 +218,7 @@ module rbt_psfp_sgate
       .i_kind       (kind_r),
       .i_slot       (slot_r),
       .i_pending    (gate_pending[gate_r]),
+      .i_promote    (gate_promote[gate_r]),
       .i_need       (gate_need[gate_r]),
       .i_mode       (gate_mode[gate_r]),
       .i_job_kind   (i_job_kind),
@@ -270,6 +275,7 @@ module rbt_psfp_sgate
     clear_need    = 1'b0;
     clear_restart = 1'b0;
     clear_copy    = 1'b0;
+    clear_promote = 1'b0;
     locked        = 1'b0;
 
     oper_bank     = gate_bank[gate_r];
@@ -421,6 +427,7 @@ module rbt_psfp_sgate
         ctx_we        = 1'b1;
         clear_need    = (job_r == JOB_NEXT);
         clear_restart = (job_r == JOB_RESTART);
+        clear_promote = 1'b1;
         seq_nxt       = SQ_IDLE;
       end
 
@@ -567,6 +574,7 @@ module rbt_psfp_sgate
       clear_need    = 1'b0;
       clear_restart = 1'b0;
       clear_copy    = 1'b0;
+      clear_promote = 1'b0;
       ctx_we        = 1'b0;
       ent_we        = '0;
     end

@@ -29,6 +29,7 @@ module rbt_psfp_sgate_edge
     input logic                      i_clear_need,
     input logic                      i_clear_restart,
     input logic                      i_clear_copy,
+    input logic                      i_clear_promote,
 
     output sg_mode_e    [NUM_SGATES-1:0] o_mode,
     output logic        [NUM_SGATES-1:0] o_bank,
@@ -39,6 +40,7 @@ module rbt_psfp_sgate_edge
     output logic        [NUM_SGATES-1:0] o_need,
     output logic        [NUM_SGATES-1:0] o_restart,
     output logic        [NUM_SGATES-1:0] o_copy,
+    output logic        [NUM_SGATES-1:0] o_promote,
     output logic                         o_swap
 );
 
@@ -55,6 +57,7 @@ module rbt_psfp_sgate_edge
   logic        [NUM_SGATES-1:0]             need_r;
   logic        [NUM_SGATES-1:0]             restart_r;
   logic        [NUM_SGATES-1:0]             copy_r;
+  logic        [NUM_SGATES-1:0]             promote_r;
   logic                                     swap_r;
   logic        [NUM_SGATES-1:0]             nxt_valid_r;
   logic        [NUM_SGATES-1:0][TIME_W-1:0] nxt_edge_r;
@@ -63,6 +66,8 @@ module rbt_psfp_sgate_edge
   sg_edge_e    [NUM_SGATES-1:0]             nxt_kind_r;
   logic        [NUM_SGATES-1:0]             due;
   logic        [NUM_SGATES-1:0]             apply;
+  logic        [NUM_SGATES-1:0]             step_swap;
+  logic        [NUM_SGATES-1:0]             swap_now;
   logic        [NUM_SGATES-1:0]             aligned;
   logic                                     take;
 
@@ -80,12 +85,20 @@ module rbt_psfp_sgate_edge
                  || (i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W]
                      && i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0]));
       apply[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && !i_time_step;
+      step_swap[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && i_time_step
+                   && (mode_r[g] == SG_IDLE);
+      swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
       aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] && !due[g] && !i_time_step;
     end
   end
 
   // Job results of a step cycle are dropped, because the sequencer abandons
-  // its job in that cycle too.
+  // its job in that cycle too. A list that a step takes past its change time
+  // swaps in that cycle and restarts, as a running list does.
+  //
+  // The oper parameters of a swapped list move from the pending slot of the
+  // context by the next job of the gate, next edge or restart, which clears
+  // the promote flag.
   assign take = !i_time_step;
 
   // --------------------------------------------------------------------------
@@ -106,6 +119,7 @@ module rbt_psfp_sgate_edge
       need_r      <= '0;
       restart_r   <= '0;
       copy_r      <= '0;
+      promote_r   <= '0;
       swap_r      <= 1'b0;
     end else begin
       swap_r <= 1'b0;
@@ -117,15 +131,16 @@ module rbt_psfp_sgate_edge
           applied_r[g]   <= nxt_kind_r[g];
           nxt_valid_r[g] <= 1'b0;
           need_r[g]      <= 1'b1;
-          if (nxt_kind_r[g] == SG_EDGE_SWAP) begin
-            bank_r[g]    <= !bank_r[g];
-            pending_r[g] <= 1'b0;
-            copy_r[g]    <= 1'b1;
-            swap_r       <= 1'b1;
-            if (mode_r[g] == SG_IDLE) begin
-              mode_r[g] <= SG_RUN;
-            end
+          if (nxt_kind_r[g] == SG_EDGE_SWAP && mode_r[g] == SG_IDLE) begin
+            mode_r[g] <= SG_RUN;
           end
+        end
+        if (swap_now[g]) begin
+          bank_r[g]    <= !bank_r[g];
+          pending_r[g] <= 1'b0;
+          copy_r[g]    <= 1'b1;
+          promote_r[g] <= 1'b1;
+          swap_r       <= 1'b1;
         end
 
         // a restarted list runs once its next edge lies ahead of the time
@@ -134,7 +149,7 @@ module rbt_psfp_sgate_edge
         end
 
         // time step: running lists restart and keep their state
-        if (i_time_step && mode_r[g] != SG_IDLE) begin
+        if (i_time_step && (mode_r[g] != SG_IDLE || step_swap[g])) begin
           mode_r[g]      <= SG_RESTART;
           restart_r[g]   <= 1'b1;
           need_r[g]      <= 1'b0;
@@ -158,6 +173,7 @@ module rbt_psfp_sgate_edge
       if (i_clear_need && take) need_r[i_gate] <= 1'b0;
       if (i_clear_restart && take) restart_r[i_gate] <= 1'b0;
       if (i_clear_copy && take) copy_r[i_gate] <= 1'b0;
+      if (i_clear_promote && take) promote_r[i_gate] <= 1'b0;
     end
   end
 
@@ -202,6 +218,7 @@ module rbt_psfp_sgate_edge
   assign o_need    = need_r;
   assign o_restart = restart_r;
   assign o_copy    = copy_r;
+  assign o_promote = promote_r;
   assign o_swap    = swap_r;
 
   // --------------------------------------------------------------------------

@@ -17,6 +17,7 @@ module rbt_psfp_sgate_time
     input sg_edge_e  i_kind,
     input sg_slot_t  i_slot,
     input logic      i_pending,
+    input logic      i_promote,
     input logic      i_need,
     input sg_mode_e  i_mode,
     input sg_job_e   i_job_kind,
@@ -161,7 +162,7 @@ module rbt_psfp_sgate_time
 
       // ---- context loaded ---------------------------------------------------
       SQ_CTX: begin
-        if (i_job == JOB_NEXT && i_kind == SG_EDGE_SWAP) begin
+        if (i_promote && (i_job == JOB_NEXT || i_job == JOB_RESTART)) begin
           loaded.oper = loaded.pend;
         end
         ctx_nxt = loaded;

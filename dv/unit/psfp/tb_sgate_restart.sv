@@ -21,6 +21,11 @@ module tb_sgate_restart;
   localparam longint EXT_REACH = 6_000;
   localparam longint EXT_INTO = 5_000;
 
+  // Gates EXT_GATES to LATE_GATES - 1 start their lists late, so that the
+  // first step takes the time past their change time before they run.
+  localparam int LATE_GATES = 8;
+  localparam longint LATE_START = 600_000;
+
   // About 130 cycles a gate (Filtering and Policing, stream gates)
   localparam longint RESTART_LIMIT = 30_000;
   localparam longint SETTLE = 40_000;
@@ -102,10 +107,10 @@ module tb_sgate_restart;
   entry_t list2         [ EXT_GATES] [SGATE_LIST_LEN];
   int     len2;
   longint cycle2;
-  longint base1;
+  longint base1         [NUM_SGATES];
   longint change;
   bit     lists_set = 0;
-  bit     started = 0;
+  bit     started       [NUM_SGATES];
   bit     pending = 0;
   bit     swapped = 0;
 
@@ -143,14 +148,14 @@ module tb_sgate_restart;
   // to the change with its entries at their own lengths.
   function automatic gate_state_t model_state(int g, longint t);
     longint start;
-    if (!lists_set || (!started && t < base1)) return '0;
+    if (!lists_set || (!started[g] && t < base1[g])) return '0;
     if (g < EXT_GATES && pending) begin
       if (swapped || t >= change) return second_at(g, modulo(t - change, cycle2));
-      start = t - modulo(t - base1, cycle1[g]);
+      start = t - modulo(t - base1[g], cycle1[g]);
       if (change - start < ext1[g]) return first_at(g, t - start + cycle1[g]);
       return first_at(g, t - start);
     end
-    return first_at(g, modulo(t - base1, cycle1[g]));
+    return first_at(g, modulo(t - base1[g], cycle1[g]));
   endfunction
 
   // --------------------------------------------------------------------------
@@ -210,7 +215,9 @@ module tb_sgate_restart;
         held       = seen;
         in_restart = '1;
       end
-      if (last_time >= base1) started = 1;
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        if (last_time >= base1[g]) started[g] = 1;
+      end
       if (pending && last_time >= change) swapped = 1;
     end
   end
@@ -334,24 +341,33 @@ module tb_sgate_restart;
     for (int g = 0; g < NUM_SGATES; g++) wr(A_GATE + 16'(g * 256), 32'h1);
     checking = 1;
 
-    base1 = longint'(time_ns) + 150_000;
     for (int g = 0; g < NUM_SGATES; g++) begin
+      base1[g] = longint'(time_ns) + 150_000;
+      if (g >= EXT_GATES && g < LATE_GATES) base1[g] += LATE_START;
+      started[g] = 0;
       if (g < EXT_GATES) extended_list(g);
       else random_list(g);
     end
     lists_set = 1;
-    for (int g = 0; g < NUM_SGATES; g++)
-    write_list(g, list1[g], len1[g], base1, cycle1[g], ext1[g]);
-    if (longint'(time_ns) > base1 - 10_000) $fatal(1, "first lists written too late");
-    wait_time(base1 + SETTLE);
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      write_list(g, list1[g], len1[g], base1[g], cycle1[g], ext1[g]);
+    end
+    if (longint'(time_ns) > base1[0] - 10_000) $fatal(1, "first lists written too late");
+    wait_time(base1[0] + SETTLE);
 
     step(64'sd1_234_567);
+    for (int g = EXT_GATES; g < LATE_GATES; g++) begin
+      if (!started[g]) begin
+        $error("gate %0d has not taken its list after the step past its change time", g);
+        errors++;
+      end
+    end
     step(-64'sd345_678);
 
     // The change comes EXT_INTO after a cycle start of the extended gates,
     // and a step lands in the extension, past the nominal cycle end.
     now    = longint'(time_ns);
-    change = base1 + ((now - base1) / EXT_CYCLE + 12) * EXT_CYCLE + EXT_INTO;
+    change = base1[0] + ((now - base1[0]) / EXT_CYCLE + 12) * EXT_CYCLE + EXT_INTO;
     len2   = 3;
     cycle2 = 6_000;
     for (int g = 0; g < EXT_GATES; g++) begin
@@ -370,7 +386,7 @@ module tb_sgate_restart;
       errors++;
     end
 
-    step(base1 - longint'(time_ns) - 50_000);
+    step(base1[0] - longint'(time_ns) - 50_000);
     step(64'sd5_000);
     checking = 0;
 
