@@ -147,6 +147,7 @@ test covers the issue yet.
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
 | - | A stream gate edge reaches the filters within one cycle of schedule only while the edges of that gate are at least 1,650 ns apart and no register access to the stream gates and no stream gate restart is in progress in the 1,650 ns before it, a limit that the specification states. Closer edges can be applied late by the backlog of the shared list sequencer, and no test runs such lists. |
+| - | The filters take the stream gate state when the START event of a frame reaches them, 5 to 6 cycles after its header beat from a 1 Gb/s port and 7 to 8 cycles from a 10 Gb/s port, so a frame can see a stream gate edge up to 8 cycles before its header completes. The Filtering and Policing section samples the gate when the header completes. The event carries no time of its header beat. |
 | - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
 | - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
 | - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
