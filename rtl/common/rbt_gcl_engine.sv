@@ -85,15 +85,6 @@ module rbt_gcl_engine
     SU_ADD_HI
   } su_e;
 
-  typedef enum logic [2:0] {
-    CE_IDLE,
-    CE_ADD_LO,
-    CE_ADD_HI,
-    CE_SUB_LO,
-    CE_SUB_HI,
-    CE_DECIDE
-  } ce_e;
-
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
@@ -101,8 +92,6 @@ module rbt_gcl_engine
   mode_e                  mode_nxt;
   su_e                    su_r;
   su_e                    su_nxt;
-  ce_e                    ce_r;
-  ce_e                    ce_nxt;
 
   // oper and pending parameters
   logic  [    TIME_W-1:0] oper_base_r;
@@ -113,7 +102,6 @@ module rbt_gcl_engine
   logic  [INTERVAL_W-1:0] oper_ext_nxt;
   logic  [     NUM_W-1:0] oper_len_r;
   logic  [     NUM_W-1:0] oper_len_nxt;
-  logic  [  INTERVAL_W:0] oper_reach_r;
   logic  [     OFF_W-1:0] cycle_len_r;
   logic  [     OFF_W-1:0] cycle_len_nxt;
   logic  [    TIME_W-1:0] pend_base_r;
@@ -150,18 +138,10 @@ module rbt_gcl_engine
   logic  [    TIME_W-1:0] cs_nxt;
   logic  [    HALF_W-1:0] cs_hi_inc_r;
   logic                   next_in_cycle_r;
-  logic  [      HALF_W:0] ce_add_r;
-  logic  [      HALF_W:0] ce_sub_r;
-  logic                   ce_in_cycle_r;
-  logic                   ce_in_reach_r;
   logic                   entry_start_r;
   logic                   entry_start_nxt;
   logic                   swap_r;
   logic                   swap_nxt;
-  logic  [    TIME_W-1:0] delta_r;
-  logic  [    TIME_W-1:0] delta_nxt;
-  logic                   delta_neg_r;
-  logic                   delta_neg_nxt;
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
 
@@ -176,15 +156,18 @@ module rbt_gcl_engine
   logic                   cyc_vld_nxt;
   logic                   cyc_swap_r;
   logic                   cyc_swap_nxt;
-  logic  [    TIME_W-1:0] cyc_norm_r;
-  logic  [    TIME_W-1:0] cyc_norm_nxt;
-  logic                   ent_hi_gt_r;
-  logic                   ent_hi_eq_r;
-  logic                   ent_lo_ge_r;
+  logic                   ce_start;
+  logic                   ce_hold;
+  logic                   ce_place;
+  logic                   ce_abort;
+  logic                   ce_idle;
+  logic                   ce_load;
+  logic  [    TIME_W-1:0] ce_edge;
+  logic                   ce_edge_swap;
+  logic                   ce_flush;
+  logic                   ce_extend;
+  logic  [    HALF_W-1:0] ce_extend_len;
   logic                   ent_cmp_vld_r;
-  logic                   cyc_hi_gt_r;
-  logic                   cyc_hi_eq_r;
-  logic                   cyc_lo_ge_r;
   logic                   cyc_cmp_vld_r;
   logic                   flush;
   logic                   cyc_flush;
@@ -228,49 +211,34 @@ module rbt_gcl_engine
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     next_in_cycle_r <= has_next_r && (end_off_r < cycle_len_r);
-    ce_add_r <= {1'b0, cs_r[HALF_W-1:0]} + {1'b0, oper_cycle_r};
-    ce_sub_r <= {1'b0, change_r[HALF_W-1:0]} - {1'b0, cs_r[HALF_W-1:0]};
-    ce_in_cycle_r <= ce_sub_r[HALF_W-1:0] <= oper_cycle_r;
-    ce_in_reach_r <= {1'b0, ce_sub_r[HALF_W-1:0]} < oper_reach_r;
   end
 
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
-  // Stage one compares the raw time against the edge registers, stage two
-  // combines the halves. An event flushes stage one because it compared
-  // against edges that the event retires.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ent_cmp_vld_r <= 1'b0;
-      cyc_cmp_vld_r <= 1'b0;
-      ent_hi_gt_r   <= 1'b0;
-      ent_hi_eq_r   <= 1'b0;
-      ent_lo_ge_r   <= 1'b0;
-      cyc_hi_gt_r   <= 1'b0;
-      cyc_hi_eq_r   <= 1'b0;
-      cyc_lo_ge_r   <= 1'b0;
-    end else begin
-      ent_cmp_vld_r <= ent_vld_r && !flush && ent_vld_nxt;
-      cyc_cmp_vld_r <= cyc_vld_r && !flush && !cyc_flush && cyc_vld_nxt;
-      ent_hi_gt_r   <= i_time_ns[TIME_W-1:HALF_W] > ent_edge_r[TIME_W-1:HALF_W];
-      ent_hi_eq_r   <= i_time_ns[TIME_W-1:HALF_W] == ent_edge_r[TIME_W-1:HALF_W];
-      ent_lo_ge_r   <= i_time_ns[HALF_W-1:0] >= ent_edge_r[HALF_W-1:0];
-      cyc_hi_gt_r   <= i_time_ns[TIME_W-1:HALF_W] > cyc_edge_r[TIME_W-1:HALF_W];
-      cyc_hi_eq_r   <= i_time_ns[TIME_W-1:HALF_W] == cyc_edge_r[TIME_W-1:HALF_W];
-      cyc_lo_ge_r   <= i_time_ns[HALF_W-1:0] >= cyc_edge_r[HALF_W-1:0];
-    end
-  end
+  rbt_gcl_edges u_edges (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_time_ns       (i_time_ns),
+      .i_entry_valid   (ent_vld_r),
+      .i_entry_keep    (!flush && ent_vld_nxt),
+      .i_entry_edge    (ent_edge_r),
+      .o_entry_compared(ent_cmp_vld_r),
+      .o_entry_hit     (ent_hit),
+      .i_cycle_valid   (cyc_vld_r),
+      .i_cycle_keep    (!flush && !cyc_flush && cyc_vld_nxt),
+      .i_cycle_edge    (cyc_edge_r),
+      .o_cycle_compared(cyc_cmp_vld_r),
+      .o_cycle_hit     (cyc_hit)
+  );
 
-  assign ent_hit = ent_cmp_vld_r && ent_vld_r && (ent_hi_gt_r || (ent_hi_eq_r && ent_lo_ge_r));
-  assign cyc_hit = cyc_cmp_vld_r && cyc_vld_r && (cyc_hi_gt_r || (cyc_hi_eq_r && cyc_lo_ge_r));
   assign walking = (mode_r == MODE_RUN) || (mode_r == MODE_ALIGN);
   assign step = i_time_step && (mode_r != MODE_INIT);
   assign swap_event = cyc_hit && cyc_swap_r && (walking || mode_r == MODE_IDLE);
 
   // A restarted list has found its entry from a sample taken long before, so
   // it keeps the gates closed until both coming edges lie ahead of the time.
-  assign caught_up = (su_r == SU_IDLE) && (ce_r == CE_IDLE) && cyc_cmp_vld_r && !cyc_hit
+  assign caught_up = (su_r == SU_IDLE) && ce_idle && cyc_cmp_vld_r && !cyc_hit
                    && (!ent_vld_r || (ent_cmp_vld_r && !ent_hit)) && !step;
 
   // --------------------------------------------------------------------------
@@ -350,6 +318,31 @@ module rbt_gcl_engine
   );
 
   // --------------------------------------------------------------------------
+  // Cycle end and pending change
+  // --------------------------------------------------------------------------
+  rbt_gcl_cycle u_cycle (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_start             (ce_start),
+      .i_hold              (ce_hold),
+      .i_place             (ce_place),
+      .i_abort             (ce_abort),
+      .i_cycle_start       (cs_r),
+      .i_cycle_start_hi_inc(cs_hi_inc_r),
+      .i_oper_cycle        (oper_cycle_r),
+      .i_oper_ext          (oper_ext_r),
+      .i_pending           (pending_r),
+      .i_change_time       (change_r),
+      .o_idle              (ce_idle),
+      .o_load              (ce_load),
+      .o_edge              (ce_edge),
+      .o_edge_swap         (ce_edge_swap),
+      .o_flush             (ce_flush),
+      .o_extend            (ce_extend),
+      .o_extend_len        (ce_extend_len)
+  );
+
+  // --------------------------------------------------------------------------
   // Walker reads
   // --------------------------------------------------------------------------
   assign next_exists = (NUM_W'(idx_r) + 1'b1) < oper_len_r;
@@ -372,7 +365,6 @@ module rbt_gcl_engine
   always_comb begin
     mode_nxt        = mode_r;
     su_nxt          = su_r;
-    ce_nxt          = ce_r;
     oper_base_nxt   = oper_base_r;
     oper_cycle_nxt  = oper_cycle_r;
     oper_ext_nxt    = oper_ext_r;
@@ -400,13 +392,13 @@ module rbt_gcl_engine
     cyc_edge_nxt    = cyc_edge_r;
     cyc_vld_nxt     = cyc_vld_r;
     cyc_swap_nxt    = cyc_swap_r;
-    cyc_norm_nxt    = cyc_norm_r;
-    delta_nxt       = delta_r;
-    delta_neg_nxt   = delta_neg_r;
     su_lo_nxt       = su_lo_r;
     flush           = 1'b0;
     cyc_flush       = 1'b0;
     restart         = 1'b0;
+    ce_start        = 1'b0;
+    ce_hold         = 1'b0;
+    ce_place        = 1'b0;
 
     // ---- initialization sweep -------------------------------------------
     if (mode_r == MODE_INIT && init_last) begin
@@ -443,7 +435,7 @@ module rbt_gcl_engine
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
-      ce_nxt          = CE_ADD_LO;
+      ce_start        = 1'b1;
     end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
@@ -456,7 +448,7 @@ module rbt_gcl_engine
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
-      ce_nxt          = CE_ADD_LO;
+      ce_start        = 1'b1;
     end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
@@ -466,6 +458,7 @@ module rbt_gcl_engine
       entry_start_nxt = 1'b1;
       ent_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
+      ce_hold         = 1'b1;
     end else begin
 
       // ---- entry setup --------------------------------------------------
@@ -500,57 +493,17 @@ module rbt_gcl_engine
       endcase
 
       // ---- cycle end and pending change ---------------------------------
-      case (ce_r)
-        CE_ADD_LO: begin
-          ce_nxt = CE_ADD_HI;
-        end
-        CE_ADD_HI: begin
-          cyc_norm_nxt = {
-            ce_add_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], ce_add_r[HALF_W-1:0]
-          };
-          if (pending_r) begin
-            ce_nxt = CE_SUB_LO;
-          end else begin
-            cyc_edge_nxt = cyc_norm_nxt;
-            cyc_swap_nxt = 1'b0;
-            cyc_vld_nxt  = 1'b1;
-            ce_nxt       = CE_IDLE;
-          end
-        end
-        CE_SUB_LO: begin
-          ce_nxt = CE_SUB_HI;
-        end
-        CE_SUB_HI: begin
-          {delta_neg_nxt, delta_nxt[TIME_W-1:HALF_W]} =
-              {1'b0, change_r[TIME_W-1:HALF_W]} - {1'b0, cs_r[TIME_W-1:HALF_W]}
-              - (HALF_W + 1)'(ce_sub_r[HALF_W]);
-          delta_nxt[HALF_W-1:0] = ce_sub_r[HALF_W-1:0];
-          ce_nxt = CE_DECIDE;
-        end
-        CE_DECIDE: begin
-          // The change cuts this cycle short, or extends it when the next
-          // cycle would start less than the extension before the change.
-          // An extended cycle runs on through the entries past its nominal
-          // end, so the current entry is set up again against the new length.
-          cyc_vld_nxt = 1'b1;
-          cyc_flush   = 1'b1;
-          if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0 && (ce_in_cycle_r || ce_in_reach_r)))
-          begin
-            cyc_edge_nxt = change_r;
-            cyc_swap_nxt = 1'b1;
-            if (!delta_neg_r && !ce_in_cycle_r) begin
-              cycle_len_nxt = OFF_W'(delta_r[HALF_W-1:0]);
-              ent_vld_nxt   = 1'b0;
-              su_nxt        = SU_SUM;
-            end
-          end else begin
-            cyc_edge_nxt = cyc_norm_r;
-            cyc_swap_nxt = 1'b0;
-          end
-          ce_nxt = CE_IDLE;
-        end
-        default: ;
-      endcase
+      if (ce_load) begin
+        cyc_edge_nxt = ce_edge;
+        cyc_swap_nxt = ce_edge_swap;
+        cyc_vld_nxt  = 1'b1;
+      end
+      cyc_flush = ce_flush;
+      if (ce_extend) begin
+        cycle_len_nxt = OFF_W'(ce_extend_len);
+        ent_vld_nxt   = 1'b0;
+        su_nxt        = SU_SUM;
+      end
     end
 
     // ---- change time and restart results --------------------------------
@@ -565,7 +518,7 @@ module rbt_gcl_engine
       start_off_nxt   = calc_restart_off;
       entry_start_nxt = 1'b1;
       su_nxt          = SU_SUM;
-      ce_nxt          = CE_ADD_LO;
+      ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
     end
     if (mode_r == MODE_ALIGN && caught_up) begin
@@ -581,8 +534,8 @@ module rbt_gcl_engine
         cyc_edge_nxt = change_nxt;
         cyc_swap_nxt = 1'b1;
         cyc_vld_nxt  = 1'b1;
-      end else if (walking && ce_nxt == CE_IDLE) begin
-        ce_nxt = CE_SUB_LO;
+      end else begin
+        ce_place = walking;
       end
     end
 
@@ -596,12 +549,13 @@ module rbt_gcl_engine
       restart     = 1'b1;
       mode_nxt    = MODE_RESTART;
       su_nxt      = SU_IDLE;
-      ce_nxt      = CE_IDLE;
       ent_vld_nxt = 1'b0;
       cyc_vld_nxt = 1'b0;
       flush       = 1'b1;
     end
   end
+
+  assign ce_abort = restart;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -610,12 +564,10 @@ module rbt_gcl_engine
     if (!i_rst_n) begin
       mode_r        <= MODE_INIT;
       su_r          <= SU_IDLE;
-      ce_r          <= CE_IDLE;
       oper_base_r   <= '0;
       oper_cycle_r  <= '0;
       oper_ext_r    <= '0;
       oper_len_r    <= '0;
-      oper_reach_r  <= '0;
       cycle_len_r   <= '0;
       pending_r     <= 1'b0;
       idx_r         <= '0;
@@ -629,13 +581,11 @@ module rbt_gcl_engine
     end else begin
       mode_r        <= mode_nxt;
       su_r          <= su_nxt;
-      ce_r          <= ce_nxt;
       oper_base_r   <= oper_base_nxt;
       oper_cycle_r  <= oper_cycle_nxt;
       oper_ext_r    <= oper_ext_nxt;
       oper_len_r    <= oper_len_nxt;
       cycle_len_r   <= cycle_len_nxt;
-      oper_reach_r  <= {1'b0, oper_cycle_r} + {1'b0, oper_ext_r};
       pending_r     <= pending_nxt;
       idx_r         <= idx_nxt;
       payload_r     <= payload_nxt;
@@ -664,9 +614,6 @@ module rbt_gcl_engine
     cs_hi_inc_r  <= increment(cs_r[TIME_W-1:HALF_W]);
     ent_edge_r   <= ent_edge_nxt;
     cyc_edge_r   <= cyc_edge_nxt;
-    cyc_norm_r   <= cyc_norm_nxt;
-    delta_r      <= delta_nxt;
-    delta_neg_r  <= delta_neg_nxt;
     su_lo_r      <= su_lo_nxt;
   end
 

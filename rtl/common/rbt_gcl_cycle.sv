@@ -1,0 +1,160 @@
+// ============================================================================
+// rbt_gcl_cycle.sv : gate list cycle end and change placement
+// ============================================================================
+module rbt_gcl_cycle
+  import rbt_pkg::*;
+  import rbt_gcl_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // sequencing from the list control
+    input logic i_start,
+    input logic i_hold,
+    input logic i_place,
+    input logic i_abort,
+
+    // cycle start, oper parameters and change time
+    input logic [    TIME_W-1:0] i_cycle_start,
+    input logic [    HALF_W-1:0] i_cycle_start_hi_inc,
+    input logic [INTERVAL_W-1:0] i_oper_cycle,
+    input logic [INTERVAL_W-1:0] i_oper_ext,
+    input logic                  i_pending,
+    input logic [    TIME_W-1:0] i_change_time,
+
+    // result: the next cycle edge, and a cycle extended up to the change
+    output logic              o_idle,
+    output logic              o_load,
+    output logic [TIME_W-1:0] o_edge,
+    output logic              o_edge_swap,
+    output logic              o_flush,
+    output logic              o_extend,
+    output logic [HALF_W-1:0] o_extend_len
+);
+
+  typedef enum logic [2:0] {
+    CE_IDLE,
+    CE_ADD_LO,
+    CE_ADD_HI,
+    CE_SUB_LO,
+    CE_SUB_HI,
+    CE_DECIDE
+  } ce_e;
+
+  ce_e                 ce_r;
+  ce_e                 ce_nxt;
+  logic [INTERVAL_W:0] reach_r;
+  logic [    HALF_W:0] add_r;
+  logic [    HALF_W:0] sub_r;
+  logic                in_cycle_r;
+  logic                in_reach_r;
+  logic [  TIME_W-1:0] norm_r;
+  logic [  TIME_W-1:0] norm_nxt;
+  logic [  TIME_W-1:0] delta_r;
+  logic [  TIME_W-1:0] delta_nxt;
+  logic                delta_neg_r;
+  logic                delta_neg_nxt;
+
+  // --------------------------------------------------------------------------
+  // Free-running arithmetic
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    add_r      <= {1'b0, i_cycle_start[HALF_W-1:0]} + {1'b0, i_oper_cycle};
+    sub_r      <= {1'b0, i_change_time[HALF_W-1:0]} - {1'b0, i_cycle_start[HALF_W-1:0]};
+    in_cycle_r <= sub_r[HALF_W-1:0] <= i_oper_cycle;
+    in_reach_r <= {1'b0, sub_r[HALF_W-1:0]} < reach_r;
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequencer
+  // --------------------------------------------------------------------------
+  // An event of the list control holds the sequencer for its cycle.
+  always_comb begin
+    ce_nxt        = ce_r;
+    norm_nxt      = norm_r;
+    delta_nxt     = delta_r;
+    delta_neg_nxt = delta_neg_r;
+    o_load        = 1'b0;
+    o_edge        = norm_r;
+    o_edge_swap   = 1'b0;
+    o_flush       = 1'b0;
+    o_extend      = 1'b0;
+    o_extend_len  = delta_r[HALF_W-1:0];
+
+    if (i_start) begin
+      ce_nxt = CE_ADD_LO;
+    end else if (!i_hold) begin
+      case (ce_r)
+        CE_ADD_LO: begin
+          ce_nxt = CE_ADD_HI;
+        end
+        CE_ADD_HI: begin
+          norm_nxt = {
+            add_r[HALF_W] ? i_cycle_start_hi_inc : i_cycle_start[TIME_W-1:HALF_W], add_r[HALF_W-1:0]
+          };
+          if (i_pending) begin
+            ce_nxt = CE_SUB_LO;
+          end else begin
+            o_load = 1'b1;
+            o_edge = norm_nxt;
+            ce_nxt = CE_IDLE;
+          end
+        end
+        CE_SUB_LO: begin
+          ce_nxt = CE_SUB_HI;
+        end
+        CE_SUB_HI: begin
+          {delta_neg_nxt, delta_nxt[TIME_W-1:HALF_W]} =
+              {1'b0, i_change_time[TIME_W-1:HALF_W]} - {1'b0, i_cycle_start[TIME_W-1:HALF_W]}
+              - (HALF_W + 1)'(sub_r[HALF_W]);
+          delta_nxt[HALF_W-1:0] = sub_r[HALF_W-1:0];
+          ce_nxt = CE_DECIDE;
+        end
+        CE_DECIDE: begin
+          // The change cuts this cycle short, or extends it when the next
+          // cycle would start less than the extension before the change.
+          // An extended cycle runs on through the entries past its nominal
+          // end, so the current entry is set up again against the new length.
+          o_load  = 1'b1;
+          o_flush = 1'b1;
+          if (delta_neg_r || (delta_r[TIME_W-1:HALF_W] == '0 && (in_cycle_r || in_reach_r))) begin
+            o_edge      = i_change_time;
+            o_edge_swap = 1'b1;
+            o_extend    = !delta_neg_r && !in_cycle_r;
+          end
+          ce_nxt = CE_IDLE;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Registers
+  // --------------------------------------------------------------------------
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_r    <= CE_IDLE;
+      reach_r <= '0;
+    end else begin
+      reach_r <= {1'b0, i_oper_cycle} + {1'b0, i_oper_ext};
+      if (i_abort) begin
+        ce_r <= CE_IDLE;
+      end else if (i_place && ce_nxt == CE_IDLE) begin
+        ce_r <= CE_SUB_LO;
+      end else begin
+        ce_r <= ce_nxt;
+      end
+    end
+  end
+
+  // Datapath registers need no reset: every use is qualified by reset state.
+  always_ff @(posedge i_clk) begin
+    norm_r      <= norm_nxt;
+    delta_r     <= delta_nxt;
+    delta_neg_r <= delta_neg_nxt;
+  end
+
+  assign o_idle = (ce_r == CE_IDLE);
+
+endmodule
