@@ -382,6 +382,10 @@ cycle end the last entry state holds until then. o_gate_state[p] shows the
 gate states of the current entry. It changes in the first or second cycle
 whose sampled time is at or after the edge.
 
+Every entry interval of a port list and its cycle time are at least 16 ns.
+This is a limit of this specification, and a list change that breaks it is
+refused (section 6.7).
+
 o_mm_hold[p] rises at the start of a SetAndHoldMAC entry and falls at the
 start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged.
 
@@ -450,9 +454,9 @@ summaries read 0 while no change is pending.
 --------------
 
 After a step every running list restarts. It finds its position in the cycle
-from the new time, which takes a few hundred cycles, and then continues from
-the entry that holds that position. A restarting port list keeps every gate
-of the port closed. The gates close at the first sample after the step, in
+from the new time, which takes a few hundred cycles and at most 1,000, and
+then continues from the entry that holds that position. A restarting port
+list keeps every gate of the port closed. The gates close at the first sample after the step, in
 place of any edge that this sample reaches, and they open again with the
 entry that holds the time at which the restart ends, which may lie in a
 later cycle than the one the restart began in. A restarting stream gate
@@ -777,10 +781,12 @@ The global scheduler registers start at 0x8000.
    0x800C  STEP_COUNT        RO    0      steps declared
    ======  ================  ====  =====  ==========================================
 
-Writing CONFIG_CHANGE with an admin cycle time of 0, an admin length of 0 or
-above 128, or while a change is pending, answers SLVERR. A write to EXPRESS_MAP, QMAX_SDU or the CBS settings of a port that
-holds admitted reservations answers SLVERR. The CBS slopes are given per core cycle, so for a rate R in bit/s the
-idle slope is R x 2^12 / 480e6.
+Writing CONFIG_CHANGE with an admin cycle time below 16 ns, an admin length
+of 0 or above 128, an interval below 16 ns in one of the first ADMIN_LEN
+admin entries, or while a change is pending, answers SLVERR. A write to
+EXPRESS_MAP, QMAX_SDU or the CBS settings of a port that holds admitted
+reservations answers SLVERR. The CBS slopes are given per core cycle, so for
+a rate R in bit/s the idle slope is R x 2^12 / 480e6.
 
 6.8 Editor
 ----------
@@ -993,6 +999,8 @@ The numbers below are limits of this specification.
    buffer cells, queue nodes           2,048, 4,096
    port list entries, stream gate      128, 16
    entries
+   port list entry interval and cycle  at least 16 ns
+   time
    recovery history                    2 to 32
    admission requests queued           4
    admission results held              8

@@ -41,6 +41,7 @@ module rbt_gcl_calc
     output logic [ PAYLOAD_W-1:0] o_restart_payload,
     output logic [INTERVAL_W-1:0] o_restart_interval,
     output logic [     OFF_W-1:0] o_restart_offset,
+    output logic [    TIME_W-1:0] o_restart_time,
 
     // change time results
     output logic              o_computing,
@@ -48,6 +49,11 @@ module rbt_gcl_calc
     output logic [TIME_W-1:0] o_change_time,
     output logic [TIME_W-1:0] o_change_next
 );
+
+  // The restart takes at most about 215 cycles (448 ns) with 128 entries:
+  // the snapshot, 66 for the division and one per entry walked. The list
+  // needs a few more to set up its edges.
+  localparam int unsigned AIM_LEAD_NS = 640;
 
   typedef enum logic [4:0] {
     CALC_IDLE,
@@ -58,9 +64,7 @@ module rbt_gcl_calc
     CALC_RS_POS,
     CALC_RS_CS_LO,
     CALC_RS_CS_HI,
-    CALC_RS_WALK_RD,
-    CALC_RS_WALK_ADD,
-    CALC_RS_WALK_CMP,
+    CALC_RS_WALK,
     CALC_CH_SUB,
     CALC_CH_SUB_HI,
     CALC_CH_DIV_GO,
@@ -93,23 +97,37 @@ module rbt_gcl_calc
   logic  [INTERVAL_W-1:0] wrap_pos_r;
   logic                   rem_zero_r;
 
-  // restart walk
+  // restart walk: read, data, sum and test stages
+  logic                   walking;
+  logic                   walk_rd;
   logic  [     IDX_W-1:0] walk_idx_r;
-  logic  [     IDX_W-1:0] walk_idx_nxt;
-  logic  [     OFF_W-1:0] walk_acc_r;
-  logic  [     OFF_W-1:0] walk_acc_nxt;
-  logic  [     OFF_W-1:0] walk_sum_r;
-  logic  [     OFF_W-1:0] walk_sum_nxt;
-  logic  [ PAYLOAD_W-1:0] walk_pay_r;
-  logic  [ PAYLOAD_W-1:0] walk_pay_nxt;
-  logic  [INTERVAL_W-1:0] walk_intv_r;
-  logic  [INTERVAL_W-1:0] walk_intv_nxt;
-  logic                   at_last;
+  logic                   walk_last_rd_r;
+  logic                   read_vld_r;
+  logic                   read_last_r;
+  logic  [     IDX_W-1:0] read_idx_r;
+  logic                   data_vld_r;
+  logic                   data_last_r;
+  logic  [     IDX_W-1:0] data_idx_r;
+  logic  [ PAYLOAD_W-1:0] data_pay_r;
+  logic  [INTERVAL_W-1:0] data_intv_r;
+  logic                   sum_vld_r;
+  logic                   sum_last_r;
+  logic  [     IDX_W-1:0] sum_idx_r;
+  logic  [ PAYLOAD_W-1:0] sum_pay_r;
+  logic  [INTERVAL_W-1:0] sum_intv_r;
+  logic  [     OFF_W-1:0] sum_start_r;
+  logic  [     OFF_W-1:0] sum_end_r;
+  logic                   walk_found;
 
   // free-running arithmetic
   logic  [    TIME_W-1:0] base_sel_r;
   logic  [    TIME_W-1:0] now_q_r;
   logic  [    TIME_W-1:0] now_a_r;
+  logic  [      HALF_W:0] aim_lo_r;
+  logic  [    HALF_W-1:0] aim_hi_r;
+  logic  [    HALF_W-1:0] aim_hi_inc_r;
+  logic  [    TIME_W-1:0] aim;
+  logic  [    TIME_W-1:0] source;
   logic  [      HALF_W:0] dlo_a_r;
   logic  [      HALF_W:0] alo_a_r;
   logic  [    TIME_W-1:0] snap_b_r;
@@ -141,14 +159,24 @@ module rbt_gcl_calc
   // --------------------------------------------------------------------------
   // Every sum below is computed each cycle from registers, and the sequencer
   // waits for the stage it needs. No adder sits behind a state decode.
+  //
+  // A restart aims at the time AIM_LEAD_NS ahead of its sample rather than
+  // at the sample itself. The walk then ends before that time comes, however
+  // short the entries are, and the list resumes there without catching up.
+  assign aim = {aim_lo_r[HALF_W] ? aim_hi_inc_r : aim_hi_r, aim_lo_r[HALF_W-1:0]};
+  assign source = rs_req_r ? aim : now_q_r;
+
   always_ff @(posedge i_clk) begin
     if (calc_r == CALC_IDLE) begin
       base_sel_r <= rs_req_r ? i_oper_base : i_pend_base;
     end
     now_q_r <= i_time_ns;
-    now_a_r <= now_q_r;
-    dlo_a_r <= {1'b0, now_q_r[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
-    alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, now_q_r[HALF_W-1:0]};
+    aim_lo_r <= {1'b0, now_q_r[HALF_W-1:0]} + (HALF_W + 1)'(AIM_LEAD_NS);
+    aim_hi_r <= now_q_r[TIME_W-1:HALF_W];
+    aim_hi_inc_r <= increment(now_q_r[TIME_W-1:HALF_W]);
+    now_a_r <= source;
+    dlo_a_r <= {1'b0, source[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
+    alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, source[HALF_W-1:0]};
     snap_b_r <= now_a_r;
     {neg_b_r, dhi_b_r} <= {1'b0, now_a_r[TIME_W-1:HALF_W]} - {1'b0, base_sel_r[TIME_W-1:HALF_W]}
                           - (HALF_W + 1)'(dlo_a_r[HALF_W]);
@@ -185,7 +213,54 @@ module rbt_gcl_calc
   // --------------------------------------------------------------------------
   // Change time and restart
   // --------------------------------------------------------------------------
-  assign at_last = (NUM_W'(walk_idx_r) + 1'b1) >= i_oper_len;
+  // --------------------------------------------------------------------------
+  // Restart walk
+  // --------------------------------------------------------------------------
+  // One entry is read per cycle. Its data is registered before the sum,
+  // because the bank select sits behind the RAM output. Reads run ahead of
+  // the test, and the entries past the one found are dropped.
+  assign walking = (calc_r == CALC_RS_WALK);
+  assign walk_rd = walking && !walk_last_rd_r;
+  assign walk_found = sum_vld_r && (sum_end_r > OFF_W'(pos_r) || sum_last_r
+                                    || sum_end_r >= OFF_W'(i_oper_cycle));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_vld_r <= 1'b0;
+      data_vld_r <= 1'b0;
+      sum_vld_r  <= 1'b0;
+    end else begin
+      read_vld_r <= walk_rd;
+      data_vld_r <= read_vld_r && walking;
+      sum_vld_r  <= data_vld_r && walking && !walk_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!walking) begin
+      walk_idx_r     <= '0;
+      walk_last_rd_r <= 1'b0;
+    end else if (walk_rd) begin
+      walk_idx_r     <= walk_idx_r + 1'b1;
+      walk_last_rd_r <= (NUM_W'(walk_idx_r) + 1'b1) >= i_oper_len;
+    end
+    read_idx_r  <= walk_idx_r;
+    read_last_r <= (NUM_W'(walk_idx_r) + 1'b1) >= i_oper_len;
+    data_idx_r  <= read_idx_r;
+    data_last_r <= read_last_r;
+    data_pay_r  <= i_oper_payload;
+    data_intv_r <= i_oper_interval;
+    if (!walking) begin
+      sum_end_r <= '0;
+    end else if (data_vld_r && !walk_found) begin
+      sum_end_r   <= sum_end_r + OFF_W'(data_intv_r);
+      sum_start_r <= sum_end_r;
+      sum_last_r  <= data_last_r;
+      sum_idx_r   <= data_idx_r;
+      sum_pay_r   <= data_pay_r;
+      sum_intv_r  <= data_intv_r;
+    end
+  end
 
   always_comb begin
     calc_nxt       = calc_r;
@@ -195,11 +270,6 @@ module rbt_gcl_calc
     snap_nxt       = snap_r;
     neg_nxt        = neg_r;
     pos_nxt        = pos_r;
-    walk_idx_nxt   = walk_idx_r;
-    walk_acc_nxt   = walk_acc_r;
-    walk_sum_nxt   = walk_sum_r;
-    walk_pay_nxt   = walk_pay_r;
-    walk_intv_nxt  = walk_intv_r;
     div_start      = 1'b0;
     div_dividend   = neg_b_r ? {ahi_b_r, alo_b_r} : {dhi_b_r, dlo_b_r};
     div_divisor    = i_oper_cycle;
@@ -251,28 +321,13 @@ module rbt_gcl_calc
       end
       CALC_RS_CS_HI: begin
         o_start_load = 1'b1;
-        walk_idx_nxt = '0;
-        walk_acc_nxt = '0;
-        calc_nxt     = CALC_RS_WALK_RD;
+        calc_nxt     = CALC_RS_WALK;
       end
-      CALC_RS_WALK_RD: begin
-        calc_nxt = CALC_RS_WALK_ADD;
-      end
-      CALC_RS_WALK_ADD: begin
-        walk_sum_nxt  = walk_acc_r + OFF_W'(i_oper_interval);
-        walk_pay_nxt  = i_oper_payload;
-        walk_intv_nxt = i_oper_interval;
-        calc_nxt      = CALC_RS_WALK_CMP;
-      end
-      CALC_RS_WALK_CMP: begin
-        if (walk_sum_r > OFF_W'(pos_r) || at_last || walk_sum_r >= OFF_W'(i_oper_cycle)) begin
+      CALC_RS_WALK: begin
+        if (walk_found) begin
           o_restart_done = 1'b1;
           rs_req_nxt     = 1'b0;
           calc_nxt       = CALC_IDLE;
-        end else begin
-          walk_idx_nxt = walk_idx_r + 1'b1;
-          walk_acc_nxt = walk_sum_r;
-          calc_nxt     = CALC_RS_WALK_RD;
         end
       end
 
@@ -361,28 +416,24 @@ module rbt_gcl_calc
 
   // Datapath registers need no reset: every use is qualified by reset state.
   always_ff @(posedge i_clk) begin
-    snap_r      <= snap_nxt;
-    neg_r       <= neg_nxt;
-    pos_r       <= pos_nxt;
-    walk_idx_r  <= walk_idx_nxt;
-    walk_acc_r  <= walk_acc_nxt;
-    walk_sum_r  <= walk_sum_nxt;
-    walk_pay_r  <= walk_pay_nxt;
-    walk_intv_r <= walk_intv_nxt;
+    snap_r <= snap_nxt;
+    neg_r  <= neg_nxt;
+    pos_r  <= pos_nxt;
   end
 
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign o_walk_rd = (calc_r == CALC_RS_WALK_RD);
+  assign o_walk_rd = walk_rd;
   assign o_walk_idx = walk_idx_r;
   assign o_start = {
     cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
   };
-  assign o_restart_idx = walk_idx_r;
-  assign o_restart_payload = walk_pay_r;
-  assign o_restart_interval = walk_intv_r;
-  assign o_restart_offset = walk_acc_r;
+  assign o_restart_idx = sum_idx_r;
+  assign o_restart_payload = sum_pay_r;
+  assign o_restart_interval = sum_intv_r;
+  assign o_restart_offset = sum_start_r;
+  assign o_restart_time = snap_r;
   assign o_computing = ch_req_r;
   assign o_change_time = change_r;
   assign o_change_next = change_nxt;
@@ -396,8 +447,9 @@ module rbt_gcl_calc
       calc_r == CALC_RS_POS
       |-> wrap_pos_r == i_oper_cycle - div_remainder && rem_zero_r == (div_remainder == '0));
   a_walk_in_list :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      calc_r == CALC_RS_WALK_RD |-> NUM_W'(walk_idx_r) < i_oper_len);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rd |-> NUM_W'(walk_idx_r) < i_oper_len);
+  a_walk_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_vld_r && sum_last_r |-> walk_found);
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_restart_done && o_pending_set));
 `endif

@@ -23,7 +23,6 @@ module rbt_gcl_cycle
     input logic [    TIME_W-1:0] i_change_time,
 
     // result: the next cycle edge, and a cycle extended up to the change
-    output logic              o_idle,
     output logic              o_load,
     output logic [TIME_W-1:0] o_edge,
     output logic              o_edge_swap,
@@ -154,7 +153,5 @@ module rbt_gcl_cycle
     delta_r     <= delta_nxt;
     delta_neg_r <= delta_neg_nxt;
   end
-
-  assign o_idle = (ce_r == CE_IDLE);
 
 endmodule

@@ -160,15 +160,12 @@ module rbt_gcl_engine
   logic                   ce_hold;
   logic                   ce_place;
   logic                   ce_abort;
-  logic                   ce_idle;
   logic                   ce_load;
   logic  [    TIME_W-1:0] ce_edge;
   logic                   ce_edge_swap;
   logic                   ce_flush;
   logic                   ce_extend;
   logic  [    HALF_W-1:0] ce_extend_len;
-  logic                   ent_cmp_vld_r;
-  logic                   cyc_cmp_vld_r;
   logic                   flush;
   logic                   cyc_flush;
   logic                   ent_hit;
@@ -176,7 +173,9 @@ module rbt_gcl_engine
   logic                   swap_event;
   logic                   walking;
   logic                   step;
-  logic                   caught_up;
+  logic                   aim_hit;
+  logic                   change_hit;
+  logic  [    TIME_W-1:0] aim_r;
   logic                   restart;
 
   // banks
@@ -201,6 +200,7 @@ module rbt_gcl_engine
   logic  [ PAYLOAD_W-1:0] calc_restart_pay;
   logic  [INTERVAL_W-1:0] calc_restart_intv;
   logic  [     OFF_W-1:0] calc_restart_off;
+  logic  [    TIME_W-1:0] calc_restart_time;
   logic                   calc_computing;
   logic                   calc_pending_set;
   logic  [    TIME_W-1:0] change_r;
@@ -217,29 +217,32 @@ module rbt_gcl_engine
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
   rbt_gcl_edges u_edges (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_time_ns       (i_time_ns),
-      .i_entry_valid   (ent_vld_r),
-      .i_entry_keep    (!flush && ent_vld_nxt),
-      .i_entry_edge    (ent_edge_r),
-      .o_entry_compared(ent_cmp_vld_r),
-      .o_entry_hit     (ent_hit),
-      .i_cycle_valid   (cyc_vld_r),
-      .i_cycle_keep    (!flush && !cyc_flush && cyc_vld_nxt),
-      .i_cycle_edge    (cyc_edge_r),
-      .o_cycle_compared(cyc_cmp_vld_r),
-      .o_cycle_hit     (cyc_hit)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_time_ns     (i_time_ns),
+      .i_entry_valid (ent_vld_r),
+      .i_entry_keep  (!flush && ent_vld_nxt),
+      .i_entry_edge  (ent_edge_r),
+      .o_entry_hit   (ent_hit),
+      .i_cycle_valid (cyc_vld_r),
+      .i_cycle_keep  (!flush && !cyc_flush && cyc_vld_nxt),
+      .i_cycle_edge  (cyc_edge_r),
+      .o_cycle_hit   (cyc_hit),
+      .i_change_valid(pending_r),
+      .i_change_keep (pending_nxt),
+      .i_change      (change_r),
+      .o_change_hit  (change_hit),
+      .i_aim_valid   (mode_r == MODE_ALIGN),
+      .i_aim_keep    (mode_nxt == MODE_ALIGN),
+      .i_aim         (aim_r),
+      .o_aim_hit     (aim_hit)
   );
 
   assign walking = (mode_r == MODE_RUN) || (mode_r == MODE_ALIGN);
   assign step = i_time_step && (mode_r != MODE_INIT);
-  assign swap_event = cyc_hit && cyc_swap_r && (walking || mode_r == MODE_IDLE);
-
-  // A restarted list has found its entry from a sample taken long before, so
-  // it keeps the gates closed until both coming edges lie ahead of the time.
-  assign caught_up = (su_r == SU_IDLE) && ce_idle && cyc_cmp_vld_r && !cyc_hit
-                   && (!ent_vld_r || (ent_cmp_vld_r && !ent_hit)) && !step;
+  // The change time is compared on its own as well, so that a change soon
+  // after a cycle start is not held up by the placement of the cycle end.
+  assign swap_event = ((cyc_hit && cyc_swap_r) || change_hit) && (walking || mode_r == MODE_IDLE);
 
   // --------------------------------------------------------------------------
   // Banks
@@ -311,6 +314,7 @@ module rbt_gcl_engine
       .o_restart_payload (calc_restart_pay),
       .o_restart_interval(calc_restart_intv),
       .o_restart_offset  (calc_restart_off),
+      .o_restart_time    (calc_restart_time),
       .o_computing       (calc_computing),
       .o_pending_set     (calc_pending_set),
       .o_change_time     (change_r),
@@ -333,7 +337,6 @@ module rbt_gcl_engine
       .i_oper_ext          (oper_ext_r),
       .i_pending           (pending_r),
       .i_change_time       (change_r),
-      .o_idle              (ce_idle),
       .o_load              (ce_load),
       .o_edge              (ce_edge),
       .o_edge_swap         (ce_edge_swap),
@@ -426,7 +429,7 @@ module rbt_gcl_engine
       cycle_len_nxt   = OFF_W'(pend_cycle_r);
       pending_nxt     = 1'b0;
       swap_nxt        = 1'b1;
-      cs_nxt          = cyc_edge_r;
+      cs_nxt          = change_r;
       idx_nxt         = '0;
       payload_nxt     = e0_admin_pay;
       cur_intv_nxt    = e0_admin_intv;
@@ -499,10 +502,14 @@ module rbt_gcl_engine
         cyc_vld_nxt  = 1'b1;
       end
       cyc_flush = ce_flush;
+      // An entry whose edge is already set ends before the nominal cycle end,
+      // which the extension does not move. Any other is set up again.
       if (ce_extend) begin
         cycle_len_nxt = OFF_W'(ce_extend_len);
-        ent_vld_nxt   = 1'b0;
-        su_nxt        = SU_SUM;
+        if (su_r != SU_IDLE || !ent_vld_r) begin
+          ent_vld_nxt = 1'b0;
+          su_nxt      = SU_SUM;
+        end
       end
     end
 
@@ -521,7 +528,9 @@ module rbt_gcl_engine
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
     end
-    if (mode_r == MODE_ALIGN && caught_up) begin
+    // A restart aims at a time ahead of its sample and keeps the gates closed
+    // until that time comes.
+    if (mode_r == MODE_ALIGN && aim_hit && !step) begin
       mode_nxt = MODE_RUN;
     end
     if (calc_pending_set) begin
@@ -615,6 +624,9 @@ module rbt_gcl_engine
     ent_edge_r   <= ent_edge_nxt;
     cyc_edge_r   <= cyc_edge_nxt;
     su_lo_r      <= su_lo_nxt;
+    if (calc_restart_done) begin
+      aim_r <= calc_restart_time;
+    end
   end
 
   // --------------------------------------------------------------------------

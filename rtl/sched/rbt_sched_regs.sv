@@ -75,6 +75,7 @@ module rbt_sched_regs
 );
 
   localparam logic [LEN_W-1:0] QMAX_RESET = LEN_W'(MAX_STORED_LEN);
+  localparam logic [INTERVAL_W-1:0] MIN_INTERVAL_NS = INTERVAL_W'(16);
 
   typedef enum logic [2:0] {
     CHG_NONE,
@@ -119,6 +120,9 @@ module rbt_sched_regs
   logic                                                    swap_req_r;
   logic     [    PORT_W-1:0]                               swap_port_r;
   logic                                                    irq_r;
+  logic     [ NUM_PORTS-1:0][   LIST_LEN-1:0]              short_r;
+  logic     [  LIST_LEN-1:0]                               short_in_list;
+  logic                                                    short_found_r;
 
   acc_e                                                    acc_r;
   cfg_req_t                                                req_r;
@@ -500,7 +504,7 @@ module rbt_sched_regs
 
         ACC_CHANGE: begin
           if (admin_len_r[port] == '0 || 32'(admin_len_r[port]) > LIST_LEN
-              || admin_cycle_r[port] == '0) begin
+              || admin_cycle_r[port] < MIN_INTERVAL_NS || short_found_r) begin
             rsp_err_r <= 1'b1;
             acc_r     <= ACC_DONE;
           end else if (!i_copying[port]) begin
@@ -539,6 +543,31 @@ module rbt_sched_regs
 
   assign merged_payload  = entry_hi ? read_payload_r : req_r.wdata[9:0];
   assign merged_interval = entry_hi ? req_r.wdata : read_interval_r;
+
+  // --------------------------------------------------------------------------
+  // Entries below the minimum interval
+  // --------------------------------------------------------------------------
+  // One bit per admin entry, kept as the entries are written. The banks read
+  // 0 after initialization, so every entry starts short. The copy after a
+  // change rewrites the admin bank with the same list, which leaves the bits
+  // true. The test is registered in the decode cycle of a CONFIG_CHANGE.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_r <= '1;
+    end else if (acc_r == ACC_ENTRY_WRITE && mem_req_r[port] && i_mem_ready[port]) begin
+      short_r[port][entry_idx] <= (merged_interval < MIN_INTERVAL_NS);
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < LIST_LEN; i++) begin
+      short_in_list[i] = short_r[port][i] && (i < 32'(admin_len_r[port]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    short_found_r <= |short_in_list;
+  end
 
   assign o_cfg_rsp.ready = rsp_ready_r;
   assign o_cfg_rsp.err   = rsp_err_r;

@@ -809,6 +809,15 @@ module tb_sched
     wr(padr(6, 'h000), 32'hFF03, 1'b1);
     wr(padr(6, 'h014), 32'd129);
     wr(padr(6, 'h000), 32'hFF03, 1'b1);
+    // and a cycle time and every interval of the list of at least 16 ns
+    wr(padr(6, 'h804), 32'd16);
+    wr(padr(6, 'h80C), 32'd15);
+    wr(padr(6, 'h00C), 32'd15);
+    wr(padr(6, 'h014), 32'd1);
+    wr(padr(6, 'h000), 32'hFF03, 1'b1);
+    wr(padr(6, 'h00C), 32'd1000);
+    wr(padr(6, 'h014), 32'd2);
+    wr(padr(6, 'h000), 32'hFF03, 1'b1);
     // time readback latches the high word
     rd(('h8004), data);
     rd(('h8008), data);
