@@ -26,21 +26,4 @@ package rbt_gcl_pkg;
     return value ^ borrow;
   endfunction
 
-  // Sum with a carry out from a prefix network of generate and propagate
-  // terms, for an add that starts late in its cycle.
-  function automatic logic [HALF_W:0] add_late(input logic [HALF_W-1:0] a,
-                                               input logic [HALF_W-1:0] b);
-    logic [HALF_W-1:0] generate_bits;
-    logic [HALF_W-1:0] propagate_bits;
-    generate_bits  = a & b;
-    propagate_bits = a ^ b;
-    for (int span = 1; span < HALF_W; span *= 2) begin
-      for (int i = HALF_W - 1; i >= span; i--) begin
-        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
-        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
-      end
-    end
-    return {generate_bits[HALF_W-1], (a ^ b) ^ {generate_bits[HALF_W-2:0], 1'b0}};
-  endfunction
-
 endpackage

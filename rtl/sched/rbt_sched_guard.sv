@@ -192,32 +192,65 @@ module rbt_sched_guard
   // --------------------------------------------------------------------------
   // Stage 4: scale to wire units and compare
   // --------------------------------------------------------------------------
-  logic [NUM_CLASSES-1:0][UNITS_W-1:0] left_units_r;
-  logic [NUM_CLASSES-1:0][UNITS_W-1:0] need_r;
-  logic [      OCC_W-1:0]              occ_pre;
-  logic [      OCC_W-1:0]              base_express;
-  logic [      OCC_W-1:0]              base_preempt;
+  // The occupancy comes straight from a register of the channel, so its
+  // stage only picks the largest base. The sum of base, wire time and
+  // margin is folded into the compare of the last stage by one carry-save
+  // row: left >= base + wire is left + ~base + ~wire + 2 reaching 2^CMP_W.
+  localparam int unsigned CMP_W = UNITS_W + 2;
 
-  always_comb begin
-    occ_pre      = (i_occ_preempt > i_occ_express) ? i_occ_preempt : i_occ_express;
-    base_express = (i_occ_express > i_start_units) ? i_occ_express : i_start_units;
-    base_preempt = (occ_pre > i_start_units) ? occ_pre : i_start_units;
-  end
+  logic [NUM_CLASSES-1:0][UNITS_W-1:0] left_units_r;
+  logic [NUM_CLASSES-1:0][UNITS_W-1:0] wire_margin_r;
+  logic [      OCC_W-1:0]              base_express_r;
+  logic [      OCC_W-1:0]              base_preempt_r;
+  logic [NUM_CLASSES-1:0]              express_r;
+  logic                                preempt_over_express;
+  logic                                express_over_start;
+  logic                                preempt_over_start;
+
+  assign preempt_over_express = i_occ_preempt > i_occ_express;
+  assign express_over_start   = i_occ_express > i_start_units;
+  assign preempt_over_start   = i_occ_preempt > i_start_units;
 
   always_ff @(posedge i_clk) begin
+    express_r      <= i_express;
+    base_express_r <= express_over_start ? i_occ_express : i_start_units;
+    if (preempt_over_express) begin
+      base_preempt_r <= preempt_over_start ? i_occ_preempt : i_start_units;
+    end else begin
+      base_preempt_r <= express_over_start ? i_occ_express : i_start_units;
+    end
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      left_units_r[c] <= (UNITS_W'(left_r[c]) << 6) - (UNITS_W'(left_r[c]) << 2);
-      need_r[c]       <= UNITS_W'(i_express[c] ? base_express : base_preempt)
-                         + UNITS_W'(i_wire_units[c]) + UNITS_W'(MARGIN);
+      left_units_r[c]  <= (UNITS_W'(left_r[c]) << 6) - (UNITS_W'(left_r[c]) << 2);
+      wire_margin_r[c] <= UNITS_W'(i_wire_units[c]) + UNITS_W'(MARGIN);
     end
   end
+
+  function automatic logic fits(input logic [UNITS_W-1:0] left, input logic [OCC_W-1:0] base,
+                                input logic [UNITS_W-1:0] wire_time);
+    logic [CMP_W-1:0] left_term;
+    logic [CMP_W-1:0] base_term;
+    logic [CMP_W-1:0] wire_term;
+    logic [CMP_W-1:0] sum_bits;
+    logic [  CMP_W:0] carry_bits;
+    logic [CMP_W+1:0] total;
+    left_term = CMP_W'(left);
+    base_term = ~CMP_W'(base);
+    wire_term = ~CMP_W'(wire_time);
+    sum_bits = left_term ^ base_term ^ wire_term;
+    carry_bits = {
+      (left_term & base_term) | (left_term & wire_term) | (base_term & wire_term), 1'b1
+    };
+    total = {2'b0, sum_bits} + {1'b0, carry_bits} + (CMP_W + 2)'(1);
+    return total[CMP_W+1];
+  endfunction
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_guard_ok <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        o_guard_ok[c] <= !i_gate_enable || (left_units_r[c] >= need_r[c]);
+        o_guard_ok[c] <= !i_gate_enable ||
+            fits(left_units_r[c], express_r[c] ? base_express_r : base_preempt_r, wire_margin_r[c]);
       end
     end
   end

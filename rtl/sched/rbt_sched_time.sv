@@ -15,42 +15,60 @@ module rbt_sched_time
 );
 
   logic [TIME_W-1:0] time_r;
-  logic [  HALF_W:0] limit_lo_r;
-  logic [HALF_W-1:0] hi_inc_r;
-  logic [HALF_W-1:0] limit_hi;
+  logic [TIME_W-1:0] thresh_ext;
+  logic [TIME_W-1:0] far_sum;
+  logic [  TIME_W:0] far_carry;
+  logic [  HALF_W:0] far_lo_total;
+  logic [HALF_W+1:0] far_hi_total0;
+  logic [HALF_W+1:0] far_hi_total1;
   logic              back_hi_lt_r;
   logic              back_hi_eq_r;
   logic              back_lo_lt_r;
-  logic              far_hi_gt_r;
-  logic              far_hi_eq_r;
-  logic              far_lo_gt_r;
+  logic              far_lo_carry_r;
+  logic              far_hi_ge0_r;
+  logic              far_hi_ge1_r;
   logic [       1:0] warm_r;
   logic              step;
   logic [      31:0] count_r;
 
   // --------------------------------------------------------------------------
-  // Limit of the next sample
+  // Forward step test
   // --------------------------------------------------------------------------
-  // The limit is the previous sample plus the threshold, prepared one cycle
-  // ahead so that the new sample only meets compares.
-  always_ff @(posedge i_clk) begin
-    time_r     <= i_time_ns;
-    limit_lo_r <= add_late(i_time_ns[HALF_W-1:0], i_step_thresh);
-    hi_inc_r   <= increment(i_time_ns[TIME_W-1:HALF_W]);
+  // The new sample x is too far ahead when x - t - h - 1 >= 0, with t the
+  // previous sample and h the threshold, that is when x + ~t + ~h + 1 reaches
+  // 2^65. The three terms are reduced by one carry-save row, so that the new
+  // sample meets no full adder before the carry chains. The carry out of the
+  // low half selects between the two high-half results in the next cycle.
+  assign thresh_ext = {{HALF_W{1'b0}}, i_step_thresh};
+
+  always_comb begin
+    far_carry[0] = 1'b1;
+    for (int i = 0; i < TIME_W; i++) begin
+      far_sum[i] = i_time_ns[i] ^ ~time_r[i] ^ ~thresh_ext[i];
+      far_carry[i+1] = (i_time_ns[i] & ~time_r[i]) | (i_time_ns[i] & ~thresh_ext[i])
+                     | (~time_r[i] & ~thresh_ext[i]);
+    end
   end
 
-  assign limit_hi = limit_lo_r[HALF_W] ? hi_inc_r : time_r[TIME_W-1:HALF_W];
+  assign far_lo_total = {1'b0, far_sum[HALF_W-1:0]} + {1'b0, far_carry[HALF_W-1:0]};
+  assign far_hi_total0 = {2'b0, far_sum[TIME_W-1:HALF_W]} + {1'b0, far_carry[TIME_W:HALF_W]};
+  assign far_hi_total1 = {2'b0, far_sum[TIME_W-1:HALF_W]} + {1'b0, far_carry[TIME_W:HALF_W]}
+                       + (HALF_W + 2)'(1);
+
+  always_ff @(posedge i_clk) begin
+    time_r         <= i_time_ns;
+    far_lo_carry_r <= far_lo_total[HALF_W];
+    far_hi_ge0_r   <= far_hi_total0[HALF_W+1];
+    far_hi_ge1_r   <= far_hi_total1[HALF_W+1];
+  end
 
   // --------------------------------------------------------------------------
-  // Compare halves
+  // Backward step test
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     back_hi_lt_r <= i_time_ns[TIME_W-1:HALF_W] < time_r[TIME_W-1:HALF_W];
     back_hi_eq_r <= i_time_ns[TIME_W-1:HALF_W] == time_r[TIME_W-1:HALF_W];
     back_lo_lt_r <= i_time_ns[HALF_W-1:0] < time_r[HALF_W-1:0];
-    far_hi_gt_r  <= i_time_ns[TIME_W-1:HALF_W] > limit_hi;
-    far_hi_eq_r  <= i_time_ns[TIME_W-1:HALF_W] == limit_hi;
-    far_lo_gt_r  <= i_time_ns[HALF_W-1:0] > limit_lo_r[HALF_W-1:0];
   end
 
   // --------------------------------------------------------------------------
@@ -62,7 +80,7 @@ module rbt_sched_time
   // meet stale registers and are ignored.
   assign step = (warm_r == 2'd3)
               && (back_hi_lt_r || (back_hi_eq_r && back_lo_lt_r)
-                  || far_hi_gt_r || (far_hi_eq_r && far_lo_gt_r));
+                  || (far_lo_carry_r ? far_hi_ge1_r : far_hi_ge0_r));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
