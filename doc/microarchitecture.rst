@@ -466,6 +466,44 @@ refused, and rbt_ingress refuses shadow writes during that time.
 Each unit pulses its interrupt event for one cycle. rbt_regs sets the
 matching IRQ_STATUS bit.
 
+3.4 Gate List Engine
+--------------------
+
+Each port of rbt_sched runs one gate list engine. It is built from the
+modules below.
+
+.. table:: Gate list engine modules
+
+   ==============  ============================================================
+   Module          Job
+   ==============  ============================================================
+   rbt_gcl_engine  list state, entry setup, events in the order change, cycle
+                   end, entry end, time step
+   rbt_gcl_banks   admin and oper banks, register and analyzer reads, copy
+                   of the new oper list into the admin bank
+   rbt_gcl_edges   compare of the sampled time with the entry end, the cycle
+                   end, the change time and the restart target, in two stages
+   rbt_gcl_cycle   end of the running cycle and placement of a pending change,
+                   which cuts the cycle short or extends it
+   rbt_gcl_calc    change time, restart position and restart walk
+   ==============  ============================================================
+
+An entry is compared against its own end six cycles after the edge that
+started it: four cycles set up its end time from the bank and two compare it.
+A cycle end with a pending change takes seven. The limit of 16 ns on entry
+intervals and cycle times in the specification follows from these figures.
+While a change is pending, its time is also compared on its own, so that a
+change a few cycles after a cycle start does not wait for the placement of
+that cycle end.
+
+A restart divides the time since the base by the cycle time (one bit per
+cycle, 64 cycles) and walks the oper list one entry per cycle. It aims at the
+time 640 ns after its sample rather than at the sample itself. The longest
+restart, with 128 entries, takes about 215 cycles (448 ns), so the walk always
+ends before that time, and the gates stay closed until it comes. The list
+then continues from the entry found, without catching up through entries
+that passed meanwhile, and the gates open about 310 cycles after the step.
+
 4 Storage and Timing
 ====================
 
@@ -628,3 +666,79 @@ Hold at the fast corner is timed before clock tree synthesis and hold
 repair. A staged register drives its macro pins through no logic, so these
 paths show negative hold slack against the macro hold time of 50 ps and the
 clock uncertainty of 40 ps until layout inserts delay on them.
+
+5 Assertions Between Units
+==========================
+
+rbt_top checks the interfaces between the units with the concurrent
+assertions below. The event counts allow 24 events in flight per stage of
+the event pipeline, which is above the latency of every stage.
+
+.. table:: Assertions between units
+
+   =====================  ======================================================
+   Assertion              Rule
+   =====================  ======================================================
+   a_evt_kind             an event is a START or an END, or a release on the
+                          enqueue interface
+   a_evt_start_end        the START and the END of each ingress port alternate
+                          on every event interface
+   a_evt_no_duplicate     a stage passes on no event while none is in it
+   a_evt_in_flight        a stage holds at most 24 events
+   a_evt_no_loss          a stage is empty once it has had no input for
+                          more than 24 cycles
+   a_deq_head             a dequeue meets an idle reader and a valid head
+   a_deq_answered         the reader is busy in the cycle after a dequeue
+   a_reader_dequeued      a reader turns busy only after a dequeue
+   a_deq_one_channel      the two channels of a port never dequeue one class
+                          in the same cycle
+   a_init_done_held       the bridge stays initialized once it is
+   a_unit_done_held       each unit stays initialized once it is
+   a_cfg_ready_requested  a unit answers only a request, and only once it is
+                          initialized
+   a_cfg_one_cycle        an answer lasts one cycle
+   a_cfg_held             a request stays valid and unchanged until answered
+   =====================  ======================================================
+
+Each assertion was shown to fire on a fault of its own. The faults were
+planted in a scratch copy of the RTL, never in the design, and `smoke` ran
+once per fault with the error limit of the simulator raised, so that every
+assertion that fired was logged. The table gives the fault and the result.
+
+.. table:: Planted faults
+
+   =====================  ============================================  =====  =====
+   Assertion              Planted fault                                 Test   Fired
+   =====================  ============================================  =====  =====
+   a_evt_kind             the filter stage turns every END it passes    smoke  yes
+                          into a release
+   a_evt_start_end        the filter stage turns every END it passes    smoke  yes
+                          into a START
+   a_evt_no_duplicate     buffer admission repeats each event in the    smoke  yes
+                          next cycle
+   a_evt_in_flight        the filter stage passes no event              smoke  yes
+   a_evt_no_loss          replication drops every event of ingress      smoke  yes
+                          port 0
+   a_deq_head             the scheduler takes a class as ready with no  smoke  yes
+                          valid head
+   a_deq_answered         a reader holds busy low in the cycle after    smoke  yes
+                          its dequeue
+   a_reader_dequeued      a reader raises busy for one cycle without a  smoke  yes
+                          dequeue
+   a_deq_one_channel      the preemptable channel may take express      smoke  yes
+                          classes
+   a_init_done_held       the admission controller drops its init done  smoke  yes
+                          for one cycle, 100 cycles after its sweep
+   a_unit_done_held       the editor drops its init done for one        smoke  yes
+                          cycle, 100 cycles after its sweep, while
+                          other units still initialize
+   a_cfg_ready_requested  the editor answers ready once with no         smoke  yes
+                          request
+   a_cfg_one_cycle        the editor holds ready for a second cycle     smoke  yes
+   a_cfg_held             the register block drops valid in every       smoke  yes
+                          other cycle of a request
+   =====================  ============================================  =====  =====
+
+a_init_done_held did not fire on the editor fault, because the bridge was
+not yet initialized when the editor dropped its flag. No assertion needed a
+change to fire.
