@@ -92,6 +92,7 @@ module rbt_frer
   logic        [     CELL_W-1:0]            rel_frame6_r;
   logic                                     commit6;
   logic                                     red6;
+  logic                                     red_able6_r;
   evt_t                                     out_evt;
   cfg_rsp_t                                 rsp_r;
   logic                                     cfg_busy_r;
@@ -355,9 +356,11 @@ module rbt_frer
   // --------------------------------------------------------------------------
   // An END turned red by the meter, and a release whose slot moved, change
   // nothing. The meter result and the verdict meet only behind registers.
-  assign red6 = i_metered_valid && (i_metered.kind == EVT_END) && (i_metered.drop == DROP_RED)
-             && (s6_r.evt.drop == DROP_NONE);
-  assign commit6 = !(s6_r.valid && (s6_r.op == OP_EVENT) && red6) && !abort6_r;
+  // The terms of the stage 6 event are registered in stage 5, so the commit
+  // that gates every recovery write is a few gates from the join register.
+  assign red6 = red_able6_r && i_metered_valid && (i_metered.kind == EVT_END)
+             && (i_metered.drop == DROP_RED);
+  assign commit6 = !red6 && !abort6_r;
 
   assign gen_upd_valid = s6_r.valid &&
       (((s6_r.op == OP_EVENT) && take6_r && commit6) ||
@@ -498,6 +501,7 @@ module rbt_frer
       w5_r            <= '0;
       w6_r            <= '0;
       verdict6_r      <= VERDICT_NONE;
+      red_able6_r     <= 1'b0;
       take6_r         <= 1'b0;
       gen6_r          <= '0;
       rel6_r          <= 1'b0;
@@ -522,6 +526,7 @@ module rbt_frer
       w5_r          <= w5_nxt;
       w6_r          <= w6_nxt;
       verdict6_r    <= verdict;
+      red_able6_r   <= s5_r.valid && (s5_r.op == OP_EVENT) && (s5_r.evt.drop == DROP_NONE);
       take6_r       <= w5_r.gen_act && (verdict != VERDICT_DISCARD);
       gen6_r        <= gen_value;
       spec_frame5_r <= spec_data;

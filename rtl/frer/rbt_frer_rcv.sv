@@ -61,12 +61,15 @@ module rbt_frer_rcv
     input logic [FRER_FN_W-1:0] i_clear_fn
 );
 
+  localparam int unsigned SEL_COPIES = 8;
+  localparam int unsigned SLICE_W = (RCV_STATE_W + SEL_COPIES - 1) / SEL_COPIES;
+
   rcv_state_t                  ram_data;
-  rcv_state_t                  ram_q_r;
   logic       [ FRER_FN_W-1:0] rd_fn_q_r;
-  logic                        match4_r;
-  logic                        match5_r;
-  logic                        match6_r;
+  rcv_state_t                  base_r;
+  rcv_state_t                  base_nxt;
+  logic                        hit4;
+  logic                        hit5;
   rcv_state_t                  cur;
   rcv_state_t                  nxt;
   logic                        release_now;
@@ -89,7 +92,6 @@ module rbt_frer_rcv
   logic                        valid5_r;
   logic       [ FRER_FN_W-1:0] fn5_r;
   rcv_state_t                  st5_r;
-  rcv_state_t                  st6_r;
 
   // window
   logic                        win_wr_en;
@@ -223,38 +225,52 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   // Bypass
   // --------------------------------------------------------------------------
-  // The RAM word is registered before use. It cannot show the writes of the
-  // three operations ahead: one is written now, one was written on the edge
-  // that registered the word and one on the edge of the read itself. The
-  // matches are found one cycle early, so the select comes from flip-flops.
+  // The RAM word cannot show the writes of the three operations ahead: one
+  // is written now, one was written on the edge that registered the word and
+  // one on the edge of the read itself. The two older ones and the RAM word
+  // are merged into base_r one cycle early, so only the newest write is
+  // selected in the cycle of the operation. Its select is kept in several
+  // copies, because it drives every bit of the state word.
+  assign hit4 = commit4 && (fn4_r == rd_fn_q_r);
+  assign hit5 = valid5_r && (fn5_r == rd_fn_q_r);
+
+  always_comb begin
+    if (hit4) begin
+      base_nxt = st4_r;
+    end else if (hit5) begin
+      base_nxt = st5_r;
+    end else begin
+      base_nxt = ram_data;
+    end
+  end
+
+  (* keep *) logic [SEL_COPIES-1:0] match4_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ram_q_r   <= '0;
       rd_fn_q_r <= '0;
-      match4_r  <= 1'b0;
-      match5_r  <= 1'b0;
-      match6_r  <= 1'b0;
+      match4_r  <= '0;
+      base_r    <= '0;
     end else begin
-      ram_q_r   <= ram_data;
       rd_fn_q_r <= i_rd_fn;
-      match4_r  <= i_op_valid && (i_fn == rd_fn_q_r);
-      match5_r  <= commit4 && (fn4_r == rd_fn_q_r);
-      match6_r  <= valid5_r && (fn5_r == rd_fn_q_r);
+      match4_r  <= {SEL_COPIES{i_op_valid && (i_fn == rd_fn_q_r)}};
+      base_r    <= base_nxt;
     end
   end
 
   // An operation that did not commit leaves the state of the ones before it.
-  always_comb begin
-    if (match4_r && i_commit) begin
-      cur = st4_r;
-    end else if (match5_r) begin
-      cur = st5_r;
-    end else if (match6_r) begin
-      cur = st6_r;
-    end else begin
-      cur = ram_q_r;
-    end
+  logic [RCV_STATE_W-1:0] cur_bits;
+  logic [RCV_STATE_W-1:0] st4_bits;
+  logic [RCV_STATE_W-1:0] base_bits;
+
+  assign st4_bits  = st4_r;
+  assign base_bits = base_r;
+
+  for (genvar b = 0; b < RCV_STATE_W; b++) begin : g_cur
+    assign cur_bits[b] = (match4_r[b/SLICE_W] && i_commit) ? st4_bits[b] : base_bits[b];
   end
+
+  assign cur = rcv_state_t'(cur_bits);
 
   // --------------------------------------------------------------------------
   // Operation
@@ -328,7 +344,6 @@ module rbt_frer_rcv
       valid5_r     <= 1'b0;
       fn5_r        <= '0;
       st5_r        <= '0;
-      st6_r        <= '0;
       inc4_r       <= '0;
       cfg_rdata4_r <= '0;
       cfg_reg4_r   <= '0;
@@ -343,7 +358,6 @@ module rbt_frer_rcv
       valid5_r     <= commit4;
       fn5_r        <= fn4_r;
       st5_r        <= st4_r;
-      st6_r        <= st5_r;
       inc4_r       <= inc;
       cfg_rdata4_r <= cfg_rdata;
       cfg_reg4_r   <= i_cfg_reg;
