@@ -33,10 +33,10 @@ module rbt_frer_count
   rcv_count_t                  updated;
   logic       [           5:0] seen;
   logic       [LOST_ADD_W-1:0] lost_add;
-  logic                       wr_en;
-  logic       [FRER_FN_W-1:0] wr_fn;
-  rcv_count_t                 wr_data;
-  rcv_count_t                 fwd_data_r;
+  logic                        wr_en;
+  logic       [ FRER_FN_W-1:0] wr_fn;
+  rcv_count_t                  wr_data;
+  rcv_count_t                  fwd_data_r;
 
   function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
     logic [5:0] n;
@@ -80,21 +80,20 @@ module rbt_frer_count
       };
 
   always_comb begin
-    current            = fwd_pick;
-    seen               = popcount(i_inc.lost_seen);
-    lost_add           = LOST_ADD_W'(i_inc.lost_fixed) + LOST_ADD_W'(i_inc.lost_shift)
-                       - LOST_ADD_W'(seen);
-    updated            = current;
-    updated.passed     = current.passed + CNT_W'(i_inc.passed);
-    updated.discarded  = current.discarded + CNT_W'(i_inc.discarded);
+    current = fwd_pick;
+    seen = popcount(i_inc.lost_seen);
+    lost_add = LOST_ADD_W'(i_inc.lost_fixed) + LOST_ADD_W'(i_inc.lost_shift) - LOST_ADD_W'(seen);
+    updated = current;
+    updated.passed = current.passed + CNT_W'(i_inc.passed);
+    updated.discarded = current.discarded + CNT_W'(i_inc.discarded);
     updated.out_of_ord = current.out_of_ord + CNT_W'(i_inc.out_of_ord);
-    updated.rogue      = current.rogue + CNT_W'(i_inc.rogue);
-    updated.lost       = current.lost + CNT_W'($signed(lost_add));
-    updated.tagless    = current.tagless + CNT_W'(i_inc.tagless);
-    updated.resets     = current.resets + CNT_W'(i_inc.resets);
-    wr_en              = i_clear | i_upd_valid;
-    wr_fn              = i_clear ? i_clear_fn : i_upd_fn;
-    wr_data            = i_clear ? '0 : updated;
+    updated.rogue = current.rogue + CNT_W'(i_inc.rogue);
+    updated.lost = current.lost + CNT_W'($signed(lost_add));
+    updated.tagless = current.tagless + CNT_W'(i_inc.tagless);
+    updated.resets = current.resets + CNT_W'(i_inc.resets);
+    wr_en = i_clear | i_upd_valid;
+    wr_fn = i_clear ? i_clear_fn : i_upd_fn;
+    wr_data = i_clear ? '0 : updated;
   end
 
   assign o_value = current;
