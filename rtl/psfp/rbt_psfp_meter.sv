@@ -93,7 +93,6 @@ module rbt_psfp_meter
   logic                         s5_valid_r;
   logic                         s6_valid_r;
   logic         [         31:0] s2_high_less_r;
-  logic         [ELAPSED_W-1:0] elapsed_r;
   logic                         s2_found_r;
   logic         [          2:0] s2_found_age_r;
   logic                         s2_found_fill_r;
@@ -286,14 +285,14 @@ module rbt_psfp_meter
 
   rbt_psfp_mul u_mul_committed (
       .i_clk    (i_clk),
-      .i_elapsed(elapsed_r),
+      .i_elapsed(elapsed),
       .i_rate   (s3_r.cfg.cir),
       .o_product(add_committed)
   );
 
   rbt_psfp_mul u_mul_excess (
       .i_clk    (i_clk),
-      .i_elapsed(elapsed_r),
+      .i_elapsed(elapsed),
       .i_rate   (s3_r.cfg.eir),
       .o_product(add_excess)
   );
@@ -313,7 +312,6 @@ module rbt_psfp_meter
       s5_valid_r <= s4_valid_r;
       s6_valid_r <= s5_valid_r;
     end
-    elapsed_r <= elapsed;
     s3_r <= patch(s2_data, wr_r);
     s4_r <= patch(s3_r, wr_r);
     s5_r <= patch(s4_r, wr_r);
