@@ -141,7 +141,7 @@ module rbt_buf_queue
   // --------------------------------------------------------------------------
   logic                  job_empty;
   logic                  job_pop;
-  logic  [ JOB_BITS-1:0] job_bits;
+  logic  [ JOB_BITS-1:0] job_head_r;
   job_t                  job;
   logic                  job_open_r;
   logic  [NUM_PORTS-1:0] job_left_r;
@@ -150,6 +150,22 @@ module rbt_buf_queue
   logic                  copy_go;
   logic  [  QUEUE_W-1:0] copy_queue;
   node_t                 copy_data;
+
+  // The copy engine works from a head register in front of the job FIFO,
+  // so that the FIFO read multiplexer ends at a register. A job goes straight
+  // into the head register when the FIFO behind it is empty, and the head
+  // register is empty only while the FIFO is.
+  logic                  fifo_empty;
+  logic                  fifo_push;
+  logic                  fifo_pop;
+  logic                  direct;
+  logic  [ JOB_BITS-1:0] fifo_bits;
+  logic                  job_valid_r;
+
+  assign direct    = !job_valid_r || (job_pop && fifo_empty);
+  assign fifo_push = i_job_valid && !direct;
+  assign fifo_pop  = job_pop && !fifo_empty;
+  assign job_empty = !job_valid_r;
 
   // Fill counts and flags not needed here are left open.
   // The jobs sit in two FIFOs side by side, each under the size at which
@@ -161,12 +177,12 @@ module rbt_buf_queue
   ) u_jobs_lo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_job_valid),
+      .i_push (fifo_push),
       .i_data (i_job[JOB_LO_W-1:0]),
       .o_full (o_job_full),
-      .i_pop  (job_pop),
-      .o_data (job_bits[JOB_LO_W-1:0]),
-      .o_empty(job_empty),
+      .i_pop  (fifo_pop),
+      .o_data (fifo_bits[JOB_LO_W-1:0]),
+      .o_empty(fifo_empty),
       .o_count()
   );
 
@@ -176,17 +192,29 @@ module rbt_buf_queue
   ) u_jobs_hi (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (i_job_valid),
+      .i_push (fifo_push),
       .i_data (i_job[JOB_BITS-1:JOB_LO_W]),
       .o_full (),
-      .i_pop  (job_pop),
-      .o_data (job_bits[JOB_BITS-1:JOB_LO_W]),
+      .i_pop  (fifo_pop),
+      .o_data (fifo_bits[JOB_BITS-1:JOB_LO_W]),
       .o_empty(),
       .o_count()
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign job      = job_t'(job_bits);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+      job_head_r  <= '0;
+    end else if (fifo_pop) begin
+      job_head_r <= fifo_bits;
+    end else if (direct) begin
+      job_valid_r <= i_job_valid;
+      job_head_r  <= i_job;
+    end
+  end
+
+  assign job      = job_t'(job_head_r);
   assign job_left = job_open_r ? job_left_r : job.mask;
 
   always_comb begin
@@ -389,6 +417,8 @@ module rbt_buf_queue
                                          32'(o_free_nodes) + 32'(in_use_r) == NUM_NODES);
   a_job_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_valid |-> !o_job_full);
+  a_job_head_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !job_valid_r |-> fifo_empty);
   a_pool_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          i_node_free |-> (32'(pooled_r) < NUM_NODES));

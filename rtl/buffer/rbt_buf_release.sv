@@ -65,6 +65,8 @@ module rbt_buf_release
   logic [NUM_PORTS-1:0] close_onehot;
   logic [   PORT_W-1:0] close_index;
   logic [NUM_CELLS-1:0] written_r;
+  logic                 closed_r;
+  logic [   CELL_W-1:0] closed_frame_r;
 
   rbt_buf_arb #(
       .N(NUM_PORTS)
@@ -82,15 +84,22 @@ module rbt_buf_release
 
   assign o_close_grant = close_onehot;
 
+  // The flag is set one cycle after the grant, from registers, because its
+  // decoder spans every cell. The chain RAM is written at the grant, so a
+  // written frame always finds its chain.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      written_r <= '0;
+      closed_r       <= 1'b0;
+      closed_frame_r <= '0;
+      written_r      <= '0;
     end else begin
+      closed_r       <= close_found;
+      closed_frame_r <= i_close_frame[close_index];
       if (i_alloc) begin
         written_r[i_alloc_cell] <= 1'b0;
       end
-      if (close_found) begin
-        written_r[i_close_frame[close_index]] <= 1'b1;
+      if (closed_r) begin
+        written_r[closed_frame_r] <= 1'b1;
       end
     end
   end
@@ -109,11 +118,14 @@ module rbt_buf_release
   logic                     done_found;
   logic  [NUM_CHANNELS-1:0] done_onehot;
   logic  [   CHANNEL_W-1:0] done_index;
-  done_t                    done;
+  logic                     dec_r;
+  done_t                    dec_item_r;
 
-  // A decrement reads in one cycle and writes back in the next, so a new
-  // one starts only while the write port is free and no set is waiting.
-  assign done_take = !wb_r && set_empty;
+  // A granted token is registered before it reads the count, and the
+  // decrement writes back in the cycle after the read. A new grant waits
+  // until the registered one has read, so no read meets an older write of
+  // the same word on one edge.
+  assign done_take = !dec_r && set_empty;
 
   rbt_buf_arb #(
       .N(NUM_CHANNELS)
@@ -129,12 +141,26 @@ module rbt_buf_release
       .o_index (done_index)
   );
 
-  assign o_done_grant     = done_take ? done_onehot : '0;
-  assign done             = i_done[done_index];
-  assign o_node_free      = done_take && done_found;
-  assign o_node           = done.node;
-  assign o_rel_done       = o_node_free;
-  assign o_rel_done_class = done.tclass;
+  assign o_done_grant = done_take ? done_onehot : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_r <= 1'b0;
+    end else begin
+      dec_r <= done_take && done_found;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_take) begin
+      dec_item_r <= i_done[done_index];
+    end
+  end
+
+  assign o_node_free      = dec_r;
+  assign o_node           = dec_item_r.node;
+  assign o_rel_done       = dec_r;
+  assign o_rel_done_class = dec_item_r.tclass;
 
   // --------------------------------------------------------------------------
   // Reference counts
@@ -188,8 +214,8 @@ module rbt_buf_release
       .i_wr_en  (ref_we),
       .i_wr_addr(ref_waddr),
       .i_wr_data(ref_wdata),
-      .i_rd_en  (o_node_free),
-      .i_rd_addr(done.frame),
+      .i_rd_en  (dec_r),
+      .i_rd_addr(dec_item_r.frame),
       .o_rd_data(ref_rdata)
   );
 
@@ -197,13 +223,13 @@ module rbt_buf_release
     if (!i_rst_n) begin
       wb_r <= 1'b0;
     end else begin
-      wb_r <= o_node_free;
+      wb_r <= dec_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (o_node_free) begin
-      wb_frame_r <= done.frame;
+    if (dec_r) begin
+      wb_frame_r <= dec_item_r.frame;
     end
   end
 
@@ -264,15 +290,36 @@ module rbt_buf_release
   logic                    pick;
   logic                    zero_ready;
   logic                    drop_ready;
+  logic                    zero_check_r;
+  logic                    drop_check_r;
+  logic                    zero_pop_r;
+  logic                    drop_pop_r;
   logic                    fr_valid_r;
   free_t                   fr_item_r;
   chain_t                  chain_rdata;
   logic   [CHAIN_BITS-1:0] chain_bits;
 
-  assign zero_item  = free_t'(zero_head);
-  assign drop_item  = free_t'(drop_head);
-  assign zero_ready = !zero_empty && written_r[zero_item.frame];
-  assign drop_ready = !drop_empty && written_r[drop_item.frame];
+  assign zero_item = free_t'(zero_head);
+  assign drop_item = free_t'(drop_head);
+  // The written flag of each FIFO head is looked up one cycle ahead. The
+  // result is stale only after a pop, because a head leaves only by a pop
+  // and its flag never falls while it waits.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      zero_check_r <= 1'b0;
+      drop_check_r <= 1'b0;
+      zero_pop_r   <= 1'b0;
+      drop_pop_r   <= 1'b0;
+    end else begin
+      zero_check_r <= !zero_empty && written_r[zero_item.frame];
+      drop_check_r <= !drop_empty && written_r[drop_item.frame];
+      zero_pop_r   <= zero_pop;
+      drop_pop_r   <= drop_pop;
+    end
+  end
+
+  assign zero_ready = zero_check_r && !zero_pop_r;
+  assign drop_ready = drop_check_r && !drop_pop_r;
   assign zero_pop   = zero_ready;
   assign drop_pop   = drop_ready && !zero_ready;
   assign pick       = zero_pop || drop_pop;
@@ -335,8 +382,9 @@ module rbt_buf_release
   a_ref_positive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wb_r |-> (ref_rdata.count != '0));
   a_close_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                     close_found |-> !written_r[i_close_frame[close_index]]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) closed_r |-> !written_r[closed_frame_r]);
+  a_ready_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> written_r[pick_item.frame]);
   a_set_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_set |-> (i_ref.count != '0));
 `endif
