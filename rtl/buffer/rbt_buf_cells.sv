@@ -25,7 +25,7 @@ module rbt_buf_cells
     input logic [       CELL_W-1:0] i_splice_tail,
     input logic [FRAME_CELLS_W-1:0] i_splice_cells,
 
-    // link lookups for the readers, answered one cycle after the grant
+    // link lookups for the readers, answered two cycles after the grant
     input  logic              i_look_valid,
     input  logic [CELL_W-1:0] i_look_cell,
     output logic              o_look_grant,
@@ -48,8 +48,8 @@ module rbt_buf_cells
   logic [    CELL_W-1:0] tail_nxt;
   logic [CELL_CNT_W-1:0] listed_r;
   logic [CELL_CNT_W-1:0] listed_nxt;
+  logic                  pop_sent_r;
   logic                  pop_wait_r;
-  logic                  pop_wait_nxt;
   logic [CELL_CNT_W-1:0] in_use_r;
 
   logic                  pf_push;
@@ -107,7 +107,7 @@ module rbt_buf_cells
   logic [   PORT_W-1:0] next_index;
   logic                 next_ok;
 
-  assign refill_dry = !fresh_left && (listed_r == '0) && !pop_wait_r;
+  assign refill_dry = !fresh_left && (listed_r == '0) && !pop_sent_r && !pop_wait_r;
   assign next_ok    = !pf_empty && ((pf_count >= PF_CNT_W'(2)) || refill_dry)
                     && !i_first_take && !i_splice_valid;
 
@@ -131,17 +131,18 @@ module rbt_buf_cells
   // --------------------------------------------------------------------------
   // Refill and splice
   // --------------------------------------------------------------------------
+  // The link RAM registers its inputs, so a pop reads the link of the list
+  // head two cycles after the issue, and no other pop starts meanwhile.
   logic pop_issue;
 
   always_comb begin
-    fresh_nxt    = fresh_r;
-    head_nxt     = head_r;
-    tail_nxt     = tail_r;
-    listed_nxt   = listed_r;
-    pop_wait_nxt = 1'b0;
-    pop_issue    = 1'b0;
-    pf_push      = 1'b0;
-    pf_data      = head_r;
+    fresh_nxt  = fresh_r;
+    head_nxt   = head_r;
+    tail_nxt   = tail_r;
+    listed_nxt = listed_r;
+    pop_issue  = 1'b0;
+    pf_push    = 1'b0;
+    pf_data    = head_r;
 
     if (pop_wait_r) begin
       pf_push    = 1'b1;
@@ -152,10 +153,10 @@ module rbt_buf_cells
       pf_push   = 1'b1;
       pf_data   = CELL_W'(fresh_r);
       fresh_nxt = fresh_r + 1'b1;
-    end else if ((listed_r >= CELL_CNT_W'(2)) && (32'(pf_count) < PREFETCH - 1)) begin
-      pop_issue    = 1'b1;
-      pop_wait_nxt = 1'b1;
-    end else if ((listed_r == CELL_CNT_W'(1)) && !i_splice_valid
+    end else if (!pop_sent_r && (listed_r >= CELL_CNT_W'(2))
+                 && (32'(pf_count) < PREFETCH - 1)) begin
+      pop_issue = 1'b1;
+    end else if (!pop_sent_r && (listed_r == CELL_CNT_W'(1)) && !i_splice_valid
                  && (32'(pf_count) < PREFETCH - 1)) begin
       pf_push    = 1'b1;
       pf_data    = head_r;
@@ -178,13 +179,15 @@ module rbt_buf_cells
       head_r     <= '0;
       tail_r     <= '0;
       listed_r   <= '0;
+      pop_sent_r <= 1'b0;
       pop_wait_r <= 1'b0;
     end else begin
       fresh_r    <= fresh_nxt;
       head_r     <= head_nxt;
       tail_r     <= tail_nxt;
       listed_r   <= listed_nxt;
-      pop_wait_r <= pop_wait_nxt;
+      pop_sent_r <= pop_issue;
+      pop_wait_r <= pop_sent_r;
     end
   end
 
@@ -211,7 +214,8 @@ module rbt_buf_cells
 
   rbt_ram_1r1w #(
       .DEPTH(NUM_CELLS),
-      .WIDTH(CELL_W)
+      .WIDTH(CELL_W),
+      .STAGE(1'b1)
   ) u_link (
       .i_clk    (i_clk),
       .i_wr_en  (link_we),
@@ -252,6 +256,8 @@ module rbt_buf_cells
   a_no_overrelease :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          i_splice_valid |-> (in_use_r >= CELL_CNT_W'(i_splice_cells)));
+  a_pop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_issue |-> !pop_sent_r && !pop_wait_r);
   a_pop_one_link :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          pop_issue |-> (listed_r >= CELL_CNT_W'(2)));

@@ -25,7 +25,7 @@ module rbt_buf_rd
     input  desc_t              i_desc,
     input  logic               i_desc_written,
 
-    // link lookup, answered one cycle after the grant
+    // link lookup, answered two cycles after the grant
     output logic              o_link_req,
     output logic [CELL_W-1:0] o_link_cell,
     input  logic              i_link_grant,

@@ -275,6 +275,8 @@ module rbt_buffer
   logic [   CHANNEL_W-1:0] look_index;
   logic                    look_grant;
   logic [      CELL_W-1:0] look_next;
+  logic                    look_sent_r;
+  logic [   CHANNEL_W-1:0] look_sent_chan_r;
   logic                    look_valid_r;
   logic [   CHANNEL_W-1:0] look_chan_r;
   logic [NUM_CHANNELS-1:0] look_onehot;
@@ -494,14 +496,19 @@ module rbt_buffer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      look_sent_r  <= 1'b0;
       look_valid_r <= 1'b0;
     end else begin
-      look_valid_r <= look_grant;
+      look_sent_r  <= look_grant;
+      look_valid_r <= look_sent_r;
     end
   end
 
+  // The link RAM registers its inputs, so the answer comes two cycles after
+  // the grant.
   always_ff @(posedge i_clk) begin
-    look_chan_r <= look_index;
+    look_sent_chan_r <= look_index;
+    look_chan_r      <= look_sent_chan_r;
   end
 
   // --------------------------------------------------------------------------
