@@ -34,8 +34,10 @@ module rbt_buf_cells
     output logic [CELL_CNT_W-1:0] o_free_cells
 );
 
-  localparam int unsigned PREFETCH = 8;
-  localparam int unsigned PF_CNT_W = 4;
+  // A pop gives one cell per three cycles. Sixteen prefetched cells carry a
+  // START on every port in eight cycles running with room to spare.
+  localparam int unsigned PREFETCH = 16;
+  localparam int unsigned PF_CNT_W = 5;
 
   // --------------------------------------------------------------------------
   // State

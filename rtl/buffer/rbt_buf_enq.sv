@@ -16,9 +16,7 @@ module rbt_buf_enq
     output logic  [CELL_W-1:0] o_meta_raddr,
     input  meta_t              i_meta,
 
-    // descriptor RAM, this stage reads first
-    output logic                    o_desc_re,
-    output logic       [CELL_W-1:0] o_desc_raddr,
+    // descriptor RAM, read by a release one cycle ahead
     input  desc_word_t              i_desc,
     output logic                    o_desc_we,
     output logic       [CELL_W-1:0] o_desc_waddr,
@@ -37,17 +35,16 @@ module rbt_buf_enq
 );
 
   // --------------------------------------------------------------------------
-  // Stage 0: read the admission result or the parked descriptor
+  // Stage 0: read the admission result
   // --------------------------------------------------------------------------
   // The address comes straight from the register at the end of the event
   // pipeline. Admission writes the result at least one cycle before its event
   // leaves, so the read never meets the write of its own frame. A frame
-  // refused at START has no cell, and its events read nothing.
+  // refused at START has no cell, and its events read nothing. The
+  // descriptor of a release was asked for one cycle earlier.
   assign o_meta_re    = i_evt_valid && (i_evt.kind != EVT_RELEASE)
                       && (i_evt.drop != DROP_FILTER) && (i_evt.drop != DROP_NOROOM);
   assign o_meta_raddr = i_evt.frame;
-  assign o_desc_re = i_evt_valid && (i_evt.kind == EVT_RELEASE);
-  assign o_desc_raddr = i_evt.frame;
 
   // --------------------------------------------------------------------------
   // Stage 1: act

@@ -28,6 +28,10 @@ module rbt_buffer
     input logic i_enq_evt_valid,
     input evt_t i_enq_evt,
 
+    // descriptor read of a release, one cycle before its event
+    input logic              i_rel_rd_valid,
+    input logic [CELL_W-1:0] i_rel_rd_frame,
+
     // scheduler
     input  logic  [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            i_express_map,
     input  logic  [NUM_CHANNELS-1:0]                             i_chan_idle,
@@ -98,8 +102,6 @@ module rbt_buffer
   logic                                                   desc_we;
   logic       [            CELL_W-1:0]                    desc_waddr;
   desc_word_t                                             desc_wdata;
-  logic                                                   enq_desc_re;
-  logic       [            CELL_W-1:0]                    enq_desc_raddr;
   logic                                                   desc_re;
   logic       [            CELL_W-1:0]                    desc_raddr;
   logic       [$bits(desc_word_t)-1:0]                    desc_rdata;
@@ -399,8 +401,6 @@ module rbt_buffer
       .o_meta_re   (meta_re),
       .o_meta_raddr(meta_raddr),
       .i_meta      (meta_t'(meta_rdata)),
-      .o_desc_re   (enq_desc_re),
-      .o_desc_raddr(enq_desc_raddr),
       .i_desc      (desc_read),
       .o_desc_we   (desc_we),
       .o_desc_waddr(desc_waddr),
@@ -417,17 +417,24 @@ module rbt_buffer
   );
 
   // --------------------------------------------------------------------------
-  // Descriptors, the enqueue stage reads ahead of the readers
+  // Descriptors, the release reads ahead of the readers
   // --------------------------------------------------------------------------
+  // The RAM registers its inputs per macro row. A release gives its read one
+  // cycle before its event, so the word is there in the second enqueue stage
+  // as with an unstaged read. Reader lookups take the cycles without one and
+  // get their answer two cycles after the grant.
   logic                    dlook_found;
   logic [NUM_CHANNELS-1:0] dlook_onehot;
   logic [   CHANNEL_W-1:0] dlook_index;
   logic                    dlook_take;
+  logic                    dlook_sent_r;
+  logic [   CHANNEL_W-1:0] dlook_sent_chan_r;
+  logic                    dlook_sent_written_r;
   logic                    dlook_valid_r;
   logic [   CHANNEL_W-1:0] dlook_chan_r;
   logic                    dlook_written_r;
 
-  assign dlook_take = !enq_desc_re;
+  assign dlook_take = !i_rel_rd_valid;
 
   rbt_buf_arb #(
       .N(NUM_CHANNELS)
@@ -444,12 +451,13 @@ module rbt_buffer
   );
 
   assign look_desc_grant = dlook_take ? dlook_onehot : '0;
-  assign desc_re         = enq_desc_re || (dlook_take && dlook_found);
-  assign desc_raddr      = enq_desc_re ? enq_desc_raddr : look_desc_frame[dlook_index];
+  assign desc_re         = i_rel_rd_valid || (dlook_take && dlook_found);
+  assign desc_raddr      = i_rel_rd_valid ? i_rel_rd_frame : look_desc_frame[dlook_index];
 
   rbt_ram_1r1w #(
       .DEPTH(NUM_CELLS),
-      .WIDTH($bits(desc_word_t))
+      .WIDTH($bits(desc_word_t)),
+      .STAGE(1'b1)
   ) u_desc (
       .i_clk    (i_clk),
       .i_wr_en  (desc_we),
@@ -464,15 +472,20 @@ module rbt_buffer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      dlook_sent_r  <= 1'b0;
       dlook_valid_r <= 1'b0;
     end else begin
-      dlook_valid_r <= dlook_take && dlook_found;
+      dlook_sent_r  <= dlook_take && dlook_found;
+      dlook_valid_r <= dlook_sent_r;
     end
   end
 
+  // The written flag is taken in the grant cycle and travels with the word.
   always_ff @(posedge i_clk) begin
-    dlook_chan_r    <= dlook_index;
-    dlook_written_r <= written[look_desc_frame[dlook_index]];
+    dlook_sent_chan_r    <= dlook_index;
+    dlook_sent_written_r <= written[look_desc_frame[dlook_index]];
+    dlook_chan_r         <= dlook_sent_chan_r;
+    dlook_written_r      <= dlook_sent_written_r;
   end
 
   // --------------------------------------------------------------------------
@@ -648,7 +661,23 @@ module rbt_buffer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     meta_we && meta_re |-> (meta_waddr != meta_raddr));
   a_desc_priority :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq_desc_re |-> (look_desc_grant == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_rd_valid |-> (look_desc_grant == '0));
+  // A lookup waits at most one cycle behind a release read.
+  a_release_reads_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_rd_valid |=> !i_rel_rd_valid);
+  // Both ports are staged, so a read sees the writes given before it. A
+  // release read given with a write of its own word would miss it.
+  a_release_read_after_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    i_rel_rd_valid && desc_we |-> (desc_waddr != i_rel_rd_frame));
+  a_release_read_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    i_enq_evt_valid && (i_enq_evt.kind == EVT_RELEASE)
+                                    |-> $past(
+      i_rel_rd_valid
+  ) && ($past(
+      i_rel_rd_frame
+  ) == i_enq_evt.frame));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     a_prog_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -27,6 +27,10 @@ module rbt_frer
     output logic o_evt_valid,
     output evt_t o_evt,
 
+    // descriptor read of a release, one stage ahead of its event
+    output logic              o_rel_rd_valid,
+    output logic [CELL_W-1:0] o_rel_rd_frame,
+
     // recovery selection lookup for the cut-through decision, one cycle
     input  logic                i_sel_valid,
     input  logic [HANDLE_W-1:0] i_sel_handle,
@@ -194,8 +198,10 @@ module rbt_frer
     cfg_ready_to_go = i_cfg_req.valid && !cfg_busy_r && !rsp_r.ready && init_done_r;
     inject_cfg = !i_entry_valid && cfg_ready_to_go;
     inject_timer = !i_entry_valid && !cfg_ready_to_go && init_done_r && tmr_req_valid;
+    // Releases enter at most every second cycle, so that their descriptor
+    // reads leave a slot in between for the reader lookups.
     inject_release = !i_entry_valid && !cfg_ready_to_go && init_done_r && !tmr_req_valid &&
-                     !rq_empty;
+                     !rq_empty && !(s1_r.valid && (s1_r.op == OP_RELEASE));
 
     s0 = '0;
     s0.evt = i_entry;
@@ -313,42 +319,44 @@ module rbt_frer
   end
 
   rbt_frer_rcv u_rcv (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_rd_en       (rcv_rd_en),
-      .i_rd_fn       (rcv_rd_fn),
-      .i_view_rd_en  (s0.valid && (s0.op == OP_RELEASE)),
-      .i_view_rd_fn  (s0.fn),
-      .o_view_slot   (view_slot),
-      .i_spec_rd_en  (s3_r.valid && (s3_r.op == OP_RELEASE)),
-      .i_spec_rd_addr(s3_r.spec_addr),
-      .o_spec_rd_data(spec_data),
-      .i_op_valid    (rcv_op_valid),
-      .i_op          (s5_r.op),
-      .i_fn          (s5_r.fn),
-      .i_rtag        (s5_r.evt.rtag),
-      .i_seq         (s5_r.evt.seq_in),
-      .i_frame       (s5_r.evt.frame),
-      .i_cfg_write   (s5_r.cfg_write),
-      .i_cfg_reg     (s5_r.cfg_reg),
-      .i_cfg_wdata   (s5_r.cfg_wdata[US_W-1:0]),
-      .i_now_us      (now_us),
-      .o_verdict     (verdict),
-      .o_cfg_rdata   (rcv_rdata),
-      .o_cfg_err     (rcv_err),
-      .o_irq         (rcv_irq),
-      .o_release     (release_now),
-      .o_release_addr(release_addr),
-      .i_commit      (commit6),
-      .o_done_valid  (done_valid),
-      .o_done_fn     (done_fn),
-      .o_done_release(done_release),
-      .o_work_left   (work_left),
-      .o_tmr_wr_en   (tmr_wr_en),
-      .o_tmr_wr_fn   (tmr_wr_fn),
-      .o_tmr_wr_data (tmr_wr_data),
-      .i_clear       (clear_fn),
-      .i_clear_fn    (sweep_r[FRER_FN_W-1:0])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rd_en        (rcv_rd_en),
+      .i_rd_fn        (rcv_rd_fn),
+      .i_view_rd_en   (s0.valid && (s0.op == OP_RELEASE)),
+      .i_view_rd_fn   (s0.fn),
+      .o_view_slot    (view_slot),
+      .i_spec_pre_en  (s2_r.valid && (s2_r.op == OP_RELEASE)),
+      .i_spec_pre_addr(s2_r.spec_addr),
+      .i_spec_rd_en   (s3_r.valid && (s3_r.op == OP_RELEASE)),
+      .i_spec_rd_addr (s3_r.spec_addr),
+      .o_spec_rd_data (spec_data),
+      .i_op_valid     (rcv_op_valid),
+      .i_op           (s5_r.op),
+      .i_fn           (s5_r.fn),
+      .i_rtag         (s5_r.evt.rtag),
+      .i_seq          (s5_r.evt.seq_in),
+      .i_frame        (s5_r.evt.frame),
+      .i_cfg_write    (s5_r.cfg_write),
+      .i_cfg_reg      (s5_r.cfg_reg),
+      .i_cfg_wdata    (s5_r.cfg_wdata[US_W-1:0]),
+      .i_now_us       (now_us),
+      .o_verdict      (verdict),
+      .o_cfg_rdata    (rcv_rdata),
+      .o_cfg_err      (rcv_err),
+      .o_irq          (rcv_irq),
+      .o_release      (release_now),
+      .o_release_addr (release_addr),
+      .i_commit       (commit6),
+      .o_done_valid   (done_valid),
+      .o_done_fn      (done_fn),
+      .o_done_release (done_release),
+      .o_work_left    (work_left),
+      .o_tmr_wr_en    (tmr_wr_en),
+      .o_tmr_wr_fn    (tmr_wr_fn),
+      .o_tmr_wr_data  (tmr_wr_data),
+      .i_clear        (clear_fn),
+      .i_clear_fn     (sweep_r[FRER_FN_W-1:0])
   );
 
   // --------------------------------------------------------------------------
@@ -428,6 +436,11 @@ module rbt_frer
   end
 
   assign o_evt_valid = (s6_r.valid && (s6_r.op == OP_EVENT)) || rel6_r;
+
+  // Every release reads the descriptor of its frame from stage 5, and one
+  // whose slot moved drops the word.
+  assign o_rel_rd_valid = s5_r.valid && (s5_r.op == OP_RELEASE);
+  assign o_rel_rd_frame = spec_frame5_r;
   assign o_evt = out_evt;
 
   // --------------------------------------------------------------------------
@@ -572,6 +585,8 @@ module rbt_frer
   a_release_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rel6_r |-> !(s6_r.valid && (s6_r.op == OP_EVENT)));
+  a_release_spaced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rel_rd_valid |=> !o_rel_rd_valid);
   a_release_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_now |-> s5_r.valid && (s5_r.op == OP_RELEASE));

@@ -17,7 +17,10 @@ module rbt_frer_rcv
     input  logic [FRER_FN_W-1:0] i_view_rd_fn,
     output logic [   SLOT_W-1:0] o_view_slot,
 
-    // window read of a release, data one cycle later
+    // window read of a release, given one cycle ahead of the read stage,
+    // data one cycle after it
+    input  logic                  i_spec_pre_en,
+    input  logic [WIN_ADDR_W-1:0] i_spec_pre_addr,
     input  logic                  i_spec_rd_en,
     input  logic [WIN_ADDR_W-1:0] i_spec_rd_addr,
     output logic [    CELL_W-1:0] o_spec_rd_data,
@@ -122,10 +125,12 @@ module rbt_frer_rcv
   // Window of held frame identifiers
   // --------------------------------------------------------------------------
   // One port serves the park of the write-back stage and the early read of a
-  // release. The read goes first, and a park that meets it waits in a small
-  // queue that writes in cycles without a read. Reads are from operations
-  // three cycles younger than parks, so at most three parks wait.
-  localparam int unsigned PARK_DEPTH = 4;
+  // release. The window registers its inputs per macro row, so a read is
+  // given from stage 2 and latched in stage 3. A park that meets a read given
+  // in the same cycle waits in a small queue that writes in cycles without
+  // one. Reads are given by operations four stages younger than the parks,
+  // so at most four parks wait.
+  localparam int unsigned PARK_DEPTH = 5;
   localparam int unsigned PARK_CNT_W = 3;
 
   logic [PARK_DEPTH-1:0][WIN_ADDR_W-1:0] park_addr_r;
@@ -147,15 +152,18 @@ module rbt_frer_rcv
 
   always_comb begin
     // write the oldest waiting park, or the new one, when no read needs the port
-    park_head      = !i_spec_rd_en && (park_count_r != '0);
-    park_push      = win_park && (i_spec_rd_en || (park_count_r != '0));
-    win_en         = i_spec_rd_en || park_head || (win_park && !park_push);
+    park_head      = !i_spec_pre_en && (park_count_r != '0);
+    park_push      = win_park && (i_spec_pre_en || (park_count_r != '0));
+    win_en         = i_spec_pre_en || park_head || (win_park && !park_push);
     win_wr_addr_q  = park_head ? park_addr_r[0] : win_addr_r;
     win_wr_frame_q = park_head ? park_frame_r[0] : win_frame_r;
-    win_addr       = i_spec_rd_en ? i_spec_rd_addr : win_wr_addr_q;
+    win_addr       = i_spec_pre_en ? i_spec_pre_addr : win_wr_addr_q;
     park_count_nxt = park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_head);
 
-    // a read takes the youngest waiting frame of its slot
+    // A read latches in stage 3. The RAM then holds every write given two or
+    // more cycles before, and none was given in the cycle before, so the
+    // waiting parks and the park of this cycle are exactly the writes it
+    // misses. It takes the youngest waiting frame of its slot.
     fwd_hit        = 1'b0;
     fwd_frame      = '0;
     for (int k = 0; k < PARK_DEPTH; k++) begin
@@ -194,11 +202,12 @@ module rbt_frer_rcv
 
   rbt_ram_1p #(
       .DEPTH(NUM_WIN),
-      .WIDTH(CELL_W)
+      .WIDTH(CELL_W),
+      .STAGE(1'b1)
   ) u_window (
       .i_clk  (i_clk),
       .i_en   (win_en),
-      .i_we   (!i_spec_rd_en),
+      .i_we   (!i_spec_pre_en),
       .i_addr (win_addr),
       .i_wdata(win_wr_frame_q),
       .o_rdata(win_rd_data)
@@ -389,6 +398,8 @@ module rbt_frer_rcv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(win_wr_en && win_rd_en));
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_count_r < PARK_CNT_W'(PARK_DEPTH));
+  a_read_given_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_pre_en |=> i_spec_rd_en);
   // An event never moves the release point past a flush target, so only a
   // release operation ends a flush.
   logic [SEQ_W-1:0] flush_gap;

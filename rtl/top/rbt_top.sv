@@ -93,6 +93,8 @@ module rbt_top
   evt_t                                                     adm_evt;
   logic                                                     enq_evt_valid;
   evt_t                                                     enq_evt;
+  logic                                                     rel_rd_valid;
+  logic      [      CELL_W-1:0]                             rel_rd_frame;
 
   logic                                                     sel_valid;
   logic      [    HANDLE_W-1:0]                             sel_handle;
@@ -210,6 +212,8 @@ module rbt_top
         .i_metered      (psfp_evt),
         .o_evt_valid    (enq_evt_valid),
         .o_evt          (enq_evt),
+        .o_rel_rd_valid (rel_rd_valid),
+        .o_rel_rd_frame (rel_rd_frame),
         .i_sel_valid    (sel_valid),
         .i_sel_handle   (sel_handle),
         .o_sel_recovery (sel_recovery),
@@ -230,6 +234,8 @@ module rbt_top
         .o_evt          (enq_evt)
     );
     assign sel_recovery       = 1'b0;
+    assign rel_rd_valid       = 1'b0;
+    assign rel_rd_frame       = '0;
     assign frer_init_done     = 1'b1;
     assign irq_event[2]       = 1'b0;
     assign cfg_rsp[UNIT_FRER] = '{ready: cfg_req[UNIT_FRER].valid, err: 1'b1, rdata: '0};
@@ -252,6 +258,8 @@ module rbt_top
       .i_sel_admitted    (sel_admitted),
       .i_enq_evt_valid   (enq_evt_valid),
       .i_enq_evt         (enq_evt),
+      .i_rel_rd_valid    (rel_rd_valid),
+      .i_rel_rd_frame    (rel_rd_frame),
       .i_express_map     (express_map),
       .i_chan_idle       (chan_idle),
       .i_qmax_sdu        (qmax_sdu),

@@ -52,6 +52,8 @@ module tb_buffer;
   logic     [   NUM_PORTS-1:0]                             sel_admitted;
   logic                                                    enq_valid;
   evt_t                                                    enq;
+  logic                                                    rel_rd_valid;
+  logic     [      CELL_W-1:0]                             rel_rd_frame;
   logic     [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
   logic     [NUM_CHANNELS-1:0]                             chan_idle;
   logic     [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
@@ -87,6 +89,8 @@ module tb_buffer;
       .i_sel_admitted    (sel_admitted),
       .i_enq_evt_valid   (enq_valid),
       .i_enq_evt         (enq),
+      .i_rel_rd_valid    (rel_rd_valid),
+      .i_rel_rd_frame    (rel_rd_frame),
       .i_express_map     (express_map),
       .i_chan_idle       (chan_idle),
       .i_qmax_sdu        (qmax_sdu),
@@ -185,6 +189,10 @@ module tb_buffer;
   evt_t frer_pipe[EVT_LATENCY];
   bit frer_pipe_v[EVT_LATENCY];
   evt_t release_q[$];
+  // a release given its descriptor read in the last cycle, emitted in this one
+  bit rel_go;
+  evt_t rel_evt;
+  int rel_id;
   int release_at[$];
   int exp_q[NUM_QUEUES][$];  // expected frame ids per queue
   bit gate_open[NUM_PORTS];
@@ -497,6 +505,7 @@ module tb_buffer;
       wr_valid     <= '0;
       adm_in_valid <= 1'b0;
       enq_valid    <= 1'b0;
+      rel_rd_valid <= 1'b0;
       deq_valid    <= '0;
     end else begin
       // ---------------- ingress words and events ----------------
@@ -694,18 +703,30 @@ module tb_buffer;
           end
         end
         if (e.kind == EVT_END && serial_mode) serial_wait = 40;
-      end else if (release_q.size() != 0 && release_at[0] <= cycle) begin
-        evt_t   e;
+      end else if (rel_go) begin
         frame_c f;
-        e = '0;
-        e.kind = EVT_RELEASE;
-        e.frame = release_q[0].frame;
-        f = frames[int'(release_q[0].seq_in)];
-        void'(release_q.pop_front());
-        void'(release_at.pop_front());
-        enq       <= e;
+        f = frames[rel_id];
+        enq       <= rel_evt;
         enq_valid <= 1'b1;
         enqueue_copies(f);
+      end
+
+      // A release reads its descriptor one cycle before its event, into a
+      // slot that no event takes, and never in two cycles running.
+      rel_rd_valid <= 1'b0;
+      if (!rel_go && !frer_pipe_v[EVT_LATENCY-2] && release_q.size() != 0
+          && release_at[0] <= cycle) begin
+        rel_evt       = '0;
+        rel_evt.kind  = EVT_RELEASE;
+        rel_evt.frame = release_q[0].frame;
+        rel_id        = int'(release_q[0].seq_in);
+        void'(release_q.pop_front());
+        void'(release_at.pop_front());
+        rel_rd_valid <= 1'b1;
+        rel_rd_frame <= rel_evt.frame;
+        rel_go = 1'b1;
+      end else begin
+        rel_go = 1'b0;
       end
       if (serial_mode && serial_wait > 0 && serial_wait < 1000000) serial_wait--;
 
@@ -846,6 +867,7 @@ module tb_buffer;
     evt_q.delete();
     release_q.delete();
     release_at.delete();
+    rel_go = 1'b0;
     foreach (frer_pipe_v[k]) frer_pipe_v[k] = 1'b0;
     foreach (ed_busy[ch]) ed_busy[ch] = 1'b0;
     foreach (deq_block[ch]) deq_block[ch] = 1'b0;
@@ -888,7 +910,7 @@ module tb_buffer;
   endtask
 
   function automatic bit traffic_left();
-    if (evt_q.size() != 0 || release_q.size() != 0) return 1'b1;
+    if (evt_q.size() != 0 || release_q.size() != 0 || rel_go) return 1'b1;
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_q[p].size() != 0 || drv_frame[p] != null) return 1'b1;
     end
@@ -1012,6 +1034,8 @@ module tb_buffer;
     sel_admitted       = '0;
     enq_valid          = 1'b0;
     enq                = '0;
+    rel_rd_valid       = 1'b0;
+    rel_rd_frame       = '0;
     deq_valid          = '0;
     deq_class          = '0;
     rd_ready           = '0;
