@@ -12,10 +12,11 @@ Rebab-TSN Design Review
 
 The plan was reviewed twice by reviewers who had only the requirements and
 the plan, and the side-by-side event pipeline (Microarchitecture, section
-2.2) was reviewed once more in the same way before its RTL. Each finding
-below was worked through as a concrete case and accepted. The first column
-numbers the findings of the first review R, of the second review S and of
-the event pipeline review E. The last column names the test that covers the
+2.2) was reviewed once more in the same way before its RTL, as was the later
+change that registers the inputs of the recovery window and the descriptor
+RAM. Each finding below was worked through as a concrete case and accepted.
+The first column numbers the findings of the first review R, of the second
+review S and of the two event pipeline reviews E. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -110,4 +111,24 @@ in dv/README.rst and to the unit documents.
    E7    The unit documents and section 2.5 still    low       The unit documents and section 2.5     none (documents)
          describe the serial pipeline, and this                describe the side-by-side pipeline,
          table had no row for the change.                      and the rows above are added.
+   E8    Every release gives a descriptor read from  high      Releases enter stage 0 at most every   ``tb_buffer``, assertions
+         stage 5, ahead of the reader lookups. With            second cycle, so a lookup waits at     a_release_spaced and
+         seven functions releasing, a lookup waits             most one cycle. Section 2.5 gains a    a_release_reads_spaced,
+         for hundreds of cycles and an express                 row for that wait.                     ``cut_through_latency``
+         frame misses 48 cycles.
+   E9    A free-list pop that waits two cycles for   medium    Sixteen free cells are prefetched      ``tb_buffer``,
+         the staged link RAM gives fewer cells than            and counted in FREE_CELLS and the      ``line_rate_mix``,
+         STARTs on all eight ports can take.                   room checks, enough for a START on     ``overload``, assertion
+                                                               every port in eight cycles running.    a_cell_conservation
+   E10   The note claimed zero margin between a      low       The same-frame distance is at least    assertion
+         descriptor write and the release read of              seven cycles, with five to spare. The  a_release_read_after_write
+         the same word, which no listed test                   assertion is kept.                     (no test reaches the bound)
+         reaches.
+   E11   The first word of a stored frame and the    low       Section 2.4 and 2.5 give the lookup    ``cut_through_latency``
+         cut-through budget still assumed a                    of three cycles and the release read
+         two-cycle descriptor lookup.                          wait.
+   E12   The lookup answer path was not stated for   low       A reader asks again only after its     ``tb_buffer``
+         two cycles of latency: a second grant of              answer, and the written flag is
+         one reader, and a written flag newer than             taken in the grant cycle and delayed
+         the word.                                             with the word.
    ====  ==========================================  ========  =====================================  ==============================

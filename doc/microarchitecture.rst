@@ -207,7 +207,12 @@ overtakes an event of its function. The frame of a release must be in a
 register by stage 5, earlier than the state word allows, so the release
 reads its slot in stage 0 from a release view (one slot number per function,
 written by every write-back of recovery state) and reads the window at that
-slot in stage 3. The EVT_RELEASE leaves in its own slot at stage 6.
+slot in stage 3. The EVT_RELEASE leaves in its own slot at stage 6. Every
+release gives the descriptor read of its frame to rbt_buffer from stage 5
+(o_rel_rd_valid, o_rel_rd_frame), one cycle before its event, and a release
+that takes no frame leaves the word unused. Releases enter stage 0 at most
+every second cycle, so that a reader lookup waits at most one cycle behind
+them.
 
 Stage 5 recomputes the slot from the bypassed state. When the two differ, an
 operation of the same function ahead of the release has moved the release
@@ -216,14 +221,16 @@ queues its function again. An operation ahead cannot park a frame in the
 chosen slot, because that slot holds the frame to be released, and only one
 release of a function is in flight.
 
-The window keeps one port. A park writes it in stage 6 and a release reads
-it in stage 3, so the two meet when a release follows a parking END by
-exactly three cycles. The read goes first, and the park waits in a park
-queue of four entries that writes in the next cycle without a read. A read
-takes the youngest waiting frame of its slot from the queue. Reads come from
-operations that entered three cycles after the parks they meet, and at most
-one operation enters per cycle, so at most three parks ever wait, which an
-assertion checks. Holding a release back while a park could meet it was
+The window keeps one port, and it registers its inputs per macro row
+(section 4.2). A release gives its read from stage 2 and the RAM latches it
+in stage 3. A park is given in stage 6 only when no read is given in the
+same cycle, and otherwise waits in a park queue of five entries that writes
+in the first cycle without a read. A read compares its slot with the
+waiting parks and the park of its stage 3 cycle, which are exactly the
+writes that the RAM does not yet hold, and takes the youngest match. Reads
+are given by operations that entered four cycles after the parks they meet,
+and at most one operation enters per cycle, so at most four parks ever wait
+(four parking ENDs followed by four releases), which an assertion checks. Holding a release back while a park could meet it was
 tried first and starved the releases of a busy function until its held
 range passed 64 numbers.
 
@@ -340,8 +347,9 @@ A reader passes rd_word_t words to rbt_edit, the first with the descriptor
 and the last with the byte count and the abort flag. A store-and-forward
 frame is delivered at least as fast as its egress rate once started. When no
 other reader and no enqueue compete, the first word of a stored frame is
-offered within 12 cycles of its dequeue, because a reader asks for its
-descriptor only in the cycle of the dequeue. A
+offered within 13 cycles of its dequeue, or 14 behind a release read,
+because a reader asks for its descriptor only in the cycle of the dequeue
+and the answer comes two cycles after the grant. A
 cut-through reader never passes the progress published by the writer of its
 frame and passes its first word to the editor only once two lines are in its
 line FIFO or the last line is in. It reads its last line as soon as the writer has
@@ -400,7 +408,9 @@ are written before the dequeue, so the write slot adds nothing.
    enqueue to valid head                     3       result read, job FIFO,
                                                      copy into the head cache
    head to dequeue                           1       guard result ready ahead
-   descriptor lookup and open                2       descriptor RAM
+   descriptor lookup and open                3       descriptor RAM, inputs
+                                                     registered
+   descriptor read of a release              0 to 1  release traffic only
    read slot phase                           0 to 1  slot phase
    read slot, other 10 Gb/s reader           0 to 2  under load only
    line read to first word                   4       three-cycle return, line
@@ -408,8 +418,8 @@ are written before the dequeue, so the write slot adds nothing.
    second line in hand                       2       one read slot behind the
                                                      first line
    first word to first beat                  1       editor output register
-   total                                     33 to   target 48
-                                             36
+   total                                     34 to   target 48
+                                             38
    ========================================  ======  ===========================
 
 The event pipeline takes 6 cycles from the entry arbiter to the enqueue stage
@@ -529,6 +539,13 @@ The staged RAMs are listed below.
    stream table buckets  8 x 512    from next-state values      unchanged
    queue links           4,096      at the reload pick          unchanged
    node pool             4,096      at the issue                one cycle more
+   recovery window       16,384     stage 2 of a release        unchanged
+   descriptors           2,048      stage 5 of a release, or    unchanged for a
+                                    at the lookup grant         release, one
+                                                                cycle more for a
+                                                                lookup
+   cell links            2,048      at the pop issue or the     one cycle more
+                                    lookup grant
    ====================  =========  ==========================  ================
 
 In the stream table the next-state values are the read stage valid, the hash
@@ -538,7 +555,13 @@ link entry holds the next node and the contents of that node, so a reload
 reads one RAM and no RAM address is taken from another RAM's read data. The
 head cache takes the reload data straight from the link RAM in the second
 reload stage. The extra cycle of the node pool is covered by the prefetch
-FIFO of free nodes, and the free node count includes both read stages.
+FIFO of free nodes, and the free node count includes both read stages. In
+the same way the cell allocator prefetches sixteen free cells, which covers a
+START on every port in eight cycles running while a pop waits for its link,
+and FREE_CELLS counts them. The window has one port, so its park queue
+(section 2.2.3) takes the place of the ordering argument above. A release
+reads the descriptor of a frame at least seven cycles after the END of that
+frame wrote it.
 
 4.3 Storage in Flip-Flops
 -------------------------
