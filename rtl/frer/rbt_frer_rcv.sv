@@ -17,7 +17,10 @@ module rbt_frer_rcv
     input  logic [FRER_FN_W-1:0] i_view_rd_fn,
     output logic [   SLOT_W-1:0] o_view_slot,
 
-    // window read of a release, data one cycle later
+    // window read of a release, given one cycle ahead of the read stage,
+    // data one cycle after it
+    input  logic                  i_spec_pre_en,
+    input  logic [WIN_ADDR_W-1:0] i_spec_pre_addr,
     input  logic                  i_spec_rd_en,
     input  logic [WIN_ADDR_W-1:0] i_spec_rd_addr,
     output logic [    CELL_W-1:0] o_spec_rd_data,
@@ -61,12 +64,15 @@ module rbt_frer_rcv
     input logic [FRER_FN_W-1:0] i_clear_fn
 );
 
+  localparam int unsigned SEL_COPIES = 8;
+  localparam int unsigned SLICE_W = (RCV_STATE_W + SEL_COPIES - 1) / SEL_COPIES;
+
   rcv_state_t                  ram_data;
-  rcv_state_t                  ram_q_r;
   logic       [ FRER_FN_W-1:0] rd_fn_q_r;
-  logic                        match4_r;
-  logic                        match5_r;
-  logic                        match6_r;
+  rcv_state_t                  base_r;
+  rcv_state_t                  base_nxt;
+  logic                        hit4;
+  logic                        hit5;
   rcv_state_t                  cur;
   rcv_state_t                  nxt;
   logic                        release_now;
@@ -89,7 +95,6 @@ module rbt_frer_rcv
   logic                        valid5_r;
   logic       [ FRER_FN_W-1:0] fn5_r;
   rcv_state_t                  st5_r;
-  rcv_state_t                  st6_r;
 
   // window
   logic                        win_wr_en;
@@ -120,10 +125,12 @@ module rbt_frer_rcv
   // Window of held frame identifiers
   // --------------------------------------------------------------------------
   // One port serves the park of the write-back stage and the early read of a
-  // release. The read goes first, and a park that meets it waits in a small
-  // queue that writes in cycles without a read. Reads are from operations
-  // three cycles younger than parks, so at most three parks wait.
-  localparam int unsigned PARK_DEPTH = 4;
+  // release. The window registers its inputs per macro row, so a read is
+  // given from stage 2 and latched in stage 3. A park that meets a read given
+  // in the same cycle waits in a small queue that writes in cycles without
+  // one. Reads are given by operations four stages younger than the parks,
+  // so at most four parks wait.
+  localparam int unsigned PARK_DEPTH = 5;
   localparam int unsigned PARK_CNT_W = 3;
 
   logic [PARK_DEPTH-1:0][WIN_ADDR_W-1:0] park_addr_r;
@@ -145,15 +152,18 @@ module rbt_frer_rcv
 
   always_comb begin
     // write the oldest waiting park, or the new one, when no read needs the port
-    park_head      = !i_spec_rd_en && (park_count_r != '0);
-    park_push      = win_park && (i_spec_rd_en || (park_count_r != '0));
-    win_en         = i_spec_rd_en || park_head || (win_park && !park_push);
+    park_head      = !i_spec_pre_en && (park_count_r != '0);
+    park_push      = win_park && (i_spec_pre_en || (park_count_r != '0));
+    win_en         = i_spec_pre_en || park_head || (win_park && !park_push);
     win_wr_addr_q  = park_head ? park_addr_r[0] : win_addr_r;
     win_wr_frame_q = park_head ? park_frame_r[0] : win_frame_r;
-    win_addr       = i_spec_rd_en ? i_spec_rd_addr : win_wr_addr_q;
+    win_addr       = i_spec_pre_en ? i_spec_pre_addr : win_wr_addr_q;
     park_count_nxt = park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_head);
 
-    // a read takes the youngest waiting frame of its slot
+    // A read latches in stage 3. The RAM then holds every write given two or
+    // more cycles before, and none was given in the cycle before, so the
+    // waiting parks and the park of this cycle are exactly the writes it
+    // misses. It takes the youngest waiting frame of its slot.
     fwd_hit        = 1'b0;
     fwd_frame      = '0;
     for (int k = 0; k < PARK_DEPTH; k++) begin
@@ -192,11 +202,12 @@ module rbt_frer_rcv
 
   rbt_ram_1p #(
       .DEPTH(NUM_WIN),
-      .WIDTH(CELL_W)
+      .WIDTH(CELL_W),
+      .STAGE(1'b1)
   ) u_window (
       .i_clk  (i_clk),
       .i_en   (win_en),
-      .i_we   (!i_spec_rd_en),
+      .i_we   (!i_spec_pre_en),
       .i_addr (win_addr),
       .i_wdata(win_wr_frame_q),
       .o_rdata(win_rd_data)
@@ -223,38 +234,52 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   // Bypass
   // --------------------------------------------------------------------------
-  // The RAM word is registered before use. It cannot show the writes of the
-  // three operations ahead: one is written now, one was written on the edge
-  // that registered the word and one on the edge of the read itself. The
-  // matches are found one cycle early, so the select comes from flip-flops.
+  // The RAM word cannot show the writes of the three operations ahead: one
+  // is written now, one was written on the edge that registered the word and
+  // one on the edge of the read itself. The two older ones and the RAM word
+  // are merged into base_r one cycle early, so only the newest write is
+  // selected in the cycle of the operation. Its select is kept in several
+  // copies, because it drives every bit of the state word.
+  assign hit4 = commit4 && (fn4_r == rd_fn_q_r);
+  assign hit5 = valid5_r && (fn5_r == rd_fn_q_r);
+
+  always_comb begin
+    if (hit4) begin
+      base_nxt = st4_r;
+    end else if (hit5) begin
+      base_nxt = st5_r;
+    end else begin
+      base_nxt = ram_data;
+    end
+  end
+
+  (* keep *) logic [SEL_COPIES-1:0] match4_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ram_q_r   <= '0;
       rd_fn_q_r <= '0;
-      match4_r  <= 1'b0;
-      match5_r  <= 1'b0;
-      match6_r  <= 1'b0;
+      match4_r  <= '0;
+      base_r    <= '0;
     end else begin
-      ram_q_r   <= ram_data;
       rd_fn_q_r <= i_rd_fn;
-      match4_r  <= i_op_valid && (i_fn == rd_fn_q_r);
-      match5_r  <= commit4 && (fn4_r == rd_fn_q_r);
-      match6_r  <= valid5_r && (fn5_r == rd_fn_q_r);
+      match4_r  <= {SEL_COPIES{i_op_valid && (i_fn == rd_fn_q_r)}};
+      base_r    <= base_nxt;
     end
   end
 
   // An operation that did not commit leaves the state of the ones before it.
-  always_comb begin
-    if (match4_r && i_commit) begin
-      cur = st4_r;
-    end else if (match5_r) begin
-      cur = st5_r;
-    end else if (match6_r) begin
-      cur = st6_r;
-    end else begin
-      cur = ram_q_r;
-    end
+  logic [RCV_STATE_W-1:0] cur_bits;
+  logic [RCV_STATE_W-1:0] st4_bits;
+  logic [RCV_STATE_W-1:0] base_bits;
+
+  assign st4_bits  = st4_r;
+  assign base_bits = base_r;
+
+  for (genvar b = 0; b < RCV_STATE_W; b++) begin : g_cur
+    assign cur_bits[b] = (match4_r[b/SLICE_W] && i_commit) ? st4_bits[b] : base_bits[b];
   end
+
+  assign cur = rcv_state_t'(cur_bits);
 
   // --------------------------------------------------------------------------
   // Operation
@@ -328,7 +353,6 @@ module rbt_frer_rcv
       valid5_r     <= 1'b0;
       fn5_r        <= '0;
       st5_r        <= '0;
-      st6_r        <= '0;
       inc4_r       <= '0;
       cfg_rdata4_r <= '0;
       cfg_reg4_r   <= '0;
@@ -343,7 +367,6 @@ module rbt_frer_rcv
       valid5_r     <= commit4;
       fn5_r        <= fn4_r;
       st5_r        <= st4_r;
-      st6_r        <= st5_r;
       inc4_r       <= inc;
       cfg_rdata4_r <= cfg_rdata;
       cfg_reg4_r   <= i_cfg_reg;
@@ -375,6 +398,8 @@ module rbt_frer_rcv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(win_wr_en && win_rd_en));
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_count_r < PARK_CNT_W'(PARK_DEPTH));
+  a_read_given_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_pre_en |=> i_spec_rd_en);
   // An event never moves the release point past a flush target, so only a
   // release operation ends a flush.
   logic [SEQ_W-1:0] flush_gap;
