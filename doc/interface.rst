@@ -888,9 +888,17 @@ ingress to the acceptance of its last beat at egress.
 7.2 Bound
 ---------
 
+A reservation promises that at most FPI frames of its stream, none longer
+than MAX_FRAME, end at the bridge (last beat accepted at ingress) within each
+cycle of the oper list of its egress port. The frames may come anywhere in
+the cycle, so the frames of one cycle can arrive at its end and those of the
+next at its start. A wait that spans n - 1 cycles can therefore meet n bursts
+of every reservation, and the bound counts as many bursts as its own length
+allows.
+
 For port p and class c the bound is built from the terms below, where B is
-Burst, K is Block, G is the guard band W(QMAX_SDU[c] + 10) and D is
-BRIDGE_DELAY.
+Burst, K is Block, G is the guard band W(QMAX_SDU[c] + 10), D is
+BRIDGE_DELAY and T is 10 x the cycle time of the list.
 
 .. table:: Bound terms
 
@@ -905,27 +913,50 @@ BRIDGE_DELAY.
            same maximum taken over express classes below c only.
    Gate    for a list whose CLOSED_MAX[c] is X: 10 x X + G + K when X is not
            0, else 0
+   Bursts  n, the smallest whole number from 2 to 8 for which
+           n x B + K + Gate is at most (n - 1) x T, and 2 when GATE_ENABLE
+           is clear
    Delay   BRIDGE_DELAY
    ======  ===================================================================
 
-The bound under the oper list is B + K + Gate + D. The second K in Gate
+The bound under the oper list is n x B + K + Gate + D. The second K in Gate
 covers a lower-class frame that starts just before the gate opens, in
 addition to the one counted in Block. The bound is infinite when the port has
-GATE_ENABLE set and 10 x OPEN_MIN[c] < B + K. When GATE_ENABLE is clear, Gate
-is 0 and the bound is never infinite.
+GATE_ENABLE set and 10 x OPEN_MIN[c] < B + K, or when no n from 2 to 8
+satisfies the Bursts rule. When GATE_ENABLE is clear, Gate is 0 and the
+bound is never infinite.
+
+The example below is a 1 Gb/s port with an 18 us cycle, QMAX_SDU 1518 on
+every class and class 6 never closed. Class 7 holds FPI 4 of 201 bytes and
+class 6 holds FPI 2 of 273 bytes, so B = 72,000 + 47,520 = 119,520 and
+K = 124,160 for class 6.
+
+.. table:: Bursts rule, worked example
+
+   ===  =================  ===============
+   n    n x B + K          (n - 1) x T
+   ===  =================  ===============
+   2    363,200            180,000
+   5    721,760            720,000
+   6    841,280            900,000
+   ===  =================  ===============
+
+Class 6 takes n = 6 and a bound of 851,280.
 
 7.3 Pending List
 ----------------
 
 While a list change is pending, two more bounds are computed. The admin bound
-is B + K + Gate + D with the admin summaries. The junction bound covers the
-swap itself. With J = 10 x (oper TRAIL_CLOSED[c] + oper CYCLE_EXT + admin
-LEAD_CLOSED[c]) and m = 2 when J is at most 10 x oper cycle time and 3
-otherwise, it is m x B + K + (J + G + K when J is not 0) + D. The pending
-bound is the larger of the admin and junction bounds, and RES_BOUND_ADMIN
-reports it. BOUND reads the larger of the oper and pending bounds as of the
-last accepted decision on the port, and 0xFFFFFFFF before the first one. A
-refused decision leaves BOUND unchanged.
+is n x B + K + Gate + D with the admin summaries and the admin cycle time.
+The junction bound covers the swap itself. With J = 10 x (oper
+TRAIL_CLOSED[c] + oper CYCLE_EXT + admin LEAD_CLOSED[c]), it is n x B + K +
+(J + G + K when J is not 0) + D, where n follows the Bursts rule of section
+7.2 with (J + G + K when J is not 0) in place of Gate and T taken from the
+oper cycle time. The pending bound is the larger of the admin and junction
+bounds, and it is infinite when either of them is. RES_BOUND_ADMIN reports
+it. BOUND reads the larger of the oper and pending bounds as of the last
+accepted decision on the port, and 0xFFFFFFFF before the first one. A refused
+decision leaves BOUND unchanged.
 
 7.4 Checks
 ----------

@@ -38,32 +38,50 @@ module rbt_admit_calc
     ST_SCALE,
     ST_GATE,
     ST_SUM,
-    ST_TOTAL,
-    ST_JUNCTION,
+    ST_REST,
+    ST_FIRST,
+    ST_COUNT,
+    ST_DELAY,
     ST_STORE
   } state_e;
 
   localparam int unsigned WIDE_W = LAT_W + 6;
+  localparam int unsigned WAIT_W = WIDE_W + 4;
   localparam int unsigned NUM_STATES = int'(ST_STORE) + 1;
+  localparam int unsigned BURSTS_W = 4;
+  localparam logic [BURSTS_W-1:0] BURSTS_MAX = BURSTS_W'(8);
+
+  // Bounds of one class: oper list, admin list and the junction between them
+  localparam int unsigned NUM_KINDS = 3;
+  localparam int unsigned K_OPER = 0;
+  localparam int unsigned K_ADMIN = 1;
+  localparam int unsigned K_JUNCTION = 2;
 
   state_e                                  state_r;
   state_e                                  state_nxt;
   logic      [ NUM_STATES-1:0]             step_r;
   logic      [    CLASS_W-1:0]             class_r;
   logic      [    CLASS_W-1:0]             class_nxt;
+  logic      [   BURSTS_W-1:0]             bursts_r;
+  logic      [   BURSTS_W-1:0]             bursts_nxt;
 
   logic      [NUM_CLASSES-1:0][WIRE_W-1:0] guard_r;
   logic      [     WIRE_W-1:0]             residue_wire_r;
   logic      [NUM_CLASSES-1:0][WIRE_W-1:0] block_all_r;
   logic      [NUM_CLASSES-1:0][WIRE_W-1:0] block_express_r;
   logic                                    any_preemptable;
-  logic      [     WIDE_W-1:0]             cycle10_r;
+  logic                                    gated_r;
+  logic      [     WIDE_W-1:0]             cycle_oper_r;
+  logic      [     WIDE_W-1:0]             cycle_admin_r;
   list_sum_t                               oper_sel_r;
   list_sum_t                               admin_sel_r;
   logic      [     WIRE_W-1:0]             guard_sel_r;
 
   logic      [     WIDE_W-1:0]             burst_r;
   logic      [     WIDE_W-1:0]             block_r;
+  logic      [     WIDE_W-1:0]             base_r;
+  logic      [     WIDE_W-1:0]             guard_block_r;
+  logic      [     WIDE_W-1:0]             guard_blocks_r;
   logic      [     WIDE_W-1:0]             closed_oper_r;
   logic      [     WIDE_W-1:0]             closed_admin_r;
   logic      [     WIDE_W-1:0]             open_oper_r;
@@ -71,14 +89,15 @@ module rbt_admit_calc
   logic      [     WIDE_W-1:0]             junction_r;
   logic      [     WIDE_W-1:0]             gate_oper_r;
   logic      [     WIDE_W-1:0]             gate_admin_r;
-  logic      [     WIDE_W-1:0]             base_r;
-  logic      [     WIDE_W-1:0]             total_oper_r;
-  logic      [     WIDE_W-1:0]             total_admin_r;
-  logic      [     WIDE_W-1:0]             total_junction_r;
-  logic      [     WIDE_W-1:0]             junction_two_r;
-  logic      [     WIDE_W-1:0]             junction_three_r;
-  logic                                    inf_oper_r;
-  logic                                    inf_admin_r;
+  logic                                    open_short_oper_r;
+  logic                                    open_short_admin_r;
+
+  logic      [  NUM_KINDS-1:0][WIDE_W-1:0] rest_r;
+  logic      [  NUM_KINDS-1:0][WIDE_W-1:0] cycle_r;
+  logic      [  NUM_KINDS-1:0][WAIT_W-1:0] wait_r;
+  logic      [  NUM_KINDS-1:0][WAIT_W-1:0] limit_r;
+  logic      [  NUM_KINDS-1:0]             fit_r;
+  logic      [  NUM_KINDS-1:0][WAIT_W-1:0] total_r;
 
   bound_t    [NUM_CLASSES-1:0]             bound_oper_r;
   bound_t    [NUM_CLASSES-1:0]             bound_pend_r;
@@ -88,12 +107,12 @@ module rbt_admit_calc
     return (WIDE_W'(ns) << 3) + (WIDE_W'(ns) << 1);
   endfunction
 
-  function automatic bound_t saturate(input logic [WIDE_W-1:0] value, input logic infinite);
+  function automatic bound_t saturate(input logic [WAIT_W-1:0] value, input logic infinite);
     bound_t result;
     result.infinite = infinite;
     if (infinite) begin
       result.value = '1;
-    end else if (value > WIDE_W'(LAT_MAX)) begin
+    end else if (value > WAIT_W'(LAT_MAX)) begin
       result.value = LAT_MAX;
     end else begin
       result.value = value[LAT_W-1:0];
@@ -107,8 +126,9 @@ module rbt_admit_calc
   // Next state
   // --------------------------------------------------------------------------
   always_comb begin
-    state_nxt = state_r;
-    class_nxt = class_r;
+    state_nxt  = state_r;
+    class_nxt  = class_r;
+    bursts_nxt = bursts_r;
     unique case (state_r)
       ST_IDLE: begin
         if (i_start) begin
@@ -128,29 +148,41 @@ module rbt_admit_calc
       end
       ST_BURST: state_nxt = ST_SCALE;
       ST_SCALE: state_nxt = ST_GATE;
-      ST_GATE: state_nxt = ST_SUM;
-      ST_SUM: state_nxt = ST_TOTAL;
-      ST_TOTAL: state_nxt = ST_JUNCTION;
-      ST_JUNCTION: state_nxt = ST_STORE;
+      ST_GATE:  state_nxt = ST_SUM;
+      ST_SUM:   state_nxt = ST_REST;
+      ST_REST:  state_nxt = ST_FIRST;
+      ST_FIRST: begin
+        state_nxt  = ST_COUNT;
+        bursts_nxt = BURSTS_W'(2);
+      end
+      ST_COUNT: begin
+        bursts_nxt = bursts_r + 1'b1;
+        if (bursts_r == BURSTS_MAX) begin
+          state_nxt = ST_DELAY;
+        end
+      end
+      ST_DELAY: state_nxt = ST_STORE;
       ST_STORE: begin
         class_nxt = class_r - 1'b1;
         state_nxt = (class_r == '0) ? ST_IDLE : ST_BURST;
       end
-      default: state_nxt = ST_IDLE;
+      default:  state_nxt = ST_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      step_r  <= NUM_STATES'(1) << ST_IDLE;
-      class_r <= '0;
-      done_r  <= 1'b0;
+      state_r  <= ST_IDLE;
+      step_r   <= NUM_STATES'(1) << ST_IDLE;
+      class_r  <= '0;
+      bursts_r <= '0;
+      done_r   <= 1'b0;
     end else begin
-      state_r <= state_nxt;
-      step_r  <= NUM_STATES'(1) << state_nxt;
-      class_r <= class_nxt;
-      done_r  <= (state_r == ST_STORE) && (class_r == '0);
+      state_r  <= state_nxt;
+      step_r   <= NUM_STATES'(1) << state_nxt;
+      class_r  <= class_nxt;
+      bursts_r <= bursts_nxt;
+      done_r   <= (state_r == ST_STORE) && (class_r == '0);
     end
   end
 
@@ -164,7 +196,9 @@ module rbt_admit_calc
             wire_time((LEN_W + 1)'(i_qmax_sdu[c]) + (LEN_W + 1)'(CTAG_BYTES + RTAG_BYTES), i_fast);
       end
       residue_wire_r <= wire_time((LEN_W + 1)'(i_residue), i_fast);
-      cycle10_r      <= times10(i_sum_oper[0].cycle_time);
+      gated_r        <= i_sum_oper[0].gated;
+      cycle_oper_r   <= times10(i_sum_oper[0].cycle_time);
+      cycle_admin_r  <= times10(i_sum_admin[0].cycle_time);
     end
     if (state_r == ST_PREFIX) begin
       if (class_r == '0) begin
@@ -181,7 +215,7 @@ module rbt_admit_calc
   end
 
   // --------------------------------------------------------------------------
-  // Per-class bound, descending classes so Burst accumulates
+  // Per-class terms, descending classes so Burst accumulates
   // --------------------------------------------------------------------------
   // The steps are decoded from a one-hot copy of the state, which keeps the
   // decode out of the sums. The case is not unique, because the copy holds
@@ -210,41 +244,71 @@ module rbt_admit_calc
         open_admin_r   <= times10(admin_sel_r.open_min);
         junction_r     <= WIDE_W'(oper_sel_r.trail_closed) + WIDE_W'(oper_sel_r.cycle_ext);
         base_r         <= burst_r + block_r;
+        guard_block_r  <= WIDE_W'(guard_sel_r) + block_r;
       end
       step_r[ST_GATE]: begin
-        gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper_r + WIDE_W'(guard_sel_r) : '0;
-        gate_admin_r <= (admin_sel_r.closed_max != '0) ? closed_admin_r + WIDE_W'(guard_sel_r) : '0;
+        gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper_r + guard_block_r : '0;
+        gate_admin_r <= (admin_sel_r.closed_max != '0) ? closed_admin_r + guard_block_r : '0;
         junction_r <= junction_r + WIDE_W'(admin_sel_r.lead_closed);
-        inf_oper_r <= oper_sel_r.gated && (open_oper_r < base_r);
-        inf_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
-        // m bursts across the junction, twice or three times Burst
-        junction_two_r <= (burst_r << 1) + block_r + WIDE_W'(BRIDGE_DELAY);
-        junction_three_r <= (burst_r << 1) + burst_r + block_r + WIDE_W'(BRIDGE_DELAY);
+        guard_blocks_r <= guard_block_r + block_r;
+        open_short_oper_r <= oper_sel_r.gated && (open_oper_r < base_r);
+        open_short_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
       end
       step_r[ST_SUM]: begin
-        gate_oper_r <= (gate_oper_r != '0) ? gate_oper_r + block_r : '0;
-        gate_admin_r <= (gate_admin_r != '0) ? gate_admin_r + block_r : '0;
+        rest_r[K_OPER] <= block_r + gate_oper_r;
+        rest_r[K_ADMIN] <= block_r + gate_admin_r;
         junction_r <= times10((|junction_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_r[INTERVAL_W-1:0]);
-        base_r <= base_r + WIDE_W'(BRIDGE_DELAY);
       end
-      step_r[ST_TOTAL]: begin
-        total_oper_r <= base_r + gate_oper_r;
-        total_admin_r <= base_r + gate_admin_r;
-        total_junction_r <= (junction_r <= cycle10_r) ? junction_two_r : junction_three_r;
+      step_r[ST_REST]: begin
+        rest_r[K_JUNCTION]  <= (junction_r != '0) ? junction_r + guard_blocks_r : block_r;
+        cycle_r[K_OPER]     <= cycle_oper_r;
+        cycle_r[K_ADMIN]    <= cycle_admin_r;
+        cycle_r[K_JUNCTION] <= cycle_oper_r;
       end
-      step_r[ST_JUNCTION]: begin
-        if (junction_r != '0) begin
-          total_junction_r <= total_junction_r + junction_r + WIDE_W'(guard_sel_r) + block_r;
+      default: ;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Bursts within the wait
+  // --------------------------------------------------------------------------
+  // A wait of n - 1 cycles can meet n bursts of every reservation. Starting
+  // from two bursts, one burst and one cycle are added per step until the
+  // wait fits its cycles. A port without gate control counts two bursts.
+  always_ff @(posedge i_clk) begin
+    case (1'b1)
+      step_r[ST_FIRST]: begin
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          wait_r[k]  <= WAIT_W'(rest_r[k]) + (WAIT_W'(burst_r) << 1);
+          limit_r[k] <= WAIT_W'(cycle_r[k]);
+          fit_r[k]   <= 1'b0;
+        end
+      end
+      step_r[ST_COUNT]: begin
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          if (!fit_r[k]) begin
+            fit_r[k]   <= !gated_r || (wait_r[k] <= limit_r[k]);
+            total_r[k] <= wait_r[k];
+          end
+          wait_r[k]  <= wait_r[k] + WAIT_W'(burst_r);
+          limit_r[k] <= limit_r[k] + WAIT_W'(cycle_r[k]);
+        end
+      end
+      step_r[ST_DELAY]: begin
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          total_r[k] <= total_r[k] + WAIT_W'(BRIDGE_DELAY);
         end
       end
       step_r[ST_STORE]: begin
-        bound_oper_r[class_r] <= saturate(total_oper_r, inf_oper_r);
+        bound_oper_r[class_r] <= saturate(total_r[K_OPER], open_short_oper_r || !fit_r[K_OPER]);
         if (!admin_sel_r.valid) begin
           bound_pend_r[class_r] <= '0;
-        end else if (total_admin_r > total_junction_r) begin
-          bound_pend_r[class_r] <= saturate(total_admin_r, inf_admin_r);
+        end else if (open_short_admin_r || !fit_r[K_ADMIN] || !fit_r[K_JUNCTION]) begin
+          bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b1);
+        end else if (total_r[K_ADMIN] > total_r[K_JUNCTION]) begin
+          bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b0);
         end else begin
-          bound_pend_r[class_r] <= saturate(total_junction_r, inf_admin_r);
+          bound_pend_r[class_r] <= saturate(total_r[K_JUNCTION], 1'b0);
         end
       end
       default: ;
@@ -263,7 +327,7 @@ module rbt_admit_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
   a_selection_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {ST_SCALE, ST_GATE, ST_SUM, ST_TOTAL, ST_JUNCTION, ST_STORE}
+      state_r inside {ST_SCALE, ST_GATE, ST_SUM, ST_REST, ST_FIRST, ST_COUNT, ST_DELAY, ST_STORE}
       |-> oper_sel_r == i_sum_oper[class_r] && admin_sel_r == i_sum_admin[class_r]
           && guard_sel_r == guard_r[class_r]);
   a_step_one_hot :
@@ -271,6 +335,9 @@ module rbt_admit_calc
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_STORE |-> !burst_r[WIDE_W-1]);
+  a_wait_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == ST_COUNT |-> !wait_r[K_JUNCTION][WAIT_W-1] && !limit_r[K_OPER][WAIT_W-1]);
 `endif
 
 endmodule

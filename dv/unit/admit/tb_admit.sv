@@ -152,12 +152,25 @@ module tb_admit;
     return all_max;
   endfunction
 
-  // Returns the bound with bit 63 set when infinite.
-  function automatic longint list_bound(list_sum_t s, longint b, longint k, longint g);
+  // Bursts that meet within the wait: the smallest n from 2 to 8 whose wait of
+  // n bursts fits n - 1 cycles, or 2 without gate control. Returns the wait
+  // without the bridge delay, or INF when no n fits.
+  function automatic longint bursts_wait(longint rest, longint b, longint cycle_ns, bit gated);
+    for (int n = 2; n <= 8; n++) begin
+      longint wait_n = longint'(n) * b + rest;
+      if (!gated || wait_n <= longint'(n - 1) * 10 * cycle_ns) return wait_n;
+    end
+    return INF;
+  endfunction
+
+  // Returns INF when infinite, and saturates a finite bound.
+  function automatic longint list_bound(list_sum_t s, bit gated, longint b, longint k, longint g);
     longint gate = (s.closed_max != 0) ? 10 * longint'(s.closed_max) + g + k : 0;
-    longint total = b + k + gate + DELAY;
+    longint wait_n;
     if (s.gated && (10 * longint'(s.open_min) < b + k)) return INF;
-    return (total > SAT) ? SAT : total;
+    wait_n = bursts_wait(k + gate, b, longint'(s.cycle_time), gated);
+    if (wait_n == INF) return INF;
+    return (wait_n + DELAY > SAT) ? SAT : wait_n + DELAY;
   endfunction
 
   function automatic void bounds(int port, int tclass, int new_handle, longint new_burst,
@@ -169,18 +182,17 @@ module tb_admit;
     );
     longint k = block_at(port, tclass);
     longint g = wire_units(int'(qmax_sdu[port][tclass]) + 10, port);
-    oper = list_bound(so, b, k, g);
+    oper = list_bound(so, so.gated, b, k, g);
     pend = 0;
     if (sa.valid) begin
-      longint admin_bound = list_bound(sa, b, k, g);
+      longint admin_bound = list_bound(sa, so.gated, b, k, g);
       longint j_ns = longint'(so.trail_closed) + longint'(so.cycle_ext) + longint'(sa.lead_closed);
-      longint j, m, junction;
+      longint j, junction;
       if (j_ns > 64'hFFFF_FFFF) j_ns = 64'hFFFF_FFFF;
       j = 10 * j_ns;
-      m = (j <= 10 * longint'(so.cycle_time)) ? 2 : 3;
-      junction = m * b + k + ((j != 0) ? j + g + k : 0) + DELAY;
-      if (junction > SAT) junction = SAT;
-      if (admin_bound == INF) pend = INF;
+      junction = bursts_wait(k + ((j != 0) ? j + g + k : 0), b, longint'(so.cycle_time), so.gated);
+      if (junction != INF) junction = (junction + DELAY > SAT) ? SAT : junction + DELAY;
+      if (admin_bound == INF || junction == INF) pend = INF;
       else pend = (admin_bound > junction) ? admin_bound : junction;
     end
   endfunction
@@ -544,6 +556,18 @@ module tb_admit;
     admin_sum[6][c] = gated_list(250000, 1000, 1000, 0, 0, 1'b1);
     swap(6, 1, "free port");
     for (int c = 0; c < NUM_CLASSES; c++) admin_sum[6][c] = open_list();
+
+    // bursts of every cycle that a wait spans, 18 us cycle with no class closed
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      oper_sum[3][c]  = gated_list(18000, 0, -1, 0, 0, 1'b1);
+      admin_sum[3][c] = gated_list(18000, 0, -1, 300, 0, 1'b1);
+    end
+    request(11, 3, 7, 0, 64, 1, 0, 2000000, 1'b0, "junction of four bursts", 0);
+    swap(3, 1, "junction of four bursts swapped");
+    for (int c = 0; c < NUM_CLASSES; c++) admin_sum[3][c] = open_list();
+    request(12, 3, 7, 0, 201, 4, 0, 4000000, 1'b0, "four bursts", 0);
+    request(13, 3, 6, 0, 273, 2, 0, 4000000, 1'b0, "six bursts", 0);
+    request(14, 3, 7, 0, 1500, 2, 0, 40000000, 1'b0, "burst above the cycle", 7);
 
     // residue is locked while the port holds reservations
     wr(16'h0100 + 16'(4 * 0), 32'd200, 1'b1);
