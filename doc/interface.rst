@@ -344,6 +344,14 @@ good, its own wire time replaces that charge, and the next frame of the
 channel is released as if the cut-through frame had been stored. A copy that
 ends with tuser keeps the charge.
 
+A credit-based shaper charges a cut-through frame of its class the same way.
+The class counts as transmitting for the QMAX_SDU charge until the frame has
+ended good, and then for its own wire time, so the credit left after the
+frame equals that of a stored frame of the same length. The frame ends at
+ingress before its copy ends at egress, because the egress port is no faster,
+so the correction comes while the class is still counted as transmitting. A
+copy that ends with tuser keeps the charge in the credit as well.
+
 4.8 Editing
 -----------
 

@@ -18,7 +18,13 @@ module rbt_sched_cbs
     input  logic             i_deq,
     input  logic [OCC_W-1:0] i_deq_wait,
     input  logic [OCC_W-1:0] i_deq_units,
-    output logic             o_credit_ok
+    output logic             o_credit_ok,
+
+    // channel of the class: any dequeue, cut-through head, true wire time
+    input logic             i_chan_deq,
+    input logic             i_deq_cut,
+    input logic             i_true_valid,
+    input logic [OCC_W-1:0] i_true_units
 );
 
   localparam int unsigned CREDIT_W = 34;
@@ -41,6 +47,12 @@ module rbt_sched_cbs
   logic        [   OCC_W-1:0] wait_nxt;
   logic                       sending_r;
   logic                       waiting_r;
+  logic                       cut_open_r;
+  logic        [   OCC_W-1:0] charge_r;
+  logic        [   OCC_W-1:0] charge_step_r;
+  logic                       fix_r;
+  logic        [   OCC_W-1:0] fix_units_r;
+  logic        [   OCC_W-1:0] fix_step_r;
 
   // --------------------------------------------------------------------------
   // Slopes and clamp limits
@@ -69,6 +81,38 @@ module rbt_sched_cbs
   end
 
   // --------------------------------------------------------------------------
+  // Cut-through correction
+  // --------------------------------------------------------------------------
+  // A cut-through frame is charged at its class limit. Once its true wire
+  // time is known, the difference comes off the send time that is left, with
+  // one cycle more when the class is already sending. A correction that comes
+  // after the true end has passed ends the send time at once and leaves the
+  // credit lower than the frame warranted, which errs toward holding the class
+  // back. Any later dequeue on the channel owns the next true wire time.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cut_open_r    <= 1'b0;
+      charge_r      <= '0;
+      charge_step_r <= '0;
+      fix_r         <= 1'b0;
+      fix_units_r   <= '0;
+      fix_step_r    <= '0;
+    end else begin
+      fix_r <= 1'b0;
+      if (i_chan_deq) begin
+        cut_open_r    <= i_deq && i_deq_cut;
+        charge_r      <= i_deq_units;
+        charge_step_r <= i_deq_units + CYCLE_UNITS;
+      end else if (i_true_valid) begin
+        cut_open_r  <= 1'b0;
+        fix_r       <= cut_open_r && (i_true_units < charge_r);
+        fix_units_r <= charge_r - i_true_units;
+        fix_step_r  <= charge_step_r - i_true_units;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Credit
   // --------------------------------------------------------------------------
   // A dequeued frame waits for the wire that the frames before it hold, then
@@ -83,10 +127,13 @@ module rbt_sched_cbs
     if (i_deq) begin
       wait_nxt = i_deq_wait;
       send_nxt = i_deq_units;
-    end else if (wait_r > CYCLE_UNITS) begin
-      wait_nxt = wait_r - CYCLE_UNITS;
     end else if (wait_r != '0) begin
-      wait_nxt = '0;
+      wait_nxt = (wait_r > CYCLE_UNITS) ? wait_r - CYCLE_UNITS : '0;
+      if (fix_r) begin
+        send_nxt = (send_r > fix_units_r) ? send_r - fix_units_r : '0;
+      end
+    end else if (fix_r) begin
+      send_nxt = (send_r > fix_step_r) ? send_r - fix_step_r : '0;
     end else if (send_r > CYCLE_UNITS) begin
       send_nxt = send_r - CYCLE_UNITS;
     end else begin
@@ -137,6 +184,12 @@ module rbt_sched_cbs
       && (credit_r > zero_limit_r) == (up > 0));
   a_one_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable && i_deq |-> send_r == '0);
+  a_own_deq_on_channel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq |-> i_chan_deq);
+  a_fix_after_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_r |-> !cut_open_r && $past(
+      cut_open_r
+  ));
 `endif
 
 endmodule

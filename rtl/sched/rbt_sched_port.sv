@@ -491,7 +491,11 @@ module rbt_sched_port
         .i_deq       (shaped_deq),
         .i_deq_wait  (on_express ? deq_wait[0] : deq_wait[1]),
         .i_deq_units (on_express ? deq_units[0] : deq_units[1]),
-        .o_credit_ok (shaper_ok[s])
+        .o_credit_ok (shaper_ok[s]),
+        .i_chan_deq  (on_express ? deq_valid[0] : deq_valid[1]),
+        .i_deq_cut   (on_express ? deq_cut[0] : deq_cut[1]),
+        .i_true_valid(on_express ? true_3_r[0] : true_3_r[1]),
+        .i_true_units(on_express ? true_units_r[0] : true_units_r[1])
     );
   end
 

@@ -29,7 +29,7 @@ module tb_sched
   logic      [NUM_CHANNELS-1:0]                             tx_done;
   logic      [NUM_CHANNELS-1:0]                             chan_idle;
   logic      [NUM_CHANNELS-1:0]                             cut_len_valid;
-  logic      [NUM_CHANNELS-1:0][       LEN_W-1:0]            cut_len;
+  logic      [NUM_CHANNELS-1:0][      LEN_W-1:0]            cut_len;
   logic      [NUM_CHANNELS-1:0]                             cut_started;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
@@ -418,25 +418,26 @@ module tb_sched
     int          stored;  // length a cut-through reader reports, 0 for none
   } frame_t;
 
-  frame_t queue_m       [  NUM_QUEUES] [          $];
-  int     reload        [  NUM_QUEUES];
-  int     start_cnt     [NUM_CHANNELS];
-  int     len_cnt       [NUM_CHANNELS];
-  int     len_value     [NUM_CHANNELS];
-  longint deq_ns        [NUM_CHANNELS];
-  longint true_end_ps   [NUM_CHANNELS];
-  int     busy_cnt      [NUM_CHANNELS];
-  bit     busy_hold     [NUM_CHANNELS];
-  bit     guard_check_en[   NUM_PORTS];
-  bit     prio_check_en [   NUM_PORTS];
-  int     deq_count     [   NUM_PORTS] [NUM_CLASSES];
-  longint deq_bytes     [   NUM_PORTS] [NUM_CLASSES];
-  int     gaps          [NUM_CHANNELS];
-  bit     gap_check_en  [NUM_CHANNELS];
+  frame_t queue_m            [  NUM_QUEUES] [          $];
+  int     reload             [  NUM_QUEUES];
+  int     start_cnt          [NUM_CHANNELS];
+  int     len_cnt            [NUM_CHANNELS];
+  int     len_value          [NUM_CHANNELS];
+  longint deq_ns             [NUM_CHANNELS];
+  longint true_end_ps        [NUM_CHANNELS];
+  int     busy_cnt           [NUM_CHANNELS];
+  bit     busy_hold          [NUM_CHANNELS];
+  bit     guard_check_en     [   NUM_PORTS];
+  bit     prio_check_en      [   NUM_PORTS];
+  int     deq_count          [   NUM_PORTS] [NUM_CLASSES];
+  longint deq_bytes          [   NUM_PORTS] [NUM_CLASSES];
+  int     gaps               [NUM_CHANNELS];
+  bit     gap_check_en       [NUM_CHANNELS];
   int     guard_checks;
+  int     cut_len_delay = 12;
   int     next_id;
-  bit     valid_d       [  NUM_QUEUES];
-  int     order_last    [  NUM_QUEUES];
+  bit     valid_d            [  NUM_QUEUES];
+  int     order_last         [  NUM_QUEUES];
 
   function automatic longint wire_bytes(input int p, input frame_t f, input int c);
     longint n;
@@ -543,7 +544,7 @@ module tb_sched
           if (f.cut) begin
             busy_cnt[ch]    = 16 + f.stored / 32;
             start_cnt[ch]   = 4;
-            len_cnt[ch]     = (f.stored > 0) ? 12 : 0;
+            len_cnt[ch]     = (f.stored > 0) ? cut_len_delay : 0;
             len_value[ch]   = f.stored;
             true_end_ps[ch] = end_ps;
           end
@@ -587,9 +588,9 @@ module tb_sched
   // --------------------------------------------------------------------------
   // Head to dequeue latency
   // --------------------------------------------------------------------------
-  int head_rise   [NUM_QUEUES];
-  bit head_prev   [NUM_QUEUES];
-  int deq_latency [NUM_QUEUES];
+  int head_rise  [NUM_QUEUES];
+  bit head_prev  [NUM_QUEUES];
+  int deq_latency[NUM_QUEUES];
 
   always @(posedge clk) begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -885,8 +886,8 @@ module tb_sched
       push_frame(p, 7, 0, 12'd5, 1'(i % 2), 1'b1, lengths[i]);
       while (queue_m[q].size() > 0) @(posedge clk);
       @(posedge clk);
-      `CHECK(deq_latency[q] == 1, ("cut-through head dequeued %0d cycles after it was valid",
-                                   deq_latency[q]))
+      `CHECK(deq_latency[q] == 1,
+             ("cut-through head dequeued %0d cycles after it was valid", deq_latency[q]))
       // a stored frame right behind it
       gap_check_en[ch] = 1'b1;
       push_frame(p, 7, 100 + 300 * i, 12'd5, 1'b0);
@@ -935,7 +936,7 @@ module tb_sched
   // a preemptable channel that reads the wrong busy line shows on either.
   task automatic test_reader_busy();
     int ports[2] = '{3, 5};
-    int held[2];
+    int held [2];
     if (!PREEMPT_EN) return;
     $display("[%0d] preemptable readers busy on ports 3 and 5", cycles);
     foreach (ports[i]) wr(padr(ports[i], 'h040), 32'hC0);
@@ -1182,6 +1183,70 @@ module tb_sched
     wr(padr(0, 'h080), 32'h0);
   endtask
 
+  // A cut-through frame of a shaped class spends credit for its own wire time
+  // once the reader reports its length, as a stored frame of that length
+  // would. The expected credit follows 802.1Qav: it rises at the idle slope
+  // while a frame waits and the class does not send, falls at the send slope
+  // while the class sends, and the next frame leaves once it is back at 0.
+  // The report comes during the start latency or, with a longer delay, while
+  // the frame is on the wire.
+  task automatic test_cbs_cut(input int p, input int report_delay);
+    longint rate_mbps = (p < NUM_FAST_PORTS) ? 10_000 : 1_000;
+    longint idle_slope = (rate_mbps / 10) * 4096 / 480;
+    longint send_slope = (rate_mbps - rate_mbps / 10) * 4096 / 480;
+    longint hi_credit = 4_000_000;
+    longint lo_credit = 50_000_000;
+    int     q = p * NUM_CLASSES + 7;
+    frame_t cut;
+    longint start_cycles;
+    longint send_cycles;
+    longint credit;
+    longint recover_cycles;
+    longint first_deq;
+    longint expected;
+    longint seen;
+    $display("[%0d] shaper credit of a cut-through frame on port %0d, length after %0d cycles",
+             cycles, p, report_delay);
+    gate_en[p]        = 1'b0;
+    gate_check_en[p]  = 1'b0;
+    guard_check_en[p] = 1'b0;
+    wr(padr(p, 'h000), 32'hFF00);
+    wr(padr(p, 'h084), 32'(idle_slope));
+    wr(padr(p, 'h088), 32'(send_slope));
+    wr(padr(p, 'h08C), 32'(hi_credit));
+    wr(padr(p, 'h090), 32'(-lo_credit));
+    wr(padr(p, 'h080), 32'h107);
+    wait_ns(5_000);
+
+    // a 60-byte cut-through frame, then a stored frame that waits for credit
+    cut_len_delay = report_delay;
+    push_frame(p, 7, 0, 12'd5, 1'b0, 1'b1, 60);
+    while (queue_m[q].size() > 0) @(posedge clk);
+    first_deq = cycles;
+    push_frame(p, 7, 200, 12'd5, 1'b0);
+
+    cut = '{length: 0, vid: 12'd5, seq: 1'b0, cut: 1'b1, id: 0, stored: 60};
+    start_cycles = (START_LAT_NS * 1_000_000 + CYCLE_FS - 1) / CYCLE_FS;
+    send_cycles = (wire_ps(p, wire_bytes(p, cut, 7)) * 1000 + CYCLE_FS - 1) / CYCLE_FS;
+    credit = idle_slope * start_cycles;
+    if (credit > hi_credit) credit = hi_credit;
+    credit -= send_slope * send_cycles;
+    if (credit < -lo_credit) credit = -lo_credit;
+    recover_cycles = (-credit + idle_slope - 1) / idle_slope;
+    expected = first_deq + start_cycles + send_cycles + recover_cycles;
+
+    while (queue_m[q].size() > 0) @(posedge clk);
+    seen = cycles;
+    $display("  credit down to %0d, next frame at cycle %0d, expected %0d", credit,
+             seen - first_deq, expected - first_deq);
+    `CHECK(
+        seen >= expected - 40 && seen <= expected + 40,
+        ("frame after a cut-through frame left %0d cycles after it, expected %0d", seen - first_deq, expected - first_deq))
+    cut_len_delay = 12;
+    wait_ns(10_000);
+    wr(padr(p, 'h080), 32'h0);
+  endtask
+
   // A random list and random traffic on a 1 Gb/s port, drawn from the seed.
   task automatic test_random();
     logic   [7:0] gates [];
@@ -1215,8 +1280,8 @@ module tb_sched
         push_frame(p, $urandom_range(0, 7), 0, 12'($urandom_range(1, 2)), 1'($urandom_range(0, 1)),
                    1'b1, length);
       end else begin
-        push_frame(p, $urandom_range(0, 7), length, 12'($urandom_range(1, 2)),
-                   1'($urandom_range(0, 1)));
+        push_frame(p, $urandom_range(0, 7), length, 12'($urandom_range(1, 2)), 1'($urandom_range(
+                   0, 1)));
       end
     end
     wait_ns(100_000);
@@ -1332,6 +1397,10 @@ module tb_sched
     test_steps();
     test_cbs();
     test_cbs_recovery();
+    test_cbs_cut(0, 12);
+    test_cbs_cut(0, 45);
+    test_cbs_cut(6, 12);
+    test_cbs_cut(6, 200);
     test_random();
 
     `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
