@@ -347,10 +347,8 @@ ends with tuser keeps the charge.
 A credit-based shaper charges a cut-through frame of its class the same way.
 The class counts as transmitting for the QMAX_SDU charge until the frame has
 ended good, and then for its own wire time, so the credit left after the
-frame equals that of a stored frame of the same length. The frame ends at
-ingress before its copy ends at egress, because the egress port is no faster,
-so the correction comes while the class is still counted as transmitting. A
-copy that ends with tuser keeps the charge in the credit as well.
+frame equals that of a stored frame of the same length. A copy that ends
+with tuser keeps the charge in the credit as well.
 
 4.8 Editing
 -----------
