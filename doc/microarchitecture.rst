@@ -324,6 +324,14 @@ does not fall below the wire time of the copy and the channel takes no other
 frame, because the occupancy bounds the wire only from the first beat. A copy
 that is dropped at its end, or that passes QMAX_SDU, keeps its charge.
 
+A credit-based shaper whose class was dequeued as a cut-through copy keeps
+the charge as its send time and takes the same difference off the send time
+that is left, one cycle after the true wire time reaches the channel. The
+shaper owns the correction only until the next dequeue on its channel. A
+correction that would take the send time below zero ends it at zero, which
+leaves the credit lower than a stored frame would and never lets the class
+run ahead of its slope.
+
 .. table:: Reader ports toward the scheduler
 
    ================  ===  ======  ==========================================
