@@ -75,6 +75,11 @@ void SchedModel::on_write(uint32_t address, uint32_t data) {
       port.enable      = data & RBT_SCH_GATE_ENABLE;
       port.admin_gates = static_cast<uint8_t>(data >> 8);
       if (data & RBT_SCH_CONFIG_CHANGE) {
+        std::string refusal = change_refusal(index);
+        if (!refusal.empty())
+          throw Failure(format("port %d answered OKAY to CONFIG_CHANGE with %s (Interface Specification, "
+                               "section 6.7)",
+                               index, refusal.c_str()));
         port.admin.entries.assign(port.admin_entries.begin(), port.admin_entries.begin() + port.admin_len);
         port.pending = true;
         port.change  = change_time(index, last_time_);
@@ -84,7 +89,7 @@ void SchedModel::on_write(uint32_t address, uint32_t data) {
     case 0x008: port.admin.base = (port.admin.base & 0xFFFFFFFFull) | (uint64_t(data) << 32); break;
     case 0x00C: port.admin.cycle = data; break;
     case 0x010: port.admin.ext = data; break;
-    case 0x014: port.admin_len = std::min<uint32_t>(data & 0xFFu, 128); break;
+    case 0x014: port.admin_len = data & 0xFFu; break;
     case 0x040: port.express_map = data & 0xFFu; break;
     default: break;
   }
@@ -93,6 +98,19 @@ void SchedModel::on_write(uint32_t address, uint32_t data) {
 // ----------------------------------------------------------------------------
 // List change
 // ----------------------------------------------------------------------------
+// Reasons for which CONFIG_CHANGE answers SLVERR, empty when it may pass.
+// Entries past ADMIN_LEN are not checked.
+std::string SchedModel::change_refusal(int index) const {
+  const Port& port = ports_[index];
+  if (port.admin.cycle == 0) return "an admin cycle time of 0";
+  if (port.admin_len == 0 || port.admin_len > 128) return format("an admin length of %u", port.admin_len);
+  if (port.admin.cycle < MIN_INTERVAL_NS) return format("an admin cycle time of %u ns", port.admin.cycle);
+  for (uint32_t i = 0; i < port.admin_len; i++)
+    if (port.admin_entries[i].interval < MIN_INTERVAL_NS)
+      return format("admin entry %u of %u ns", i, port.admin_entries[i].interval);
+  return std::string();
+}
+
 uint64_t SchedModel::change_time(int index, uint64_t now) const {
   const ScheduleList& admin = ports_[index].admin;
   if (admin.base >= now || admin.cycle == 0) return admin.base;

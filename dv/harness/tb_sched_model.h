@@ -66,6 +66,10 @@ class SchedModel {
   // Change time of a CONFIG_CHANGE approved at time now
   uint64_t change_time(int port, uint64_t now) const;
   void     confirm_change(int port, uint64_t change);
+  std::string change_refusal(int port) const;
+
+  // shortest entry interval and cycle time of a port list, ns
+  static constexpr uint32_t MIN_INTERVAL_NS = 16;
   // The admission controller refused the change, so nothing is pending.
   void     refuse_change(int port) { ports_[port].pending = false; }
 
