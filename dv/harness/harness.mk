@@ -42,7 +42,7 @@ DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
 DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_env.cpp tb_mac.cpp \
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
                      test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp \
-                     tb_sched_model.cpp test_gates.cpp test_live.cpp)
+                     tb_sched_model.cpp test_gates.cpp test_live.cpp test_stats.cpp)
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -64,7 +64,15 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9) admission_latency overlo
              frer_generation time_step admission_directed \
              psfp_oversize frer_buffer_refusal \
              gate_schedule_random gate_swap_directed gate_guard_band gate_time_step \
-             cbs_shaping cbs_gate_frozen preempt_hold hold_nopreempt
+             cbs_shaping cbs_gate_frozen preempt_hold hold_nopreempt \
+             stats_drops stats_psfp stats_frer stats_admission \
+             stats_drops_nofrer stats_psfp_nofrer stats_frer_nofrer \
+             stats_drops_nopreempt stats_psfp_nopreempt stats_admission_nopreempt
+
+# The statistics tests also run on the reduced builds, each under its own
+# name, so that every run stays short.
+STATS_NOFRER    := $(addprefix run-top-test-stats_,drops_nofrer psfp_nofrer frer_nofrer)
+STATS_NOPREEMPT := $(addprefix run-top-test-stats_,drops_nopreempt psfp_nopreempt admission_nopreempt)
 
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
@@ -84,7 +92,8 @@ define dv_run
 	exit $$status
 endef
 
-.PHONY: top-tests dv-build dv-cases run-top-test-builds run-top-test-hold_nopreempt
+.PHONY: top-tests dv-build dv-cases run-top-test-builds run-top-test-hold_nopreempt $(STATS_NOFRER) \
+        $(STATS_NOPREEMPT)
 
 $(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $(DV_BUILD)/$*
@@ -107,6 +116,12 @@ run-top-test-builds: $(call DV_BIN,nofrer) $(call DV_BIN,nopreempt)
 
 dv-run-one: $(call DV_BIN,$(DV_ONE_VARIANT))
 	$(call dv_run,$(DV_ONE_TEST),$(DV_ONE_VARIANT))
+
+$(STATS_NOFRER): run-top-test-%_nofrer: $(call DV_BIN,nofrer)
+	$(call dv_run,$*,nofrer)
+
+$(STATS_NOPREEMPT): run-top-test-%_nopreempt: $(call DV_BIN,nopreempt)
+	$(call dv_run,$*,nopreempt)
 
 run-top-test-%: $(call DV_BIN,full)
 	$(call dv_run,$*,full)

@@ -140,7 +140,9 @@ void Env::tick() {
   if (!in_reset && !initializing) {
     uint32_t local      = axil.write_addr - RBT_SCHED_BASE;
     int      write_port = axil.write_busy && local < 0x8000 && (local & 0xFFFu) == 0 ? int(local >> 12) : -1;
+    uint64_t steps = model.sched.steps();
     gate_checker.sample(cycle, time.ns(), top->o_gate_state, top->o_mm_hold, write_port);
+    if (model.sched.steps() != steps) model.step_cycles.push_back(cycle);
   }
 
   bool rx_fire[NUM_PORTS];
@@ -435,6 +437,9 @@ void Env::on_tx_frame(const TxCollected& collected) {
                 (unsigned long long)collected.frame.first_cycle, (unsigned long long)collected.frame.last_cycle);
   }
   scoreboard.observe(collected.port, collected.express, collected.frame);
+  uint32_t sent_id = 0;
+  if (model.buffer_tracked && !collected.frame.fcs_error && find_id(collected.frame.bytes, sent_id))
+    model.on_transmit(sent_id, collected.port);
   if (on_tx_hook) on_tx_hook(collected);
 }
 

@@ -21,13 +21,18 @@ constexpr uint64_t CYCLES_PER_US       = 480;
 constexpr uint64_t EVENT_SLACK_CYCLES  = 32;
 constexpr uint64_t BLOCK_SLACK_CYCLES  = 64;
 constexpr uint64_t GATE_EARLY_NS       = 100;
-constexpr uint64_t GATE_LATE_NS        = 400;
+constexpr uint64_t GATE_LATE_NS        = 200;
+constexpr uint64_t SGATE_RESTART_CYCLES = 40 * CYCLES_PER_US;
 constexpr uint64_t TIMEOUT_SPREAD      = 2 * CYCLES_PER_US;
 constexpr uint64_t TIMEOUT_SLACK       = 120;
 constexpr int      NUM_FILTERS         = 1024;
 constexpr int      NUM_METERS          = 256;
 constexpr int      NUM_SGATES          = 64;
 constexpr int      NUM_FUNCTIONS       = 256;
+constexpr uint32_t TOTAL_CELLS         = 2048;
+constexpr uint32_t TOTAL_NODES         = 4096;
+constexpr size_t   CELL_BYTES          = 128;
+constexpr int64_t  MAX_FRAME_CELLS     = 12;
 
 const char* rx_error_name(RxError error) {
   switch (error) {
@@ -74,6 +79,12 @@ void BridgeModel::reset() {
   sgates.assign(NUM_SGATES, StreamGateModel{});
   recovery.assign(NUM_FUNCTIONS, RecoveryModel{});
   refused_ids.clear();
+  step_cycles.clear();
+  tx_exact       = true;
+  buffer_tracked = false;
+  usage          = {};
+  queue_depth    = {};
+  stored_frames.clear();
   sched.reset();
   admitted_ports = {};
 }
@@ -216,21 +227,54 @@ void BridgeModel::psfp_write(uint32_t offset, uint32_t data) {
 // ----------------------------------------------------------------------------
 // Stream gates
 // ----------------------------------------------------------------------------
+// The change time is the admin base when it lies ahead, and otherwise the
+// first cycle start of the admin list that is not in the past.
 void BridgeModel::sgate_change(int gate_index) {
   StreamGateModel& gate = sgates[gate_index];
   if (gate.admin_cycle == 0 || gate.admin_len == 0 || gate.admin_len > 16)
     throw Failure(format("stream gate %d accepted CONFIG_CHANGE with cycle %u and length %u", gate_index,
                          gate.admin_cycle, gate.admin_len));
-  if (gate.running)
-    throw Failure(format("not modelled: stream gate %d list change while its list runs", gate_index));
-  if (gate.admin_base <= now_ns + 2000)
+  if (!gate.running() && gate.admin_base <= now_ns + 2000)
     throw Failure(format("testbench: stream gate %d base time must lie at least 2 us ahead", gate_index));
-  gate.running    = true;
-  gate.change_ns  = gate.admin_base;
-  gate.oper_base  = gate.admin_base;
-  gate.oper_cycle = gate.admin_cycle;
-  gate.oper_len   = gate.admin_len;
-  std::copy(std::begin(gate.admin), std::end(gate.admin), std::begin(gate.oper));
+  if (gate.running() && gate.lists.back().start > now_ns)
+    throw Failure(format("stream gate %d accepted CONFIG_CHANGE while a change is pending", gate_index));
+
+  StreamGateList list;
+  list.base  = gate.admin_base;
+  list.cycle = gate.admin_cycle;
+  list.ext   = gate.admin_ext;
+  list.len   = gate.admin_len;
+  std::copy(std::begin(gate.admin), std::end(gate.admin), std::begin(list.entries));
+  list.start = list.base;
+  if (list.base < now_ns) list.start = list.base + (now_ns - list.base + list.cycle - 1) / list.cycle * list.cycle;
+  if (gate.running() && list.start < now_ns + 2000)
+    throw Failure(format("testbench: stream gate %d change time must lie at least 2 us ahead", gate_index));
+  gate.lists.push_back(list);
+}
+
+// Entry of a list at time ns. A cycle is cut short at the change time of the
+// next list, or extended to it when the next cycle would begin less than the
+// extension before it. In an extended cycle the entries past the nominal end
+// take their turn and the last entry holds until the change.
+uint32_t BridgeModel::sgate_entry(const StreamGateList& list, const StreamGateList* next, uint64_t ns) const {
+  uint64_t cycle_start = ns - (ns - list.base) % list.cycle;
+  bool     extended    = false;
+  if (next && (next->start - list.base) % list.cycle != 0) {
+    uint64_t last = next->start - (next->start - list.base) % list.cycle;
+    if (next->start - last < list.ext && last >= list.start + list.cycle && ns >= last - list.cycle) {
+      cycle_start = last - list.cycle;
+      extended    = true;
+    }
+  }
+
+  uint64_t phase = ns - cycle_start;
+  uint64_t begin = 0;
+  for (uint32_t i = 0; i < list.len; i++) {
+    uint64_t end = begin + (list.entries[i] >> 8);
+    if (phase < end && (extended || begin < list.cycle)) return list.entries[i];
+    begin = end;
+  }
+  return list.entries[list.len - 1];
 }
 
 bool BridgeModel::sgate_state(int gate_index, uint64_t ns, bool& open, int& ipv) const {
@@ -239,29 +283,23 @@ bool BridgeModel::sgate_state(int gate_index, uint64_t ns, bool& open, int& ipv)
   ipv  = -1;
   if (!(gate.ctrl & RBT_SG_CTRL_ENABLE)) return open;
 
-  if (!gate.running || ns < gate.change_ns) {
+  if (!gate.running() || ns < gate.lists.front().start) {
     open = (gate.ctrl & RBT_SG_CTRL_OPEN) != 0;
     if (gate.ctrl & (1u << 6)) ipv = static_cast<int>((gate.ctrl >> 3) & 7u);
     return open;
   }
 
-  uint64_t phase = (ns - gate.oper_base) % gate.oper_cycle;
-  uint64_t begin = 0;
-  uint32_t entry = gate.oper[gate.oper_len - 1];
-  for (uint32_t i = 0; i < gate.oper_len; i++) {
-    uint64_t end = begin + (gate.oper[i] >> 8);
-    if (phase < end) {
-      entry = gate.oper[i];
-      break;
-    }
-    begin = end;
-  }
+  size_t index = 0;
+  while (index + 1 < gate.lists.size() && ns >= gate.lists[index + 1].start) index++;
+  const StreamGateList* next  = index + 1 < gate.lists.size() ? &gate.lists[index + 1] : nullptr;
+  uint32_t              entry = sgate_entry(gate.lists[index], next, ns);
   open = entry & 1u;
   if (entry & (1u << 4)) ipv = static_cast<int>((entry >> 1) & 7u);
   return open;
 }
 
-// True when the state and IPV hold from from_ns to to_ns.
+// True when the state and IPV hold from from_ns to to_ns. Every entry start
+// of every cycle in the window is a candidate edge, extended cycles included.
 bool BridgeModel::sgate_settled(int gate_index, uint64_t from_ns, uint64_t to_ns) const {
   const StreamGateModel& gate = sgates[gate_index];
   bool open_first = true;
@@ -269,20 +307,20 @@ bool BridgeModel::sgate_settled(int gate_index, uint64_t from_ns, uint64_t to_ns
   sgate_state(gate_index, from_ns, open_first, ipv_first);
 
   std::vector<uint64_t> edges;
-  if (gate.running) {
-    edges.push_back(gate.change_ns);
-    if (to_ns >= gate.oper_base) {
-      uint64_t low   = from_ns > gate.oper_base ? from_ns - gate.oper_base : 0;
-      uint64_t first = low / gate.oper_cycle;
-      uint64_t last  = (to_ns - gate.oper_base) / gate.oper_cycle;
-      for (uint64_t k = first; k <= last && k < first + 64; k++) {
-        uint64_t start = gate.oper_base + k * gate.oper_cycle;
-        uint64_t offset = 0;
-        edges.push_back(start);
-        for (uint32_t i = 0; i < gate.oper_len; i++) {
-          offset += gate.oper[i] >> 8;
-          if (offset < gate.oper_cycle) edges.push_back(start + offset);
-        }
+  for (const StreamGateList& list : gate.lists) {
+    edges.push_back(list.start);
+    if (to_ns < list.base) continue;
+    uint64_t low   = from_ns > list.base ? from_ns - list.base : 0;
+    uint64_t first = low / list.cycle;
+    first          = first ? first - 1 : 0;
+    uint64_t last  = (to_ns - list.base) / list.cycle;
+    for (uint64_t k = first; k <= last && k < first + 64; k++) {
+      uint64_t start  = list.base + k * list.cycle;
+      uint64_t offset = 0;
+      edges.push_back(start);
+      for (uint32_t i = 0; i < list.len; i++) {
+        offset += list.entries[i] >> 8;
+        edges.push_back(start + offset);
       }
     }
   }
@@ -380,6 +418,13 @@ void BridgeModel::filter_frame(Prediction& result, const Frame& frame, int port,
     if (!sgate_settled(gate, first_ns - GATE_EARLY_NS, header_ns + GATE_LATE_NS))
       throw Failure(format("testbench: frame id %u header at %llu ns lies too close to an edge of stream gate %d",
                            frame.id, (unsigned long long)header_ns, gate));
+
+    // A restarting gate keeps its state for a time the specification does
+    // not bound, so a frame seen then is a guess.
+    for (uint64_t step : step_cycles)
+      if (sgates[gate].running() && header_cycle + EVENT_SLACK_CYCLES >= step && header_cycle < step + SGATE_RESTART_CYCLES)
+        throw Failure(format("testbench: frame id %u meets stream gate %d within %llu cycles of a time step",
+                             frame.id, gate, (unsigned long long)SGATE_RESTART_CYCLES));
     bool open = true;
     int  ipv  = -1;
     sgate_state(gate, header_ns, open, ipv);
@@ -705,6 +750,78 @@ void BridgeModel::table_command(uint32_t command) {
 }
 
 // ----------------------------------------------------------------------------
+// Buffer admission at the header
+// ----------------------------------------------------------------------------
+// A class takes a frame when a maximum-size frame and one node per copy fit
+// either its own reserved pool or its shared limit and the free shared pool.
+bool BridgeModel::buffer_admit(uint32_t id, const Prediction& result, bool& refused) {
+  int     cls     = -1;
+  int32_t copies  = 0;
+  for (int egress = 0; egress < NUM_PORTS; egress++) {
+    if (!(result.mask & (1u << egress))) continue;
+    int copy = copy_class(egress, result.cls, result.handle);
+    if (cls >= 0 && copy != cls) throw Failure(format("not modelled: frame id %u charged to two classes", id));
+    cls = copy;
+    copies++;
+  }
+
+  auto fits = [&](auto used_of, auto reserved_of, auto shared_max_of, int64_t total, int64_t need) {
+    int64_t shared_pool = total;
+    int64_t shared_used = 0;
+    for (int c = 0; c < NUM_CLASSES; c++) {
+      int64_t used     = used_of(c);
+      int64_t reserved = reserved_of(c);
+      shared_pool -= reserved;
+      shared_used += std::max<int64_t>(0, used - reserved);
+    }
+    int64_t used     = used_of(cls);
+    int64_t reserved = reserved_of(cls);
+    int64_t own      = std::max<int64_t>(0, used - reserved);
+    if (reserved - std::min(used, reserved) >= need) return true;
+    return own + need <= shared_max_of(cls) && shared_pool - shared_used >= need;
+  };
+  bool cells_fit = fits([&](int c) { return int64_t(usage[c].cells); }, [&](int c) { return int64_t(cell_reserved[c]); },
+                        [&](int c) { return int64_t(cell_shared_max[c]); }, int64_t(TOTAL_CELLS), MAX_FRAME_CELLS);
+  bool nodes_fit = fits([&](int c) { return int64_t(usage[c].nodes); }, [&](int c) { return int64_t(node_reserved[c]); },
+                        [&](int c) { return int64_t(node_shared_max[c]); }, int64_t(TOTAL_NODES), copies);
+  if (cells_fit && nodes_fit) return true;
+
+  // The specification names the counter of a refused frame only for frames
+  // that would otherwise be stored.
+  if (result.error != RxError::none)
+    throw Failure(format("testbench: frame id %u with a receive error meets a full class %d", id, cls));
+  if (result.filter != FilterVerdict::none)
+    throw Failure(format("not modelled: filtered frame id %u refused by the buffer", id));
+  usage[cls].drops++;
+  refused = true;
+  return false;
+}
+
+uint32_t BridgeModel::free_cells() const {
+  uint32_t used = 0;
+  for (const ClassUsage& item : usage) used += item.cells;
+  return TOTAL_CELLS - used;
+}
+
+uint32_t BridgeModel::free_nodes() const {
+  uint32_t used = 0;
+  for (const ClassUsage& item : usage) used += item.nodes;
+  return TOTAL_NODES - used;
+}
+
+void BridgeModel::on_transmit(uint32_t id, int port) {
+  auto found = stored_frames.find(id);
+  if (found == stored_frames.end() || !(found->second.ports & (1u << port))) return;
+  StoredFrame& held = found->second;
+  held.ports = static_cast<uint8_t>(held.ports & ~(1u << port));
+  usage[held.cls].nodes--;
+  queue_depth[port * NUM_CLASSES + held.cls]--;
+  if (held.ports) return;
+  usage[held.cls].cells -= held.cells;
+  stored_frames.erase(found);
+}
+
+// ----------------------------------------------------------------------------
 // Egress class after demotion
 // ----------------------------------------------------------------------------
 int BridgeModel::copy_class(int port, int cls, int handle) const {
@@ -805,6 +922,8 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
   if (result.handle >= 0) filter_frame(result, frame, port, dei);
   bool start_drop = result.filter == FilterVerdict::gate_drop;
   bool refused    = refused_ids.count(frame.id) != 0;
+  bool admitted   = false;
+  if (buffer_tracked && !start_drop && !refused && mask != 0) admitted = buffer_admit(frame.id, result, refused);
   bool forwarded  = result.error == RxError::none && !start_drop && !result.end_drop && !refused && mask != 0;
 
   // sequence generation, numbered in the order frames end
@@ -853,6 +972,29 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
     result.copies.push_back(std::move(copy));
   }
   result.cut_through = cut;
+
+  // transmit counters and stored cells
+  for (const Copy& copy : result.copies) {
+    PortCounters& egress = counters[copy.port];
+    if (forwarded) {
+      egress.tx_frames++;
+      egress.tx_octets += copy.bytes.size();
+    } else if (cut) {
+      egress.tx_aborts_max++;
+    }
+  }
+  if (admitted && forwarded) {
+    StoredFrame& held = stored_frames[frame.id];
+    held.cls          = result.copies.front().cls;
+    held.cells        = static_cast<uint32_t>((result.stored + CELL_BYTES - 1) / CELL_BYTES);
+    held.ports        = mask;
+    usage[held.cls].cells += held.cells;
+    usage[held.cls].nodes += static_cast<uint32_t>(result.copies.size());
+    for (const Copy& copy : result.copies) {
+      queue_depth[copy.port * NUM_CLASSES + copy.cls]++;
+      held.octets[copy.port] = static_cast<uint32_t>(copy.bytes.size());
+    }
+  }
 
   // A cut-through copy has sent its tag before the meter colors the frame
   // yellow, so it may keep the received DEI.

@@ -78,6 +78,17 @@ struct MeterTrial {
   int64_t margin = 0;
 };
 
+struct StreamGateList {
+  uint64_t start = 0;
+  uint64_t base  = 0;
+  uint32_t cycle = 0;
+  uint32_t ext   = 0;
+  uint32_t len   = 0;
+  uint32_t entries[16] = {};
+};
+
+// Each accepted list change adds a list that takes over at its change time,
+// so frames are judged against the list in force at their header.
 struct StreamGateModel {
   uint32_t  ctrl        = 0x4;
   uint64_t  admin_base  = 0;
@@ -85,12 +96,9 @@ struct StreamGateModel {
   uint32_t  admin_ext   = 0;
   uint32_t  admin_len   = 0;
   uint32_t  admin[16]   = {};
-  bool      running     = false;
-  uint64_t  change_ns   = 0;
-  uint64_t  oper_base   = 0;
-  uint32_t  oper_cycle  = 0;
-  uint32_t  oper_len    = 0;
-  uint32_t  oper[16]    = {};
+  std::vector<StreamGateList> lists;
+
+  bool running() const { return !lists.empty(); }
 };
 
 // ----------------------------------------------------------------------------
@@ -160,6 +168,27 @@ struct PortCounters {
   uint32_t rx_runt     = 0;
   uint32_t rx_oversize = 0;
   uint32_t rx_keep     = 0;
+  uint64_t tx_frames   = 0;
+  uint64_t tx_octets   = 0;
+  uint32_t tx_aborts_max = 0;
+};
+
+// ----------------------------------------------------------------------------
+// Buffer occupancy
+// ----------------------------------------------------------------------------
+// Followed only while a test sends one frame at a time, so that every
+// admission decision sees the state left by the frame before.
+struct ClassUsage {
+  uint32_t cells = 0;
+  uint32_t nodes = 0;
+  uint32_t drops = 0;
+};
+
+struct StoredFrame {
+  int      cls   = 0;
+  uint32_t cells = 0;
+  uint8_t  ports = 0;
+  std::array<uint32_t, 8> octets{};
 };
 
 // ----------------------------------------------------------------------------
@@ -175,8 +204,14 @@ class BridgeModel {
 
   Prediction predict(int port, const Frame& frame);
 
+  // buffer occupancy, with buffer_tracked set
+  void     on_transmit(uint32_t id, int port);
+  uint32_t free_cells() const;
+  uint32_t free_nodes() const;
+
   // filtering and policing
   bool       sgate_state(int gate, uint64_t ns, bool& open, int& ipv) const;
+  uint32_t   sgate_entry(const StreamGateList& list, const StreamGateList* next, uint64_t ns) const;
   bool       sgate_settled(int gate, uint64_t from_ns, uint64_t to_ns) const;
   MeterTrial meter_trial(int meter, uint64_t end_cycle, size_t stored, bool dei) const;
   int64_t    meter_tolerance(int meter) const;
@@ -189,6 +224,9 @@ class BridgeModel {
   // Time of the current cycle, kept by the environment
   uint64_t now_cycle = 0;
   uint64_t now_ns    = 0;
+
+  // cycles of the time steps the schedule model declared
+  std::vector<uint64_t> step_cycles;
 
   // prints every filter and recovery decision
   bool trace = false;
@@ -221,6 +259,15 @@ class BridgeModel {
 
   std::array<PortCounters, NUM_PORTS> counters{};
 
+  // Transmit counters are exact only while no copy may be dropped or
+  // refused without the model knowing.
+  bool tx_exact = true;
+
+  bool                                        buffer_tracked = false;
+  std::array<ClassUsage, NUM_CLASSES>         usage{};
+  std::array<uint32_t, NUM_PORTS * NUM_CLASSES> queue_depth{};
+  std::map<uint32_t, StoredFrame>             stored_frames;
+
   // egress ports on which each handle is admitted, set by the admission tests
   std::array<uint8_t, 1024> admitted_ports{};
   std::array<uint16_t, 256>           gen_next{};
@@ -237,6 +284,7 @@ class BridgeModel {
 
  private:
   void        table_command(uint32_t command);
+  bool        buffer_admit(uint32_t id, const Prediction& result, bool& refused);
   Bytes       rebuild(const Bytes& stored, const Header& header, uint16_t vid, bool dei, int port,
                       int cls, bool with_rtag) const;
   int         copy_class(int port, int cls, int handle) const;

@@ -888,6 +888,10 @@ void test_cbs_shaping(Env& env);
 void test_cbs_gate_frozen(Env& env);
 void test_preempt_hold(Env& env);
 void test_uc1_live(Env& env);
+void test_stats_drops(Env& env);
+void test_stats_psfp(Env& env);
+void test_stats_frer(Env& env);
+void test_stats_admission(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -950,6 +954,10 @@ const std::vector<TestInfo>& test_list() {
       {"uc1_live_7", 600000, test_uc1_live},
       {"uc1_live_8", 600000, test_uc1_live},
       {"uc1_live_9", 600000, test_uc1_live},
+      {"stats_drops", 400000, test_stats_drops},
+      {"stats_psfp", 300000, test_stats_psfp},
+      {"stats_frer", 300000, test_stats_frer},
+      {"stats_admission", 300000, test_stats_admission},
   };
   return tests;
 }
