@@ -14,6 +14,7 @@
 
 #include "admit_bench.h"
 #include "admit_model.h"
+#include "admit_traffic.h"
 #include "rbt_regs.h"
 #include "tb_env.h"
 #include "verilated.h"
@@ -813,227 +814,96 @@ void test_admission_directed(Env& env) {
 namespace {
 
 constexpr uint32_t LATENCY_CYCLE_NS  = 25000;
-constexpr uint16_t LATENCY_VID       = 10;
 constexpr int      LATENCY_FAST_PORT = 1;
 constexpr int      LATENCY_SLOW_PORT = 4;
 constexpr uint64_t QUIET_LIMIT       = 200000;
 
-struct LatencyStream {
-  int      handle;
-  int      ingress;
-  uint8_t  mask;
-  int      cls;
-  uint32_t max_frame;
-  uint32_t fpi;
-};
-
 // Admitted streams of both egress ports, and one class 7 stream whose
 // request is refused, so that its copies are demoted beside the others.
-const LatencyStream LATENCY_STREAMS[] = {
-    {1, 0, 0x02, 7, 300, 2},
-    {2, 2, 0x12, 6, 600, 1},
-    {3, 7, 0x10, 7, 200, 2},
-    {4, 0, 0x10, 6, 1000, 1},
-    {5, 3, 0x02, 7, 128, 3},
-    {6, 5, 0x10, 7, 300, 1},
-};
+// Fields: handle, ingress, mask, class, maximum frame, frames per interval.
+std::vector<TrafficStream> latency_streams() {
+  const int table[][6] = {
+      {1, 0, 0x02, 7, 300, 2},  {2, 2, 0x12, 6, 600, 1}, {3, 7, 0x10, 7, 200, 2},
+      {4, 0, 0x10, 6, 1000, 1}, {5, 3, 0x02, 7, 128, 3}, {6, 5, 0x10, 7, 300, 1},
+  };
+  std::vector<TrafficStream> streams;
+  for (const auto& row : table) {
+    TrafficStream stream;
+    stream.handle    = row[0];
+    stream.ingress   = row[1];
+    stream.mask      = static_cast<uint8_t>(row[2]);
+    stream.cls       = row[3];
+    stream.max_frame = static_cast<uint32_t>(row[4]);
+    stream.fpi       = static_cast<uint32_t>(row[5]);
+    streams.push_back(stream);
+  }
+  return streams;
+}
 
 // Best-effort sources: three ports overload port 1 and two ports port 4.
 const std::array<uint8_t, NUM_PORTS> LATENCY_BE_MASK = {0x02, 0x00, 0x02, 0x02, 0x00, 0x10, 0x10, 0x00};
 const std::array<int, NUM_PORTS>     LATENCY_BE_PCP  = {0, 0, 0, 0, 0, 1, 1, 0};
 
-uint64_t stream_mac(int handle) { return 0x02000000C000ull | static_cast<uint64_t>(handle); }
-
-struct LatencyCopy {
-  uint64_t rx_last = 0;
-  uint32_t bound   = 0;
-  int      cls     = 0;
-};
-
-struct LatencyFigures {
-  uint64_t frames      = 0;
-  uint64_t worst       = 0;
-  uint32_t bound       = 0;
-  double   worst_ratio = 0;
-};
-
 class LatencyBench {
  public:
-  LatencyBench(Env& environment, AdmitBench& admit) : env(environment), bench(admit) {}
-
-  Env&        env;
-  AdmitBench& bench;
-  uint64_t    base_ns     = 0;
-  bool        be_on       = true;
-  uint64_t    next_cycle  = 0;
-  uint64_t    violations  = 0;
-  std::string first_violation;
-  std::array<std::deque<std::pair<uint64_t, int>>, NUM_PORTS> due;
-  std::map<uint32_t, int>                                     stream_of_id;
-  std::map<std::pair<uint32_t, int>, LatencyCopy>             waiting;
-  std::array<std::array<uint32_t, NUM_CLASSES>, NUM_PORTS>    bound_now{};
-  std::map<std::pair<int, int>, LatencyFigures>               figures;
-  std::array<uint64_t, NUM_PORTS>                             be_frames{};
-  std::array<uint64_t, 8>                                     stream_frames{};
-
-  void hook() {
-    env.on_rx_hook = [this](int port, const Frame& frame) { on_rx(port, frame); };
-    env.on_tx_hook = [this](const TxCollected& collected) { on_tx(collected); };
+  LatencyBench(Env& environment, AdmitBench& admit) : env(environment), bench(admit), traffic(environment) {
+    traffic.streams      = latency_streams();
+    traffic.cycle_ns     = LATENCY_CYCLE_NS;
+    traffic.plan_lead_ns = LATENCY_CYCLE_NS;
+    traffic.best_effort  = [](int port, FrameSpec& spec) {
+      if (!LATENCY_BE_MASK[port]) return false;
+      spec.da = 0x02000000BE00ull | static_cast<uint64_t>(port);
+      return true;
+    };
   }
+
+  Env&         env;
+  AdmitBench&  bench;
+  AdmitTraffic traffic;
 
   // The bound in force is the BOUND register after the last decision, which
   // the register sweep has compared with the model.
   void take_bounds() {
     bench.check_state();
     for (int port : {LATENCY_FAST_PORT, LATENCY_SLOW_PORT})
-      for (int c = 0; c < NUM_CLASSES; c++) bound_now[port][c] = bench.read(RBT_AD_BOUND(port, c));
-    for (const LatencyStream& stream : LATENCY_STREAMS)
+      for (int c = 0; c < NUM_CLASSES; c++) traffic.set_bound(port, c, bench.read(RBT_AD_BOUND(port, c)));
+    for (const TrafficStream& stream : traffic.streams)
       env.model.admitted_ports[stream.handle] = bench.model.admitted(stream.handle);
   }
 
-  void on_rx(int, const Frame& frame) {
-    auto found = stream_of_id.find(frame.id);
-    if (found == stream_of_id.end()) return;
-    const LatencyStream& stream = LATENCY_STREAMS[found->second];
-    uint8_t admitted = env.model.admitted_ports[stream.handle] & stream.mask;
-    for (int port = 0; port < NUM_PORTS; port++) {
-      if (!((admitted >> port) & 1)) continue;
-      LatencyCopy copy;
-      copy.rx_last = frame.last_cycle;
-      copy.bound   = bound_now[port][stream.cls];
-      copy.cls     = stream.cls;
-      waiting[{frame.id, port}] = copy;
-    }
-  }
-
-  // A cycle is 125/6 units of 0.1 ns, so the compare is done in sixths.
-  void on_tx(const TxCollected& collected) {
-    uint32_t id = 0;
-    if (!find_id(collected.frame.bytes, id)) return;
-    auto found = waiting.find({id, collected.port});
-    if (found == waiting.end()) return;
-    const LatencyCopy& copy    = found->second;
-    uint64_t           latency = collected.frame.last_cycle - copy.rx_last;
-    double             units   = static_cast<double>(latency) * 125.0 / 6.0;
-    double             ratio   = copy.bound ? units / copy.bound : 1e9;
-
-    LatencyFigures& figure = figures[{collected.port, copy.cls}];
-    figure.frames++;
-    if (ratio > figure.worst_ratio) {
-      figure.worst_ratio = ratio;
-      figure.worst       = latency;
-      figure.bound       = copy.bound;
-    }
-    if (latency * 125 > uint64_t(copy.bound) * 6) {
-      std::string text = format("port %d class %d frame id %u: latency %llu cycles (%.0f x 0.1 ns) above the "
-                                "bound %u in force when it arrived (section 7.1)",
-                                collected.port, copy.cls, id, (unsigned long long)latency, units, copy.bound);
-      if (violations++ < 6) std::printf("late: %s\n", text.c_str());
-      if (first_violation.empty()) first_violation = text;
-    }
-    waiting.erase(found);
-  }
-
-  // Each stream sends its FPI frames once in every cycle of the port list,
-  // at a random offset that leaves the burst inside the cycle.
-  void plan_cycle(uint64_t start_ns) {
-    for (int s = 0; s < int(std::size(LATENCY_STREAMS)); s++) {
-      const LatencyStream& stream = LATENCY_STREAMS[s];
-      uint64_t byte_ns = fast_port(stream.ingress) ? 1 : 8;
-      uint64_t span    = uint64_t(stream.fpi) * (stream.max_frame + 24) * byte_ns + 1000;
-      uint64_t offset  = env.rng() % (LATENCY_CYCLE_NS - span);
-      for (uint32_t i = 0; i < stream.fpi; i++) due[stream.ingress].push_back({start_ns + offset, s});
-    }
-    for (auto& queue : due)
-      std::stable_sort(queue.begin(), queue.end(),
-                       [](const auto& left, const auto& right) { return left.first < right.first; });
-  }
-
-  Frame stream_frame(const LatencyStream& stream) {
-    FrameSpec spec;
-    spec.da     = stream_mac(stream.handle);
-    spec.sa     = 0x020000000100ull | static_cast<uint64_t>(stream.ingress);
-    spec.vid    = LATENCY_VID;
-    spec.pcp    = stream.cls;
-    spec.length = env.rng() % 3 == 0 ? stream.max_frame : 64 + env.rng() % (stream.max_frame - 63);
-    Frame frame;
-    frame.bytes = build_frame(spec);
-    return frame;
-  }
-
-  // Best-effort frames keep every source busy, but end before the next
-  // stream frame of their port is due, so that stream frames enter on time.
-  void top_up(int port, uint64_t now_ns) {
-    if (!be_on || !LATENCY_BE_MASK[port] || !env.rx[port].idle()) return;
-    uint64_t byte_ns = fast_port(port) ? 1 : 8;
-    uint64_t room    = due[port].empty() ? ~0ull : due[port].front().first - now_ns;
-    if (!due[port].empty() && due[port].front().first < now_ns) room = 0;
-    uint64_t fits = room / byte_ns;
-    if (fits < 64 + 24 + 48) return;
-    FrameSpec spec;
-    spec.da     = 0x02000000BE00ull | static_cast<uint64_t>(port);
-    spec.sa     = 0x020000000200ull | static_cast<uint64_t>(port);
-    spec.length = env.rng() % 2 ? MAX_STORED : 64 + env.rng() % (MAX_STORED - 63);
-    spec.length = std::min<size_t>(spec.length, fits - 24 - 48);
-    env.send(port, spec);
-    be_frames[port]++;
-  }
-
   void step(bool streams_on) {
-    uint64_t now = env.time.ns();
-    if (streams_on && now + LATENCY_CYCLE_NS >= base_ns + next_cycle * LATENCY_CYCLE_NS) {
-      plan_cycle(base_ns + next_cycle * LATENCY_CYCLE_NS);
-      next_cycle++;
-    }
-    for (int port = 0; port < NUM_PORTS; port++) {
-      while (!due[port].empty() && due[port].front().first <= now) {
-        int s = due[port].front().second;
-        due[port].pop_front();
-        uint32_t id     = env.send(port, stream_frame(LATENCY_STREAMS[s]));
-        stream_of_id[id] = s;
-        stream_frames[s]++;
-      }
-      top_up(port, now);
-    }
+    traffic.streams_on = streams_on;
+    traffic.poll();
     env.tick();
   }
 
   // Stream traffic for a number of list cycles, then until every checked
   // copy has left. Best effort goes on throughout.
-  void traffic(int cycles) {
-    uint64_t now = env.time.ns();
-    next_cycle   = (now - base_ns) / LATENCY_CYCLE_NS + 1;
+  void traffic_cycles(int cycles) {
+    uint64_t now       = env.time.ns();
+    uint64_t& next     = traffic.next_cycle;
+    next               = (now - traffic.grid_ns) / LATENCY_CYCLE_NS + 1;
     // The first burst is planned after a best-effort frame already on the
     // way in can end (12.4 us at 1 Gb/s), so that the burst enters on time.
-    if (base_ns + next_cycle * LATENCY_CYCLE_NS < now + 13000) next_cycle++;
-    uint64_t end = base_ns + (next_cycle + uint64_t(cycles)) * LATENCY_CYCLE_NS;
+    if (traffic.grid_ns + next * LATENCY_CYCLE_NS < now + 13000) next++;
+    uint64_t end = traffic.grid_ns + (next + uint64_t(cycles)) * LATENCY_CYCLE_NS;
     while (env.time.ns() < end) step(env.time.ns() + LATENCY_CYCLE_NS < end);
     quiet();
   }
 
   void progress(const char* phase) {
-    double   worst  = 0;
-    uint64_t copies = 0;
-    for (const auto& item : figures) {
-      worst = std::max(worst, item.second.worst_ratio);
-      copies += item.second.frames;
-    }
     std::printf("%s: cycle %llu, %llu copies checked, worst ratio %.3f, %llu late\n", phase,
-                (unsigned long long)env.cycle, (unsigned long long)copies, worst, (unsigned long long)violations);
+                (unsigned long long)env.cycle, (unsigned long long)traffic.copies(), traffic.worst_ratio(),
+                (unsigned long long)traffic.late);
     std::fflush(stdout);
   }
 
   void quiet() {
     uint64_t start = env.cycle;
-    auto     busy  = [&] {
-      for (const auto& queue : due)
-        if (!queue.empty()) return true;
-      return !waiting.empty();
-    };
-    while (busy()) {
+    while (traffic.busy()) {
       if (env.cycle - start > QUIET_LIMIT)
         throw Failure(format("%zu admitted copies still not sent %llu cycles after the streams stopped",
-                             waiting.size(), (unsigned long long)QUIET_LIMIT));
+                             traffic.waiting.size(), (unsigned long long)QUIET_LIMIT));
       step(false);
     }
   }
@@ -1044,7 +914,7 @@ class LatencyBench {
   }
 };
 
-AdmitRequest latency_request(const LatencyStream& stream, int port, uint32_t acc_lat, uint32_t budget) {
+AdmitRequest latency_request(const TrafficStream& stream, int port, uint32_t acc_lat, uint32_t budget) {
   AdmitRequest request;
   request.kind             = AdmitKind::add;
   request.handle           = stream.handle;
@@ -1087,9 +957,10 @@ void test_admission_latency(Env& env) {
   bench.model.set_express_map(LATENCY_SLOW_PORT, 0xC0);
 
   // stream table
-  for (const LatencyStream& stream : LATENCY_STREAMS) {
-    env.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(stream_mac(stream.handle)));
-    env.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(stream_mac(stream.handle) >> 32, LATENCY_VID, RBT_ST_KIND_DA));
+  for (const TrafficStream& stream : latency.traffic.streams) {
+    uint64_t mac = latency.traffic.stream_mac(stream.handle);
+    env.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(mac));
+    env.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(mac >> 32, TRAFFIC_STREAM_VID, RBT_ST_KIND_DA));
     env.write_ok(RBT_ST_ENTRY, RBT_ST_ENTRY_VAL(stream.handle, stream.mask));
     env.write_ok(RBT_ST_CMD, RBT_ST_CMD_INSERT);
   }
@@ -1109,9 +980,9 @@ void test_admission_latency(Env& env) {
   bench.program_list(LATENCY_SLOW_PORT, list);
   bench.request_change(LATENCY_SLOW_PORT);
   bench.collect_all();
-  latency.base_ns = bench.model.change_time(LATENCY_SLOW_PORT);
+  latency.traffic.grid_ns = bench.model.change_time(LATENCY_SLOW_PORT);
   bench.wait_swap(LATENCY_SLOW_PORT);
-  latency.hook();
+  latency.traffic.hook(false);
 
   // Budgets leave room for every later add, and stream 6 gets one below
   // its own bound, so it is refused and its copies are demoted.
@@ -1124,7 +995,7 @@ void test_admission_latency(Env& env) {
     }
   };
   auto admit = [&](int index, int port) {
-    const LatencyStream& stream = LATENCY_STREAMS[index];
+    const TrafficStream& stream = latency.traffic.streams[index];
     bench.push(latency_request(stream, port, ACC_LAT, BUDGET));
     if (!bench.pending_results.back().second.accepted)
       throw Failure(format("testbench: the model refuses stream %d on port %d", stream.handle, port));
@@ -1138,13 +1009,13 @@ void test_admission_latency(Env& env) {
   admit(1, LATENCY_SLOW_PORT);
   admit(2, LATENCY_SLOW_PORT);
   latency.take_bounds();
-  latency.traffic(3);
+  latency.traffic_cycles(3);
   latency.progress("phase 1");
 
   // phase 2: streams 4 and 5 raise the bounds, stream 6 is refused
   admit(3, LATENCY_SLOW_PORT);
   admit(4, LATENCY_FAST_PORT);
-  const LatencyStream& refused = LATENCY_STREAMS[5];
+  const TrafficStream& refused = latency.traffic.streams[5];
   uint64_t extra = uint64_t(refused.fpi) * bench.model.wire(LATENCY_SLOW_PORT, refused.max_frame);
   uint64_t own   = bench.model.bounds(LATENCY_SLOW_PORT, refused.cls, extra).larger();
   bench.push(latency_request(refused, LATENCY_SLOW_PORT, ACC_LAT, static_cast<uint32_t>(ACC_LAT + own - 1)));
@@ -1152,28 +1023,27 @@ void test_admission_latency(Env& env) {
     throw Failure("testbench: the model does not refuse stream 6 for its budget");
   decide();
   latency.take_bounds();
-  latency.traffic(3);
+  latency.traffic_cycles(3);
   latency.progress("phase 2");
 
   // phase 3: stream 1 removed, so its copies are demoted and the bound falls
   AdmitRequest removal;
   removal.kind       = AdmitKind::remove;
-  removal.handle     = LATENCY_STREAMS[0].handle;
+  removal.handle     = latency.traffic.streams[0].handle;
   removal.port       = LATENCY_FAST_PORT;
-  removal.params.cls = LATENCY_STREAMS[0].cls;
+  removal.params.cls = latency.traffic.streams[0].cls;
   bench.push(removal);
   decide();
   latency.take_bounds();
-  latency.traffic(2);
+  latency.traffic_cycles(2);
   latency.progress("phase 3");
 
   // results
-  latency.be_on = false;
-  env.on_rx_hook = nullptr;
-  env.on_tx_hook = nullptr;
+  latency.traffic.be_on = false;
+  latency.traffic.unhook();
   double   worst_ratio = 0;
   uint64_t checked     = 0;
-  for (const auto& [key, figure] : latency.figures) {
+  for (const auto& [key, figure] : latency.traffic.figures) {
     auto [port, cls] = key;
     env.figure(format("port%d_class%d_frames", port, cls), static_cast<double>(figure.frames), "copies");
     env.figure(format("port%d_class%d_worst_latency", port, cls), static_cast<double>(figure.worst), "cycles");
@@ -1182,14 +1052,13 @@ void test_admission_latency(Env& env) {
     worst_ratio = std::max(worst_ratio, figure.worst_ratio);
     checked += figure.frames;
   }
-  for (int s = 0; s < int(std::size(LATENCY_STREAMS)); s++)
-    env.figure(format("stream%d_frames_sent", LATENCY_STREAMS[s].handle), static_cast<double>(latency.stream_frames[s]),
-               "frames");
+  for (const TrafficStream& stream : latency.traffic.streams)
+    env.figure(format("stream%d_frames_sent", stream.handle), static_cast<double>(stream.sent), "frames");
   uint64_t best_effort = 0;
-  for (uint64_t count : latency.be_frames) best_effort += count;
+  for (uint64_t count : latency.traffic.be_frames) best_effort += count;
   env.figure("best_effort_frames_sent", static_cast<double>(best_effort), "frames");
   env.figure("admitted_copies_checked", static_cast<double>(checked), "copies");
-  env.figure("late_copies", static_cast<double>(latency.violations), "copies");
+  env.figure("late_copies", static_cast<double>(latency.traffic.late), "copies");
   env.figure("worst_latency_to_bound", worst_ratio, "");
 
   // A best-effort frame can wait most of a list cycle for its gate, longer
@@ -1204,14 +1073,15 @@ void test_admission_latency(Env& env) {
   std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
   env.figure("wall_time", wall.count(), "s");
 
-  if (latency.figures.size() != 4)
-    throw Failure(format("latency measured for %zu of the 4 admitted port and class pairs", latency.figures.size()));
+  if (latency.traffic.figures.size() != 4)
+    throw Failure(format("latency measured for %zu of the 4 admitted port and class pairs",
+                         latency.traffic.figures.size()));
   if (drops) throw Failure(format("CLASS_DROPS of the reserved classes 6 and 7 read %u, expected 0", drops));
   if (env.scoreboard.dropped == 0)
     throw Failure("no best-effort copy was dropped, so the egress ports were never overloaded");
-  if (latency.violations)
-    throw Failure(format("%llu admitted copies above their bound, first: %s", (unsigned long long)latency.violations,
-                         latency.first_violation.c_str()));
+  if (latency.traffic.late)
+    throw Failure(format("%llu admitted copies above their bound, first: %s", (unsigned long long)latency.traffic.late,
+                         latency.traffic.first_late.c_str()));
 }
 
 }  // namespace tb

@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "admit_bench.h"
+#include "admit_traffic.h"
 #include "rbt_regs.h"
 #include "tb_env.h"
 #include "verilated.h"
@@ -27,7 +28,6 @@ namespace {
 constexpr int LIVE_CHANGES = 1000;
 constexpr int LIVE_PARTS   = 10;
 
-constexpr uint16_t STREAM_VID      = 10;
 constexpr int      MAX_STREAMS     = 12;
 constexpr int      INITIAL_STREAMS = 8;
 constexpr int      FIRST_HANDLE    = 32;
@@ -36,6 +36,7 @@ constexpr uint64_t FIRST_LEAD_NS   = 12000;
 constexpr uint64_t SWAP_LEAD_NS    = 6000;
 constexpr uint64_t SWAP_GUARD_NS   = 4000;
 constexpr uint64_t PLAN_LEAD_NS    = 14000;
+constexpr uint64_t END_SLACK_NS    = 2000;
 constexpr uint64_t PAUSE_LIMIT     = 20000;
 constexpr uint64_t PAUSE_SLACK     = 64;
 constexpr uint64_t QUIET_LIMIT     = 200000;
@@ -64,28 +65,6 @@ uint64_t best_effort_mac(int port, bool slow) { return 0x02000000BE00ull | (slow
 enum Kind { LIST_SWAP, STREAM_ADD, STREAM_REMOVE, METER_CHANGE, ADMISSION_COMMIT, KINDS };
 const char* const KIND_NAMES[KINDS] = {"list_swap", "stream_add", "stream_remove", "meter_change",
                                        "admission_commit"};
-
-struct Stream {
-  int      handle    = 0;
-  int      ingress   = 0;
-  uint8_t  mask      = 0;
-  int      cls       = 7;
-  uint32_t max_frame = 64;
-  uint32_t fpi       = 1;
-  int      meter     = -1;
-  bool     live      = false;
-  bool     paused    = false;
-  uint32_t in_flight = 0;
-  uint64_t sent      = 0;
-};
-
-struct WaitingCopy {
-  uint64_t rx_last = 0;
-  uint32_t bound   = 0;
-  int      cls     = 0;
-};
-
-uint64_t stream_mac(int handle) { return 0x02000000D000ull | static_cast<uint64_t>(handle); }
 
 // ----------------------------------------------------------------------------
 // Lists
@@ -132,165 +111,33 @@ GateList live_list(std::mt19937_64& rng, uint32_t cycle, uint64_t base, bool pre
 // ----------------------------------------------------------------------------
 class LiveBench {
  public:
-  LiveBench(Env& environment, AdmitBench& admit) : env(environment), bench(admit) {}
+  LiveBench(Env& environment, AdmitBench& admit) : env(environment), bench(admit), traffic(environment) {
+    traffic.stream_mac_base = 0x02000000D000ull;
+    traffic.plan_lead_ns    = PLAN_LEAD_NS;
+    traffic.end_slack_ns    = END_SLACK_NS;
+    traffic.be_on           = false;
+    traffic.best_effort     = [this](int port, FrameSpec& spec) {
+      bool slow = fast_port(port) && env.rng() % 5 < 2;
+      spec.da   = best_effort_mac(port, slow);
+      if (fast_port(port) && !slow) {
+        spec.vid = 1;
+        spec.pcp = 1;
+      }
+      return true;
+    };
+  }
 
-  Env&        env;
-  AdmitBench& bench;
-  uint32_t    cycle_ns    = 25000;
-  uint64_t    grid_ns     = 0;
-  uint64_t    next_cycle  = 0;
-  bool        streams_on  = false;
-  bool        be_on       = false;
-  int         next_handle = FIRST_HANDLE;
-  int         next_meter  = 0;
+  Env&         env;
+  AdmitBench&  bench;
+  AdmitTraffic traffic;
+  int          next_handle = FIRST_HANDLE;
+  int          next_meter  = 0;
 
-  std::vector<Stream>                                         streams;
-  std::array<std::deque<std::pair<uint64_t, int>>, NUM_PORTS> due;
-  std::map<uint32_t, int>                                     stream_of_id;
-  std::map<std::pair<uint32_t, int>, WaitingCopy>             waiting;
-  std::array<std::array<uint32_t, NUM_CLASSES>, NUM_PORTS>    bound_now{};
+  std::vector<TrafficStream>& streams = traffic.streams;
 
   std::array<uint64_t, KINDS> done{};
   std::array<uint64_t, KINDS> refused{};
-  std::array<uint64_t, NUM_PORTS> be_frames{};
-  uint64_t    stream_frames = 0;
-  uint64_t    checked       = 0;
-  uint64_t    late          = 0;
-  uint64_t    worst_latency = 0;
-  uint32_t    worst_bound   = 0;
-  double      worst_ratio   = 0;
-  uint64_t    pause_cycles  = 0;
-  std::string first_late;
-
-  void hook() {
-    for (auto& row : bound_now) row.fill(~0u);
-    env.on_cycle_hook = [this] { on_cycle(); };
-    env.on_rx_hook    = [this](int port, const Frame& frame) { on_rx(port, frame); };
-    env.on_tx_hook    = [this](const TxCollected& collected) { on_tx(collected); };
-  }
-
-  void unhook() {
-    env.on_cycle_hook = nullptr;
-    env.on_rx_hook    = nullptr;
-    env.on_tx_hook    = nullptr;
-  }
-
-  // Bursts of a list cycle are planned before any best-effort frame that
-  // could still be entering at its start has begun.
-  void plan(uint64_t start_ns) {
-    for (int s = 0; s < int(streams.size()); s++) {
-      const Stream& stream = streams[s];
-      if (!stream.live) continue;
-      uint64_t byte_ns = fast_port(stream.ingress) ? 1 : 8;
-      uint64_t span    = uint64_t(stream.fpi) * (stream.max_frame + 24) * byte_ns + 2000;
-      uint64_t offset  = env.rng() % (cycle_ns - span);
-      for (uint32_t i = 0; i < stream.fpi; i++) due[stream.ingress].push_back({start_ns + offset, s});
-    }
-    for (auto& queue : due)
-      std::stable_sort(queue.begin(), queue.end(),
-                       [](const auto& left, const auto& right) { return left.first < right.first; });
-  }
-
-  Frame stream_frame(const Stream& stream) {
-    FrameSpec spec;
-    spec.da     = stream_mac(stream.handle);
-    spec.sa     = 0x020000000100ull | static_cast<uint64_t>(stream.ingress);
-    spec.vid    = STREAM_VID;
-    spec.pcp    = stream.cls;
-    spec.length = env.rng() % 3 == 0 ? stream.max_frame : 64 + env.rng() % (stream.max_frame - 63);
-    Frame frame;
-    frame.bytes = build_frame(spec);
-    return frame;
-  }
-
-  // Best-effort frames keep every source busy, but end before the next
-  // stream frame of their port is due.
-  void top_up(int port, uint64_t now_ns) {
-    if (!be_on || !env.rx[port].idle()) return;
-    uint64_t byte_ns = fast_port(port) ? 1 : 8;
-    uint64_t room    = ~0ull;
-    if (!due[port].empty()) room = due[port].front().first > now_ns ? due[port].front().first - now_ns : 0;
-    uint64_t fits = room / byte_ns;
-    if (fits < 64 + 24 + 48) return;
-    FrameSpec spec;
-    bool slow   = fast_port(port) && env.rng() % 5 < 2;
-    spec.da     = best_effort_mac(port, slow);
-    spec.sa     = 0x020000000200ull | static_cast<uint64_t>(port);
-    if (fast_port(port) && !slow) {
-      spec.vid = 1;
-      spec.pcp = 1;
-    }
-    spec.length = env.rng() % 2 ? MAX_STORED : 64 + env.rng() % (MAX_STORED - 63);
-    spec.length = std::min<size_t>(spec.length, fits - 24 - 48);
-    env.send(port, spec);
-    be_frames[port]++;
-  }
-
-  void on_cycle() {
-    uint64_t now = env.time.ns();
-    if (streams_on && now + PLAN_LEAD_NS >= grid_ns + next_cycle * cycle_ns) {
-      plan(grid_ns + next_cycle * cycle_ns);
-      next_cycle++;
-    }
-    for (int port = 0; port < NUM_PORTS; port++) {
-      while (!due[port].empty() && due[port].front().first <= now) {
-        int s = due[port].front().second;
-        due[port].pop_front();
-        Stream& stream = streams[s];
-        if (!stream.live || stream.paused) continue;
-        uint32_t id      = env.send(port, stream_frame(stream));
-        stream_of_id[id] = s;
-        stream.in_flight++;
-        stream.sent++;
-        stream_frames++;
-      }
-      top_up(port, now);
-    }
-  }
-
-  // Copies on the ports where the stream is admitted when its last beat
-  // arrives are measured against the bound of their class.
-  void on_rx(int, const Frame& frame) {
-    auto found = stream_of_id.find(frame.id);
-    if (found == stream_of_id.end()) return;
-    Stream& stream = streams[found->second];
-    stream.in_flight--;
-    uint8_t admitted = env.model.admitted_ports[stream.handle] & stream.mask;
-    for (int port = 0; port < NUM_PORTS; port++) {
-      if (!((admitted >> port) & 1)) continue;
-      WaitingCopy copy;
-      copy.rx_last = frame.last_cycle;
-      copy.bound   = bound_now[port][stream.cls];
-      copy.cls     = stream.cls;
-      waiting[{frame.id, port}] = copy;
-    }
-  }
-
-  // A cycle is 125/6 units of 0.1 ns, so the compare is done in sixths.
-  void on_tx(const TxCollected& collected) {
-    uint32_t id = 0;
-    if (!find_id(collected.frame.bytes, id)) return;
-    auto found = waiting.find({id, collected.port});
-    if (found == waiting.end()) return;
-    const WaitingCopy& copy    = found->second;
-    uint64_t           latency = collected.frame.last_cycle - copy.rx_last;
-    double             units   = static_cast<double>(latency) * 125.0 / 6.0;
-    double             ratio   = copy.bound ? units / copy.bound : 1e9;
-    checked++;
-    if (ratio > worst_ratio) {
-      worst_ratio   = ratio;
-      worst_latency = latency;
-      worst_bound   = copy.bound;
-    }
-    if (latency * 125 > uint64_t(copy.bound) * 6) {
-      std::string text = format("port %d class %d frame id %u: latency %llu cycles (%.0f x 0.1 ns) above its "
-                                "bound %u (Admission Arithmetic, Units and Rates)",
-                                collected.port, copy.cls, id, (unsigned long long)latency, units, copy.bound);
-      if (late++ < 6) std::printf("late: %s\n", text.c_str());
-      if (first_late.empty()) first_late = text;
-    }
-    waiting.erase(found);
-  }
+  uint64_t pause_cycles = 0;
 
   // BOUND of the reserved classes after a decision on the port, compared with
   // the model. A copy that waits while a reservation is added on its port is
@@ -298,10 +145,8 @@ class LiveBench {
   void take_bounds(int port) {
     for (int c = 6; c < NUM_CLASSES; c++) {
       bench.check_class(port, c);
-      bound_now[port][c] = bench.read(RBT_AD_BOUND(port, c));
+      traffic.set_bound(port, c, bench.read(RBT_AD_BOUND(port, c)));
     }
-    for (auto& [key, copy] : waiting)
-      if (key.second == port) copy.bound = std::max(copy.bound, bound_now[port][copy.cls]);
   }
 
   // ------------------------------------------------------------------------
@@ -332,7 +177,7 @@ class LiveBench {
     return accepted;
   }
 
-  AdmitRequest add_request(const Stream& stream, int port, bool flip) {
+  AdmitRequest add_request(const TrafficStream& stream, int port, bool flip) {
     AdmitRequest request;
     request.kind             = AdmitKind::add;
     request.handle           = stream.handle;
@@ -357,7 +202,7 @@ class LiveBench {
     return request;
   }
 
-  AdmitRequest remove_request(const Stream& stream, int port) {
+  AdmitRequest remove_request(const TrafficStream& stream, int port) {
     AdmitRequest request;
     request.kind       = AdmitKind::remove;
     request.handle     = stream.handle;
@@ -366,13 +211,13 @@ class LiveBench {
     return request;
   }
 
-  void follow_admission(const Stream& stream) {
+  void follow_admission(const TrafficStream& stream) {
     env.model.admitted_ports[stream.handle] = bench.model.admitted(stream.handle);
   }
 
   // Frames of a stream whose reservation changes are held back until the
   // last one has entered, because its class is decided in the frame.
-  void pause(Stream& stream) {
+  void pause(TrafficStream& stream) {
     uint64_t start = env.cycle;
     stream.paused  = true;
     env.run_until([&] { return stream.in_flight == 0; }, PAUSE_LIMIT, "a paused stream to enter");
@@ -381,11 +226,11 @@ class LiveBench {
   }
 
   // stream table
-  void table_command(const Stream& stream, uint32_t command) {
-    table_command(stream, command, stream_mac(stream.handle), STREAM_VID);
+  void table_command(const TrafficStream& stream, uint32_t command) {
+    table_command(stream, command, traffic.stream_mac(stream.handle), TRAFFIC_STREAM_VID);
   }
 
-  void table_command(const Stream& stream, uint32_t command, uint64_t mac, uint16_t vid) {
+  void table_command(const TrafficStream& stream, uint32_t command, uint64_t mac, uint16_t vid) {
     bench.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(mac));
     bench.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(mac >> 32, vid, RBT_ST_KIND_DA));
     if (command == RBT_ST_CMD_INSERT) bench.write_ok(RBT_ST_ENTRY, RBT_ST_ENTRY_VAL(stream.handle, stream.mask));
@@ -422,9 +267,11 @@ class LiveBench {
   bool list_swap() {
     int port = static_cast<int>(env.rng() % NUM_PORTS);
     if (bench.model.pending(port)) return false;
-    uint64_t earliest = env.time.ns() + SWAP_LEAD_NS + env.rng() % cycle_ns;
-    uint64_t base     = grid_ns + ((earliest - grid_ns) / cycle_ns + 1) * cycle_ns;
-    bench.program_list(port, live_list(env.rng, cycle_ns, base, env.preempt_en));
+    uint32_t cycle    = traffic.cycle_ns;
+    uint64_t grid     = traffic.grid_ns;
+    uint64_t earliest = env.time.ns() + SWAP_LEAD_NS + env.rng() % cycle;
+    uint64_t base     = grid + ((earliest - grid) / cycle + 1) * cycle;
+    bench.program_list(port, live_list(env.rng, cycle, base, env.preempt_en));
     bench.request_change(port);
     bench.collect_all();
     if (bench.model.pending(port)) {
@@ -442,9 +289,10 @@ class LiveBench {
 
     // A 1 Gb/s port carries at most one stream, so that its bursts enter on
     // time.
-    Stream stream;
+    TrafficStream stream;
+    stream.live    = false;
     stream.ingress = static_cast<int>(env.rng() % NUM_PORTS);
-    for (const Stream& other : streams)
+    for (const TrafficStream& other : streams)
       if (other.live && other.ingress == stream.ingress && !fast_port(stream.ingress)) return false;
     stream.handle = next_handle++;
     int first     = (stream.ingress + 1 + static_cast<int>(env.rng() % (NUM_PORTS - 1))) % NUM_PORTS;
@@ -481,11 +329,11 @@ class LiveBench {
 
   int live_count() const {
     int count = 0;
-    for (const Stream& stream : streams) count += stream.live;
+    for (const TrafficStream& stream : streams) count += stream.live;
     return count;
   }
 
-  Stream* pick_live() {
+  TrafficStream* pick_live() {
     std::vector<int> live;
     for (int s = 0; s < int(streams.size()); s++)
       if (streams[s].live) live.push_back(s);
@@ -494,7 +342,7 @@ class LiveBench {
   }
 
   bool stream_remove() {
-    Stream* stream = pick_live();
+    TrafficStream* stream = pick_live();
     if (!stream) return false;
     pause(*stream);
     uint8_t held = bench.model.admitted(stream->handle);
@@ -509,7 +357,7 @@ class LiveBench {
   }
 
   bool meter_change() {
-    Stream* stream = pick_live();
+    TrafficStream* stream = pick_live();
     if (!stream) return false;
     if (stream->meter < 0) {
       stream->meter = next_meter++;
@@ -524,7 +372,7 @@ class LiveBench {
   // An add on a port of the stream mask that does not hold it, a removal
   // from one of two ports, or a removal and a new add on a single port
   bool admission_commit() {
-    Stream* stream = pick_live();
+    TrafficStream* stream = pick_live();
     if (!stream) return false;
     uint8_t held  = bench.model.admitted(stream->handle);
     uint8_t spare = stream->mask & static_cast<uint8_t>(~held);
@@ -560,14 +408,14 @@ class LiveBench {
 
   // Stream traffic stops and every measured copy leaves.
   void quiet() {
-    streams_on = false;
-    be_on      = false;
-    for (auto& queue : due) queue.clear();
+    traffic.streams_on = false;
+    traffic.be_on      = false;
+    for (auto& queue : traffic.due) queue.clear();
     uint64_t start = env.cycle;
-    while (!waiting.empty()) {
+    while (!traffic.waiting.empty()) {
       if (env.cycle - start > QUIET_LIMIT)
         throw Failure(format("%zu admitted copies still not sent %llu cycles after the streams stopped",
-                             waiting.size(), (unsigned long long)QUIET_LIMIT));
+                             traffic.waiting.size(), (unsigned long long)QUIET_LIMIT));
       env.tick();
     }
   }
@@ -590,8 +438,9 @@ void run_live(Env& env, int part) {
   if (env.options.store_only) bench.write_ok(RBT_BUF_CTRL, 0);
   LiveBench live(env, bench);
   static const uint32_t CYCLES[] = {18000, 20000, 22000};
-  live.cycle_ns = CYCLES[env.rng() % 3];
-  env.figure("list_cycle", live.cycle_ns, "ns");
+  AdmitTraffic& traffic = live.traffic;
+  traffic.cycle_ns = CYCLES[env.rng() % 3];
+  env.figure("list_cycle", traffic.cycle_ns, "ns");
 
   // ports, classes and buffer limits
   for (int p = 0; p < NUM_PORTS; p++)
@@ -610,7 +459,7 @@ void run_live(Env& env, int part) {
   // best-effort keys of the 10 Gb/s ports
   for (int p = 0; p < 2; p++) {
     for (bool slow : {true, false}) {
-      Stream key;
+      TrafficStream key;
       key.handle = BE_HANDLE + 2 * p + slow;
       key.mask   = slow ? SLOW_PORTS : static_cast<uint8_t>(1u << (1 - p));
       live.table_command(key, RBT_ST_CMD_INSERT, best_effort_mac(p, slow), 1);
@@ -620,11 +469,11 @@ void run_live(Env& env, int part) {
   live.wait_copy();
 
   // Best effort starts, then every port takes its first list on one grid.
-  live.hook();
-  live.be_on   = true;
-  live.grid_ns = env.time.ns() + FIRST_LEAD_NS;
+  traffic.hook(true);
+  traffic.be_on   = true;
+  traffic.grid_ns = env.time.ns() + FIRST_LEAD_NS;
   for (int p = 0; p < NUM_PORTS; p++) {
-    bench.program_list(p, live_list(env.rng, live.cycle_ns, live.grid_ns, env.preempt_en));
+    bench.program_list(p, live_list(env.rng, traffic.cycle_ns, traffic.grid_ns, env.preempt_en));
     bench.request_change(p);
   }
   bench.collect_all();
@@ -633,8 +482,8 @@ void run_live(Env& env, int part) {
     bench.wait_swap(p);
     live.take_bounds(p);
   }
-  live.next_cycle = (env.time.ns() - live.grid_ns) / live.cycle_ns + 1;
-  live.streams_on = true;
+  traffic.next_cycle = (env.time.ns() - traffic.grid_ns) / traffic.cycle_ns + 1;
+  traffic.streams_on = true;
 
   // A first set of streams is admitted before the changes start, so that
   // every change meets running streams.
@@ -660,8 +509,9 @@ void run_live(Env& env, int part) {
       std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
       std::printf("changes %d: cycle %llu, %d streams, %llu stream frames, %llu copies measured, worst ratio "
                   "%.3f, %llu late, %.0f s\n",
-                  changes, (unsigned long long)env.cycle, live.live_count(), (unsigned long long)live.stream_frames,
-                  (unsigned long long)live.checked, live.worst_ratio, (unsigned long long)live.late, wall.count());
+                  changes, (unsigned long long)env.cycle, live.live_count(), (unsigned long long)traffic.stream_frames,
+                  (unsigned long long)traffic.copies(), traffic.worst_ratio(), (unsigned long long)traffic.late,
+                  wall.count());
       std::fflush(stdout);
     }
   }
@@ -676,7 +526,7 @@ void run_live(Env& env, int part) {
     if (env.cycle - drain_start > QUIET_LIMIT) break;
     env.run(200);
   }
-  live.unhook();
+  traffic.unhook();
   env.finish();
   uint32_t drops = env.read_ok(RBT_BUF_CLASS_DROPS(6)) + env.read_ok(RBT_BUF_CLASS_DROPS(7));
 
@@ -688,16 +538,17 @@ void run_live(Env& env, int part) {
   }
   env.figure("changes", changes, "changes");
   env.figure("streams_drawn", static_cast<double>(live.streams.size()), "streams");
-  env.figure("stream_frames_sent", static_cast<double>(live.stream_frames), "frames");
+  env.figure("stream_frames_sent", static_cast<double>(traffic.stream_frames), "frames");
   uint64_t best_effort = 0;
-  for (uint64_t count : live.be_frames) best_effort += count;
+  for (uint64_t count : traffic.be_frames) best_effort += count;
   env.figure("best_effort_frames_sent", static_cast<double>(best_effort), "frames");
   env.figure("frames_checked", static_cast<double>(env.scoreboard.delivered), "copies");
-  env.figure("admitted_copies_measured", static_cast<double>(live.checked), "copies");
-  env.figure("late_copies", static_cast<double>(live.late), "copies");
-  env.figure("worst_latency", static_cast<double>(live.worst_latency), "cycles");
-  env.figure("worst_latency_bound", live.worst_bound, "x 0.1 ns");
-  env.figure("worst_latency_to_bound", live.worst_ratio, "");
+  CopyFigures worst = traffic.worst() ? *traffic.worst() : CopyFigures{};
+  env.figure("admitted_copies_measured", static_cast<double>(traffic.copies()), "copies");
+  env.figure("late_copies", static_cast<double>(traffic.late), "copies");
+  env.figure("worst_latency", static_cast<double>(worst.worst), "cycles");
+  env.figure("worst_latency_bound", worst.bound, "x 0.1 ns");
+  env.figure("worst_latency_to_bound", worst.worst_ratio, "");
   env.figure("stream_pause", static_cast<double>(live.pause_cycles), "cycles");
   const GateChecker& checker = env.gate_checker;
   env.figure("gate_cycles_checked", static_cast<double>(checker.checked_cycles), "cycles");
@@ -712,10 +563,10 @@ void run_live(Env& env, int part) {
 
   if (drops) throw Failure(format("CLASS_DROPS of the reserved classes 6 and 7 read %u, expected 0", drops));
   if (env.scoreboard.dropped == 0) throw Failure("no best-effort copy was dropped, so no egress was overloaded");
-  if (live.checked == 0) throw Failure("no admitted copy was measured");
-  if (live.late)
-    throw Failure(format("%llu admitted copies above their bound, first: %s", (unsigned long long)live.late,
-                         live.first_late.c_str()));
+  if (traffic.copies() == 0) throw Failure("no admitted copy was measured");
+  if (traffic.late)
+    throw Failure(format("%llu admitted copies above their bound, first: %s", (unsigned long long)traffic.late,
+                         traffic.first_late.c_str()));
 }
 
 }  // namespace
