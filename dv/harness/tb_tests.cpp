@@ -950,6 +950,16 @@ const std::vector<TestInfo>& test_list() {
       {"uc1_live_7", 600000, test_uc1_live},
       {"uc1_live_8", 600000, test_uc1_live},
       {"uc1_live_9", 600000, test_uc1_live},
+      {"uc1_live_10", 600000, test_uc1_live},
+      {"uc1_live_11", 600000, test_uc1_live},
+      {"uc1_live_12", 600000, test_uc1_live},
+      {"uc1_live_13", 600000, test_uc1_live},
+      {"uc1_live_14", 600000, test_uc1_live},
+      {"uc1_live_15", 600000, test_uc1_live},
+      {"uc1_live_16", 600000, test_uc1_live},
+      {"uc1_live_17", 600000, test_uc1_live},
+      {"uc1_live_18", 600000, test_uc1_live},
+      {"uc1_live_19", 600000, test_uc1_live},
   };
   return tests;
 }

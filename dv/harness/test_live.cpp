@@ -26,10 +26,10 @@ namespace {
 // The changes are split over parts that run side by side. The harness make
 // include lists one test per part.
 constexpr int LIVE_CHANGES = 1000;
-constexpr int LIVE_PARTS   = 10;
+constexpr int LIVE_PARTS   = 20;
 
-constexpr int      MAX_STREAMS     = 12;
-constexpr int      INITIAL_STREAMS = 8;
+constexpr int      MAX_STREAMS     = 24;
+constexpr int      INITIAL_STREAMS = 16;
 constexpr int      FIRST_HANDLE    = 32;
 constexpr uint32_t ACC_LAT         = 400000;
 constexpr uint64_t FIRST_LEAD_NS   = 12000;
@@ -284,27 +284,50 @@ class LiveBench {
     return true;
   }
 
+  // The bursts of every ingress and every egress port take at most half of
+  // the list cycle at line rate, because a bound holds only for traffic that
+  // the port can carry in each cycle. Copies that a port does not admit
+  // count too.
+  bool fits(const TrafficStream& stream) const {
+    uint64_t half = traffic.cycle_ns / 2;
+    if (traffic.port_load_ns(stream.ingress) + burst_ns(stream) > half) return false;
+    for (int port = 0; port < NUM_PORTS; port++) {
+      if (!((stream.mask >> port) & 1)) continue;
+      uint64_t units = uint64_t(stream.fpi) * bench.model.wire(port, stream.max_frame);
+      for (const TrafficStream& other : streams)
+        if (other.live && ((other.mask >> port) & 1)) units += uint64_t(other.fpi) * bench.model.wire(port, other.max_frame);
+      if (units > 10 * half) return false;
+    }
+    return true;
+  }
+
   bool stream_add() {
     if (live_count() >= MAX_STREAMS) return false;
 
-    // A 1 Gb/s port carries at most one stream, so that its bursts enter on
-    // time.
+    // Half the streams enter at a 10 Gb/s port, and a 1 Gb/s port carries
+    // at most one stream.
     TrafficStream stream;
     stream.live    = false;
-    stream.ingress = static_cast<int>(env.rng() % NUM_PORTS);
+    stream.ingress = env.rng() % 2 ? static_cast<int>(env.rng() % 2) : 2 + static_cast<int>(env.rng() % 6);
     for (const TrafficStream& other : streams)
       if (other.live && other.ingress == stream.ingress && !fast_port(stream.ingress)) return false;
     stream.handle = next_handle++;
     int first     = (stream.ingress + 1 + static_cast<int>(env.rng() % (NUM_PORTS - 1))) % NUM_PORTS;
-    stream.mask   = static_cast<uint8_t>(1u << first);
+    if (fast_port(stream.ingress) && env.rng() % 4) first = 1 - stream.ingress;
+    stream.mask = static_cast<uint8_t>(1u << first);
     if (env.rng() % 2) {
       int second = (stream.ingress + 1 + static_cast<int>(env.rng() % (NUM_PORTS - 1))) % NUM_PORTS;
       stream.mask |= static_cast<uint8_t>(1u << second);
     }
+
+    // Streams between the 10 Gb/s ports send up to 16 short frames a cycle,
+    // the others at most four or two. A burst that does not fit is halved.
     stream.cls       = 6 + static_cast<int>(env.rng() % 2);
-    bool slow        = (stream.mask & 0xFC) || !fast_port(stream.ingress);
-    stream.max_frame = 64 + static_cast<uint32_t>(env.rng() % (slow ? 237 : 1137));
-    stream.fpi       = 1 + static_cast<uint32_t>(env.rng() % (fast_port(stream.ingress) ? 4 : 2));
+    bool slow        = (stream.mask & SLOW_PORTS) || !fast_port(stream.ingress);
+    stream.max_frame = 64 + static_cast<uint32_t>(env.rng() % (slow ? 237 : 65));
+    stream.fpi       = 1 + static_cast<uint32_t>(env.rng() % (slow ? (fast_port(stream.ingress) ? 4 : 2) : 16));
+    while (!fits(stream) && stream.fpi > 1) stream.fpi /= 2;
+    if (!fits(stream)) return false;
     if (env.rng() % 3 == 0) {
       stream.meter = next_meter++;
       write_meter(stream.meter);
@@ -504,7 +527,7 @@ void run_live(Env& env, int part) {
     if (!live.change(static_cast<Kind>(kind))) continue;
     live.done[kind]++;
     changes++;
-    env.run(env.rng() % 400);
+    env.run(env.rng() % 800);
     if (changes % 20 == 0 || env.options.trace) {
       std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
       std::printf("changes %d: cycle %llu, %d streams, %llu stream frames, %llu copies measured, worst ratio "
