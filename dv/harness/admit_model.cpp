@@ -33,6 +33,7 @@ ListSummary summarize(const GateList& list) {
   }
 
   ListSummary summary;
+  summary.cycle = list.cycle;
   for (int c = 0; c < NUM_CLASSES; c++) {
     std::vector<std::pair<uint32_t, bool>> runs;
     for (const Segment& segment : segments) {
@@ -162,15 +163,29 @@ uint64_t AdmitModel::block(int port, int cls) const {
   return residue_rule ? wire(port, residue_[port]) + longest : longest;
 }
 
+// Bursts rule: the smallest n from 2 to 8 with n x B + rest <= (n - 1) x T,
+// 2 without gate control. Returns the wait before the bridge delay.
+static uint64_t bursts_wait(uint64_t rest, uint64_t burst_sum, uint32_t cycle, bool gated, int* count) {
+  for (uint64_t n = 2; n <= 8; n++) {
+    uint64_t wait = n * burst_sum + rest;
+    if (!gated || wait <= (n - 1) * 10 * uint64_t(cycle)) {
+      if (count) *count = static_cast<int>(n);
+      return wait;
+    }
+  }
+  return INFINITE_BOUND;
+}
+
 uint64_t AdmitModel::one_bound(const ListSummary& summary, int port, int cls, uint64_t burst_sum) const {
   uint64_t block_term = block(port, cls);
-  if (!gate_enable_[port]) return burst_sum + block_term + BRIDGE_DELAY;
+  if (!gate_enable_[port]) return 2 * burst_sum + block_term + BRIDGE_DELAY;
 
   uint64_t guard  = wire(port, qmax_sdu_[port][cls] + 10);
   uint64_t closed = uint64_t(summary.closed_max[cls]) * 10;
   if (uint64_t(summary.open_min[cls]) * 10 < burst_sum + block_term) return INFINITE_BOUND;
   uint64_t gate = closed ? closed + guard + block_term : 0;
-  return burst_sum + block_term + gate + BRIDGE_DELAY;
+  uint64_t wait = bursts_wait(block_term + gate, burst_sum, summary.cycle, true, nullptr);
+  return wait == INFINITE_BOUND ? wait : wait + BRIDGE_DELAY;
 }
 
 static BoundParts combine(uint64_t oper, uint64_t admin, uint64_t junction) {
@@ -179,7 +194,7 @@ static BoundParts combine(uint64_t oper, uint64_t admin, uint64_t junction) {
   parts.admin       = admin;
   parts.junction    = junction;
   parts.has_pending = true;
-  parts.pending     = admin == INFINITE_BOUND ? INFINITE_BOUND : std::max(admin, junction);
+  parts.pending     = admin == INFINITE_BOUND || junction == INFINITE_BOUND ? INFINITE_BOUND : std::max(admin, junction);
   return parts;
 }
 
@@ -194,9 +209,10 @@ BoundParts AdmitModel::bounds(int port, int cls, uint64_t extra_burst) const {
   uint64_t guard      = wire(port, qmax_sdu_[port][cls] + 10);
   uint64_t junction_run =
       10 * (uint64_t(oper_summary_[port].trail_closed[cls]) + oper_[port].cycle_ext + admin.lead_closed[cls]);
-  uint64_t bursts   = junction_run <= 10 * uint64_t(oper_[port].cycle) ? 2 : 3;
-  uint64_t junction = bursts * burst_sum + block_term + (junction_run ? junction_run + guard + block_term : 0) +
-                      BRIDGE_DELAY;
+  int      bursts   = 0;
+  uint64_t junction = bursts_wait(block_term + (junction_run ? junction_run + guard + block_term : 0), burst_sum,
+                                  oper_[port].cycle, gate_enable_[port], &bursts);
+  if (junction != INFINITE_BOUND) junction += BRIDGE_DELAY;
   BoundParts pending = combine(parts.oper, one_bound(admin, port, cls, burst_sum), junction);
   pending.bursts     = static_cast<int>(bursts);
   return pending;

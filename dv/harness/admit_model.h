@@ -34,6 +34,7 @@ struct ListSummary {
   std::array<uint32_t, NUM_CLASSES> open_min{};
   std::array<uint32_t, NUM_CLASSES> lead_closed{};
   std::array<uint32_t, NUM_CLASSES> trail_closed{};
+  uint32_t                          cycle = 0;
 };
 
 ListSummary summarize(const GateList& list);

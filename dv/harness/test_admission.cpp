@@ -524,7 +524,7 @@ void case_junction(AdmitBench& bench) {
   bench.set_classes(port, 0x80, 0);
   start_list(bench, port, two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 1000000, 0xFF, 500000, 0x7F, 500000));
 
-  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 5400400, "oper bound of R4");
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 5418320, "oper bound of R4");
   bench.push(add_request(20, port, 7, 200, 1, 0, 6000000));
   bench.collect_all();
 
@@ -548,7 +548,7 @@ void case_express_residue(AdmitBench& bench) {
   const int port = 3;
   bench.set_express_map(port, 0xC0);
   bench.set_classes(port, 0xC0, 0);
-  uint64_t hand = bench.env.preempt_en ? 165440 : 152080;
+  uint64_t hand = bench.env.preempt_en ? 183360 : 170000;
   check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, hand, "class 7 bound of R7");
   bench.push(add_request(30, port, 7, 200, 1, 0, 10000000));
   bench.push(add_request(31, port, 6, 1000, 2, 0, 10000000));
@@ -561,7 +561,7 @@ void case_express_residue(AdmitBench& bench) {
   bench.set_classes(other, 0xC0, 0);
   bench.push(add_request(32, other, 7, 200, 1, 0, 10000000));
   bench.collect_all();
-  check_model(bench.model.bounds(other, 0, 0).oper, bench.env.preempt_en ? 41280 : 27920, "class 0 bound of R7");
+  check_model(bench.model.bounds(other, 0, 0).oper, bench.env.preempt_en ? 59200 : 45840, "class 0 bound of R7");
   bench.check_state();
 }
 
@@ -627,7 +627,7 @@ void case_second_block(AdmitBench& bench) {
   const int port = 7;
   bench.set_classes(port, 0x80, 0);
   start_list(bench, port, two_entry_list(bench.env.time.ns() + SWAP_LEAD_NS, 100000, 0x7F, 30000, 0xFF, 70000));
-  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 700400, "bound of S5");
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 200)).oper, 718320, "bound of S5");
   bench.push(add_request(60, port, 7, 200, 1, 0, 10000000));
   bench.collect_all();
   bench.check_state();
@@ -637,15 +637,15 @@ void case_second_block(AdmitBench& bench) {
 void case_same_port(AdmitBench& bench) {
   const int port = 1;
   bench.set_classes(port, 0x80, 0);
-  check_model(bench.model.bounds(port, 7, 10 * bench.model.wire(port, 1500)).oper, 144336, "bound of the first");
+  check_model(bench.model.bounds(port, 7, 10 * bench.model.wire(port, 1500)).oper, 266256, "bound of the first");
 
   bench.push(add_request(70, port, 7, 1500, 10, 0, 1000000));
   bench.push(add_request(71, port, 7, 100, 1, 0, 100000));
-  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 100)).oper, 145328, "bound of the second");
+  check_model(bench.model.bounds(port, 7, bench.model.wire(port, 100)).oper, 268240, "bound of the second");
   bench.collect_all();
 
   bench.push(remove_request(70, port, 7));
-  bench.push(add_request(72, port, 7, 1500, 10, 0, 144836));
+  bench.push(add_request(72, port, 7, 1500, 10, 0, 266756));
   bench.push(add_request(73, port, 7, 100, 1, 0, 10000000));
   bench.collect_all();
   check(!bench.model.admitted(73), "model: second request of the pair accepted");
@@ -731,7 +731,7 @@ void case_three_bursts(AdmitBench& bench) {
   BoundParts parts = bench.model.bounds(port, 7, 0);
   check_model(parts.bursts, 3, "bursts of the junction");
   check_model(parts.junction, 1452624, "junction bound with three bursts");
-  check_model(parts.admin, 349040, "admin bound");
+  check_model(parts.admin, 350832, "admin bound");
   bench.push(add_request(96, port, 7, 100, 1, 0, 10000000));
   bench.collect_all();
   bench.check_state();
