@@ -33,6 +33,8 @@ struct Frame {
   uint32_t  id         = 0;
   uint64_t  first_cycle = 0;
   uint64_t  last_cycle  = 0;
+  // receive frames only: the cycle each beat was accepted
+  std::vector<uint64_t> beat_cycles;
 };
 
 struct Header {

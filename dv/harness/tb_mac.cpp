@@ -83,6 +83,7 @@ bool RxMac::advance(bool accepted, uint64_t now, uint64_t cycle, Frame& done) {
     next_frame_ += late;
   }
   if (beat_ == 0) current_.first_cycle = cycle;
+  current_.beat_cycles.push_back(cycle);
   beat_++;
   // Within a frame a beat may be late by up to one beat time, and the frame
   // keeps its line-rate schedule (Interface Specification, section 3.1).

@@ -888,6 +888,7 @@ void test_cbs_shaping(Env& env);
 void test_cbs_gate_frozen(Env& env);
 void test_preempt_hold(Env& env);
 void test_uc1_live(Env& env);
+void test_uc1_sgate_edges(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -960,6 +961,7 @@ const std::vector<TestInfo>& test_list() {
       {"uc1_live_17", 600000, test_uc1_live},
       {"uc1_live_18", 600000, test_uc1_live},
       {"uc1_live_19", 600000, test_uc1_live},
+      {"uc1_sgate_edges", 400000, test_uc1_sgate_edges},
   };
   return tests;
 }

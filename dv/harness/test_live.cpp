@@ -20,6 +20,7 @@
 namespace tb {
 
 void test_uc1_live(Env& env);
+void test_uc1_sgate_edges(Env& env);
 
 namespace {
 
@@ -618,6 +619,217 @@ void test_uc1_live(Env& env) {
     throw;
   }
   report();
+}
+
+// ----------------------------------------------------------------------------
+// uc1_sgate_edges
+// ----------------------------------------------------------------------------
+namespace {
+
+// Every ingress port sends to its partner through a stream gate of its own.
+// All eight gates switch together every EDGE_INTERVAL_NS, open and closed
+// in turn, and each port places one frame around every edge.
+constexpr uint32_t EDGE_INTERVAL_NS = 2000;
+constexpr int      EDGE_FIRST       = 2;
+constexpr int      EDGE_LAST        = 41;
+constexpr int      EDGE_HANDLE      = 400;
+constexpr int      EDGE_PCP         = 3;
+constexpr int      EDGE_EARLY       = 16;
+constexpr int      EDGE_LATE        = 10;
+constexpr uint64_t EDGE_BASE_LEAD   = 20000;
+constexpr uint64_t EDGE_DRAIN_LIMIT = 100000;
+
+// A frame whose header completes before the first cycle that samples a time
+// at or after the edge sees the old state, and one that completes two or
+// more cycles after it sees the new state. The two cycles between may see
+// either.
+constexpr int64_t EDGE_OLD_BEFORE = 0;
+constexpr int64_t EDGE_NEW_FROM   = 2;
+
+struct EdgeFrame {
+  int      port    = 0;
+  int      edge    = 0;
+  uint64_t sent    = 0;
+  uint64_t header  = 0;
+  bool     entered = false;
+  bool     arrived = false;
+};
+
+uint64_t edge_mac(int port) { return 0x02000000E000ull | static_cast<uint64_t>(port); }
+
+// The bridge model does not see these writes, so it forwards every edge frame
+// as if it had no filter, and the test judges the gate itself.
+void unmodelled_write(Env& env, uint32_t address, uint32_t data) {
+  env.start_write(address, data);
+  env.run_until([&] { return env.axil.write_done; }, 100000, format("write to 0x%05x", address).c_str());
+  if (env.axil.write_resp != RESP_OKAY)
+    throw Failure(format("write of 0x%08x to 0x%05x answered %d", data, address, env.axil.write_resp));
+}
+
+// Gate state after edge k: entry 0 (open) starts on the even edges.
+bool open_after(int edge) { return edge % 2 == 0; }
+
+}  // namespace
+
+void test_uc1_sgate_edges(Env& env) {
+  auto started = std::chrono::steady_clock::now();
+  env.reset();
+
+  // streams
+  for (int p = 0; p < NUM_PORTS; p++) {
+    uint64_t mac = edge_mac(p);
+    env.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(mac));
+    env.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(mac >> 32, TRAFFIC_STREAM_VID, RBT_ST_KIND_DA));
+    env.write_ok(RBT_ST_ENTRY, RBT_ST_ENTRY_VAL(EDGE_HANDLE + p, 1u << (p ^ 1)));
+    env.write_ok(RBT_ST_CMD, RBT_ST_CMD_INSERT);
+  }
+  env.write_ok(RBT_ST_CMD, RBT_ST_CMD_FLIP);
+  uint64_t copy_start = env.cycle;
+  while (env.read_ok(RBT_ST_CMD_STATUS) & RBT_ST_STATUS_BUSY)
+    if (env.cycle - copy_start > 100000) throw Failure("stream table copy after FLIP never finished");
+
+  // gates and filters
+  uint64_t base = (env.time.ns() + EDGE_BASE_LEAD) / 1000 * 1000;
+  for (int p = 0; p < NUM_PORTS; p++) {
+    unmodelled_write(env, RBT_SG_CYCLE(p), 2 * EDGE_INTERVAL_NS);
+    unmodelled_write(env, RBT_SG_LEN(p), 2);
+    unmodelled_write(env, RBT_SG_ADMIN(p, 0), RBT_SG_ENTRY(1, 0, 0, EDGE_INTERVAL_NS));
+    unmodelled_write(env, RBT_SG_ADMIN(p, 1), RBT_SG_ENTRY(0, 0, 0, EDGE_INTERVAL_NS));
+    unmodelled_write(env, RBT_SG_BASE_LO(p), static_cast<uint32_t>(base));
+    unmodelled_write(env, RBT_SG_BASE_HI(p), static_cast<uint32_t>(base >> 32));
+    unmodelled_write(env, RBT_PSFP_FILTER_CFG(EDGE_HANDLE + p), RBT_FILTER_ENABLE | RBT_FILTER_GATE(p));
+  }
+  for (int p = 0; p < NUM_PORTS; p++)
+    unmodelled_write(env, RBT_SG_CTRL(p), RBT_SG_CTRL_ENABLE | RBT_SG_CTRL_CHANGE | RBT_SG_CTRL_OPEN);
+  if (env.time.ns() + 4000 > base + EDGE_FIRST * EDGE_INTERVAL_NS)
+    throw Failure("testbench: the stream gates were set up after their first edge");
+  env.droppable_classes = 1u << EDGE_PCP;
+
+  // frames
+  std::vector<EdgeFrame>  frames;
+  std::map<uint32_t, int> frame_of_id;
+  env.on_rx_hook = [&](int, const Frame& frame) {
+    auto found = frame_of_id.find(frame.id);
+    if (found == frame_of_id.end()) return;
+    EdgeFrame& edge_frame = frames[found->second];
+    size_t     beat       = (parse_header(frame.bytes).ether_offset + 1) / 8;
+    edge_frame.header     = frame.beat_cycles.at(beat);
+    edge_frame.entered    = true;
+  };
+  env.on_tx_hook = [&](const TxCollected& collected) {
+    uint32_t id = 0;
+    if (!find_id(collected.frame.bytes, id)) return;
+    auto found = frame_of_id.find(id);
+    if (found != frame_of_id.end()) frames[found->second].arrived = true;
+  };
+
+  // Each port aims the header beat of its frame at a random cycle around the
+  // edge, from the lead of its last frame. Where the header lands is taken
+  // from the receive MAC, not from the aim.
+  std::array<int64_t, NUM_PORTS> lead{};
+  for (int p = 0; p < NUM_PORTS; p++) lead[p] = fast_port(p) ? 7 : 62;
+  std::vector<uint64_t> first_sample(EDGE_LAST + 1, 0);
+  for (int edge = EDGE_FIRST; edge <= EDGE_LAST; edge++) {
+    uint64_t edge_ns = base + uint64_t(edge) * EDGE_INTERVAL_NS;
+    std::array<int64_t, NUM_PORTS> aim{};
+    std::array<bool, NUM_PORTS>    sent{};
+    for (int p = 0; p < NUM_PORTS; p++) {
+      aim[p] = -EDGE_EARLY + static_cast<int64_t>(env.rng() % (EDGE_EARLY + EDGE_LATE + 1));
+      for (auto it = frames.rbegin(); it != frames.rend(); ++it)
+        if (it->port == p && it->entered) {
+          lead[p] = static_cast<int64_t>(it->header - it->sent);
+          break;
+        }
+    }
+    while (env.time.ns() < edge_ns + EDGE_INTERVAL_NS / 2) {
+      uint64_t now = env.time.ns();
+      if (!first_sample[edge] && now >= edge_ns) first_sample[edge] = env.cycle;
+      int64_t to_edge = now >= edge_ns ? 0 : static_cast<int64_t>(((edge_ns - now) * 12 + 24) / 25);
+      for (int p = 0; p < NUM_PORTS; p++) {
+        if (sent[p] || to_edge + aim[p] > lead[p]) continue;
+        FrameSpec spec;
+        spec.da  = edge_mac(p);
+        spec.sa  = 0x020000000300ull | static_cast<uint64_t>(p);
+        spec.vid = TRAFFIC_STREAM_VID;
+        spec.pcp = EDGE_PCP;
+        EdgeFrame edge_frame;
+        edge_frame.port = p;
+        edge_frame.edge = edge;
+        edge_frame.sent = env.cycle;
+        frame_of_id[env.send(p, spec)] = static_cast<int>(frames.size());
+        frames.push_back(edge_frame);
+        sent[p] = true;
+      }
+      env.tick();
+    }
+  }
+  uint64_t drain_start = env.cycle;
+  while (!env.traffic_idle() && env.cycle - drain_start < EDGE_DRAIN_LIMIT) env.run(100);
+  env.run(2000);
+  env.on_rx_hook = nullptr;
+  env.on_tx_hook = nullptr;
+
+  // verdicts
+  std::array<uint64_t, 3> judged{};
+  std::array<uint64_t, NUM_PORTS> arrived{};
+  std::array<uint64_t, NUM_PORTS> sent_count{};
+  std::array<std::map<int64_t, std::array<uint64_t, 2>>, 2> by_lag;
+  uint64_t    wrong = 0;
+  std::string first_wrong;
+  for (const EdgeFrame& edge_frame : frames) {
+    if (!edge_frame.entered) throw Failure(format("edge frame of port %d never entered", edge_frame.port));
+    int64_t lag  = static_cast<int64_t>(edge_frame.header) - static_cast<int64_t>(first_sample[edge_frame.edge]);
+    int     kind = lag < EDGE_OLD_BEFORE ? 0 : lag >= EDGE_NEW_FROM ? 2 : 1;
+    judged[kind]++;
+    sent_count[edge_frame.port]++;
+    arrived[edge_frame.port] += edge_frame.arrived;
+    by_lag[fast_port(edge_frame.port)][lag][edge_frame.arrived == open_after(edge_frame.edge)]++;
+    if (kind == 1) continue;
+    bool open = kind == 2 ? open_after(edge_frame.edge) : !open_after(edge_frame.edge);
+    if (edge_frame.arrived == open) continue;
+    std::string text = format("port %d edge %d (%s): header %lld cycles after the first sample at or after the "
+                              "edge, frame %s, expected %s (Interface Specification, Stream Gates)",
+                              edge_frame.port, edge_frame.edge, open_after(edge_frame.edge) ? "opens" : "closes",
+                              (long long)lag, edge_frame.arrived ? "passed" : "dropped",
+                              open ? "passed" : "dropped");
+    if (wrong++ < 8) std::printf("wrong: %s\n", text.c_str());
+    if (first_wrong.empty()) first_wrong = text;
+  }
+
+  // filter counters
+  for (int p = 0; p < NUM_PORTS; p++) {
+    int      filter    = EDGE_HANDLE + p;
+    uint32_t matching  = env.read_ok(RBT_PSFP_MATCHING(filter));
+    uint32_t passing   = env.read_ok(RBT_PSFP_PASSING(filter));
+    uint32_t gate_drop = env.read_ok(RBT_PSFP_GATE_DROP(filter));
+    uint64_t dropped   = sent_count[p] - arrived[p];
+    if (matching != sent_count[p] || passing != arrived[p] || gate_drop != dropped)
+      throw Failure(format("filter %d MATCHING %u PASSING %u GATE_DROP %u, expected %llu %llu %llu from the frames "
+                           "that left",
+                           filter, matching, passing, gate_drop, (unsigned long long)sent_count[p],
+                           (unsigned long long)arrived[p], (unsigned long long)dropped));
+  }
+  env.finish();
+
+  // figures
+  env.figure("edges", EDGE_LAST - EDGE_FIRST + 1, "edges");
+  env.figure("edge_frames", static_cast<double>(frames.size()), "frames");
+  env.figure("frames_judged_old_state", static_cast<double>(judged[0]), "frames");
+  env.figure("frames_either_state", static_cast<double>(judged[1]), "frames");
+  env.figure("frames_judged_new_state", static_cast<double>(judged[2]), "frames");
+  for (int fast = 1; fast >= 0; fast--)
+    for (const auto& [lag, counts] : by_lag[fast])
+      env.figure(format("%s_lag_%+lld_new_state_seen", fast ? "10g" : "1g", (long long)lag),
+                 static_cast<double>(counts[1]), format("of %llu", (unsigned long long)(counts[0] + counts[1])).c_str());
+  env.figure("wrong_verdicts", static_cast<double>(wrong), "frames");
+  std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
+  env.figure("cycles", static_cast<double>(env.cycle), "cycles");
+  env.figure("wall_time", wall.count(), "s");
+
+  if (judged[0] == 0 || judged[2] == 0) throw Failure("no frame was judged on one side of the edges");
+  if (wrong)
+    throw Failure(format("%llu frames saw the wrong stream gate state, first: %s", (unsigned long long)wrong,
+                         first_wrong.c_str()));
 }
 
 }  // namespace tb
