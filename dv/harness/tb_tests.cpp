@@ -892,6 +892,7 @@ void test_stats_drops(Env& env);
 void test_stats_psfp(Env& env);
 void test_stats_frer(Env& env);
 void test_stats_admission(Env& env);
+void test_uc1_sgate_edges(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -958,6 +959,17 @@ const std::vector<TestInfo>& test_list() {
       {"stats_psfp", 300000, test_stats_psfp},
       {"stats_frer", 300000, test_stats_frer},
       {"stats_admission", 300000, test_stats_admission},
+      {"uc1_live_10", 600000, test_uc1_live},
+      {"uc1_live_11", 600000, test_uc1_live},
+      {"uc1_live_12", 600000, test_uc1_live},
+      {"uc1_live_13", 600000, test_uc1_live},
+      {"uc1_live_14", 600000, test_uc1_live},
+      {"uc1_live_15", 600000, test_uc1_live},
+      {"uc1_live_16", 600000, test_uc1_live},
+      {"uc1_live_17", 600000, test_uc1_live},
+      {"uc1_live_18", 600000, test_uc1_live},
+      {"uc1_live_19", 600000, test_uc1_live},
+      {"uc1_sgate_edges", 400000, test_uc1_sgate_edges},
   };
   return tests;
 }
