@@ -203,9 +203,11 @@ A frame with a handle whose stream filter is enabled is counted as matching
 and checked in this order:
 
 1. A blocked filter drops the frame (gate drop counter).
-2. If the filter names a stream gate, the gate state is sampled when the
-   header completes. A closed gate drops the frame (gate drop counter). An open
-   gate entry with an IPV sets the frame class to that IPV.
+2. If the filter names a stream gate, the frame takes the state of that gate
+   in the cycle in which the filters read it for its START event, which
+   follows the header beat as given below. A closed gate drops the frame
+   (gate drop counter). An open gate entry with an IPV sets the frame class
+   to that IPV.
 3. When the frame ends, a stored length above MAX_SDU (when MAX_SDU is not
    0) drops it (SDU drop counter) and blocks the filter if BLOCK_OVERSIZE is
    set.
@@ -215,6 +217,47 @@ and checked in this order:
    cut-through copy has sent its tag before the color is known, so it keeps
    its received DEI, and a red or dropped yellow copy is aborted.
 5. A frame that passes every check counts as passing.
+
+The header beat is the receive beat that completes the header: the second
+beat of an untagged frame, and the third beat of a frame with a VLAN tag, an
+R-TAG or both. Counted from the cycle in which the header beat is accepted
+(tvalid and tready both high), the filters read the stream gate after a
+fixed number of cycles plus the cycles that the START event waits for the
+stream table lookup and for the entry into the event pipeline. The stream
+table lookup of a tagged frame starts from its second beat, so its fixed
+part is the later of 6 cycles after the header beat and 11 cycles after the
+second beat. It is 6 when the second beat is accepted 5 or more cycles
+before the header beat, as at 1 Gb/s, 7 or 8 on the line-rate schedule of a
+10 Gb/s port, and at most 10 when the two beats come back to back. The gate
+read falls within the window given in the table below.
+
+.. table:: Stream gate read, in cycles after the header beat is accepted
+
+   ============  =======================  ==========  ========  ===========
+   Port speed    Frame                    Fixed part  Wait at   Gate read
+                                                      most
+   ============  =======================  ==========  ========  ===========
+   10 Gb/s       untagged                 11          37        11 to 48
+   10 Gb/s       VLAN tag, R-TAG or both  6 to 10     37        6 to 47
+   1 Gb/s        untagged                 11          48        11 to 59
+   1 Gb/s        VLAN tag, R-TAG or both  6 to 10     48        6 to 58
+   ============  =======================  ==========  ========  ===========
+
+The wait is 0 while no other port receives. A START waits only for two
+shared resources, and every figure in the table is derived from the design
+rules and from the spacing of frames at line rate, runts included. The
+stream table starts one lookup every second cycle, and a port asks for one
+lookup at a time. A lookup therefore has at most eight lookups of other
+ports ahead of it from a 10 Gb/s port (16 cycles) and nine from a 1 Gb/s
+port (18 cycles), counting a second lookup from each other 10 Gb/s port.
+The entry arbiter issues one event per cycle, express STARTs first, and a
+START waits only while it issues events of other ports. These are at most
+the two events that each other port can hold, the events of the shortest
+frames that the other 10 Gb/s ports receive meanwhile and, at 10 Gb/s, the
+END of the previous frame of the same port, which gives 21 cycles at
+10 Gb/s and 30 cycles at 1 Gb/s. Register accesses, stream table commands
+and flips, and the operations of replication and elimination never delay a
+START.
 
 Frames without a handle, or whose filter is disabled, skip filtering.
 The filter row of a frame (FILTER_CFG and MAX_SDU) is read once, when its
@@ -425,7 +468,10 @@ CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
 As for the port gates, the state that frames see changes in the first or
-second cycle whose sampled time is at or after the edge. This holds for
+second cycle whose sampled time is at or after the edge. A frame takes that
+state in the cycle given in section 4.3, 6 to 59 cycles after its header
+beat, so a frame whose header beat is accepted shortly before an edge can
+already see the new state. This holds for
 every edge of every gate, also when all 64 gates switch in the same cycle,
 as long as the edges of each gate keep the spacing of section 9 and neither
 a register access to the stream gates nor a stream gate restart (section

@@ -17,11 +17,14 @@ admission after its stage 1 decisions and delivers the metered event exactly
 six cycles after it arrived. Events without a stream handle, or whose filter
 is disabled, leave unchanged.
 
-The filter table is read with the handle of the incoming event, so the
-event input must come from a register. START reads the filter row, decides
-the stream gate and IPV in stage 1 and records the row in the frame record
-of its port. END takes the row from that record, so it can request the meter
-in stage 0, and gets its color in stage 5. The stages are listed below.
+The filter table is read with the handle of the incoming event, so the event
+input must come from a register. START reads the filter row, decides the
+stream gate and IPV in stage 1 and records the row in the frame record of
+its port. A frame sees the stream gate state of the cycle in which its START
+is in stage 1, which the Interface Specification (section 4.3) places after
+the header beat of the frame. END takes the row from that record, so it can
+request the meter in stage 0, and gets its color in stage 5. The stages are
+listed below.
 
 .. table:: Pipeline stages
 

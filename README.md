@@ -76,6 +76,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | 40 cycles (idle egress 36 to 40, loaded 36 to 40) | `make test` (`cut_through_latency`) |
 | The same with eight cut-through frames started together (review S2) | 48 cycles | 44 cycles, no frame ran dry | `make test` (`cut_through_contention`) |
 | The same from a 1 Gb/s ingress | reported (review R10) | 261 cycles (293 with eight frames started together) | `make test` (`cut_through_latency`) |
+| Stream gate read after the header beat, one port alone and all eight ports starting frames together, tagged and untagged, with runts | fixed part and wait as in the specification (Filtering and Policing) | fixed part exactly 11 untagged and 6 to 10 tagged (7 or 8 at 10 Gb/s line rate, 6 at 1 Gb/s), wait at most 7 cycles | `make test` (`tb_start_lag`) |
 | Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_9`) |
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.54 | `make test` (`admission_latency`) |
 | Live reconfiguration, 1,000 random changes in ten parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 9 of 10 parts pass, 1,000 changes, 4,088 copies checked. Worst latency to bound 0.70 in the passing parts and 1.09 in `uc1_live_4` (known issue). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_9`) |
@@ -147,7 +148,7 @@ test covers the issue yet.
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
 | - | A stream gate edge reaches the filters within one cycle of schedule only while the edges of that gate are at least 1,650 ns apart and no register access to the stream gates and no stream gate restart is in progress in the 1,650 ns before it, a limit that the specification states. Closer edges can be applied late by the backlog of the shared list sequencer, and no test runs such lists. |
-| - | The filters take the stream gate state when the START event of a frame reaches them, 5 to 6 cycles after its header beat from a 1 Gb/s port and 7 to 8 cycles from a 10 Gb/s port, so a frame can see a stream gate edge up to 8 cycles before its header completes. The Filtering and Policing section samples the gate when the header completes. The event carries no time of its header beat. |
+| - | The entry arbiter gives a waiting START no bound of its own. Express STARTs go first and every grant moves the round-robin pointer, so one port can pass a plain START more than once. The wait that the specification gives for the stream gate read (at most 37 cycles from a 10 Gb/s port and 48 from a 1 Gb/s port) rests on the line-rate spacing of frames and is derived, not proved, and no test reaches it. |
 | - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
 | - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
 | - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
