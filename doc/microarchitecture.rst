@@ -502,7 +502,8 @@ time 640 ns after its sample rather than at the sample itself. The longest
 restart, with 128 entries, takes about 215 cycles (448 ns), so the walk always
 ends before that time, and the gates stay closed until it comes. The list
 then continues from the entry found, without catching up through entries
-that passed meanwhile, and the gates open about 310 cycles after the step.
+that passed meanwhile. The gates therefore open 640 ns (307 cycles) plus the
+few cycles of step detection and compare after the step.
 
 4 Storage and Timing
 ====================
