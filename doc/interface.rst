@@ -454,13 +454,14 @@ summaries read 0 while no change is pending.
 --------------
 
 After a step every running list restarts. It finds its position in the cycle
-from the new time, which takes a few hundred cycles and at most 1,000, and
-then continues from the entry that holds that position. A restarting port
-list keeps every gate of the port closed. The gates close at the first sample after the step, in
+from the new time, which takes a few hundred cycles, and then continues from
+the entry that holds that position. A restarting port list keeps every gate
+of the port closed. The gates close at the first sample after the step, in
 place of any edge that this sample reaches, and they open again with the
 entry that holds the time at which the restart ends, which may lie in a
 later cycle than the one the restart began in. A restarting stream gate
-keeps its state. A pending change keeps its change time.
+keeps its state. A pending change keeps its change time. The restart of a
+port list ends at most 1,000 cycles after the step.
 
 6 Registers
 ===========
