@@ -195,7 +195,8 @@ module rbt_sched_guard
   // The occupancy comes straight from a register of the channel, so its
   // stage only picks the largest base. The sum of base, wire time and
   // margin is folded into the compare of the last stage by one carry-save
-  // row: left >= base + wire is left + ~base + ~wire + 2 reaching 2^CMP_W.
+  // row: left >= base + wire is left + ~base + ~wire + 2 reaching 2^(CMP_W+1),
+  // that is the top bit of the carry row and the carry out of both rows.
   localparam int unsigned CMP_W = UNITS_W + 2;
 
   logic [NUM_CLASSES-1:0][UNITS_W-1:0] left_units_r;
@@ -232,7 +233,8 @@ module rbt_sched_guard
     logic [CMP_W-1:0] wire_term;
     logic [CMP_W-1:0] sum_bits;
     logic [  CMP_W:0] carry_bits;
-    logic [CMP_W+1:0] total;
+    logic [CMP_W-1:0] generate_bits;
+    logic [CMP_W-1:0] propagate_bits;
     left_term = CMP_W'(left);
     base_term = ~CMP_W'(base);
     wire_term = ~CMP_W'(wire_time);
@@ -240,8 +242,17 @@ module rbt_sched_guard
     carry_bits = {
       (left_term & base_term) | (left_term & wire_term) | (base_term & wire_term), 1'b1
     };
-    total = {2'b0, sum_bits} + {1'b0, carry_bits} + (CMP_W + 2)'(1);
-    return total[CMP_W+1];
+
+    // carry out of the two rows plus one, by a prefix network
+    generate_bits = sum_bits & carry_bits[CMP_W-1:0];
+    propagate_bits = sum_bits | carry_bits[CMP_W-1:0];
+    for (int span = 1; span < CMP_W; span *= 2) begin
+      for (int i = CMP_W - 1; i >= span; i--) begin
+        generate_bits[i]  = generate_bits[i] | (propagate_bits[i] & generate_bits[i-span]);
+        propagate_bits[i] = propagate_bits[i] & propagate_bits[i-span];
+      end
+    end
+    return carry_bits[CMP_W] && (generate_bits[CMP_W-1] || propagate_bits[CMP_W-1]);
   endfunction
 
   always_ff @(posedge i_clk) begin

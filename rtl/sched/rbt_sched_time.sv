@@ -18,15 +18,13 @@ module rbt_sched_time
   logic [TIME_W-1:0] thresh_ext;
   logic [TIME_W-1:0] far_sum;
   logic [  TIME_W:0] far_carry;
-  logic [  HALF_W:0] far_lo_total;
-  logic [HALF_W+1:0] far_hi_total0;
-  logic [HALF_W+1:0] far_hi_total1;
   logic              back_hi_lt_r;
   logic              back_hi_eq_r;
   logic              back_lo_lt_r;
+  logic              far_top_r;
   logic              far_lo_carry_r;
-  logic              far_hi_ge0_r;
-  logic              far_hi_ge1_r;
+  logic              far_hi_carry0_r;
+  logic              far_hi_carry1_r;
   logic [       1:0] warm_r;
   logic              step;
   logic [      31:0] count_r;
@@ -36,9 +34,10 @@ module rbt_sched_time
   // --------------------------------------------------------------------------
   // The new sample x is too far ahead when x - t - h - 1 >= 0, with t the
   // previous sample and h the threshold, that is when x + ~t + ~h + 1 reaches
-  // 2^65. The three terms are reduced by one carry-save row, so that the new
-  // sample meets no full adder before the carry chains. The carry out of the
-  // low half selects between the two high-half results in the next cycle.
+  // 2^65. One carry-save row reduces the three terms to a sum and a carry
+  // vector, whose top bit and the carry out of their 64-bit sum must both be
+  // set. The carry out of the low half selects between the two high-half
+  // carries in the next cycle.
   assign thresh_ext = {{HALF_W{1'b0}}, i_step_thresh};
 
   always_comb begin
@@ -50,16 +49,12 @@ module rbt_sched_time
     end
   end
 
-  assign far_lo_total = {1'b0, far_sum[HALF_W-1:0]} + {1'b0, far_carry[HALF_W-1:0]};
-  assign far_hi_total0 = {2'b0, far_sum[TIME_W-1:HALF_W]} + {1'b0, far_carry[TIME_W:HALF_W]};
-  assign far_hi_total1 = {2'b0, far_sum[TIME_W-1:HALF_W]} + {1'b0, far_carry[TIME_W:HALF_W]}
-                       + (HALF_W + 2)'(1);
-
   always_ff @(posedge i_clk) begin
-    time_r         <= i_time_ns;
-    far_lo_carry_r <= far_lo_total[HALF_W];
-    far_hi_ge0_r   <= far_hi_total0[HALF_W+1];
-    far_hi_ge1_r   <= far_hi_total1[HALF_W+1];
+    time_r          <= i_time_ns;
+    far_top_r       <= far_carry[TIME_W];
+    far_lo_carry_r  <= carry_out(far_sum[HALF_W-1:0], far_carry[HALF_W-1:0], 1'b0);
+    far_hi_carry0_r <= carry_out(far_sum[TIME_W-1:HALF_W], far_carry[TIME_W-1:HALF_W], 1'b0);
+    far_hi_carry1_r <= carry_out(far_sum[TIME_W-1:HALF_W], far_carry[TIME_W-1:HALF_W], 1'b1);
   end
 
   // --------------------------------------------------------------------------
@@ -80,7 +75,7 @@ module rbt_sched_time
   // meet stale registers and are ignored.
   assign step = (warm_r == 2'd3)
               && (back_hi_lt_r || (back_hi_eq_r && back_lo_lt_r)
-                  || (far_lo_carry_r ? far_hi_ge1_r : far_hi_ge0_r));
+                  || (far_top_r && (far_lo_carry_r ? far_hi_carry1_r : far_hi_carry0_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
