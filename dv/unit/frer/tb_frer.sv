@@ -231,6 +231,14 @@ module tb_frer;
     if (rst_n && irq) irq_count <= irq_count + 1;
   end
 
+  // A release whose slot moved leaves no trace at the ports, so the abort
+  // register is watched to show that the sweep reaches it.
+  int abort_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.abort6_r) abort_count <= abort_count + 1;
+  end
+
   function automatic void fail(string text);
     errors++;
     $error("%s", text);
@@ -420,6 +428,30 @@ module tb_frer;
       s.cycle = cycle + 1;
       sent.push_back(s);
       @(posedge clk);
+    end
+    evt_valid <= 1'b0;
+    evt       <= '0;
+  endtask
+
+  // events at given cycles after the first, idle between them
+  task automatic send_at(input evt_t list[$], input int at[$]);
+    int now = 0;
+    foreach (list[i]) begin
+      sent_s s;
+      if (i == 0) @(posedge clk);
+      while (now < at[i]) begin
+        evt_valid <= 1'b0;
+        evt       <= '0;
+        @(posedge clk);
+        now++;
+      end
+      predict(list[i], s);
+      evt_valid <= 1'b1;
+      evt       <= list[i];
+      s.cycle = cycle + 1;
+      sent.push_back(s);
+      @(posedge clk);
+      now++;
     end
     evt_valid <= 1'b0;
     evt       <= '0;
@@ -967,6 +999,50 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // A release whose slot moves in flight
+  // --------------------------------------------------------------------------
+  // With history 4 and b + 1 missing, b + 5 starts a flush to b + 2 and
+  // queues a release that reads slot b + 3 from the view. The late copy of
+  // b + 2 parks below that slot and b + 6 lifts the target to b + 3, so the
+  // release finds b + 2 in stage 5 and must abort. Both follow b + 5 by 1 to
+  // 7 cycles, which also covers the orders in which the view sees them.
+  task automatic test_release_abort();
+    int aborts_before;
+    int runs = 0;
+    int lost_before;
+    logic [31:0] rdata;
+    evt_t list[$];
+    set_sel(98, 0, 0, 1, 48);
+    cfg_read(rcv_addr(48, R_LOST), rdata);
+    lost_before   = rdata;
+    aborts_before = abort_count;
+    for (int late = 1; late <= 6; late++) begin
+      for (int next = late + 1; next <= 7; next++) begin
+        int b;
+        b = (65530 + 16 * runs) & 16'hFFFF;
+        set_rcv(48, 4, 1, 0, 0);
+        send(frame_end(98, 1, b));
+        send(frame_end(98, 1, b + 3));
+        list = {frame_end(98, 1, b + 5), frame_end(98, 1, b + 2), frame_end(98, 1, b + 6)};
+        send_at(list, {0, late, next});
+        idle(40);
+        expect_reg(rcv_addr(48, R_STATUS), 32'h0200_0000 | ((b + 6) & 16'hFFFF),
+                   "b + 5 and b + 6 held");
+        send(frame_end(98, 1, b + 4));
+        idle(40);
+        check_counters(48);
+        runs++;
+      end
+    end
+    // one number given up per run, b + 1
+    expect_reg(rcv_addr(48, R_LOST), lost_before + runs, "LOST after the aborted releases");
+    if (abort_count == aborts_before) fail("no release aborted in the sweep");
+    $display("test_release_abort: %0d runs, %0d releases aborted", runs,
+             abort_count - aborts_before);
+    drain(48);
+  endtask
+
+  // --------------------------------------------------------------------------
   // A parking END and a release of another function at distances 1 to 9
   // --------------------------------------------------------------------------
   task automatic test_window_meet();
@@ -1184,6 +1260,7 @@ module tb_frer;
     test_back_to_back();
     test_one_stream();
     test_release_race();
+    test_release_abort();
     test_window_meet();
     test_red_silence();
     test_flush_race();
