@@ -1222,6 +1222,62 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // Reset in mid-traffic, then an access in the first cycle after it
+  // --------------------------------------------------------------------------
+  // Three frames are held when 101 arrives in a burst, so the reset falls on
+  // events in flight (early) or on the releases of 102 to 104 (late).
+  task automatic test_reset_in_traffic(int reset_at);
+    logic [31:0] rdata;
+    evt_t        list  [$];
+    set_sel(99, 1, 54, 1, 49);
+    set_rcv(49, 8, 1, 0, 0);
+    set_gen(54, 777);
+    send(frame_end(99, 1, 100));
+    send(frame_end(99, 1, 102));
+    send(frame_end(99, 1, 103));
+    send(frame_end(99, 1, 104));
+    idle(20);
+    list = {frame_end(99, 1, 101), frame_end(99, 1, 105), frame_end(99, 1, 106)};
+    fork : in_traffic
+      send_burst(list);
+    join_none
+    idle(reset_at);
+    rst_n <= 1'b0;
+    disable in_traffic;
+    evt_valid <= 1'b0;
+    evt       <= '0;
+    idle(3);
+
+    // the device forgets everything, and so does the testbench
+    sent = {};
+    sel_ref.delete();
+    rcv_ref.delete();
+    gen_ref.delete();
+    frame_fn.delete();
+    rst_n <= 1'b1;
+    wait (init_done);
+    cfg_read(A_SEL + 16'(4 * 99), rdata);
+    if (rdata !== 0) fail("FRER_SEL after a reset in traffic");
+    expect_reg(A_GEN + 16'(4 * 54), 0, "GEN_SEQ after a reset in traffic");
+    expect_reg(rcv_addr(49, R_CFG), 32'h2, "RCV_CFG after a reset in traffic");
+    expect_reg(rcv_addr(49, R_STATUS), 32'h1_0000, "RCV_STATUS after a reset in traffic");
+    check_counters(49);
+    idle(100);
+
+    // the function starts over with TakeAny and releases in order again
+    set_sel(99, 1, 54, 1, 49);
+    set_rcv(49, 8, 1, 0, 0);
+    set_gen(54, 5);
+    send(frame_end(99, 1, 300));
+    send(frame_end(99, 1, 302));
+    send(frame_end(99, 1, 301));
+    idle(40);
+    check_counters(49);
+    expect_reg(A_GEN + 16'(4 * 54), gen_ref[54], "GEN_SEQ after traffic");
+    drain(49);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -1267,22 +1323,8 @@ module tb_frer;
     test_random(6);
     idle(50);
 
-    // reset in mid-traffic, then an access in the first cycle after init
-    fork : in_traffic
-      send_burst({frame_end(70, 1, 5), frame_end(70, 1, 6), frame_end(70, 1, 7)});
-    join_none
-    idle(2);
-    rst_n <= 1'b0;
-    disable in_traffic;
-    evt_valid <= 1'b0;
-    evt       <= '0;
-    idle(3);
-    sent = {};
-    rst_n <= 1'b1;
-    wait (init_done);
-    cfg_read(A_SEL + 16'(4 * 70), rdata);
-    if (rdata !== 0) fail("FRER_SEL after a reset in traffic");
-    idle(10);
+    test_reset_in_traffic(2);
+    test_reset_in_traffic(11);
 
     $display("delivered %0d frames, %0d errors", delivered_count, errors);
     if (errors == 0) begin
