@@ -194,6 +194,7 @@ mutants-draw:
 # ----------------------------------------------------------------------------
 MODEL_DIR     := $(BUILD)/model
 MODEL_TIMEOUT ?= 300
+MODEL_THREADS ?= 2
 MODELS        := $(wildcard $(ROOT)/dv/model/*.m)
 
 model:
@@ -201,7 +202,7 @@ model:
 	[ -n "$(MODELS)" ] || { echo "no Murphi models in dv/model"; exit 1; }; \
 	for model in $(MODELS); do \
 	  name=$$(basename $$model .m); \
-	  rumur --output $(MODEL_DIR)/$$name.c $$model && \
+	  rumur --threads $(MODEL_THREADS) --output $(MODEL_DIR)/$$name.c $$model && \
 	  cc -std=c11 -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread && \
 	  timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1; rc=$$?; \
 	  tail -n 5 $(MODEL_DIR)/$$name.log; \
