@@ -32,12 +32,12 @@ The stages are listed below.
    =====  ===================================================================
    0      entry choice, FRER_SEL read by handle, release view read
    1      selection known
-   2      release slot registered
-   3      recovery state read by function, window read of a release
-   4      admitted event joins, state word registered, bypass matches,
-          generation counter read
+   2      release slot registered, window read of a release given
+   3      recovery state read by function, window read latched
+   4      admitted event joins, older bypass candidates merged into the state
+          word register, bypass match, generation counter read
    5      bypass, vector recovery, in-order decision, number, slot check of
-          a release, counter read
+          a release, counter read, descriptor read of a release given
    6      join register, then under the pass bit: state, counters, timer
           view, release view and generation counter written, release queue
           updated, park
@@ -49,8 +49,9 @@ a 64-bit map of held numbers, the flush target and the timer stamps. The
 word is registered before use, so the update in stage 5 starts from
 flip-flops. The registered word cannot show the writes of the three
 operations ahead of it, so stage 5 takes the state from stage 6, 7 or 8
-when the function matches. The matches are compared in stage 4, so the
-select also comes from flip-flops.
+when the function matches. Stages 7 and 8 and the RAM word are merged into
+the register in stage 4, so stage 5 selects only between it and stage 6,
+with a select that also comes from flip-flops.
 
 Recovery runs in stage 5 as if the frame had passed the meter, whose color
 appears in the same cycle. An operation commits in stage 6 only when the
@@ -66,20 +67,28 @@ Held frame identifiers are parked in a one-port window RAM of 64 slots per
 function, indexed by the number modulo 64. A held END parks its frame in
 stage 6. A release must have its frame in a register by stage 5, so it reads
 its slot from a release view (the next slot to release of each function,
-written by every commit) in stage 0 and the window in stage 3. Stage 5
-recomputes the slot from the bypassed state, and a release whose slot
-moved takes no frame, commits nothing and goes back into the queue. When a
-release read and a park meet, the read goes first and the park waits in a
-park queue of four entries, which the read also searches. A held range
-never spans more than 2 x 32 - 1 numbers, so a slot is free whenever it is
-written. A frame whose slot is still taken is discarded, which the event
-budget rules out.
+written by every commit) in stage 0 and the window in stage 3. The view read
+does not show the write of its own cycle, so it holds the commits of the
+operations seven or more ahead. Stage 5 recomputes the slot from the
+bypassed state, and a release whose slot moved takes no frame, commits
+nothing and goes back into the queue.
+
+The window registers its inputs, so a release gives its read from stage 2
+and the RAM latches it in stage 3. A park is given only in a cycle in which
+no read is given, and otherwise waits in a park queue of five entries. The
+read takes the youngest frame of its slot from the waiting parks and the
+park of its stage 3 cycle. Reads come from operations four stages behind
+the parks, so at most four parks wait. A held range never spans more than
+2 x 32 - 1 numbers, so a slot is free whenever it is written. A frame whose
+slot is still taken is discarded, which the event budget rules out.
 
 Releases are driven by a queue of function numbers. A function enters the
 queue when an operation leaves it with release work (a held frame at the
 release point, or a flush), and a pending bit keeps it there at most once.
 A release operation re-queues its function while work remains, so one
-release of a function is in flight at a time.
+release of a function is in flight at a time. Releases enter stage 0 at
+most every second cycle, and each gives the descriptor read of its frame to
+the buffer from stage 5.
 
 A scanner reads a timer view of one function per cycle and raises a request
 when a reset or hold timeout has expired. The request is checked again
@@ -162,50 +171,101 @@ With ANY_RESET set true the model shows why (counterexample 3 below).
 3.2 Pipeline Model
 ------------------
 
-frer_pipeline.m models the pipeline cycle by cycle with two functions, a
-history of 2, a window of 4 slots, numbers modulo 8 and four operations per
-run. It holds the state RAM with its read-before-write behavior, the
-registered state word, the window RAM, the stages from the read to the last
-forwarding copy, the three forwarding registers, the release queue and the
-pending bits. A reference state per function applies each operation in
-order. The model checks that the bypassed state equals the reference state
-in the update stage, that every released frame equals the reference one,
-that the release queue never overflows, that a function with release work
-is pending or in flight, and that a drained pipeline leaves no work behind.
-Removing the oldest forwarding register makes it fail at once, and so does
-the unit testbench. The model reads and writes the window one stage earlier
-than the design does. Both accesses moved together, so their order is the
-same.
+frer_pipeline.m models the side-by-side pipeline of section 1 cycle by
+cycle for one recovery function with a history of 3 and IN_ORDER set. Two
+paths, one per ingress port, carry copies of four numbers modulo 8 starting
+at 6, so the numbers wrap. A copy may be lost, may be turned red by the
+meter, and may enter in any cycle up to two numbers ahead of the other
+path. An event of another stream can take the entry slot that a release is
+waiting for, and hold and reset timeouts enter as operations of their own.
+
+The model holds the stage registers, the state RAM with its read before
+write, the state word registered in stage 4, the bypass of stages 6, 7 and
+8 under the pass bit, the release view, the window with its registered
+inputs, the park queue, and the release queue with its pending bit. The
+entry puts events ahead of timeouts and timeouts ahead of releases, and
+releases enter at most every second cycle. These are the only stalls.
+
+The checks are listed below. A state with no successor is reported as a
+deadlock, and a run that ends with every path dry, the pipeline empty and
+nothing held starts over.
+
+.. table:: Pipeline model checks
+
+   ==============================  ============================================
+   Check                           Fails when
+   ==============================  ============================================
+   state                           the bypassed state in stage 5 differs from
+                                   the state after every committed operation
+   order                           a number leaves at or below the last one to
+                                   leave, so also when a number leaves twice
+   exactly once                    a held frame is not released once, or a
+                                   run ends with frames held
+   window                          a release reads an empty slot or another
+                                   frame, a frame parks in a taken slot, a
+                                   write lands on the edge of a read, or more
+                                   than four parks wait
+   release queue                   work is left with the function neither
+                                   queued nor in flight, or the queue
+                                   overflows
+   ==============================  ============================================
+
+Each check was shown to fail on a planted fault in a copy of the model.
+Removing stage 8 from the bypass or letting a red frame into it fails the
+state check at once, and giving window writes against a read in stage 3, as
+the window did before it registered its inputs, fails the window check.
+Removing the forwarding from the park of the read cycle changes nothing,
+because a release of one function reads its slot at least seven cycles
+after the park of its frame.
 
 3.3 What the Models Leave Out
 -----------------------------
 
-Neither model has counters, tagless frames, generation or register reads.
-The pipeline model keeps the serial pipeline, with the read two stages
-ahead of the update and three forwarding copies, which the side-by-side
-pipeline keeps as well. It has no pass bit of the meter, no release view
-with its slot check and no park queue.
+Neither model has counters, tagless frames, generation or register access.
 The message model runs the release stage one number per step, while the
 design skips a run of missing numbers in one operation. The pipeline model
-checks that the design matches its own sequential algorithm, not that the
-algorithm is right, which the message model and the unit testbench cover.
-Sizes are cut so that each model runs within five minutes on two threads of
-a loaded machine.
+checks the pipeline against its own sequential algorithm, which the message
+model and the unit testbench check against 802.1CB and the rules above.
 
-.. table:: Model runs
+The pipeline model has one function, so its park queue holds at most one
+frame. Parks of one function meeting the reads of others are covered by
+test_window_meet. With history 3 no release aborts. An abort needs a late
+frame to park between the flush target and the first held frame and the
+target to rise above it afterwards, and that late frame passes the vector
+only with a history of 4 or more. test_release_abort covers it.
 
-   =================  =========  =============
-   Model              States     Time, 2 threads
-   =================  =========  =============
-   frer_messages.m    16.4 M     160 s
-   frer_pipeline.m    5.7 M      75 s
-   =================  =========  =============
+START events are not modeled. A START, or an END whose frame the buffer
+refused, is either a cycle that keeps a release out or a lost copy, and the
+END spacing after a START of the same port only removes cycles. Timeouts
+are due whenever they are armed in stage 5. The reset timeout enters only
+when both paths have sent the same numbers, which is the deployment rule
+that RESET_TIMEOUT exceeds the path skew. Each run starts with the function
+in step at number 6, and TakeAny is reached through a reset timeout. When a
+frame withdraws a reset and starts an overflow flush at once, the model
+compares the overflow target with the withdrawn target (the highest number
+passed plus one), where the design compares it with the target word of the
+state before the reset.
+
+Sizes were cut until each model runs within five minutes on two threads
+(make model sets two). Per run the pipeline model has at most three lost
+copies, one red copy, one event of another stream and one reset timeout,
+and a hold timeout only once both paths are dry.
+
+.. table:: Model runs (make model)
+
+   =================  ==========  =======  =========
+   Model              States      Time     Result
+   =================  ==========  =======  =========
+   frer_messages.m    16,377,891  160 s    no error
+   frer_pipeline.m    2,755,613   129 s    no error
+   =================  ==========  =======  =========
 
 4 Counterexamples
 =================
 
-Each counterexample found by the models changed a rule and became a case
-of the unit testbench.
+Each counterexample found by the message model changed a rule and became a
+case of the unit testbench. The pipeline model of the side-by-side stages,
+with the registered window and the release spacing, found none.
 
 .. table:: Counterexamples
 
@@ -264,6 +324,11 @@ at the fixed latency. Counters are read back through the registers.
                            across the wrap, expected values by hand
    test_release_race       an overflow flush against the END at its target,
                            1 to 9 cycles apart, LOST by hand
+   test_release_abort      a late frame parked below the slot of a queued
+                           release and a second overflow that lifts the
+                           flush target, 1 to 7 cycles behind the first,
+                           LOST and the held count by hand, and a count of
+                           the aborted releases that must not be 0
    test_window_meet        a parking END of one function and a release of
                            another, 1 to 9 cycles apart
    test_red_silence        red frames for longer than RESET_TIMEOUT: one
@@ -273,8 +338,11 @@ at the fixed latency. Counters are read back through the registers.
    test_random             four functions on two paths with drops,
                            duplicates, skew and tagless frames, across a
                            wrap, histories 2, 8, 16 and 32
-   reset in traffic        reset with events in flight, then a register
-                           access as soon as initialization ends
+   test_reset_in_traffic   reset with events in flight, and again with
+                           held frames being released, then a register
+                           access as soon as initialization ends, reset
+                           values of the registers and counters, no stale
+                           release, and a fresh run with TakeAny
    ======================  ===================================================
 
 On the serial pipeline the testbench passed on seeds 1 to 10 under the
@@ -282,9 +350,10 @@ simulator, from a random initial state as well, and under Verilator, where
 every line of rtl/frer was covered but the unreachable default of the
 operation case. Removing the oldest forwarding register of the state bypass
 made it fail. On the side-by-side pipeline it passes seeds 1 to 3 under the
-simulator (make test with TEST_SEED), which were the only runs repeated. No
-test reaches the abort of a release whose slot moved (about 1,400 releases
-on seed 1, none aborted).
+simulator (make test with TEST_SEED), which were the only runs repeated.
+test_release_abort aborts 20 releases in its 21 runs on each of these seeds.
+The unit has no backpressure to test: the enqueue stage takes every event
+it presents, and only register accesses wait for a free entry slot.
 
 6 Known Limits
 ==============

@@ -214,7 +214,9 @@ operation of the same function ahead of the release has moved the release
 point or the held map, and the release takes no frame, changes no state and
 queues its function again. An operation ahead cannot park a frame in the
 chosen slot, because that slot holds the frame to be released, and only one
-release of a function is in flight.
+release of a function is in flight. The view read in stage 0 does not show
+the write-back of its own cycle, so the operations one to six ahead of a
+release are the ones that can move its slot.
 
 The window keeps one port. A park writes it in stage 6 and a release reads
 it in stage 3, so the two meet when a release follows a parking END by
