@@ -335,6 +335,9 @@ at the fixed latency. Counters are read back through the registers.
                            reset, RESETS and PASSED by hand
    test_flush_race         frames meeting a running flush (rule 8), and
                            clearing IN_ORDER with frames held
+   test_register_stall     a register read held back by a burst of 40
+                           back-to-back events, answered after the burst
+                           with the state of all of them
    test_random             four functions on two paths with drops,
                            duplicates, skew and tagless frames, across a
                            wrap, histories 2, 8, 16 and 32
@@ -352,8 +355,9 @@ operation case. Removing the oldest forwarding register of the state bypass
 made it fail. On the side-by-side pipeline it passes seeds 1 to 3 under the
 simulator (make test with TEST_SEED), which were the only runs repeated.
 test_release_abort aborts 20 releases in its 21 runs on each of these seeds.
-The unit has no backpressure to test: the enqueue stage takes every event
-it presents, and only register accesses wait for a free entry slot.
+The unit has no backpressure to test at the enqueue side, which takes every
+event it presents. Its only stall, a register access waiting for a free
+entry slot, is covered by test_register_stall.
 
 6 Known Limits
 ==============

@@ -1222,6 +1222,36 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // A register read held back by events in every cycle
+  // --------------------------------------------------------------------------
+  // The entry slot goes to events first, so the read enters behind the whole
+  // burst and sees every frame of it.
+  task automatic test_register_stall();
+    logic   [31:0] rdata;
+    longint        burst_end;
+    longint        answered;
+    evt_t          list      [$];
+    set_sel(100, 0, 0, 1, 50);
+    set_rcv(50, 8, 0, 0, 0);
+    for (int n = 1; n <= 40; n++) list.push_back(frame_end(100, 1, 1000 + n));
+    fork
+      begin
+        send_burst(list);
+        burst_end = cycle;
+      end
+      begin
+        idle(3);
+        cfg_read(rcv_addr(50, R_STATUS), rdata);
+        answered = cycle;
+      end
+    join
+    if (rdata !== 32'(1040)) fail($sformatf("RCV_STATUS read during a burst: %h", rdata));
+    if (answered <= burst_end) fail("register read answered inside a burst of events");
+    idle(20);
+    check_counters(50);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Reset in mid-traffic, then an access in the first cycle after it
   // --------------------------------------------------------------------------
   // Three frames are held when 101 arrives in a burst, so the reset falls on
@@ -1320,6 +1350,7 @@ module tb_frer;
     test_window_meet();
     test_red_silence();
     test_flush_race();
+    test_register_stall();
     test_random(6);
     idle(50);
 
