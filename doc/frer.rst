@@ -229,10 +229,12 @@ model and the unit testbench check against 802.1CB and the rules above.
 
 The pipeline model has one function, so its park queue holds at most one
 frame. Parks of one function meeting the reads of others are covered by
-test_window_meet. With history 3 no release aborts. An abort needs a late
-frame to park between the flush target and the first held frame and the
-target to rise above it afterwards, and that late frame passes the vector
-only with a history of 4 or more. test_release_abort covers it.
+test_window_meet. At this size no release aborts. An abort needs a late
+frame to park between the flush target and the first held frame, and then
+a higher target. With history 3 a frame that late is either a duplicate or
+behind a frame already held, unless an earlier flush is still running,
+which takes more numbers than the model holds. test_release_abort covers
+the abort with history 4.
 
 START events are not modeled. A START, or an END whose frame the buffer
 refused, is either a cycle that keeps a release out or a lost copy, and the
