@@ -104,9 +104,9 @@ in dv/README.rst and to the unit documents.
          while an oversize frame is in progress.               blocks by the START row (decision 11
                                                                of the filtering document).
    E6    Worked case 8 held a state that the hold    low       The case now uses an overflow flush    ``tb_frer``
-         timeout rule cannot produce.                          and the END at its target.             (test_release_race), which
-                                                                                                      never reaches the abort of a
-                                                                                                      release
+         timeout rule cannot produce.                          and the END at its target. The abort   (test_release_race,
+                                                               needs a late frame parked below the    test_release_abort)
+                                                               viewed slot and a second overflow.
    E7    The unit documents and section 2.5 still    low       The unit documents and section 2.5     none (documents)
          describe the serial pipeline, and this                describe the side-by-side pipeline,
          table had no row for the change.                      and the rows above are added.
