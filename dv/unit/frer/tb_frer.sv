@@ -231,6 +231,14 @@ module tb_frer;
     if (rst_n && irq) irq_count <= irq_count + 1;
   end
 
+  // A release whose slot moved leaves no trace at the ports, so the abort
+  // register is watched to show that the sweep reaches it.
+  int abort_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.abort6_r) abort_count <= abort_count + 1;
+  end
+
   function automatic void fail(string text);
     errors++;
     $error("%s", text);
@@ -420,6 +428,30 @@ module tb_frer;
       s.cycle = cycle + 1;
       sent.push_back(s);
       @(posedge clk);
+    end
+    evt_valid <= 1'b0;
+    evt       <= '0;
+  endtask
+
+  // events at given cycles after the first, idle between them
+  task automatic send_at(input evt_t list[$], input int at[$]);
+    int now = 0;
+    foreach (list[i]) begin
+      sent_s s;
+      if (i == 0) @(posedge clk);
+      while (now < at[i]) begin
+        evt_valid <= 1'b0;
+        evt       <= '0;
+        @(posedge clk);
+        now++;
+      end
+      predict(list[i], s);
+      evt_valid <= 1'b1;
+      evt       <= list[i];
+      s.cycle = cycle + 1;
+      sent.push_back(s);
+      @(posedge clk);
+      now++;
     end
     evt_valid <= 1'b0;
     evt       <= '0;
@@ -967,6 +999,50 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // A release whose slot moves in flight
+  // --------------------------------------------------------------------------
+  // With history 4 and b + 1 missing, b + 5 starts a flush to b + 2 and
+  // queues a release that reads slot b + 3 from the view. The late copy of
+  // b + 2 parks below that slot and b + 6 lifts the target to b + 3, so the
+  // release finds b + 2 in stage 5 and must abort. Both follow b + 5 by 1 to
+  // 7 cycles, which also covers the orders in which the view sees them.
+  task automatic test_release_abort();
+    int aborts_before;
+    int runs = 0;
+    int lost_before;
+    logic [31:0] rdata;
+    evt_t list[$];
+    set_sel(98, 0, 0, 1, 48);
+    cfg_read(rcv_addr(48, R_LOST), rdata);
+    lost_before   = rdata;
+    aborts_before = abort_count;
+    for (int late = 1; late <= 6; late++) begin
+      for (int next = late + 1; next <= 7; next++) begin
+        int b;
+        b = (65530 + 16 * runs) & 16'hFFFF;
+        set_rcv(48, 4, 1, 0, 0);
+        send(frame_end(98, 1, b));
+        send(frame_end(98, 1, b + 3));
+        list = {frame_end(98, 1, b + 5), frame_end(98, 1, b + 2), frame_end(98, 1, b + 6)};
+        send_at(list, {0, late, next});
+        idle(40);
+        expect_reg(rcv_addr(48, R_STATUS), 32'h0200_0000 | ((b + 6) & 16'hFFFF),
+                   "b + 5 and b + 6 held");
+        send(frame_end(98, 1, b + 4));
+        idle(40);
+        check_counters(48);
+        runs++;
+      end
+    end
+    // one number given up per run, b + 1
+    expect_reg(rcv_addr(48, R_LOST), lost_before + runs, "LOST after the aborted releases");
+    if (abort_count == aborts_before) fail("no release aborted in the sweep");
+    $display("test_release_abort: %0d runs, %0d releases aborted", runs,
+             abort_count - aborts_before);
+    drain(48);
+  endtask
+
+  // --------------------------------------------------------------------------
   // A parking END and a release of another function at distances 1 to 9
   // --------------------------------------------------------------------------
   task automatic test_window_meet();
@@ -1146,6 +1222,92 @@ module tb_frer;
   endtask
 
   // --------------------------------------------------------------------------
+  // A register read held back by events in every cycle
+  // --------------------------------------------------------------------------
+  // The entry slot goes to events first, so the read enters behind the whole
+  // burst and sees every frame of it.
+  task automatic test_register_stall();
+    logic   [31:0] rdata;
+    longint        burst_end;
+    longint        answered;
+    evt_t          list      [$];
+    set_sel(100, 0, 0, 1, 50);
+    set_rcv(50, 8, 0, 0, 0);
+    for (int n = 1; n <= 40; n++) list.push_back(frame_end(100, 1, 1000 + n));
+    fork
+      begin
+        send_burst(list);
+        burst_end = cycle;
+      end
+      begin
+        idle(3);
+        cfg_read(rcv_addr(50, R_STATUS), rdata);
+        answered = cycle;
+      end
+    join
+    if (rdata !== 32'(1040)) fail($sformatf("RCV_STATUS read during a burst: %h", rdata));
+    if (answered <= burst_end) fail("register read answered inside a burst of events");
+    idle(20);
+    check_counters(50);
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Reset in mid-traffic, then an access in the first cycle after it
+  // --------------------------------------------------------------------------
+  // Three frames are held when 101 arrives in a burst, so the reset falls on
+  // events in flight (early) or on the releases of 102 to 104 (late).
+  task automatic test_reset_in_traffic(int reset_at);
+    logic [31:0] rdata;
+    evt_t        list  [$];
+    set_sel(99, 1, 54, 1, 49);
+    set_rcv(49, 8, 1, 0, 0);
+    set_gen(54, 777);
+    send(frame_end(99, 1, 100));
+    send(frame_end(99, 1, 102));
+    send(frame_end(99, 1, 103));
+    send(frame_end(99, 1, 104));
+    idle(20);
+    list = {frame_end(99, 1, 101), frame_end(99, 1, 105), frame_end(99, 1, 106)};
+    fork : in_traffic
+      send_burst(list);
+    join_none
+    idle(reset_at);
+    rst_n <= 1'b0;
+    disable in_traffic;
+    evt_valid <= 1'b0;
+    evt       <= '0;
+    idle(3);
+
+    // the device forgets everything, and so does the testbench
+    sent = {};
+    sel_ref.delete();
+    rcv_ref.delete();
+    gen_ref.delete();
+    frame_fn.delete();
+    rst_n <= 1'b1;
+    wait (init_done);
+    cfg_read(A_SEL + 16'(4 * 99), rdata);
+    if (rdata !== 0) fail("FRER_SEL after a reset in traffic");
+    expect_reg(A_GEN + 16'(4 * 54), 0, "GEN_SEQ after a reset in traffic");
+    expect_reg(rcv_addr(49, R_CFG), 32'h2, "RCV_CFG after a reset in traffic");
+    expect_reg(rcv_addr(49, R_STATUS), 32'h1_0000, "RCV_STATUS after a reset in traffic");
+    check_counters(49);
+    idle(100);
+
+    // the function starts over with TakeAny and releases in order again
+    set_sel(99, 1, 54, 1, 49);
+    set_rcv(49, 8, 1, 0, 0);
+    set_gen(54, 5);
+    send(frame_end(99, 1, 300));
+    send(frame_end(99, 1, 302));
+    send(frame_end(99, 1, 301));
+    idle(40);
+    check_counters(49);
+    expect_reg(A_GEN + 16'(4 * 54), gen_ref[54], "GEN_SEQ after traffic");
+    drain(49);
+  endtask
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -1184,28 +1346,16 @@ module tb_frer;
     test_back_to_back();
     test_one_stream();
     test_release_race();
+    test_release_abort();
     test_window_meet();
     test_red_silence();
     test_flush_race();
+    test_register_stall();
     test_random(6);
     idle(50);
 
-    // reset in mid-traffic, then an access in the first cycle after init
-    fork : in_traffic
-      send_burst({frame_end(70, 1, 5), frame_end(70, 1, 6), frame_end(70, 1, 7)});
-    join_none
-    idle(2);
-    rst_n <= 1'b0;
-    disable in_traffic;
-    evt_valid <= 1'b0;
-    evt       <= '0;
-    idle(3);
-    sent = {};
-    rst_n <= 1'b1;
-    wait (init_done);
-    cfg_read(A_SEL + 16'(4 * 70), rdata);
-    if (rdata !== 0) fail("FRER_SEL after a reset in traffic");
-    idle(10);
+    test_reset_in_traffic(2);
+    test_reset_in_traffic(11);
 
     $display("delivered %0d frames, %0d errors", delivered_count, errors);
     if (errors == 0) begin
