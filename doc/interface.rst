@@ -394,11 +394,17 @@ start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged.
 
 Software writes the admin list and parameters and then sets CONFIG_CHANGE.
 The request passes through the admission queue (section 7.6). If it is
-approved, its change time is computed. The change time is ADMIN_BASE_TIME if
-that lies in the future, and otherwise ADMIN_BASE_TIME plus the smallest
-whole number of ADMIN_CYCLE_TIME that is not in the past. At the change time
-the admin list becomes the oper list. If no oper list runs, the gates hold
-ADMIN_GATE_STATES until the change time.
+approved, its change time is computed from the time T sampled in the cycle
+after the approval. The change time is the first of ADMIN_BASE_TIME + n x
+ADMIN_CYCLE_TIME, for n = 0, 1, 2 and so on, that is at or after T + 256 ns.
+It is ADMIN_BASE_TIME when the base lies at least 256 ns after T, and a base
+less than 256 ns ahead of T is handled as one in the past. The 256 ns cover
+the calculation, so the change time still lies ahead when it becomes valid.
+If the list is restarting (section 5.5) when the change is approved, or a
+time step comes before the change time is valid, the calculation is made
+again once any restart has found its entry, and T is sampled at that point.
+At the change time the admin list becomes the oper list. If no oper list
+runs, the gates hold ADMIN_GATE_STATES until the change time.
 
 LIST_STATUS bit 0 (pending) is set by the CONFIG_CHANGE write and cleared
 when the change happens or is refused. While it is set the admin registers
@@ -407,8 +413,9 @@ admission queue, and a write to them answers SLVERR. LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
 is computed, and it is cleared when the change happens. CHANGE_LO and
 CHANGE_HI hold the change time while bit 3 is set and are undefined
-otherwise. Bit 3 is set some cycles after the admission result is written,
-so software that reads the change time polls bit 3.
+otherwise. Bit 3 is set at most 74 cycles (154 ns) after T, so software
+that reads the change time polls bit 3. Seen from the register accesses, T
+lies between the CONFIG_CHANGE write and the read that finds bit 3 set.
 
 If the oper cycle that contains the change time began less than
 OPER_CYCLE_EXT ns before it, the cycle before it is extended to the change

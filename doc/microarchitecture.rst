@@ -496,6 +496,16 @@ While a change is pending, its time is also compared on its own, so that a
 change a few cycles after a cycle start does not wait for the placement of
 that cycle end.
 
+A change time is found with the same divider, from the time 256 ns after
+the sample taken in the commit cycle. A base at or after that time is taken
+at once (4 cycles). Otherwise the time since the base is divided by the cycle
+time and the change time is set to the next cycle start, which takes 74
+cycles (154 ns), and its compare is armed one cycle later. The change time
+therefore still lies ahead when it is first compared, and the swap keeps the
+edge timing of the port gates. The lead is needed because a cycle start
+that fell within those 74 cycles would otherwise be found only after it had
+passed.
+
 A restart divides the time since the base by the cycle time (one bit per
 cycle, 64 cycles) and walks the oper list one entry per cycle. It aims at the
 time 640 ns after its sample rather than at the sample itself. The longest

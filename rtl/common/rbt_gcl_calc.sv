@@ -54,6 +54,10 @@ module rbt_gcl_calc
   // the snapshot, 66 for the division and one per entry walked. The list
   // needs a few more to set up its edges.
   localparam int unsigned AIM_LEAD_NS = 640;
+  // A change time is valid at most 74 cycles (154 ns) after its sample and
+  // is compared from the cycle after, so a time this far ahead of the sample
+  // still lies ahead at its first compare.
+  localparam int unsigned CHANGE_LEAD_NS = 256;
 
   typedef enum logic [4:0] {
     CALC_IDLE,
@@ -123,10 +127,9 @@ module rbt_gcl_calc
   logic  [    TIME_W-1:0] base_sel_r;
   logic  [    TIME_W-1:0] now_q_r;
   logic  [    TIME_W-1:0] now_a_r;
-  logic  [      HALF_W:0] aim_lo_r;
-  logic  [    HALF_W-1:0] aim_hi_r;
-  logic  [    HALF_W-1:0] aim_hi_inc_r;
-  logic  [    TIME_W-1:0] aim;
+  logic  [      HALF_W:0] ahead_lo_r;
+  logic  [    HALF_W-1:0] ahead_hi_r;
+  logic  [    HALF_W-1:0] ahead_hi_inc_r;
   logic  [    TIME_W-1:0] source;
   logic  [      HALF_W:0] dlo_a_r;
   logic  [      HALF_W:0] alo_a_r;
@@ -160,20 +163,22 @@ module rbt_gcl_calc
   // Every sum below is computed each cycle from registers, and the sequencer
   // waits for the stage it needs. No adder sits behind a state decode.
   //
-  // A restart aims at the time AIM_LEAD_NS ahead of its sample rather than
-  // at the sample itself. The walk then ends before that time comes, however
-  // short the entries are, and the list resumes there without catching up.
-  assign aim = {aim_lo_r[HALF_W] ? aim_hi_inc_r : aim_hi_r, aim_lo_r[HALF_W-1:0]};
-  assign source = rs_req_r ? aim : now_q_r;
+  // Both calculations work from a time ahead of their sample rather than
+  // from the sample itself. A restart walk then ends before that time comes,
+  // however short the entries are, and the list resumes there without
+  // catching up. A change time is then found among the cycle starts that
+  // still lie ahead when the calculation ends.
+  assign source = {ahead_lo_r[HALF_W] ? ahead_hi_inc_r : ahead_hi_r, ahead_lo_r[HALF_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (calc_r == CALC_IDLE) begin
       base_sel_r <= rs_req_r ? i_oper_base : i_pend_base;
     end
     now_q_r <= i_time_ns;
-    aim_lo_r <= {1'b0, now_q_r[HALF_W-1:0]} + (HALF_W + 1)'(AIM_LEAD_NS);
-    aim_hi_r <= now_q_r[TIME_W-1:HALF_W];
-    aim_hi_inc_r <= increment(now_q_r[TIME_W-1:HALF_W]);
+    ahead_lo_r <= {1'b0, now_q_r[HALF_W-1:0]}
+                  + (HALF_W + 1)'(rs_req_r ? AIM_LEAD_NS : CHANGE_LEAD_NS);
+    ahead_hi_r <= now_q_r[TIME_W-1:HALF_W];
+    ahead_hi_inc_r <= increment(now_q_r[TIME_W-1:HALF_W]);
     now_a_r <= source;
     dlo_a_r <= {1'b0, source[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
     alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, source[HALF_W-1:0]};
@@ -331,7 +336,7 @@ module rbt_gcl_calc
         end
       end
 
-      // change time: base if in the future, else the next cycle boundary
+      // change time: base if ahead, else the next cycle start ahead
       CALC_CH_SUB: begin
         calc_nxt = CALC_CH_SUB_HI;
       end
