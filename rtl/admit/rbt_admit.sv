@@ -60,6 +60,8 @@ module rbt_admit
     CT_MULTIPLY,
     CT_CHECK,
     CT_CALC,
+    CT_FORCE,
+    CT_WEIGH,
     CT_DECIDE,
     CT_COMMIT,
     CT_RESCAN,
@@ -130,6 +132,7 @@ module rbt_admit
   bound_t    [ NUM_CLASSES-1:0]                               calc_oper;
   bound_t    [ NUM_CLASSES-1:0]                               calc_pend;
   bound_t    [ NUM_CLASSES-1:0]                               calc_force;
+  bound_t    [ NUM_CLASSES-1:0]                               calc_force_r;
 
   // checks
   logic                                                       reserved_at_port;
@@ -138,7 +141,9 @@ module rbt_admit
   reason_e                                                    decide_reason;
   logic                                                       params_differ;
   logic      [         LAT_W:0]                               need;
+  logic      [         LAT_W:0]                               need_r;
   logic                                                       breaks;
+  logic                                                       breaks_r;
   logic                                                       table_ready;
   logic                                                       commit_now;
 
@@ -273,29 +278,41 @@ module rbt_admit
     end
   end
 
+  // The decision takes three steps after the bounds: the larger bound of
+  // each class, then the budget sum and headroom compares, then the reason.
   always_comb begin
-    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(calc_force[class_r].value);
+    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(calc_force_r[class_r].value);
     breaks = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if ((count[cur_r.port][c] != '0) && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
-        if (calc_force[c].infinite || (calc_force[c].value > headroom[cur_r.port][c])) begin
+        if (calc_force_r[c].infinite || (calc_force_r[c].value > headroom[cur_r.port][c])) begin
           breaks = 1'b1;
         end
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (ctrl_r == CT_FORCE) begin
+      calc_force_r <= calc_force;
+    end
+    if (ctrl_r == CT_WEIGH) begin
+      need_r   <= need;
+      breaks_r <= breaks;
+    end
+  end
+
   always_comb begin
     decide_reason = REASON_OK;
     if (cur_r.kind == KIND_ADD) begin
-      if (calc_force[class_r].infinite) begin
+      if (calc_force_r[class_r].infinite) begin
         decide_reason = REASON_INFINITE;
-      end else if (need > (LAT_W + 1)'(cur_r.budget)) begin
+      end else if (need_r > (LAT_W + 1)'(cur_r.budget)) begin
         decide_reason = REASON_BUDGET;
-      end else if (breaks) begin
+      end else if (breaks_r) begin
         decide_reason = REASON_BREAKS;
       end
-    end else if ((cur_r.kind == KIND_SWAP) && breaks) begin
+    end else if ((cur_r.kind == KIND_SWAP) && breaks_r) begin
       decide_reason = REASON_BREAKS;
     end
   end
@@ -360,9 +377,11 @@ module rbt_admit
       end
       CT_CALC: begin
         if (calc_done) begin
-          ctrl_nxt = CT_DECIDE;
+          ctrl_nxt = CT_FORCE;
         end
       end
+      CT_FORCE: ctrl_nxt = CT_WEIGH;
+      CT_WEIGH: ctrl_nxt = CT_DECIDE;
       CT_DECIDE: begin
         if (cur_r.kind == KIND_ADD) begin
           ctrl_nxt = CT_COMMIT;
@@ -513,7 +532,7 @@ module rbt_admit
     end else begin
       if ((ctrl_r == CT_DECIDE) && accepted_r && (decide_reason == REASON_OK)) begin
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          bound_r[cur_r.port][c] <= calc_force[c].value;
+          bound_r[cur_r.port][c] <= calc_force_r[c].value;
         end
       end
     end

@@ -34,6 +34,7 @@ module rbt_admit_calc
     ST_IDLE,
     ST_WIRE,
     ST_PREFIX,
+    ST_OWN,
     ST_BURST,
     ST_SCALE,
     ST_GATE,
@@ -77,6 +78,7 @@ module rbt_admit_calc
   list_sum_t                               admin_sel_r;
   logic      [     WIRE_W-1:0]             guard_sel_r;
 
+  logic      [     WIDE_W-1:0]             own_r;
   logic      [     WIDE_W-1:0]             burst_r;
   logic      [     WIDE_W-1:0]             block_r;
   logic      [     WIDE_W-1:0]             base_r;
@@ -142,10 +144,11 @@ module rbt_admit_calc
       ST_PREFIX: begin
         class_nxt = class_r + 1'b1;
         if (class_r == CLASS_W'(NUM_CLASSES - 1)) begin
-          state_nxt = ST_BURST;
+          state_nxt = ST_OWN;
           class_nxt = CLASS_W'(NUM_CLASSES - 1);
         end
       end
+      ST_OWN:   state_nxt = ST_BURST;
       ST_BURST: state_nxt = ST_SCALE;
       ST_SCALE: state_nxt = ST_GATE;
       ST_GATE:  state_nxt = ST_SUM;
@@ -164,7 +167,7 @@ module rbt_admit_calc
       ST_DELAY: state_nxt = ST_STORE;
       ST_STORE: begin
         class_nxt = class_r - 1'b1;
-        state_nxt = (class_r == '0) ? ST_IDLE : ST_BURST;
+        state_nxt = (class_r == '0) ? ST_IDLE : ST_OWN;
       end
       default:  state_nxt = ST_IDLE;
     endcase
@@ -225,9 +228,12 @@ module rbt_admit_calc
       step_r[ST_PREFIX]: begin
         burst_r <= '0;
       end
+      step_r[ST_OWN]: begin
+        own_r <= WIDE_W'(i_burst_sum[class_r])
+               + ((i_new_valid && (i_new_class == class_r)) ? WIDE_W'(i_new_burst) : '0);
+      end
       step_r[ST_BURST]: begin
-        burst_r <= burst_r + WIDE_W'(i_burst_sum[class_r])
-                 + ((i_new_valid && (i_new_class == class_r)) ? WIDE_W'(i_new_burst) : '0);
+        burst_r <= burst_r + own_r;
         if (i_express[class_r] && any_preemptable) begin
           block_r <= WIDE_W'(residue_wire_r) + WIDE_W'(block_express_r[class_r]);
         end else begin
