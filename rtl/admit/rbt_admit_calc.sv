@@ -40,17 +40,16 @@ module rbt_admit_calc
     ST_GATE,
     ST_SUM,
     ST_REST,
-    ST_FIRST,
-    ST_COUNT,
-    ST_DELAY,
+    ST_FIT,
+    ST_SELECT,
+    ST_TOTAL,
     ST_STORE
   } state_e;
 
   localparam int unsigned WIDE_W = LAT_W + 6;
   localparam int unsigned WAIT_W = WIDE_W + 4;
   localparam int unsigned NUM_STATES = int'(ST_STORE) + 1;
-  localparam int unsigned BURSTS_W = 4;
-  localparam logic [BURSTS_W-1:0] BURSTS_MAX = BURSTS_W'(8);
+  localparam int unsigned NUM_COUNTS = 7;  // n = 2 to 8 bursts
 
   // Bounds of one class: oper list, admin list and the junction between them
   localparam int unsigned NUM_KINDS = 3;
@@ -58,52 +57,67 @@ module rbt_admit_calc
   localparam int unsigned K_ADMIN = 1;
   localparam int unsigned K_JUNCTION = 2;
 
-  state_e                                  state_r;
-  state_e                                  state_nxt;
-  logic      [ NUM_STATES-1:0]             step_r;
-  logic      [    CLASS_W-1:0]             class_r;
-  logic      [    CLASS_W-1:0]             class_nxt;
-  logic      [   BURSTS_W-1:0]             bursts_r;
-  logic      [   BURSTS_W-1:0]             bursts_nxt;
+  state_e                                      state_r;
+  state_e                                      state_nxt;
+  logic      [ NUM_STATES-1:0]                 step_r;
+  logic      [    CLASS_W-1:0]                 class_r;
+  logic      [    CLASS_W-1:0]                 class_nxt;
 
-  logic      [NUM_CLASSES-1:0][WIRE_W-1:0] guard_r;
-  logic      [     WIRE_W-1:0]             residue_wire_r;
-  logic      [NUM_CLASSES-1:0][WIRE_W-1:0] block_all_r;
-  logic      [NUM_CLASSES-1:0][WIRE_W-1:0] block_express_r;
-  logic                                    any_preemptable;
-  logic                                    gated_r;
-  logic      [     WIDE_W-1:0]             cycle_oper_r;
-  logic      [     WIDE_W-1:0]             cycle_admin_r;
-  list_sum_t                               oper_sel_r;
-  list_sum_t                               admin_sel_r;
-  logic      [     WIRE_W-1:0]             guard_sel_r;
+  logic      [NUM_CLASSES-1:0][    WIRE_W-1:0] guard_r;
+  logic      [     WIRE_W-1:0]                 residue_wire_r;
+  logic      [NUM_CLASSES-1:0][    WIRE_W-1:0] block_all_r;
+  logic      [NUM_CLASSES-1:0][    WIRE_W-1:0] block_express_r;
+  logic                                        any_preemptable;
+  logic                                        gated_r;
+  logic      [     WIDE_W-1:0]                 cycle_oper_r;
+  logic      [     WIDE_W-1:0]                 cycle_admin_r;
+  list_sum_t                                   oper_sel_r;
+  list_sum_t                                   admin_sel_r;
+  logic      [     WIRE_W-1:0]                 guard_sel_r;
 
-  logic      [     WIDE_W-1:0]             own_r;
-  logic      [     WIDE_W-1:0]             burst_r;
-  logic      [     WIDE_W-1:0]             block_r;
-  logic      [     WIDE_W-1:0]             base_r;
-  logic      [     WIDE_W-1:0]             guard_block_r;
-  logic      [     WIDE_W-1:0]             guard_blocks_r;
-  logic      [     WIDE_W-1:0]             closed_oper_r;
-  logic      [     WIDE_W-1:0]             closed_admin_r;
-  logic      [     WIDE_W-1:0]             open_oper_r;
-  logic      [     WIDE_W-1:0]             open_admin_r;
-  logic      [     WIDE_W-1:0]             junction_r;
-  logic      [     WIDE_W-1:0]             gate_oper_r;
-  logic      [     WIDE_W-1:0]             gate_admin_r;
-  logic                                    open_short_oper_r;
-  logic                                    open_short_admin_r;
+  logic      [     WIDE_W-1:0]                 own_r;
+  logic      [     WIDE_W-1:0]                 burst_r;
+  logic      [     WIDE_W-1:0]                 block_r;
+  logic      [     WIDE_W-1:0]                 base_r;
+  logic      [     WIDE_W-1:0]                 guard_block_r;
+  logic      [     WIDE_W-1:0]                 guard_blocks_r;
+  logic      [     WIDE_W-1:0]                 closed_oper_r;
+  logic      [     WIDE_W-1:0]                 closed_admin_r;
+  logic      [     WIDE_W-1:0]                 open_oper_r;
+  logic      [     WIDE_W-1:0]                 open_admin_r;
+  logic      [     WIDE_W-1:0]                 junction_r;
+  logic      [     WIDE_W-1:0]                 gate_oper_r;
+  logic      [     WIDE_W-1:0]                 gate_admin_r;
+  logic                                        open_short_oper_r;
+  logic                                        open_short_admin_r;
 
-  logic      [  NUM_KINDS-1:0][WIDE_W-1:0] rest_r;
-  logic      [  NUM_KINDS-1:0][WIDE_W-1:0] cycle_r;
-  logic      [  NUM_KINDS-1:0][WAIT_W-1:0] wait_r;
-  logic      [  NUM_KINDS-1:0][WAIT_W-1:0] limit_r;
-  logic      [  NUM_KINDS-1:0]             fit_r;
-  logic      [  NUM_KINDS-1:0][WAIT_W-1:0] total_r;
+  logic      [  NUM_KINDS-1:0][    WIDE_W-1:0] rest_r;
+  logic      [ NUM_COUNTS-1:0][    WAIT_W-1:0] multiple_r;
+  logic      [ NUM_COUNTS-1:0][    WAIT_W-1:0] limit_oper_r;
+  logic      [ NUM_COUNTS-1:0][    WAIT_W-1:0] limit_admin_r;
+  logic      [  NUM_KINDS-1:0][NUM_COUNTS-1:0] fit_r;
+  logic      [  NUM_KINDS-1:0][    WIDE_W-1:0] rest_delay_r;
+  logic      [  NUM_KINDS-1:0][    WAIT_W-1:0] chosen_r;
+  logic      [  NUM_KINDS-1:0]                 finite_r;
+  logic      [  NUM_KINDS-1:0][    WAIT_W-1:0] total_r;
 
-  bound_t    [NUM_CLASSES-1:0]             bound_oper_r;
-  bound_t    [NUM_CLASSES-1:0]             bound_pend_r;
-  logic                                    done_r;
+  bound_t    [NUM_CLASSES-1:0]                 bound_oper_r;
+  bound_t    [NUM_CLASSES-1:0]                 bound_pend_r;
+  logic                                        done_r;
+
+  // Constant multiples 1 to 8 by shifts and at most one add
+  function automatic logic [WAIT_W-1:0] times(input logic [WAIT_W-1:0] value, input int n);
+    unique case (n)
+      1: return value;
+      2: return value << 1;
+      3: return (value << 1) + value;
+      4: return value << 2;
+      5: return (value << 2) + value;
+      6: return (value << 2) + (value << 1);
+      7: return (value << 3) - value;
+      default: return value << 3;
+    endcase
+  endfunction
 
   function automatic logic [WIDE_W-1:0] times10(input logic [INTERVAL_W-1:0] ns);
     return (WIDE_W'(ns) << 3) + (WIDE_W'(ns) << 1);
@@ -128,9 +142,8 @@ module rbt_admit_calc
   // Next state
   // --------------------------------------------------------------------------
   always_comb begin
-    state_nxt  = state_r;
-    class_nxt  = class_r;
-    bursts_nxt = bursts_r;
+    state_nxt = state_r;
+    class_nxt = class_r;
     unique case (state_r)
       ST_IDLE: begin
         if (i_start) begin
@@ -148,44 +161,34 @@ module rbt_admit_calc
           class_nxt = CLASS_W'(NUM_CLASSES - 1);
         end
       end
-      ST_OWN:   state_nxt = ST_BURST;
+      ST_OWN: state_nxt = ST_BURST;
       ST_BURST: state_nxt = ST_SCALE;
       ST_SCALE: state_nxt = ST_GATE;
-      ST_GATE:  state_nxt = ST_SUM;
-      ST_SUM:   state_nxt = ST_REST;
-      ST_REST:  state_nxt = ST_FIRST;
-      ST_FIRST: begin
-        state_nxt  = ST_COUNT;
-        bursts_nxt = BURSTS_W'(2);
-      end
-      ST_COUNT: begin
-        bursts_nxt = bursts_r + 1'b1;
-        if (bursts_r == BURSTS_MAX) begin
-          state_nxt = ST_DELAY;
-        end
-      end
-      ST_DELAY: state_nxt = ST_STORE;
+      ST_GATE: state_nxt = ST_SUM;
+      ST_SUM: state_nxt = ST_REST;
+      ST_REST: state_nxt = ST_FIT;
+      ST_FIT: state_nxt = ST_SELECT;
+      ST_SELECT: state_nxt = ST_TOTAL;
+      ST_TOTAL: state_nxt = ST_STORE;
       ST_STORE: begin
         class_nxt = class_r - 1'b1;
         state_nxt = (class_r == '0) ? ST_IDLE : ST_OWN;
       end
-      default:  state_nxt = ST_IDLE;
+      default: state_nxt = ST_IDLE;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= ST_IDLE;
-      step_r   <= NUM_STATES'(1) << ST_IDLE;
-      class_r  <= '0;
-      bursts_r <= '0;
-      done_r   <= 1'b0;
+      state_r <= ST_IDLE;
+      step_r  <= NUM_STATES'(1) << ST_IDLE;
+      class_r <= '0;
+      done_r  <= 1'b0;
     end else begin
-      state_r  <= state_nxt;
-      step_r   <= NUM_STATES'(1) << state_nxt;
-      class_r  <= class_nxt;
-      bursts_r <= bursts_nxt;
-      done_r   <= (state_r == ST_STORE) && (class_r == '0);
+      state_r <= state_nxt;
+      step_r  <= NUM_STATES'(1) << state_nxt;
+      class_r <= class_nxt;
+      done_r  <= (state_r == ST_STORE) && (class_r == '0);
     end
   end
 
@@ -204,6 +207,10 @@ module rbt_admit_calc
       cycle_admin_r  <= times10(i_sum_admin[0].cycle_time);
     end
     if (state_r == ST_PREFIX) begin
+      for (int i = 0; i < NUM_COUNTS; i++) begin
+        limit_oper_r[i]  <= times(WAIT_W'(cycle_oper_r), i + 1);
+        limit_admin_r[i] <= times(WAIT_W'(cycle_admin_r), i + 1);
+      end
       if (class_r == '0) begin
         block_all_r[0]     <= '0;
         block_express_r[0] <= '0;
@@ -251,6 +258,9 @@ module rbt_admit_calc
         junction_r     <= WIDE_W'(oper_sel_r.trail_closed) + WIDE_W'(oper_sel_r.cycle_ext);
         base_r         <= burst_r + block_r;
         guard_block_r  <= WIDE_W'(guard_sel_r) + block_r;
+        for (int i = 0; i < NUM_COUNTS; i++) begin
+          multiple_r[i] <= times(WAIT_W'(burst_r), i + 2);
+        end
       end
       step_r[ST_GATE]: begin
         gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper_r + guard_block_r : '0;
@@ -266,10 +276,7 @@ module rbt_admit_calc
         junction_r <= times10((|junction_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_r[INTERVAL_W-1:0]);
       end
       step_r[ST_REST]: begin
-        rest_r[K_JUNCTION]  <= (junction_r != '0) ? junction_r + guard_blocks_r : block_r;
-        cycle_r[K_OPER]     <= cycle_oper_r;
-        cycle_r[K_ADMIN]    <= cycle_admin_r;
-        cycle_r[K_JUNCTION] <= cycle_oper_r;
+        rest_r[K_JUNCTION] <= (junction_r != '0) ? junction_r + guard_blocks_r : block_r;
       end
       default: ;
     endcase
@@ -278,38 +285,44 @@ module rbt_admit_calc
   // --------------------------------------------------------------------------
   // Bursts within the wait
   // --------------------------------------------------------------------------
-  // A wait of n - 1 cycles can meet n bursts of every reservation. Starting
-  // from two bursts, one burst and one cycle are added per step until the
-  // wait fits its cycles. A port without gate control counts two bursts.
+  // A wait of n - 1 cycles can meet n bursts of every reservation. Every n
+  // from 2 to 8 is tried side by side: n x B + rest against (n - 1) x T is one
+  // three-input sum, and the smallest n that fits is taken. A port without
+  // gate control counts two bursts.
   always_ff @(posedge i_clk) begin
     case (1'b1)
-      step_r[ST_FIRST]: begin
+      step_r[ST_FIT]: begin
         for (int k = 0; k < NUM_KINDS; k++) begin
-          wait_r[k]  <= WAIT_W'(rest_r[k]) + (WAIT_W'(burst_r) << 1);
-          limit_r[k] <= WAIT_W'(cycle_r[k]);
-          fit_r[k]   <= 1'b0;
-        end
-      end
-      step_r[ST_COUNT]: begin
-        for (int k = 0; k < NUM_KINDS; k++) begin
-          if (!fit_r[k]) begin
-            fit_r[k]   <= !gated_r || (wait_r[k] <= limit_r[k]);
-            total_r[k] <= wait_r[k];
+          for (int i = 0; i < NUM_COUNTS; i++) begin
+            logic [WAIT_W:0] slack;
+            slack = {1'b0, (k == K_ADMIN) ? limit_admin_r[i] : limit_oper_r[i]}
+                  - {1'b0, multiple_r[i]} - (WAIT_W + 1)'(rest_r[k]);
+            fit_r[k][i] <= gated_r ? !slack[WAIT_W] : (i == 0);
           end
-          wait_r[k]  <= wait_r[k] + WAIT_W'(burst_r);
-          limit_r[k] <= limit_r[k] + WAIT_W'(cycle_r[k]);
+          rest_delay_r[k] <= rest_r[k] + WIDE_W'(BRIDGE_DELAY);
         end
       end
-      step_r[ST_DELAY]: begin
+      step_r[ST_SELECT]: begin
         for (int k = 0; k < NUM_KINDS; k++) begin
-          total_r[k] <= total_r[k] + WAIT_W'(BRIDGE_DELAY);
+          chosen_r[k] <= multiple_r[NUM_COUNTS-1];
+          for (int i = NUM_COUNTS - 1; i >= 0; i--) begin
+            if (fit_r[k][i]) begin
+              chosen_r[k] <= multiple_r[i];
+            end
+          end
+          finite_r[k] <= |fit_r[k];
+        end
+      end
+      step_r[ST_TOTAL]: begin
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          total_r[k] <= WAIT_W'(rest_delay_r[k]) + chosen_r[k];
         end
       end
       step_r[ST_STORE]: begin
-        bound_oper_r[class_r] <= saturate(total_r[K_OPER], open_short_oper_r || !fit_r[K_OPER]);
+        bound_oper_r[class_r] <= saturate(total_r[K_OPER], open_short_oper_r || !finite_r[K_OPER]);
         if (!admin_sel_r.valid) begin
           bound_pend_r[class_r] <= '0;
-        end else if (open_short_admin_r || !fit_r[K_ADMIN] || !fit_r[K_JUNCTION]) begin
+        end else if (open_short_admin_r || !finite_r[K_ADMIN] || !finite_r[K_JUNCTION]) begin
           bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b1);
         end else if (total_r[K_ADMIN] > total_r[K_JUNCTION]) begin
           bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b0);
@@ -333,7 +346,7 @@ module rbt_admit_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
   a_selection_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r inside {ST_SCALE, ST_GATE, ST_SUM, ST_REST, ST_FIRST, ST_COUNT, ST_DELAY, ST_STORE}
+      state_r inside {ST_SCALE, ST_GATE, ST_SUM, ST_REST, ST_FIT, ST_SELECT, ST_TOTAL, ST_STORE}
       |-> oper_sel_r == i_sum_oper[class_r] && admin_sel_r == i_sum_admin[class_r]
           && guard_sel_r == guard_r[class_r]);
   a_step_one_hot :
@@ -341,9 +354,10 @@ module rbt_admit_calc
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == ST_STORE |-> !burst_r[WIDE_W-1]);
-  a_wait_no_wrap :
+  a_multiples_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_COUNT |-> !wait_r[K_JUNCTION][WAIT_W-1] && !limit_r[K_OPER][WAIT_W-1]);
+      state_r == ST_FIT |-> !multiple_r[NUM_COUNTS-1][WAIT_W-1] && !limit_oper_r[NUM_COUNTS-1][WAIT_W-1]
+      && !limit_admin_r[NUM_COUNTS-1][WAIT_W-1]);
 `endif
 
 endmodule
