@@ -838,6 +838,8 @@ counts only in TX_ABORTS.
    0x030            BRIDGE_DELAY     RO    10000     fixed bridge delay, 0.1 ns
    0x100 + 4p       RESIDUE          RW    143       port p: [10:0] non-preemptable residue,
                                                      bytes
+   0x140 + 4p       UNGATED_CYCLE    RW    0         port p: cycle in which FPI is counted
+                                                     while GATE_ENABLE is clear, ns
    0x200 + 4(8p+c)  BOUND            RO    all ones  current bound of port p, class c,
                                                      0.1 ns, 0xFFFFFFFF when infinite
    0x400 + 4(8p+c)  HEADROOM         RO    all ones  least headroom of port p, class c,
@@ -850,7 +852,8 @@ an add that reached the bound check and for an accepted removal (after the
 removal), and 0 otherwise, as do every field of RES_STATUS but the queue count
 while no result is held. A finite bound saturates at 0xFFFFFFFE.
 REQ_PUSH answers SLVERR when four requests are already queued. A write to
-RESIDUE of a port that holds admitted reservations answers SLVERR. The result
+RESIDUE or UNGATED_CYCLE of a port that holds admitted reservations answers
+SLVERR. The result
 FIFO holds eight results. A request is not taken from the queue while the
 result FIFO is full. RES_STATUS shows the oldest result.
 
@@ -896,7 +899,8 @@ ingress to the acceptance of its last beat at egress.
 
 A reservation promises that at most FPI frames of its stream, none longer
 than MAX_FRAME, end at the bridge (last beat accepted at ingress) within each
-cycle of the oper list of its egress port. The frames may come anywhere in
+cycle of the oper list of its egress port, or within each UNGATED_CYCLE of
+the port while its GATE_ENABLE is clear. The frames may come anywhere in
 the cycle, so the frames of one cycle can arrive at its end and those of the
 next at its start. A wait that spans n - 1 cycles can therefore meet n bursts
 of every reservation, and the bound counts as many bursts as its own length
@@ -904,7 +908,8 @@ allows.
 
 For port p and class c the bound is built from the terms below, where B is
 Burst, K is Block, G is the guard band W(QMAX_SDU[c] + 10), D is
-BRIDGE_DELAY and T is 10 x the cycle time of the list.
+BRIDGE_DELAY and T is 10 x the cycle time of the list, or 10 x
+UNGATED_CYCLE[p] while GATE_ENABLE is clear.
 
 .. table:: Bound terms
 
@@ -920,8 +925,7 @@ BRIDGE_DELAY and T is 10 x the cycle time of the list.
    Gate    for a list whose CLOSED_MAX[c] is X: 10 x X + G + K when X is not
            0, else 0
    Bursts  n, the smallest whole number from 2 to 8 for which
-           n x B + K + Gate is at most (n - 1) x T, and 2 when GATE_ENABLE
-           is clear
+           n x B + K + Gate is at most (n - 1) x T
    Delay   BRIDGE_DELAY
    ======  ===================================================================
 
@@ -929,8 +933,9 @@ The bound under the oper list is n x B + K + Gate + D. The second K in Gate
 covers a lower-class frame that starts just before the gate opens, in
 addition to the one counted in Block. The bound is infinite when the port has
 GATE_ENABLE set and 10 x OPEN_MIN[c] < B + K, or when no n from 2 to 8
-satisfies the Bursts rule. When GATE_ENABLE is clear, Gate is 0 and the
-bound is never infinite.
+satisfies the Bursts rule. When GATE_ENABLE is clear, Gate is 0. A port
+whose gates are off and whose UNGATED_CYCLE is 0 has no cycle to count FPI
+in, so every add on it is refused as INFINITE.
 
 The example below is a 1 Gb/s port with an 18 us cycle, QMAX_SDU 1518 on
 every class and class 6 never closed. Class 7 holds FPI 4 of 201 bytes and
@@ -958,11 +963,12 @@ The junction bound covers the swap itself. With J = 10 x (oper
 TRAIL_CLOSED[c] + oper CYCLE_EXT + admin LEAD_CLOSED[c]), it is n x B + K +
 (J + G + K when J is not 0) + D, where n follows the Bursts rule of section
 7.2 with (J + G + K when J is not 0) in place of Gate and T taken from the
-oper cycle time. The pending bound is the larger of the admin and junction
-bounds, and it is infinite when either of them is. RES_BOUND_ADMIN reports
-it. BOUND reads the larger of the oper and pending bounds as of the last
-accepted decision on the port, and 0xFFFFFFFF before the first one. A refused
-decision leaves BOUND unchanged.
+oper cycle time. While GATE_ENABLE is clear, both take T from UNGATED_CYCLE.
+The pending bound is the larger of the admin and junction bounds, and it is
+infinite when either of them is. RES_BOUND_ADMIN reports it. BOUND reads the
+larger of the oper and pending bounds as of the last accepted decision on the
+port, and 0xFFFFFFFF before the first one. A refused decision leaves BOUND
+unchanged.
 
 7.4 Checks
 ----------

@@ -93,6 +93,7 @@ module rbt_admit
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][  LAT_W-1:0] headroom;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][  LAT_W-1:0] bound_r;
   logic      [   NUM_PORTS-1:0][      LEN_W-1:0]              residue;
+  logic      [   NUM_PORTS-1:0][ INTERVAL_W-1:0]              ungated_cycle;
   logic      [   NUM_PORTS-1:0]                               reserved;
 
   // queues
@@ -155,27 +156,28 @@ module rbt_admit
   // Registers
   // --------------------------------------------------------------------------
   rbt_admit_regs u_regs (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_init_done   (o_init_done),
-      .i_cfg_req     (i_cfg_req),
-      .o_cfg_rsp     (o_cfg_rsp),
-      .i_swap_req    (i_swap_req),
-      .i_req_full    (req_full),
-      .o_push        (cfg_push),
-      .o_request     (cfg_request),
-      .o_pop         (cfg_pop),
-      .i_queue_count (queue_count),
-      .i_result_empty(result_empty),
-      .i_result_head (result_head),
-      .i_sel_valid   (i_sel_valid),
-      .o_mask_rd     (cfg_rd_issue),
-      .o_mask_handle (cfg_handle),
-      .i_mask        (mask_rd_data),
-      .o_residue     (residue),
-      .i_reserved    (reserved),
-      .i_bound       (bound_r),
-      .i_headroom    (headroom)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_done    (o_init_done),
+      .i_cfg_req      (i_cfg_req),
+      .o_cfg_rsp      (o_cfg_rsp),
+      .i_swap_req     (i_swap_req),
+      .i_req_full     (req_full),
+      .o_push         (cfg_push),
+      .o_request      (cfg_request),
+      .o_pop          (cfg_pop),
+      .i_queue_count  (queue_count),
+      .i_result_empty (result_empty),
+      .i_result_head  (result_head),
+      .i_sel_valid    (i_sel_valid),
+      .o_mask_rd      (cfg_rd_issue),
+      .o_mask_handle  (cfg_handle),
+      .i_mask         (mask_rd_data),
+      .o_residue      (residue),
+      .o_ungated_cycle(ungated_cycle),
+      .i_reserved     (reserved),
+      .i_bound        (bound_r),
+      .i_headroom     (headroom)
   );
 
   // --------------------------------------------------------------------------
@@ -579,22 +581,23 @@ module rbt_admit
   rbt_admit_calc #(
       .PREEMPT_EN(PREEMPT_EN)
   ) u_calc (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_start     (calc_start),
-      .i_fast      (is_fast_port(cur_r.port)),
-      .i_qmax_sdu  (i_qmax_sdu[cur_r.port]),
-      .i_express   (i_express_map[cur_r.port]),
-      .i_residue   (residue[cur_r.port]),
-      .i_burst_sum (calc_burst_sum_r),
-      .i_new_valid (cur_r.kind == KIND_ADD),
-      .i_new_class (class_r),
-      .i_new_burst (calc_new_burst_r),
-      .i_sum_oper  (sum_oper_r),
-      .i_sum_admin (sum_admin_r),
-      .o_done      (calc_done),
-      .o_bound_oper(calc_oper),
-      .o_bound_pend(calc_pend)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (calc_start),
+      .i_fast         (is_fast_port(cur_r.port)),
+      .i_qmax_sdu     (i_qmax_sdu[cur_r.port]),
+      .i_express      (i_express_map[cur_r.port]),
+      .i_residue      (residue[cur_r.port]),
+      .i_ungated_cycle(ungated_cycle[cur_r.port]),
+      .i_burst_sum    (calc_burst_sum_r),
+      .i_new_valid    (cur_r.kind == KIND_ADD),
+      .i_new_class    (class_r),
+      .i_new_burst    (calc_new_burst_r),
+      .i_sum_oper     (sum_oper_r),
+      .i_sum_admin    (sum_admin_r),
+      .o_done         (calc_done),
+      .o_bound_oper   (calc_oper),
+      .o_bound_pend   (calc_pend)
   );
 
   // --------------------------------------------------------------------------

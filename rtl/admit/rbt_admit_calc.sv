@@ -15,6 +15,7 @@ module rbt_admit_calc
     input logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
     input logic      [NUM_CLASSES-1:0]            i_express,
     input logic      [      LEN_W-1:0]            i_residue,
+    input logic      [ INTERVAL_W-1:0]            i_ungated_cycle,
     input logic      [NUM_CLASSES-1:0][LAT_W-1:0] i_burst_sum,
     input logic                                   i_new_valid,
     input logic      [    CLASS_W-1:0]            i_new_class,
@@ -68,7 +69,6 @@ module rbt_admit_calc
   logic      [NUM_CLASSES-1:0][    WIRE_W-1:0] block_all_r;
   logic      [NUM_CLASSES-1:0][    WIRE_W-1:0] block_express_r;
   logic                                        any_preemptable;
-  logic                                        gated_r;
   logic      [     WIDE_W-1:0]                 cycle_oper_r;
   logic      [     WIDE_W-1:0]                 cycle_admin_r;
   list_sum_t                                   oper_sel_r;
@@ -202,9 +202,14 @@ module rbt_admit_calc
             wire_time((LEN_W + 1)'(i_qmax_sdu[c]) + (LEN_W + 1)'(CTAG_BYTES + RTAG_BYTES), i_fast);
       end
       residue_wire_r <= wire_time((LEN_W + 1)'(i_residue), i_fast);
-      gated_r        <= i_sum_oper[0].gated;
-      cycle_oper_r   <= times10(i_sum_oper[0].cycle_time);
-      cycle_admin_r  <= times10(i_sum_admin[0].cycle_time);
+      // A port without gate control counts FPI in its own cycle register.
+      if (i_sum_oper[0].gated) begin
+        cycle_oper_r  <= times10(i_sum_oper[0].cycle_time);
+        cycle_admin_r <= times10(i_sum_admin[0].cycle_time);
+      end else begin
+        cycle_oper_r  <= times10(i_ungated_cycle);
+        cycle_admin_r <= times10(i_ungated_cycle);
+      end
     end
     if (state_r == ST_PREFIX) begin
       for (int i = 0; i < NUM_COUNTS; i++) begin
@@ -287,8 +292,7 @@ module rbt_admit_calc
   // --------------------------------------------------------------------------
   // A wait of n - 1 cycles can meet n bursts of every reservation. Every n
   // from 2 to 8 is tried side by side: n x B + rest against (n - 1) x T is one
-  // three-input sum, and the smallest n that fits is taken. A port without
-  // gate control counts two bursts.
+  // three-input sum, and the smallest n that fits is taken.
   always_ff @(posedge i_clk) begin
     case (1'b1)
       step_r[ST_FIT]: begin
@@ -297,7 +301,7 @@ module rbt_admit_calc
             logic [WAIT_W:0] slack;
             slack = {1'b0, (k == K_ADMIN) ? limit_admin_r[i] : limit_oper_r[i]}
                   - {1'b0, multiple_r[i]} - (WAIT_W + 1)'(rest_r[k]);
-            fit_r[k][i] <= gated_r ? !slack[WAIT_W] : (i == 0);
+            fit_r[k][i] <= !slack[WAIT_W];
           end
           rest_delay_r[k] <= rest_r[k] + WIDE_W'(BRIDGE_DELAY);
         end

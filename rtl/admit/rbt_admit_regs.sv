@@ -30,6 +30,7 @@ module rbt_admit_regs
 
     // port tables
     output logic [NUM_PORTS-1:0][      LEN_W-1:0]            o_residue,
+    output logic [NUM_PORTS-1:0][ INTERVAL_W-1:0]            o_ungated_cycle,
     input  logic [NUM_PORTS-1:0]                             i_reserved,
     input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][LAT_W-1:0] i_bound,
     input  logic [NUM_PORTS-1:0][NUM_CLASSES-1:0][LAT_W-1:0] i_headroom
@@ -51,6 +52,7 @@ module rbt_admit_regs
   localparam logic [CFG_ADDR_W-1:0] A_RES_POP = 16'h002C;
   localparam logic [CFG_ADDR_W-1:0] A_BRIDGE_DELAY = 16'h0030;
   localparam logic [CFG_ADDR_W-1:0] A_RESIDUE = 16'h0100;
+  localparam logic [CFG_ADDR_W-1:0] A_UNGATED_CYCLE = 16'h0140;
   localparam logic [CFG_ADDR_W-1:0] A_BOUND = 16'h0200;
   localparam logic [CFG_ADDR_W-1:0] A_HEADROOM = 16'h0400;
   localparam logic [CFG_ADDR_W-1:0] A_ADMITTED = 16'h0600;
@@ -65,36 +67,38 @@ module rbt_admit_regs
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  rsp_e                             rsp_r;
-  rsp_e                             rsp_nxt;
-  logic                             cfg_busy_r;
-  logic                             cfg_rd_wait_r;
-  logic                             cfg_done;
-  logic                             cfg_err;
-  logic [          31:0]            cfg_rdata;
-  logic                             cfg_write;
-  logic                             cfg_read;
-  logic [CFG_ADDR_W-1:0]            cfg_addr;
+  rsp_e                                  rsp_r;
+  rsp_e                                  rsp_nxt;
+  logic                                  cfg_busy_r;
+  logic                                  cfg_rd_wait_r;
+  logic                                  cfg_done;
+  logic                                  cfg_err;
+  logic [          31:0]                 cfg_rdata;
+  logic                                  cfg_write;
+  logic                                  cfg_read;
+  logic [CFG_ADDR_W-1:0]                 cfg_addr;
 
-  logic                             hit_residue;
-  logic                             hit_bound;
-  logic                             hit_headroom;
-  logic                             hit_admitted;
-  logic [    PORT_W-1:0]            addr_port;
-  logic [   QUEUE_W-1:0]            addr_queue;
-  logic [          31:0]            res_status;
+  logic                                  hit_residue;
+  logic                                  hit_ungated;
+  logic                                  hit_bound;
+  logic                                  hit_headroom;
+  logic                                  hit_admitted;
+  logic [    PORT_W-1:0]                 addr_port;
+  logic [   QUEUE_W-1:0]                 addr_queue;
+  logic [          31:0]                 res_status;
 
   // request registers
-  logic [  HANDLE_W-1:0]            req_handle_r;
-  logic [    PORT_W-1:0]            req_port_r;
-  logic [   CLASS_W-1:0]            req_class_r;
-  logic                             req_remove_r;
-  logic                             req_flip_r;
-  logic [     LEN_W-1:0]            req_max_frame_r;
-  logic [     FPI_W-1:0]            req_fpi_r;
-  logic [     LAT_W-1:0]            req_acc_lat_r;
-  logic [     LAT_W-1:0]            req_budget_r;
-  logic [ NUM_PORTS-1:0][LEN_W-1:0] residue_r;
+  logic [  HANDLE_W-1:0]                 req_handle_r;
+  logic [    PORT_W-1:0]                 req_port_r;
+  logic [   CLASS_W-1:0]                 req_class_r;
+  logic                                  req_remove_r;
+  logic                                  req_flip_r;
+  logic [     LEN_W-1:0]                 req_max_frame_r;
+  logic [     FPI_W-1:0]                 req_fpi_r;
+  logic [     LAT_W-1:0]                 req_acc_lat_r;
+  logic [     LAT_W-1:0]                 req_budget_r;
+  logic [ NUM_PORTS-1:0][     LEN_W-1:0] residue_r;
+  logic [ NUM_PORTS-1:0][INTERVAL_W-1:0] ungated_cycle_r;
 
   // --------------------------------------------------------------------------
   // Decode
@@ -103,6 +107,7 @@ module rbt_admit_regs
   assign cfg_write = i_cfg_req.valid && i_cfg_req.write && !cfg_busy_r && i_init_done;
   assign cfg_read = i_cfg_req.valid && !i_cfg_req.write && !cfg_busy_r && i_init_done;
   assign hit_residue = (cfg_addr[15:5] == A_RESIDUE[15:5]);
+  assign hit_ungated = (cfg_addr[15:5] == A_UNGATED_CYCLE[15:5]);
   assign hit_bound = (cfg_addr[15:8] == A_BOUND[15:8]);
   assign hit_headroom = (cfg_addr[15:8] == A_HEADROOM[15:8]);
   assign hit_admitted = (cfg_addr >= A_ADMITTED) && (cfg_addr < (A_ADMITTED + 16'(4 * NUM_STREAMS)));
@@ -138,7 +143,7 @@ module rbt_admit_regs
       if (cfg_addr == A_REQ_PUSH) begin
         cfg_done = !i_swap_req || i_req_full;
         cfg_err  = i_req_full;
-      end else if (hit_residue) begin
+      end else if (hit_residue || hit_ungated) begin
         cfg_err = i_reserved[addr_port];
       end else if (!((cfg_addr == A_REQ_HANDLE) || (cfg_addr == A_REQ_CTRL) || (cfg_addr == A_REQ_MAX_FRAME)
                      || (cfg_addr == A_REQ_FPI) || (cfg_addr == A_REQ_ACC_LAT)
@@ -164,6 +169,8 @@ module rbt_admit_regs
         default: begin
           if (hit_residue) begin
             cfg_rdata = 32'(residue_r[addr_port]);
+          end else if (hit_ungated) begin
+            cfg_rdata = 32'(ungated_cycle_r[addr_port]);
           end else if (hit_bound) begin
             cfg_rdata = i_bound[addr_queue[QUEUE_W-1:CLASS_W]][addr_queue[CLASS_W-1:0]];
           end else if (hit_headroom) begin
@@ -188,6 +195,7 @@ module rbt_admit_regs
       req_acc_lat_r   <= '0;
       req_budget_r    <= '0;
       residue_r       <= {NUM_PORTS{LEN_W'(143)}};
+      ungated_cycle_r <= '0;
     end else if (cfg_write && cfg_done && !cfg_err) begin
       unique case (cfg_addr)
         A_REQ_HANDLE:    req_handle_r <= i_cfg_req.wdata[HANDLE_W-1:0];
@@ -204,6 +212,9 @@ module rbt_admit_regs
         default: begin
           if (hit_residue) begin
             residue_r[addr_port] <= i_cfg_req.wdata[LEN_W-1:0];
+          end
+          if (hit_ungated) begin
+            ungated_cycle_r[addr_port] <= i_cfg_req.wdata[INTERVAL_W-1:0];
           end
         end
       endcase
@@ -250,10 +261,11 @@ module rbt_admit_regs
     end
   end
 
-  assign cfg_busy_r    = (rsp_r != RSP_IDLE);
-  assign cfg_rd_wait_r = (rsp_r == RSP_WAIT);
-  assign o_mask_rd     = cfg_rd_wait_r && !i_sel_valid;
-  assign o_residue     = residue_r;
+  assign cfg_busy_r      = (rsp_r != RSP_IDLE);
+  assign cfg_rd_wait_r   = (rsp_r == RSP_WAIT);
+  assign o_mask_rd       = cfg_rd_wait_r && !i_sel_valid;
+  assign o_residue       = residue_r;
+  assign o_ungated_cycle = ungated_cycle_r;
 
   always_comb begin
     o_request           = '0;

@@ -116,6 +116,7 @@ module tb_admit;
   int     flip_count = 0;
   int     restore_count = 0;
   longint residue            [  NUM_PORTS];
+  longint ungated_cycle      [  NUM_PORTS];
   int     errors = 0;
   int     checked = 0;
   int     accepted_count = 0;
@@ -153,44 +154,48 @@ module tb_admit;
   endfunction
 
   // Bursts that meet within the wait: the smallest n from 2 to 8 whose wait of
-  // n bursts fits n - 1 cycles, or 2 without gate control. Returns the wait
-  // without the bridge delay, or INF when no n fits.
-  function automatic longint bursts_wait(longint rest, longint b, longint cycle_ns, bit gated);
+  // n bursts fits n - 1 cycles. Returns the wait without the bridge delay, or
+  // INF when no n fits.
+  function automatic longint bursts_wait(longint rest, longint b, longint cycle_ns);
     for (int n = 2; n <= 8; n++) begin
       longint wait_n = longint'(n) * b + rest;
-      if (!gated || wait_n <= longint'(n - 1) * 10 * cycle_ns) return wait_n;
+      if (wait_n <= longint'(n - 1) * 10 * cycle_ns) return wait_n;
     end
     return INF;
   endfunction
 
   // Returns INF when infinite, and saturates a finite bound.
-  function automatic longint list_bound(list_sum_t s, bit gated, longint b, longint k, longint g);
+  function automatic longint list_bound(list_sum_t s, longint cycle_ns, longint b, longint k,
+                                        longint g);
     longint gate = (s.closed_max != 0) ? 10 * longint'(s.closed_max) + g + k : 0;
     longint wait_n;
     if (s.gated && (10 * longint'(s.open_min) < b + k)) return INF;
-    wait_n = bursts_wait(k + gate, b, longint'(s.cycle_time), gated);
+    wait_n = bursts_wait(k + gate, b, cycle_ns);
     if (wait_n == INF) return INF;
     return (wait_n + DELAY > SAT) ? SAT : wait_n + DELAY;
   endfunction
 
+  // A port without gate control counts FPI in its UNGATED_CYCLE.
   function automatic void bounds(int port, int tclass, int new_handle, longint new_burst,
                                  output longint oper, output longint pend);
     list_sum_t so = oper_sum[port][tclass];
     list_sum_t sa = admin_sum[port][tclass];
+    longint cycle_oper = so.gated ? longint'(so.cycle_time) : ungated_cycle[port];
+    longint cycle_admin = so.gated ? longint'(sa.cycle_time) : ungated_cycle[port];
     longint b = burst_at(
         port, tclass, new_handle, (new_handle >= 0) ? model_class_new : 0, new_burst
     );
     longint k = block_at(port, tclass);
     longint g = wire_units(int'(qmax_sdu[port][tclass]) + 10, port);
-    oper = list_bound(so, so.gated, b, k, g);
+    oper = list_bound(so, cycle_oper, b, k, g);
     pend = 0;
     if (sa.valid) begin
-      longint admin_bound = list_bound(sa, so.gated, b, k, g);
+      longint admin_bound = list_bound(sa, cycle_admin, b, k, g);
       longint j_ns = longint'(so.trail_closed) + longint'(so.cycle_ext) + longint'(sa.lead_closed);
       longint j, junction;
       if (j_ns > 64'hFFFF_FFFF) j_ns = 64'hFFFF_FFFF;
       j = 10 * j_ns;
-      junction = bursts_wait(k + ((j != 0) ? j + g + k : 0), b, longint'(so.cycle_time), so.gated);
+      junction = bursts_wait(k + ((j != 0) ? j + g + k : 0), b, cycle_oper);
       if (junction != INF) junction = (junction + DELAY > SAT) ? SAT : junction + DELAY;
       if (admin_bound == INF || junction == INF) pend = INF;
       else pend = (admin_bound > junction) ? admin_bound : junction;
@@ -486,6 +491,7 @@ module tb_admit;
       reserved_classes[p] = 8'hF0;
       be_class[p]         = 3'd0;
       residue[p]          = 143;
+      ungated_cycle[p]    = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         qmax_sdu[p][c]  = LEN_W'(1518);
         oper_sum[p][c]  = open_list();
@@ -507,6 +513,16 @@ module tb_admit;
     end
 
     // ---------------- directed cases ----------------
+    // every port counts FPI per 1 ms while its gates are off
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rd(16'h0140 + 16'(4 * p), value);
+      if (value != 0) begin
+        $error("UNGATED_CYCLE[%0d] reset value %0d", p, value);
+        errors++;
+      end
+      wr(16'h0140 + 16'(4 * p), 32'd1000000);
+      ungated_cycle[p] = 1000000;
+    end
     // plain admission on an ungated 10 Gb/s port
     request(1, 0, 6, 0, 300, 2, 1000, 200000, 1'b1, "plain", 0);
     // duplicate on the same port, and differing parameters elsewhere
@@ -568,6 +584,21 @@ module tb_admit;
     request(12, 3, 7, 0, 201, 4, 0, 4000000, 1'b0, "four bursts", 0);
     request(13, 3, 6, 0, 273, 2, 0, 4000000, 1'b0, "six bursts", 0);
     request(14, 3, 7, 0, 1500, 2, 0, 40000000, 1'b0, "burst above the cycle", 7);
+
+    // without a cycle an ungated port admits nothing, and the cycle is locked
+    // while the port holds reservations
+    wr(16'h0140 + 16'(4 * 6), 32'd0);
+    ungated_cycle[6] = 0;
+    request(15, 6, 6, 0, 100, 1, 0, 1000000, 1'b0, "ungated without a cycle", 7);
+    wr(16'h0140 + 16'(4 * 6), 32'd20000);
+    ungated_cycle[6] = 20000;
+    request(15, 6, 6, 0, 100, 1, 0, 1000000, 1'b0, "ungated 20 us cycle", 0);
+    wr(16'h0140 + 16'(4 * 6), 32'd1000000, 1'b1);
+    rd(16'h0140 + 16'(4 * 6), value);
+    if (value != 32'd20000) begin
+      $error("UNGATED_CYCLE[6] %0d after a locked write", value);
+      errors++;
+    end
 
     // residue is locked while the port holds reservations
     wr(16'h0100 + 16'(4 * 0), 32'd200, 1'b1);
