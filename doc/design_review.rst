@@ -12,7 +12,8 @@ Rebab-TSN Design Review
 
 The plan was reviewed twice by reviewers who had only the requirements and
 the plan, and the side-by-side event pipeline (Microarchitecture, section
-2.2) was reviewed once more in the same way before its RTL. Each finding
+2.2) was reviewed once more in the same way before its RTL. Rows from E8 on
+come from failures found by tests after the reviews. Each finding
 below was worked through as a concrete case and accepted. The first column
 numbers the findings of the first review R, of the second review S and of
 the event pipeline review E. The last column names the test that covers the
@@ -110,4 +111,15 @@ in dv/README.rst and to the unit documents.
    E7    The unit documents and section 2.5 still    low       The unit documents and section 2.5     none (documents)
          describe the serial pipeline, and this                describe the side-by-side pipeline,
          table had no row for the change.                      and the rows above are added.
+   E8    A class 6 copy waits behind two bursts of   high      The bound counts n bursts, the         ``uc1_live_4``, ``tb_admit``
+         one class 7 reservation sent in                       smallest n from 2 to 8 whose wait      (four and six bursts, a burst
+         consecutive list cycles and leaves 1.09               fits n - 1 cycles (Interface           above the cycle)
+         times its bound, which counted one burst.             Specification 7.2), every n tried
+                                                               side by side.
+   E9    A port with GATE_ENABLE clear has no cycle  high      UNGATED_CYCLE gives the cycle of       ``tb_admit`` (ungated without
+         and takes any reservation, such as 100                such a port, and at 0 every add on     a cycle, 20 us cycle)
+         frames of 300 bytes per 20 us at 1 Gb/s.              it is refused as INFINITE.
+   E10   A shaped class pays QMAX_SDU for a 60-byte  medium    The shaper takes the charge less the   ``tb_sched`` (test_cbs_cut,
+         cut-through frame and its next frame                  true wire time off the send time that  10 and 1 Gb/s, length during
+         waits for credit 17 times too long.                   is left, as the occupancy does.        start latency and transmission)
    ====  ==========================================  ========  =====================================  ==============================
