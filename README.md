@@ -142,7 +142,8 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| `uc1_live_4` | Two admitted class 6 copies on port 6 left 1.09 times their bound (275,979 against 253,680 in units of 0.1 ns). The wire was busy throughout with frames that go first, among them two bursts of a class 7 reservation sent in consecutive list cycles, which the bound counted once. The bound now counts the bursts of every cycle that a wait spans (Interface Specification, section 7.2). The admission model of the testbench does not follow that rule yet, so on this tree this test and every test that compares BOUND with the model fail until it does. |
+| `uc1_live_4` | Two admitted class 6 copies on port 6 left 1.09 times their bound (275,979 against 253,680 in units of 0.1 ns). The wire was busy throughout with frames that go first, among them two bursts of a class 7 reservation sent in consecutive list cycles, which the bound counted once. The bound now counts the bursts of every cycle that a wait spans (Interface Specification, section 7.2). The admission model of the testbench does not follow that rule yet, so this test fails on this tree at its first BOUND compare. |
+| - | The admission model of the testbench still computes the bound with one burst per reservation and knows no UNGATED_CYCLE (Interface Specification, sections 6.9 and 7.2), so every test that compares decisions or BOUND with it fails on this tree: `uc1_live_0` to `_9`, `admission_random_0` to `_9`, `admission_latency` and `admission_directed`. |
 | - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the enqueue-stage event into the buffer descriptor RAM, the cell link RAM address from the readers, the recovery state update and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
