@@ -16,7 +16,8 @@ the plan, and the side-by-side event pipeline (Microarchitecture, section
 change that registers the inputs of the recovery window and the descriptor
 RAM. Each finding below was worked through as a concrete case and accepted.
 The first column numbers the findings of the first review R, of the second
-review S and of the two event pipeline reviews E. The last column names the test that covers the
+review S and of the two event pipeline reviews E. Rows T come from failures
+that tests found after the reviews. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -131,4 +132,15 @@ in dv/README.rst and to the unit documents.
          two cycles of latency: a second grant of              answer, and the written flag is
          one reader, and a written flag newer than             taken in the grant cycle and delayed
          the word.                                             with the word.
+   T1    A class 6 copy waits behind two bursts of   high      The bound counts n bursts, the         ``uc1_live_4``, ``tb_admit``
+         one class 7 reservation sent in                       smallest n from 2 to 8 whose wait      (four and six bursts, a burst
+         consecutive list cycles and leaves 1.09               fits n - 1 cycles (Interface           above the cycle)
+         times its bound, which counted one burst.             Specification 7.2), every n tried
+                                                               side by side.
+   T2    A port with GATE_ENABLE clear has no cycle  high      UNGATED_CYCLE gives the cycle of       ``tb_admit`` (ungated without
+         and takes any reservation, such as 100                such a port, and at 0 every add on     a cycle, 20 us cycle)
+         frames of 300 bytes per 20 us at 1 Gb/s.              it is refused as INFINITE.
+   T3    A shaped class pays QMAX_SDU for a 60-byte  medium    The shaper takes the charge less the   ``tb_sched`` (test_cbs_cut,
+         cut-through frame and its next frame                  true wire time off the send time that  10 and 1 Gb/s, length during
+         waits for credit 17 times too long.                   is left, as the occupancy does.        start latency and transmission)
    ====  ==========================================  ========  =====================================  ==============================
