@@ -892,6 +892,8 @@ void test_stats_drops(Env& env);
 void test_stats_psfp(Env& env);
 void test_stats_frer(Env& env);
 void test_stats_admission(Env& env);
+void test_psfp_gate_change(Env& env);
+void test_gate_min_interval(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -958,6 +960,8 @@ const std::vector<TestInfo>& test_list() {
       {"stats_psfp", 300000, test_stats_psfp},
       {"stats_frer", 300000, test_stats_frer},
       {"stats_admission", 300000, test_stats_admission},
+      {"psfp_gate_change", 200000, test_psfp_gate_change},
+      {"gate_min_interval", 100000, test_gate_min_interval},
   };
   return tests;
 }
