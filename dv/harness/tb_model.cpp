@@ -20,8 +20,13 @@ namespace tb {
 constexpr uint64_t CYCLES_PER_US       = 480;
 constexpr uint64_t EVENT_SLACK_CYCLES  = 32;
 constexpr uint64_t BLOCK_SLACK_CYCLES  = 64;
-constexpr uint64_t GATE_EARLY_NS       = 100;
-constexpr uint64_t GATE_LATE_NS        = 200;
+// A frame reads its stream gate when its START reaches the filters, 6 to 11
+// cycles after the header beat plus up to 48 cycles of waiting for the
+// lookup slot and the entry arbiter. An edge reaches the filters up to six
+// cycles after its time.
+constexpr uint64_t SGATE_READ_MIN      = 6;
+constexpr uint64_t SGATE_READ_MAX      = 11 + 48;
+constexpr uint64_t SGATE_APPLY_CYCLES  = 6;
 constexpr uint64_t SGATE_RESTART_CYCLES = 40 * CYCLES_PER_US;
 constexpr uint64_t TIMEOUT_SPREAD      = 2 * CYCLES_PER_US;
 constexpr uint64_t TIMEOUT_SLACK       = 120;
@@ -158,8 +163,9 @@ void BridgeModel::on_write(uint32_t address, uint32_t data) {
 
 void BridgeModel::on_read(uint32_t, uint32_t) {}
 
+// Times ahead of the current cycle assume no time step in between.
 uint64_t BridgeModel::ns_at(uint64_t cycle) const {
-  if (cycle >= now_cycle) return now_ns;
+  if (cycle >= now_cycle) return now_ns + (cycle - now_cycle) * UNITS_PER_CYCLE / 3000;
   return now_ns - (now_cycle - cycle) * UNITS_PER_CYCLE / 3000;
 }
 
@@ -413,11 +419,14 @@ void BridgeModel::filter_frame(Prediction& result, const Frame& frame, int port,
   // stream gate and IPV, sampled when the header completes
   if (filter.cfg & (1u << 1)) {
     int      gate      = static_cast<int>((filter.cfg >> 2) & 0x3Fu);
-    uint64_t first_ns  = ns_at(frame.first_cycle);
-    uint64_t header_ns = ns_at(header_cycle);
-    if (!sgate_settled(gate, first_ns - GATE_EARLY_NS, header_ns + GATE_LATE_NS))
-      throw Failure(format("testbench: frame id %u header at %llu ns lies too close to an edge of stream gate %d",
-                           frame.id, (unsigned long long)header_ns, gate));
+    // The header beat is taken from the nominal beat schedule, which may lie
+    // up to two cycles late or one beat early against the receive MAC.
+    uint64_t read_ns  = ns_at(header_cycle + SGATE_READ_MIN);
+    uint64_t early_ns = ns_at(header_cycle + SGATE_READ_MIN - 3);
+    uint64_t late_ns  = ns_at(header_cycle + beat_cycles + SGATE_READ_MAX + SGATE_APPLY_CYCLES);
+    if (!sgate_settled(gate, early_ns, late_ns))
+      throw Failure(format("testbench: frame id %u reads stream gate %d between %llu and %llu ns, across an edge",
+                           frame.id, gate, (unsigned long long)early_ns, (unsigned long long)late_ns));
 
     // A restarting gate keeps its state for a time the specification does
     // not bound, so a frame seen then is a guess.
@@ -427,7 +436,7 @@ void BridgeModel::filter_frame(Prediction& result, const Frame& frame, int port,
                              frame.id, gate, (unsigned long long)SGATE_RESTART_CYCLES));
     bool open = true;
     int  ipv  = -1;
-    sgate_state(gate, header_ns, open, ipv);
+    sgate_state(gate, read_ns, open, ipv);
     if (!open) {
       filter.gate_drop++;
       result.filter = FilterVerdict::gate_drop;
