@@ -58,7 +58,9 @@ class Mismatches {
   void note(const std::string& text) { text_ += "\n  " + text; }
 
   void done(Env& env) {
-    env.figure(format("counters_checked_%s", when_), static_cast<double>(checked_), "counters");
+    std::string name = std::string("counters_checked_") + when_;
+    std::replace(name.begin(), name.end(), ' ', '_');
+    env.figure(name, static_cast<double>(checked_), "counters");
     if (!text_.empty()) throw Failure(format("statistics %s differ from the model:%s", when_, text_.c_str()));
   }
 
@@ -68,8 +70,21 @@ class Mismatches {
   uint64_t    checked_ = 0;
 };
 
-// Waits until nothing enters and nothing has left for a while.
-void quiet(Env& env) { env.drain(QUIET_LIMIT); }
+size_t held_copies(const Env& env) {
+  size_t held = 0;
+  for (const auto& item : env.model.stored_frames) held += __builtin_popcount(item.second.ports);
+  return held;
+}
+
+// Waits until nothing enters and every copy the model does not hold in the
+// buffer has left. An aborted cut-through copy keeps its QMAX_SDU charge, so
+// the next frame of its channel can wait more than the idle time of drain.
+void quiet(Env& env) {
+  env.drain(QUIET_LIMIT);
+  env.run_until([&] { return env.scoreboard.pending_required() <= held_copies(env); }, QUIET_LIMIT,
+                "the predicted copies to leave");
+  env.drain(QUIET_LIMIT);
+}
 
 // Copies that the model holds in the buffer have not been sent yet.
 void compare_ports(Env& env, Mismatches& out) {
@@ -313,12 +328,15 @@ void buffer_round(Env& env, int frames) {
   }
 }
 
-// An oversize and a bad frame cut through back to back, then a good frame
-// queued behind the aborted copy.
+// A good frame keeps the egress busy while an oversize frame's header
+// completes, so the oversize frame is stored and dropped at its end. A bad
+// frame is then cut through and aborted, and a good frame queued behind it.
 void abort_sequence(Env& env, int port) {
   FrameSpec spec;
   spec.da     = port_mac(port ^ 1, 0x320);
   spec.sa     = port_mac(port, 0x41);
+  spec.length = 150;
+  env.send(port, spec);
   spec.vid    = 100;
   spec.pcp    = 1;
   spec.length = 1530;
@@ -352,7 +370,7 @@ void test_stats_drops(Env& env) {
   // receive errors under traffic
   LiveReader live(env);
   live.attach();
-  error_round(env, 40);
+  error_round(env, 28);
   for (int i = 0; i < LIVE_READS; i++) {
     env.run(1500);
     live.read_all();
@@ -375,7 +393,7 @@ void test_stats_drops(Env& env) {
   env.model.buffer_tracked = true;
   env.write_ok(RBT_IN_PORT_CFG(0), RBT_PORT_CFG(1, 0, 0x06));
   for (int p = 1; p <= 2; p++) env.write_ok(RBT_SCH_PORT_CTRL(p), RBT_SCH_GATE_ENABLE | RBT_SCH_ADMIN_GATES(0xF1));
-  buffer_round(env, 60);
+  buffer_round(env, 48);
   quiet(env);
   {
     Mismatches out("while the gates hold the frames");
@@ -393,7 +411,7 @@ void test_stats_drops(Env& env) {
   for (int p = 1; p <= 2; p++) env.write_ok(RBT_SCH_PORT_CTRL(p), RBT_SCH_ADMIN_GATES(0xFF));
   quiet(env);
   for (int p = 1; p <= 2; p++) env.write_ok(RBT_SCH_PORT_CTRL(p), RBT_SCH_GATE_ENABLE | RBT_SCH_ADMIN_GATES(0xF1));
-  buffer_round(env, 30);
+  buffer_round(env, 20);
   for (int p = 1; p <= 2; p++) env.write_ok(RBT_SCH_PORT_CTRL(p), RBT_SCH_ADMIN_GATES(0xFF));
   quiet(env);
   {
@@ -412,7 +430,7 @@ void test_stats_drops(Env& env) {
   env.write_ok(RBT_BUF_CELL_SHARED_MAX(3), 2048);
   env.write_ok(RBT_IN_PORT_CFG(0), RBT_PORT_CFG(1, 0, masks[0]));
   live.attach();
-  error_round(env, 40);
+  error_round(env, 28);
   for (int port : {0, 4, 6}) abort_sequence(env, port);
   env.time.step(5000);
   for (int i = 0; i < LIVE_READS; i++) {

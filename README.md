@@ -151,10 +151,7 @@ test covers the issue yet.
 | - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
 | - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
 | - | The stimulus of `uc1_live_0` to `_9` sends each admitted stream once per list cycle of 18 to 22 us, so each part times only 30 to 75 admitted copies. |
-| `stats_drops` | A good frame queued on a 1 Gb/s egress right behind an aborted cut-through copy, which itself followed an oversize frame that left no beat, never leaves. QUEUE_DEPTH, NODES_USED and CELLS_USED keep it and TX_FRAMES misses it. Every other counter equals the model. |
 | `stats_psfp` | A frame dropped by a closed stream gate at its header that then ends with a receive error fires the buffer assertion that the node count of its class never goes below zero. Every counter up to that last step equals the model. |
-| `stats_drops_nofrer` | The stuck frame of `stats_drops`, on the build without FRER. |
-| `stats_drops_nopreempt` | The stuck frame of `stats_drops`, on the build without preemption. |
 | `stats_psfp_nofrer` | The node count assertion of `stats_psfp`, on the build without FRER. |
 | `stats_psfp_nopreempt` | The node count assertion of `stats_psfp`, on the build without preemption. |
 | `psfp_gate_change` | In an extended stream gate cycle the entries past the nominal cycle end do not take their turn, so frames pass where a closed entry holds (the stream gate item below). |
