@@ -225,10 +225,10 @@ class LiveReader {
 
   void read_one(const std::string& name, uint32_t low_address, int port, bool receive) {
     if (history_.empty()) return;
-    uint64_t low_floor = receive ? floor().rx_octets[port] : floor().tx_octets[port];
-    uint64_t value     = env_.read64(low_address);
-    uint64_t ceiling   = receive ? env_.model.counters[port].rx_octets : env_.scoreboard.octets_per_port[port];
-    uint64_t& last     = last_[name];
+    uint64_t  low_floor = receive ? floor().rx_octets[port] : floor().tx_octets[port];
+    uint64_t  value     = env_.read64(low_address);
+    uint64_t  ceiling   = receive ? env_.model.counters[port].rx_octets : env_.scoreboard.octets_per_port[port];
+    uint64_t& last      = last_[name];
     check(value >= low_floor && value <= ceiling && value >= last,
           format("%s read under traffic as %llu, the model allows %llu to %llu and the last read gave %llu", name.c_str(),
                  (unsigned long long)value, (unsigned long long)low_floor, (unsigned long long)ceiling,
@@ -236,10 +236,10 @@ class LiveReader {
     last = value;
   }
 
-  Env&                           env_;
-  std::deque<LiveSnapshot>       history_;
+  Env&                            env_;
+  std::deque<LiveSnapshot>        history_;
   std::map<std::string, uint64_t> last_;
-  uint64_t                       reads_ = 0;
+  uint64_t                        reads_ = 0;
 };
 
 // The high word latch belongs to the last low word read of the window, and
@@ -315,7 +315,7 @@ void send_one(Env& env, int port, const FrameSpec& spec) {
 }
 
 void buffer_round(Env& env, int frames) {
-  static const int    classes[] = {0, 1, 1, 2, 3, 3};
+  static const int classes[] = {0, 1, 1, 2, 3, 3};
   for (int i = 0; i < frames; i++) {
     int       cls = classes[env.rng() % 6];
     FrameSpec spec;
