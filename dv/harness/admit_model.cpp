@@ -6,6 +6,7 @@
 #include <algorithm>
 
 #include "rbt_regs.h"
+#include "tb_sched_model.h"
 
 namespace tb {
 
@@ -377,7 +378,8 @@ AdmitResult AdmitModel::decide_list(const AdmitRequest& request, uint64_t now_ns
   pending_list_[port]    = admin;
   pending_summary_[port] = summary;
   uint64_t change        = admin.base;
-  if (change <= now_ns && admin.cycle) change += (now_ns - change + admin.cycle - 1) / admin.cycle * admin.cycle;
+  uint64_t due           = now_ns + SchedModel::CHANGE_LEAD_NS;
+  if (change < due && admin.cycle) change += (due - change + admin.cycle - 1) / admin.cycle * admin.cycle;
   change_time_[port] = change;
   result.accepted    = true;
   return result;

@@ -111,10 +111,13 @@ std::string SchedModel::change_refusal(int index) const {
   return std::string();
 }
 
+// The change time is the first of base + n x cycle at or after the approval
+// time plus CHANGE_LEAD_NS.
 uint64_t SchedModel::change_time(int index, uint64_t now) const {
   const ScheduleList& admin = ports_[index].admin;
-  if (admin.base >= now || admin.cycle == 0) return admin.base;
-  uint64_t cycles = (now - admin.base + admin.cycle - 1) / admin.cycle;
+  uint64_t            due   = now + CHANGE_LEAD_NS;
+  if (admin.base >= due || admin.cycle == 0) return admin.base;
+  uint64_t cycles = (due - admin.base + admin.cycle - 1) / admin.cycle;
   return admin.base + cycles * admin.cycle;
 }
 

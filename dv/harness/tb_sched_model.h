@@ -70,6 +70,8 @@ class SchedModel {
 
   // shortest entry interval and cycle time of a port list, ns
   static constexpr uint32_t MIN_INTERVAL_NS = 16;
+  // a change time lies at least this far after the approval
+  static constexpr uint64_t CHANGE_LEAD_NS  = 256;
   // The admission controller refused the change, so nothing is pending.
   void     refuse_change(int port) { ports_[port].pending = false; }
 
