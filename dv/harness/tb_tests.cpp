@@ -893,6 +893,8 @@ void test_stats_psfp(Env& env);
 void test_stats_frer(Env& env);
 void test_stats_admission(Env& env);
 void test_uc1_sgate_edges(Env& env);
+void test_psfp_gate_change(Env& env);
+void test_gate_min_interval(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -970,6 +972,8 @@ const std::vector<TestInfo>& test_list() {
       {"uc1_live_18", 600000, test_uc1_live},
       {"uc1_live_19", 600000, test_uc1_live},
       {"uc1_sgate_edges", 400000, test_uc1_sgate_edges},
+      {"psfp_gate_change", 200000, test_psfp_gate_change},
+      {"gate_min_interval", 100000, test_gate_min_interval},
   };
   return tests;
 }
