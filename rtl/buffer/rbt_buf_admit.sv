@@ -266,11 +266,18 @@ module rbt_buf_admit
   assign start3 = v3_r && (e3_r.kind == EVT_START);
   assign end3   = v3_r && (e3_r.kind == EVT_END);
 
+  // Each room check is one three-operand difference, and the charges follow
+  // from the classes that fit, so the decision needs no count of the mask.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic signed [SUM_W+1:0] cell_margin;
+      logic signed [SUM_W+1:0] node_margin;
+      cell_margin = $signed({2'b0, cell_room_r[c]}) - $signed({2'b0, recent_cells_r}) -
+          $signed((SUM_W + 2)'(MAX_FRAME_CELLS));
+      node_margin = $signed({2'b0, node_room_r[c]}) - $signed({2'b0, recent_nodes_r}) -
+          $signed({{(SUM_W + 2 - COPIES_W) {1'b0}}, copies3_r[c]});
       need3[c] = (copies3_r[c] != '0);
-      fits3[c] = (cell_room_r[c] >= SUM_W'(MAX_FRAME_CELLS) + recent_cells_r)
-              && (node_room_r[c] >= SUM_W'(copies3_r[c]) + recent_nodes_r);
+      fits3[c] = !cell_margin[SUM_W+1] && !node_margin[SUM_W+1];
     end
     refused3 = need3 & ~fits3;
 
@@ -284,26 +291,22 @@ module rbt_buf_admit
     // The frame class decides for the whole frame; other classes only lose
     // their own copies.
     admit3 = start3 && (e3_r.drop == DROP_NONE) && (e3_r.mask != '0)
-          && !refused3[e3_r.tclass] && (mask3 != '0) && i_first_avail;
+          && !refused3[e3_r.tclass] && ((need3 & fits3) != '0) && i_first_avail;
 
     charge3 = '0;
     charge_nodes3 = '0;
     total_cells3 = '0;
     total_nodes3 = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        charge_nodes3[c] = charge_nodes3[c] + COPIES_W'(mask3[p] && (qclass3_r[p] == CLASS_W'(c)));
+      if (admit3 && need3[c] && fits3[c]) begin
+        charge3[c]       = 1'b1;
+        charge_nodes3[c] = copies3_r[c];
       end
-      charge3[c] = (charge_nodes3[c] != '0);
       // the history counts every class with copies, refused or not
       if (admit3) begin
         total_cells3 = total_cells3 + (need3[c] ? SUM_W'(MAX_FRAME_CELLS) : '0);
         total_nodes3 = total_nodes3 + SUM_W'(copies3_r[c]);
       end
-    end
-    if (!admit3) begin
-      charge3       = '0;
-      charge_nodes3 = '0;
     end
 
     cut3 = admit3 && i_cut_en && !recovery3_r && !i_cut_busy[e3_r.port]

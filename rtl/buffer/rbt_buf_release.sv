@@ -67,6 +67,7 @@ module rbt_buf_release
   logic [NUM_CELLS-1:0] written_r;
   logic                 closed_r;
   logic [   CELL_W-1:0] closed_frame_r;
+  logic [   CELL_W-1:0] close_pick;
 
   rbt_buf_arb #(
       .N(NUM_PORTS)
@@ -84,6 +85,15 @@ module rbt_buf_release
 
   assign o_close_grant = close_onehot;
 
+  // The registered frame is picked by the one-hot grant, which is ready
+  // before its index.
+  always_comb begin
+    close_pick = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      close_pick = close_pick | (close_onehot[p] ? i_close_frame[p] : '0);
+    end
+  end
+
   // The flag is set one cycle after the grant, from registers, because its
   // decoder spans every cell. The chain RAM is written at the grant, so a
   // written frame always finds its chain.
@@ -94,7 +104,7 @@ module rbt_buf_release
       written_r      <= '0;
     end else begin
       closed_r       <= close_found;
-      closed_frame_r <= i_close_frame[close_index];
+      closed_frame_r <= close_pick;
       if (i_alloc) begin
         written_r[i_alloc_cell] <= 1'b0;
       end
