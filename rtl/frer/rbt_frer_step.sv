@@ -53,6 +53,8 @@ module rbt_frer_step
   logic       [MAX_HISTORY-1:0] out_bits;
   logic       [      SEQ_W-1:0] to_rel;
   logic       [      SEQ_W-1:0] to_base;
+  logic       [      SEQ_W-1:0] to_flush;
+  logic       [      SEQ_W-1:0] to_top;
   logic                         ordered;
   logic                         vector_pass;
   logic       [      SEQ_W-1:0] top;
@@ -112,6 +114,9 @@ module rbt_frer_step
     new_len = i_cfg_wdata[HIST_LEN_W-1:0];
     overflow_to = i_seq - hist_len16 + 1'b1;
     beyond_flush = overflow_to - cur.flush_to;
+    to_rel = i_seq - cur.rel;
+    to_flush = i_seq - cur.flush_to;
+    to_top = delta - 1'b1;
   end
 
   // --------------------------------------------------------------------------
@@ -131,7 +136,6 @@ module rbt_frer_step
     vector_pass = 1'b0;
     release_now = 1'b0;
     top         = cur.recov;
-    to_rel      = i_seq - cur.rel;
     to_base     = '0;
 
     unique case (i_op)
@@ -154,7 +158,7 @@ module rbt_frer_step
         end else if (rogue) begin
           verdict   = VERDICT_DISCARD;
           inc.rogue = 1'b1;
-        end else if (delta_neg || (delta == '0)) begin
+        end else if (delta_neg || (i_seq == cur.recov)) begin
           if (cur.hist[delta_mag[4:0]]) begin
             verdict       = VERDICT_DISCARD;
             inc.discarded = 1'b1;
@@ -179,14 +183,23 @@ module rbt_frer_step
           nxt.flush_to      = top + 1'b1;
         end
 
-        to_base = i_seq - (cur.flushing ? nxt.flush_to : cur.rel);
+        // Distance to the release base, from differences formed ahead of the
+        // history lookup. A withdrawn reset moves the flush target to the
+        // number after the old top.
+        if (!cur.flushing) begin
+          to_base = to_rel;
+        end else if (vector_pass && cur.reset_pending) begin
+          to_base = to_top;
+        end else begin
+          to_base = to_flush;
+        end
         if (vector_pass) begin
           nxt.last_us = i_now_us;
           if (!ordered) begin
             verdict    = VERDICT_PASS;
             inc.passed = 1'b1;
             nxt.rel    = nxt.recov + 1'b1;
-          end else if ((to_base == '0) && !cur.flushing) begin
+          end else if ((i_seq == cur.rel) && !cur.flushing) begin
             verdict    = VERDICT_PASS;
             inc.passed = 1'b1;
             nxt.rel    = i_seq + 1'b1;
