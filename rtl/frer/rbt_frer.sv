@@ -97,6 +97,7 @@ module rbt_frer
   logic                                     commit6;
   logic                                     red6;
   logic                                     red_able6_r;
+  (* keep *)logic        [            1:0]            pre_rd_r;
   evt_t                                     out_evt;
   cfg_rsp_t                                 rsp_r;
   logic                                     cfg_busy_r;
@@ -326,7 +327,7 @@ module rbt_frer
       .i_view_rd_en   (s0.valid && (s0.op == OP_RELEASE)),
       .i_view_rd_fn   (s0.fn),
       .o_view_slot    (view_slot),
-      .i_spec_pre_en  (s2_r.valid && (s2_r.op == OP_RELEASE)),
+      .i_spec_pre_en  (pre_rd_r),
       .i_spec_pre_addr(s2_r.spec_addr),
       .i_spec_rd_en   (s3_r.valid && (s3_r.op == OP_RELEASE)),
       .i_spec_rd_addr (s3_r.spec_addr),
@@ -515,6 +516,7 @@ module rbt_frer
       w6_r            <= '0;
       verdict6_r      <= VERDICT_NONE;
       red_able6_r     <= 1'b0;
+      pre_rd_r        <= '0;
       take6_r         <= 1'b0;
       gen6_r          <= '0;
       rel6_r          <= 1'b0;
@@ -540,6 +542,8 @@ module rbt_frer
       w6_r          <= w6_nxt;
       verdict6_r    <= verdict;
       red_able6_r   <= s5_r.valid && (s5_r.op == OP_EVENT) && (s5_r.evt.drop == DROP_NONE);
+      // a release in stage 2 in the next cycle
+      pre_rd_r      <= {2{s2_nxt.valid && (s2_nxt.op == OP_RELEASE)}};
       take6_r       <= w5_r.gen_act && (verdict != VERDICT_DISCARD);
       gen6_r        <= gen_value;
       spec_frame5_r <= spec_data;

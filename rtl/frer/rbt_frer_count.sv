@@ -33,6 +33,7 @@ module rbt_frer_count
   rcv_count_t                  updated;
   logic       [           5:0] seen;
   logic       [LOST_ADD_W-1:0] lost_add;
+  logic       [           5:0] steps;
   logic                        wr_en;
   logic       [ FRER_FN_W-1:0] wr_fn;
   rcv_count_t                  wr_data;
@@ -68,29 +69,46 @@ module rbt_frer_count
   // found when the write is given, and kept once per counter to cut its load.
   (* keep *) logic [FIELDS-1:0] fwd_sel_r;
 
-  rcv_count_t fwd_pick;
-  assign fwd_pick = '{
-          passed: fwd_sel_r[0] ? fwd_data_r.passed : ram_data.passed,
-          discarded: fwd_sel_r[1] ? fwd_data_r.discarded : ram_data.discarded,
-          out_of_ord: fwd_sel_r[2] ? fwd_data_r.out_of_ord : ram_data.out_of_ord,
-          rogue: fwd_sel_r[3] ? fwd_data_r.rogue : ram_data.rogue,
-          lost: fwd_sel_r[4] ? fwd_data_r.lost : ram_data.lost,
-          tagless: fwd_sel_r[5] ? fwd_data_r.tagless : ram_data.tagless,
-          resets: fwd_sel_r[6] ? fwd_data_r.resets : ram_data.resets
-      };
+  // Both candidates are counted before the forwarding select, so the select
+  // ends the path instead of starting the adders.
+  // one-bit steps in the order passed, discarded, out_of_ord, rogue,
+  // tagless, resets
+  function automatic rcv_count_t add_inc(input rcv_count_t value, input logic [5:0] step,
+                                         input logic [LOST_ADD_W-1:0] lost_change);
+    rcv_count_t sum;
+    sum            = value;
+    sum.passed     = value.passed + CNT_W'(step[5]);
+    sum.discarded  = value.discarded + CNT_W'(step[4]);
+    sum.out_of_ord = value.out_of_ord + CNT_W'(step[3]);
+    sum.rogue      = value.rogue + CNT_W'(step[2]);
+    sum.lost       = value.lost + CNT_W'($signed(lost_change));
+    sum.tagless    = value.tagless + CNT_W'(step[1]);
+    sum.resets     = value.resets + CNT_W'(step[0]);
+    return sum;
+  endfunction
+
+  function automatic rcv_count_t pick(input logic [FIELDS-1:0] sel, input rcv_count_t fwd,
+                                      input rcv_count_t ram);
+    rcv_count_t value;
+    value.passed     = sel[0] ? fwd.passed : ram.passed;
+    value.discarded  = sel[1] ? fwd.discarded : ram.discarded;
+    value.out_of_ord = sel[2] ? fwd.out_of_ord : ram.out_of_ord;
+    value.rogue      = sel[3] ? fwd.rogue : ram.rogue;
+    value.lost       = sel[4] ? fwd.lost : ram.lost;
+    value.tagless    = sel[5] ? fwd.tagless : ram.tagless;
+    value.resets     = sel[6] ? fwd.resets : ram.resets;
+    return value;
+  endfunction
 
   always_comb begin
-    current = fwd_pick;
     seen = popcount(i_inc.lost_seen);
     lost_add = LOST_ADD_W'(i_inc.lost_fixed) + LOST_ADD_W'(i_inc.lost_shift) - LOST_ADD_W'(seen);
-    updated = current;
-    updated.passed = current.passed + CNT_W'(i_inc.passed);
-    updated.discarded = current.discarded + CNT_W'(i_inc.discarded);
-    updated.out_of_ord = current.out_of_ord + CNT_W'(i_inc.out_of_ord);
-    updated.rogue = current.rogue + CNT_W'(i_inc.rogue);
-    updated.lost = current.lost + CNT_W'($signed(lost_add));
-    updated.tagless = current.tagless + CNT_W'(i_inc.tagless);
-    updated.resets = current.resets + CNT_W'(i_inc.resets);
+    steps = {
+      i_inc.passed, i_inc.discarded, i_inc.out_of_ord, i_inc.rogue, i_inc.tagless, i_inc.resets
+    };
+    current = pick(fwd_sel_r, fwd_data_r, ram_data);
+    updated =
+        pick(fwd_sel_r, add_inc(fwd_data_r, steps, lost_add), add_inc(ram_data, steps, lost_add));
     wr_en = i_clear | i_upd_valid;
     wr_fn = i_clear ? i_clear_fn : i_upd_fn;
     wr_data = i_clear ? '0 : updated;

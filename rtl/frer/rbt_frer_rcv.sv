@@ -18,8 +18,9 @@ module rbt_frer_rcv
     output logic [   SLOT_W-1:0] o_view_slot,
 
     // window read of a release, given one cycle ahead of the read stage,
-    // data one cycle after it
-    input  logic                  i_spec_pre_en,
+    // data one cycle after it. The enable comes in two equal copies, one
+    // for the window and one for the park queue, to split its load.
+    input  logic [           1:0] i_spec_pre_en,
     input  logic [WIN_ADDR_W-1:0] i_spec_pre_addr,
     input  logic                  i_spec_rd_en,
     input  logic [WIN_ADDR_W-1:0] i_spec_rd_addr,
@@ -152,12 +153,12 @@ module rbt_frer_rcv
 
   always_comb begin
     // write the oldest waiting park, or the new one, when no read needs the port
-    park_head      = !i_spec_pre_en && (park_count_r != '0);
-    park_push      = win_park && (i_spec_pre_en || (park_count_r != '0));
-    win_en         = i_spec_pre_en || park_head || (win_park && !park_push);
-    win_wr_addr_q  = park_head ? park_addr_r[0] : win_addr_r;
-    win_wr_frame_q = park_head ? park_frame_r[0] : win_frame_r;
-    win_addr       = i_spec_pre_en ? i_spec_pre_addr : win_wr_addr_q;
+    park_head      = !i_spec_pre_en[1] && (park_count_r != '0);
+    park_push      = win_park && (i_spec_pre_en[1] || (park_count_r != '0));
+    win_en         = i_spec_pre_en[0] || (park_count_r != '0) || win_park;
+    win_wr_addr_q  = (park_count_r != '0) ? park_addr_r[0] : win_addr_r;
+    win_wr_frame_q = (park_count_r != '0) ? park_frame_r[0] : win_frame_r;
+    win_addr       = i_spec_pre_en[0] ? i_spec_pre_addr : win_wr_addr_q;
     park_count_nxt = park_count_r + PARK_CNT_W'(park_push) - PARK_CNT_W'(park_head);
 
     // A read latches in stage 3. The RAM then holds every write given two or
@@ -207,7 +208,7 @@ module rbt_frer_rcv
   ) u_window (
       .i_clk  (i_clk),
       .i_en   (win_en),
-      .i_we   (!i_spec_pre_en),
+      .i_we   (!i_spec_pre_en[0]),
       .i_addr (win_addr),
       .i_wdata(win_wr_frame_q),
       .o_rdata(win_rd_data)
@@ -399,7 +400,9 @@ module rbt_frer_rcv
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_count_r < PARK_CNT_W'(PARK_DEPTH));
   a_read_given_ahead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_pre_en |=> i_spec_rd_en);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_pre_en[0] |=> i_spec_rd_en);
+  a_pre_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_pre_en[0] == i_spec_pre_en[1]);
   // An event never moves the release point past a flush target, so only a
   // release operation ends a flush.
   logic [SEQ_W-1:0] flush_gap;
