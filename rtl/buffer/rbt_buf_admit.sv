@@ -93,6 +93,8 @@ module rbt_buf_admit
   logic    [  NUM_PORTS-1:0]               demote2;
   qclass_t                                 qclass2;
   logic    [NUM_CLASSES-1:0][COPIES_W-1:0] copies2;
+  logic    [      SUM_W-1:0]               cells2;
+  logic    [      SUM_W-1:0]               nodes2;
   logic    [  NUM_PORTS-1:0]               cut_ok2;
   logic    [NUM_CLASSES-1:0]               at_or_below2;
 
@@ -111,11 +113,16 @@ module rbt_buf_admit
                  && (is_fast_port(e2_r.port) || !is_fast_port(PORT_W'(p)));
     end
 
+    // charges of the frame if admitted, taken off the room of later frames
+    cells2 = '0;
+    nodes2 = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       copies2[c] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         copies2[c] = copies2[c] + COPIES_W'(e2_r.mask[p] && (qclass2[p] == CLASS_W'(c)));
       end
+      cells2 = cells2 + ((copies2[c] != '0) ? SUM_W'(MAX_FRAME_CELLS) : '0);
+      nodes2 = nodes2 + SUM_W'(copies2[c]);
     end
   end
 
@@ -125,6 +132,8 @@ module rbt_buf_admit
   logic    [  NUM_PORTS-1:0]               demote3_r;
   qclass_t                                 qclass3_r;
   logic    [NUM_CLASSES-1:0][COPIES_W-1:0] copies3_r;
+  logic    [      SUM_W-1:0]               cells3_r;
+  logic    [      SUM_W-1:0]               nodes3_r;
   logic    [  NUM_PORTS-1:0]               cut_ok3_r;
 
   always_ff @(posedge i_clk) begin
@@ -141,6 +150,8 @@ module rbt_buf_admit
     demote3_r   <= demote2;
     qclass3_r   <= qclass2;
     copies3_r   <= copies2;
+    cells3_r    <= cells2;
+    nodes3_r    <= nodes2;
     cut_ok3_r   <= cut_ok2;
   end
 
@@ -295,19 +306,16 @@ module rbt_buf_admit
 
     charge3 = '0;
     charge_nodes3 = '0;
-    total_cells3 = '0;
-    total_nodes3 = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (admit3 && need3[c] && fits3[c]) begin
         charge3[c]       = 1'b1;
         charge_nodes3[c] = copies3_r[c];
       end
-      // the history counts every class with copies, refused or not
-      if (admit3) begin
-        total_cells3 = total_cells3 + (need3[c] ? SUM_W'(MAX_FRAME_CELLS) : '0);
-        total_nodes3 = total_nodes3 + SUM_W'(copies3_r[c]);
-      end
     end
+
+    // the history counts every class with copies, refused or not
+    total_cells3 = admit3 ? cells3_r : '0;
+    total_nodes3 = admit3 ? nodes3_r : '0;
 
     cut3 = admit3 && i_cut_en && !recovery3_r && !i_cut_busy[e3_r.port]
         && ((cut_ok3_r | ~mask3) == '1);
