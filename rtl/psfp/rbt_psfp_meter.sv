@@ -84,7 +84,6 @@ module rbt_psfp_meter
 
   meter_stage_t                 s2_r;
   meter_stage_t                 s3_r;
-  meter_stage_t                 s3_nxt;
   meter_stage_t                 s4_r;
   meter_stage_t                 s5_r;
   meter_stage_t                 s6_r;
@@ -284,19 +283,17 @@ module rbt_psfp_meter
     elapsed = s2_found_r ? found_elapsed : read_elapsed;
   end
 
-  assign s3_nxt = patch(s2_data, wr_r);
-
   rbt_psfp_mul u_mul_committed (
       .i_clk    (i_clk),
       .i_elapsed(elapsed),
-      .i_rate   (s3_nxt.cfg.cir),
+      .i_rate   (s3_r.cfg.cir),
       .o_product(add_committed)
   );
 
   rbt_psfp_mul u_mul_excess (
       .i_clk    (i_clk),
       .i_elapsed(elapsed),
-      .i_rate   (s3_nxt.cfg.eir),
+      .i_rate   (s3_r.cfg.eir),
       .o_product(add_excess)
   );
 
@@ -315,7 +312,7 @@ module rbt_psfp_meter
       s5_valid_r <= s4_valid_r;
       s6_valid_r <= s5_valid_r;
     end
-    s3_r <= s3_nxt;
+    s3_r <= patch(s2_data, wr_r);
     s4_r <= patch(s3_r, wr_r);
     s5_r <= patch(s4_r, wr_r);
     s6_r <= patch(s5_r, wr_r);

@@ -5,7 +5,7 @@ module rbt_psfp_mul
   import rbt_psfp_pkg::*;
 (
     input  logic                 i_clk,
-    // elapsed cycles and rate, one cycle ahead of the partial products
+    // elapsed cycles one cycle ahead of the rate
     input  logic [ELAPSED_W-1:0] i_elapsed,
     input  logic [   RATE_W-1:0] i_rate,
     output logic [ REFILL_W-1:0] o_product
@@ -23,19 +23,16 @@ module rbt_psfp_mul
   // --------------------------------------------------------------------------
   // Bytes of the elapsed time times halves of the rate keep this stage well
   // inside the clock, and the sum below takes their eight rows at once.
-  // The elapsed count is registered once for each half of the rate and the
-  // rate once for each byte of the count, so that no register bit drives
-  // more than one partial product.
+  // The elapsed count is registered once for each half of the rate, so that
+  // no register bit drives more than one row of partial product gates.
   (* keep *) logic [1:0][ELAPSED_W-1:0] elapsed_r;
-  (* keep *) logic [NUM_DIGITS-1:0][RATE_W-1:0] rate_r;
   logic [NUM_DIGITS-1:0][1:0][PART_W-1:0] part_r;
 
   always_ff @(posedge i_clk) begin
     elapsed_r <= {2{i_elapsed}};
-    rate_r    <= {NUM_DIGITS{i_rate}};
     for (int d = 0; d < NUM_DIGITS; d++) begin
       for (int h = 0; h < 2; h++) begin
-        part_r[d][h] <= elapsed_r[h][d*DIGIT_W+:DIGIT_W] * rate_r[d][h*HALF_W+:HALF_W];
+        part_r[d][h] <= elapsed_r[h][d*DIGIT_W+:DIGIT_W] * i_rate[h*HALF_W+:HALF_W];
       end
     end
   end
