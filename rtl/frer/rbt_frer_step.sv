@@ -72,6 +72,7 @@ module rbt_frer_step
   logic       [ HIST_LEN_W-1:0] new_len;
   logic       [      SEQ_W-1:0] overflow_to;
   logic       [      SEQ_W-1:0] beyond_flush;
+  logic       [      SEQ_W-1:0] beyond_top;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -114,6 +115,7 @@ module rbt_frer_step
     new_len = i_cfg_wdata[HIST_LEN_W-1:0];
     overflow_to = i_seq - hist_len16 + 1'b1;
     beyond_flush = overflow_to - cur.flush_to;
+    beyond_top = delta - hist_len16;
     to_rel = i_seq - cur.rel;
     to_flush = i_seq - cur.flush_to;
     to_top = delta - 1'b1;
@@ -219,7 +221,9 @@ module rbt_frer_step
             end
             // too far ahead: give up the oldest numbers
             if ((to_rel >= hist_len16) && !nxt.reset_pending) begin
-              if (!cur.flushing || !beyond_flush[SEQ_W-1]) begin
+              // The target in force is top + 1 once a reset was withdrawn.
+              if (!cur.flushing || (cur.reset_pending ? !beyond_top[SEQ_W-1]
+                                                      : !beyond_flush[SEQ_W-1])) begin
                 nxt.flush_to = overflow_to;
               end
               nxt.flushing = 1'b1;
