@@ -29,8 +29,8 @@ namespace {
 constexpr int LIVE_CHANGES = 1000;
 constexpr int LIVE_PARTS   = 20;
 
-constexpr int      MAX_STREAMS     = 24;
-constexpr int      INITIAL_STREAMS = 16;
+constexpr int      MAX_STREAMS     = 32;
+constexpr int      INITIAL_STREAMS = 20;
 constexpr int      FIRST_HANDLE    = 32;
 constexpr uint32_t ACC_LAT         = 400000;
 constexpr uint64_t FIRST_LEAD_NS   = 12000;
@@ -305,11 +305,11 @@ class LiveBench {
   bool stream_add() {
     if (live_count() >= MAX_STREAMS) return false;
 
-    // Half the streams enter at a 10 Gb/s port, and a 1 Gb/s port carries
-    // at most one stream.
+    // Two streams in three enter at a 10 Gb/s port, and a 1 Gb/s port
+    // carries at most one stream.
     TrafficStream stream;
     stream.live    = false;
-    stream.ingress = env.rng() % 2 ? static_cast<int>(env.rng() % 2) : 2 + static_cast<int>(env.rng() % 6);
+    stream.ingress = env.rng() % 3 ? static_cast<int>(env.rng() % 2) : 2 + static_cast<int>(env.rng() % 6);
     for (const TrafficStream& other : streams)
       if (other.live && other.ingress == stream.ingress && !fast_port(stream.ingress)) return false;
     stream.handle = next_handle++;
@@ -528,7 +528,7 @@ void run_live(Env& env, int part) {
     if (!live.change(static_cast<Kind>(kind))) continue;
     live.done[kind]++;
     changes++;
-    env.run(env.rng() % 800);
+    env.run(env.rng() % 600);
     if (changes % 20 == 0 || env.options.trace) {
       std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
       std::printf("changes %d: cycle %llu, %d streams, %llu stream frames, %llu copies measured, worst ratio "
