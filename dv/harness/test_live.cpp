@@ -321,12 +321,17 @@ class LiveBench {
       stream.mask |= static_cast<uint8_t>(1u << second);
     }
 
-    // Streams between the 10 Gb/s ports send up to 16 short frames a cycle,
+    // Streams between the 10 Gb/s ports send 4 to 16 short frames a cycle,
     // the others at most four or two. A burst that does not fit is halved.
-    stream.cls       = 6 + static_cast<int>(env.rng() % 2);
-    bool slow        = (stream.mask & SLOW_PORTS) || !fast_port(stream.ingress);
-    stream.max_frame = 64 + static_cast<uint32_t>(env.rng() % (slow ? 237 : 65));
-    stream.fpi       = 1 + static_cast<uint32_t>(env.rng() % (slow ? (fast_port(stream.ingress) ? 4 : 2) : 16));
+    stream.cls = 6 + static_cast<int>(env.rng() % 2);
+    bool slow  = (stream.mask & SLOW_PORTS) || !fast_port(stream.ingress);
+    if (slow) {
+      stream.max_frame = 64 + static_cast<uint32_t>(env.rng() % 237);
+      stream.fpi       = 1 + static_cast<uint32_t>(env.rng() % (fast_port(stream.ingress) ? 4 : 2));
+    } else {
+      stream.max_frame = 64 + static_cast<uint32_t>(env.rng() % 37);
+      stream.fpi       = 4 + static_cast<uint32_t>(env.rng() % 13);
+    }
     while (!fits(stream) && stream.fpi > 1) stream.fpi /= 2;
     if (!fits(stream)) return false;
     if (env.rng() % 3 == 0) {
@@ -634,23 +639,29 @@ constexpr int      EDGE_FIRST       = 2;
 constexpr int      EDGE_LAST        = 41;
 constexpr int      EDGE_HANDLE      = 400;
 constexpr int      EDGE_PCP         = 3;
-constexpr int      EDGE_EARLY       = 16;
-constexpr int      EDGE_LATE        = 10;
+constexpr int      EDGE_NEAR_FIRST  = -12;
+constexpr int      EDGE_NEAR_LAST   = 4;
+constexpr int      EDGE_FAR_FIRST   = -66;
+constexpr int      EDGE_FAR_LAST    = -40;
 constexpr uint64_t EDGE_BASE_LEAD   = 20000;
 constexpr uint64_t EDGE_DRAIN_LIMIT = 100000;
 
-// A frame whose header completes before the first cycle that samples a time
-// at or after the edge sees the old state, and one that completes two or
-// more cycles after it sees the new state. The two cycles between may see
-// either.
-constexpr int64_t EDGE_OLD_BEFORE = 0;
-constexpr int64_t EDGE_NEW_FROM   = 2;
+// The filters read the gate for a frame F + W cycles after its header beat.
+// F is fixed by the frame kind and W is the wait for the lookup slot and the
+// entry arbiter, at most the figure below per ingress speed.
+constexpr int64_t START_WAIT_MAX_10G = 37;
+constexpr int64_t START_WAIT_MAX_1G  = 48;
+
+int64_t start_fixed(bool tagged, int64_t beat1_to_header) {
+  return tagged ? std::max<int64_t>(6, 11 - beat1_to_header) : 11;
+}
 
 struct EdgeFrame {
   int      port    = 0;
   int      edge    = 0;
   uint64_t sent    = 0;
   uint64_t header  = 0;
+  int64_t  fixed   = 0;
   bool     entered = false;
   bool     arrived = false;
 };
@@ -712,8 +723,11 @@ void test_uc1_sgate_edges(Env& env) {
     auto found = frame_of_id.find(frame.id);
     if (found == frame_of_id.end()) return;
     EdgeFrame& edge_frame = frames[found->second];
-    size_t     beat       = (parse_header(frame.bytes).ether_offset + 1) / 8;
+    Header     header     = parse_header(frame.bytes);
+    size_t     beat       = (header.ether_offset + 1) / 8;
     edge_frame.header     = frame.beat_cycles.at(beat);
+    edge_frame.fixed =
+        start_fixed(header.tagged || header.rtag, static_cast<int64_t>(edge_frame.header - frame.beat_cycles.at(1)));
     edge_frame.entered    = true;
   };
   env.on_tx_hook = [&](const TxCollected& collected) {
@@ -723,9 +737,10 @@ void test_uc1_sgate_edges(Env& env) {
     if (found != frame_of_id.end()) frames[found->second].arrived = true;
   };
 
-  // Each port aims the header beat of its frame at a random cycle around the
-  // edge, from the lead of its last frame. Where the header lands is taken
-  // from the receive MAC, not from the aim.
+  // Each port aims the header beat of its frame at a random cycle near the
+  // edge, where the gate read may fall on E1 + 1, or far before it, where the
+  // latest read may fall on E1. The aim uses the lead of the last frame of
+  // the port, and where the header lands is taken from the receive MAC.
   std::array<int64_t, NUM_PORTS> lead{};
   for (int p = 0; p < NUM_PORTS; p++) lead[p] = fast_port(p) ? 7 : 62;
   std::vector<uint64_t> first_sample(EDGE_LAST + 1, 0);
@@ -734,7 +749,10 @@ void test_uc1_sgate_edges(Env& env) {
     std::array<int64_t, NUM_PORTS> aim{};
     std::array<bool, NUM_PORTS>    sent{};
     for (int p = 0; p < NUM_PORTS; p++) {
-      aim[p] = -EDGE_EARLY + static_cast<int64_t>(env.rng() % (EDGE_EARLY + EDGE_LATE + 1));
+      bool near  = env.rng() % 2;
+      int  first = near ? EDGE_NEAR_FIRST : EDGE_FAR_FIRST;
+      int  last  = near ? EDGE_NEAR_LAST : EDGE_FAR_LAST;
+      aim[p]     = first + static_cast<int64_t>(env.rng() % static_cast<uint64_t>(last - first + 1));
       for (auto it = frames.rbegin(); it != frames.rend(); ++it)
         if (it->port == p && it->entered) {
           lead[p] = static_cast<int64_t>(it->header - it->sent);
@@ -773,25 +791,32 @@ void test_uc1_sgate_edges(Env& env) {
   std::array<uint64_t, 3> judged{};
   std::array<uint64_t, NUM_PORTS> arrived{};
   std::array<uint64_t, NUM_PORTS> sent_count{};
-  std::array<std::map<int64_t, std::array<uint64_t, 2>>, 2> by_lag;
+  std::array<std::map<int64_t, std::array<uint64_t, 2>>, 2> by_read;
   uint64_t    wrong = 0;
   std::string first_wrong;
   for (const EdgeFrame& edge_frame : frames) {
     if (!edge_frame.entered) throw Failure(format("edge frame of port %d never entered", edge_frame.port));
-    int64_t lag  = static_cast<int64_t>(edge_frame.header) - static_cast<int64_t>(first_sample[edge_frame.edge]);
-    int     kind = lag < EDGE_OLD_BEFORE ? 0 : lag >= EDGE_NEW_FROM ? 2 : 1;
+    // The state changes in E1 or E1 + 1, E1 being the first cycle that
+    // samples a time at or after the edge. The read falls from A + F to
+    // A + F + W, A being the cycle of the header beat.
+    bool    fast     = fast_port(edge_frame.port);
+    int64_t wait_max = fast ? START_WAIT_MAX_10G : START_WAIT_MAX_1G;
+    int64_t read     = static_cast<int64_t>(edge_frame.header) + edge_frame.fixed -
+                   static_cast<int64_t>(first_sample[edge_frame.edge]);
+    int kind = read + wait_max < 0 ? 0 : read >= 1 ? 2 : 1;
     judged[kind]++;
     sent_count[edge_frame.port]++;
     arrived[edge_frame.port] += edge_frame.arrived;
-    by_lag[fast_port(edge_frame.port)][lag][edge_frame.arrived == open_after(edge_frame.edge)]++;
+    by_read[fast][read][edge_frame.arrived == open_after(edge_frame.edge)]++;
     if (kind == 1) continue;
     bool open = kind == 2 ? open_after(edge_frame.edge) : !open_after(edge_frame.edge);
     if (edge_frame.arrived == open) continue;
-    std::string text = format("port %d edge %d (%s): header %lld cycles after the first sample at or after the "
-                              "edge, frame %s, expected %s (Interface Specification, Stream Gates)",
+    std::string text = format("port %d edge %d (%s): earliest read of the gate %lld cycles after the first "
+                              "sample at or after the edge (header beat %lld, fixed part %lld), frame %s, expected "
+                              "%s (Interface Specification, Filtering and Policing, Stream Gates)",
                               edge_frame.port, edge_frame.edge, open_after(edge_frame.edge) ? "opens" : "closes",
-                              (long long)lag, edge_frame.arrived ? "passed" : "dropped",
-                              open ? "passed" : "dropped");
+                              (long long)read, (long long)(read - edge_frame.fixed), (long long)edge_frame.fixed,
+                              edge_frame.arrived ? "passed" : "dropped", open ? "passed" : "dropped");
     if (wrong++ < 8) std::printf("wrong: %s\n", text.c_str());
     if (first_wrong.empty()) first_wrong = text;
   }
@@ -818,9 +843,11 @@ void test_uc1_sgate_edges(Env& env) {
   env.figure("frames_either_state", static_cast<double>(judged[1]), "frames");
   env.figure("frames_judged_new_state", static_cast<double>(judged[2]), "frames");
   for (int fast = 1; fast >= 0; fast--)
-    for (const auto& [lag, counts] : by_lag[fast])
-      env.figure(format("%s_lag_%+lld_new_state_seen", fast ? "10g" : "1g", (long long)lag),
-                 static_cast<double>(counts[1]), format("of %llu", (unsigned long long)(counts[0] + counts[1])).c_str());
+    for (const auto& [read, counts] : by_read[fast])
+      if (read >= -8 && read <= 4)
+        env.figure(format("%s_read_%+lld_new_state_seen", fast ? "10g" : "1g", (long long)read),
+                   static_cast<double>(counts[1]),
+                   format("of %llu", (unsigned long long)(counts[0] + counts[1])).c_str());
   env.figure("wrong_verdicts", static_cast<double>(wrong), "frames");
   std::chrono::duration<double> wall = std::chrono::steady_clock::now() - started;
   env.figure("cycles", static_cast<double>(env.cycle), "cycles");
