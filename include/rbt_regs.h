@@ -256,6 +256,7 @@
 #define RBT_AD_RES_POP               (RBT_ADMIT_BASE + 0x02Cu)
 #define RBT_AD_BRIDGE_DELAY          (RBT_ADMIT_BASE + 0x030u)
 #define RBT_AD_RESIDUE(p)            (RBT_ADMIT_BASE + 0x100u + (p) * 4u)
+#define RBT_AD_UNGATED_CYCLE(p)      (RBT_ADMIT_BASE + 0x140u + (p) * 4u)
 #define RBT_AD_BOUND(p, c)           (RBT_ADMIT_BASE + 0x200u + ((p) * 8u + (c)) * 4u)
 #define RBT_AD_HEADROOM(p, c)        (RBT_ADMIT_BASE + 0x400u + ((p) * 8u + (c)) * 4u)
 #define RBT_AD_ADMITTED(h)           (RBT_ADMIT_BASE + 0x600u + (h) * 4u)

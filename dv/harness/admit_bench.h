@@ -108,6 +108,10 @@ class AdmitBench {
     write_ok(RBT_AD_RESIDUE(port), bytes);
     model.set_residue(port, bytes);
   }
+  void set_ungated_cycle(int port, uint32_t ns) {
+    write_ok(RBT_AD_UNGATED_CYCLE(port), ns);
+    model.set_ungated_cycle(port, ns);
+  }
   void set_classes(int port, uint8_t reserved, int best_effort) {
     write_ok(RBT_BUF_RESERVED_CLASSES(port), reserved);
     write_ok(RBT_BUF_PORT_BE_CLASS(port), static_cast<uint32_t>(best_effort));

@@ -109,6 +109,7 @@ void AdmitModel::reset() {
     qmax_sdu_[p].fill(1518);
     express_map_[p]      = 0xFF;
     residue_[p]          = 143;
+    ungated_cycle_[p]    = 0;
     reserved_classes_[p] = 0;
     be_class_[p]         = 0;
     shaper_class_[p]     = {-1, -1};
@@ -163,12 +164,12 @@ uint64_t AdmitModel::block(int port, int cls) const {
   return residue_rule ? wire(port, residue_[port]) + longest : longest;
 }
 
-// Bursts rule: the smallest n from 2 to 8 with n x B + rest <= (n - 1) x T,
-// 2 without gate control. Returns the wait before the bridge delay.
-static uint64_t bursts_wait(uint64_t rest, uint64_t burst_sum, uint32_t cycle, bool gated, int* count) {
+// Bursts rule: the smallest n from 2 to 8 with n x B + rest <= (n - 1) x T.
+// Returns the wait before the bridge delay.
+static uint64_t bursts_wait(uint64_t rest, uint64_t burst_sum, uint32_t cycle, int* count) {
   for (uint64_t n = 2; n <= 8; n++) {
     uint64_t wait = n * burst_sum + rest;
-    if (!gated || wait <= (n - 1) * 10 * uint64_t(cycle)) {
+    if (wait <= (n - 1) * 10 * uint64_t(cycle)) {
       if (count) *count = static_cast<int>(n);
       return wait;
     }
@@ -178,13 +179,16 @@ static uint64_t bursts_wait(uint64_t rest, uint64_t burst_sum, uint32_t cycle, b
 
 uint64_t AdmitModel::one_bound(const ListSummary& summary, int port, int cls, uint64_t burst_sum) const {
   uint64_t block_term = block(port, cls);
-  if (!gate_enable_[port]) return 2 * burst_sum + block_term + BRIDGE_DELAY;
+  if (!gate_enable_[port]) {
+    uint64_t wait = bursts_wait(block_term, burst_sum, ungated_cycle_[port], nullptr);
+    return wait == INFINITE_BOUND ? wait : wait + BRIDGE_DELAY;
+  }
 
   uint64_t guard  = wire(port, qmax_sdu_[port][cls] + 10);
   uint64_t closed = uint64_t(summary.closed_max[cls]) * 10;
   if (uint64_t(summary.open_min[cls]) * 10 < burst_sum + block_term) return INFINITE_BOUND;
   uint64_t gate = closed ? closed + guard + block_term : 0;
-  uint64_t wait = bursts_wait(block_term + gate, burst_sum, summary.cycle, true, nullptr);
+  uint64_t wait = bursts_wait(block_term + gate, burst_sum, summary.cycle, nullptr);
   return wait == INFINITE_BOUND ? wait : wait + BRIDGE_DELAY;
 }
 
@@ -211,7 +215,7 @@ BoundParts AdmitModel::bounds(int port, int cls, uint64_t extra_burst) const {
       10 * (uint64_t(oper_summary_[port].trail_closed[cls]) + oper_[port].cycle_ext + admin.lead_closed[cls]);
   int      bursts   = 0;
   uint64_t junction = bursts_wait(block_term + (junction_run ? junction_run + guard + block_term : 0), burst_sum,
-                                  oper_[port].cycle, gate_enable_[port], &bursts);
+                                  gate_enable_[port] ? oper_[port].cycle : ungated_cycle_[port], &bursts);
   if (junction != INFINITE_BOUND) junction += BRIDGE_DELAY;
   BoundParts pending = combine(parts.oper, one_bound(admin, port, cls, burst_sum), junction);
   pending.bursts     = static_cast<int>(bursts);

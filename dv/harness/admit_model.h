@@ -109,6 +109,7 @@ class AdmitModel {
   void set_qmax_sdu(int port, int cls, uint32_t bytes) { qmax_sdu_[port][cls] = bytes & 0x7FFu; }
   void set_express_map(int port, uint8_t map) { express_map_[port] = map; }
   void set_residue(int port, uint32_t bytes) { residue_[port] = bytes & 0x7FFu; }
+  void set_ungated_cycle(int port, uint32_t ns) { ungated_cycle_[port] = ns; }
   void set_reserved_classes(int port, uint8_t mask) { reserved_classes_[port] = mask; }
   void set_be_class(int port, int cls) { be_class_[port] = cls & 7; }
   void set_shaper(int port, int shaper, int cls, bool enable);
@@ -161,6 +162,7 @@ class AdmitModel {
   std::array<std::array<uint32_t, NUM_CLASSES>, NUM_PORTS> qmax_sdu_{};
   std::array<uint8_t, NUM_PORTS>  express_map_{};
   std::array<uint32_t, NUM_PORTS> residue_{};
+  std::array<uint32_t, NUM_PORTS> ungated_cycle_{};
   std::array<uint8_t, NUM_PORTS>  reserved_classes_{};
   std::array<int, NUM_PORTS>      be_class_{};
   std::array<std::array<int, 2>, NUM_PORTS> shaper_class_{};

@@ -130,6 +130,7 @@ void run_random(Env& env, int part) {
     if (rng() % 5 == 0) map = static_cast<uint8_t>(rng());
     bench.set_express_map(p, map);
     if (rng() % 2) bench.set_residue(p, 60 + static_cast<uint32_t>(rng() % 300));
+    if (!gated[p] && rng() % 5) bench.set_ungated_cycle(p, 20000 + static_cast<uint32_t>(rng() % 2000000));
 
     int     lowest   = 2 + static_cast<int>(rng() % 5);
     uint8_t reserved = static_cast<uint8_t>(0xFFu << lowest);
@@ -207,6 +208,8 @@ void run_random(Env& env, int part) {
           case 2:
             if (!bench.write_refused(RBT_AD_RESIDUE(port), 200, "RESIDUE while reserved"))
               bench.model.set_residue(port, 200);
+            if (!bench.write_refused(RBT_AD_UNGATED_CYCLE(port), 30000, "UNGATED_CYCLE while reserved"))
+              bench.model.set_ungated_cycle(port, 30000);
             break;
           case 3:
             if (!bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved"))
@@ -221,7 +224,10 @@ void run_random(Env& env, int part) {
         switch (which) {
           case 0: bench.set_qmax_sdu(port, static_cast<int>(rng() % 8), 64 + static_cast<uint32_t>(rng() % 1455)); break;
           case 1: bench.set_express_map(port, static_cast<uint8_t>(0xFFu << (rng() % 7))); break;
-          case 2: bench.set_residue(port, 60 + static_cast<uint32_t>(rng() % 300)); break;
+          case 2:
+            bench.set_residue(port, 60 + static_cast<uint32_t>(rng() % 300));
+            bench.set_ungated_cycle(port, 20000 + static_cast<uint32_t>(rng() % 2000000));
+            break;
           default: {
             int lowest = 2 + static_cast<int>(rng() % 5);
             bench.set_classes(port, static_cast<uint8_t>(0xFFu << lowest), static_cast<int>(rng() % lowest));
@@ -586,6 +592,7 @@ void case_shaped(AdmitBench& bench) {
   bench.write_refused(RBT_SCH_EXPRESS_MAP(port), 0x80, "EXPRESS_MAP while reserved (section 6.7)");
   bench.write_refused(RBT_SCH_QMAX_SDU(port, 2), 500, "QMAX_SDU while reserved (section 6.7)");
   bench.write_refused(RBT_AD_RESIDUE(port), 300, "RESIDUE while reserved (section 6.9)");
+  bench.write_refused(RBT_AD_UNGATED_CYCLE(port), 5000, "UNGATED_CYCLE while reserved (section 6.9)");
   bench.write_refused(RBT_BUF_PORT_BE_CLASS(port), 0, "PORT_BE_CLASS while reserved (section 6.6)");
   bench.write_refused(RBT_BUF_RESERVED_CLASSES(port), 0xFF, "RESERVED_CLASSES while reserved (section 6.6)");
   check((bench.read(RBT_SCH_CBS_CFG(port, 0)) & 0x107u) == (5u | 1u << 8), "CBS0_CFG changed by a refused write");
@@ -662,9 +669,19 @@ void case_reset_values(AdmitBench& bench) {
   for (int p = 0; p < NUM_PORTS; p++) {
     uint32_t residue = bench.read(RBT_AD_RESIDUE(p)) & 0x7FFu;
     check(residue == 143, format("RESIDUE[%d] reads %u after reset, expected 143", p, residue));
+    uint32_t ungated = bench.read(RBT_AD_UNGATED_CYCLE(p));
+    check(ungated == 0, format("UNGATED_CYCLE[%d] reads %u after reset, expected 0", p, ungated));
     bench.sweep_ports.insert(p);
   }
   for (int h = 0; h < 1024; h += 97) bench.sweep_handles.insert(h);
+  bench.check_state();
+
+  // Without gate control and an ungated cycle, no add has a cycle to count in.
+  bench.set_classes(2, 0x80, 0);
+  bench.push(add_request(5, 2, 7, 200, 1, 0, 10000000));
+  check(bench.pending_results.back().second.reason == RBT_AD_INFINITE_BW,
+        "model: add on an ungated port with UNGATED_CYCLE 0 not refused as INFINITE");
+  bench.collect_all();
   bench.check_state();
 }
 
@@ -752,12 +769,15 @@ void case_list_change_bound(AdmitBench& bench) {
 void case_saturation(AdmitBench& bench) {
   const int port = 4;
   bench.set_classes(port, 0x80, 0);
+  bench.set_ungated_cycle(port, 0xFFFFFFFFu);
   bench.push(add_request(90, port, 7, 1522, 65535, 0, 0xF0000000u));
   bench.collect_all();
   bench.check_state();
 }
 
 }  // namespace
+
+constexpr uint32_t DIRECTED_UNGATED_CYCLE_NS = 1000000;
 
 void test_admission_directed(Env& env) {
   struct Case {
@@ -788,6 +808,11 @@ void test_admission_directed(Env& env) {
     AdmitBench bench(env);
     bench.soft = true;
     std::printf("case %s\n", item.name);
+
+    // Ports without gate control count FPI in a 1 ms cycle, long enough for
+    // two bursts in every case, except where a case shows the reset value.
+    if (std::string(item.name) != "reset_values")
+      for (int p = 0; p < NUM_PORTS; p++) bench.set_ungated_cycle(p, DIRECTED_UNGATED_CYCLE_NS);
     try {
       item.run(bench);
       if (bench.errors.empty()) std::printf("case %-18s passed\n", item.name);
@@ -953,6 +978,7 @@ void test_admission_latency(Env& env) {
     bench.model.set_reserved_classes(port, 0xC0);
     bench.model.set_be_class(port, best_effort);
   }
+  bench.set_ungated_cycle(LATENCY_FAST_PORT, LATENCY_CYCLE_NS);
   env.write_ok(RBT_SCH_EXPRESS_MAP(LATENCY_SLOW_PORT), 0xC0);
   bench.model.set_express_map(LATENCY_SLOW_PORT, 0xC0);
 
