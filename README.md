@@ -78,7 +78,7 @@ the results, and a latency is the maximum over all samples of its test.
 | The same from a 1 Gb/s ingress | reported (review R10) | 261 cycles (293 with eight frames started together) | `make test` (`cut_through_latency`) |
 | Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_9`) |
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.41 | `make test` (`admission_latency`) |
-| Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 19 of 20 parts pass, with 950 changes. 5,439 admitted copies timed, 131 to 477 per part, worst latency to bound 0.82 (0.36 to 0.82 by part). `uc1_live_12` stops in its setup on an editor assertion (known issue). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
+| Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 19 of 20 parts pass, with 950 changes. 4,731 admitted copies timed, 92 to 489 per part, worst latency to bound 0.82 (0.34 to 0.82 by part). `uc1_live_12` stops in its setup on an editor assertion (known issue). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Stream gate edges as frames see them, eight gates switching together, frames placed from 66 cycles before to 4 cycles after each edge | the state before the edge up to the latest gate read, the state after it from the earliest read (section 4.3) | fails (known issue). The 83 frames whose latest read comes before the edge see the old state, and every frame read from the third cycle after it on sees the new one, but the 8 of 320 whose earliest read falls on the second cycle still see the old state | `make test` (`uc1_sgate_edges`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
