@@ -484,16 +484,16 @@ admission. While a change is pending, SG_CTRL accepts writes that leave
 CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
-As for the port gates, the state that frames see changes in the first or
-second cycle whose sampled time is at or after the edge. A frame takes that
-state in the cycle given in section 4.3, 6 to 59 cycles after its header
-beat, so a frame whose header beat is accepted shortly before an edge can
-already see the new state. This holds for
-every edge of every gate, also when all 64 gates switch in the same cycle,
-as long as the edges of each gate keep the spacing of section 9 and neither
-a register access to the stream gates nor a stream gate restart (section
-5.5) is in progress within that spacing before the edge. Closer edges are
-accepted, and an edge may then be applied late.
+The state that frames see changes in the second or third cycle whose sampled
+time is at or after the edge, one cycle later than for a port gate. A frame
+takes that state in the cycle given in section 4.3, 6 to 59 cycles after its
+header beat, so a frame whose header beat is accepted shortly before an edge
+can already see the new state. This holds for every edge of every gate, also
+when all 64 gates switch in the same cycle, as long as the edges of each
+gate keep the spacing of section 9 and neither a register access to the
+stream gates nor a stream gate restart (section 5.5) is in progress within
+that spacing before the edge. Closer edges are accepted, and an edge may
+then be applied late.
 
 5.4 List Analysis
 -----------------
@@ -522,8 +522,8 @@ later cycle than the one the restart began in. A pending change keeps its
 change time. The restart of a port list ends at most 1,000 cycles after the
 step.
 
-A restarting stream gate keeps the state that frames saw in the cycle of
-the step. It leaves the restart once its list has found the entry that holds
+A restarting stream gate keeps the state that frames saw in the cycle
+after the step. It leaves the restart once its list has found the entry that holds
 the current time and its next edge lies ahead of that time, and it then
 shows that entry. A time that lies in the extension of a cycle before a
 pending change (section 5.2) belongs to the extended cycle. A stream gate

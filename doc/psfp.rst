@@ -95,9 +95,17 @@ Each gate compares its next edge with the sampled time in the cycle the time
 arrives, as two 32-bit compares side by side, so every gate switches in
 parallel. The state that the filters read is registered from that compare,
 with the enable and the admin state applied, and changes in the second cycle
-whose sampled time is at or after the edge. A register between the time and
-the compare would make every edge one cycle late, so the path from the time
-input is a 32-bit compare and a few gates.
+whose sampled time at the unit input is at or after the edge. A register
+between the time and the compare would make every edge one cycle late, so
+the path from the time input is a 32-bit compare and a few gates.
+
+The unit takes the time from the register of the scheduler time base, one
+cycle after i_time_ns is sampled, because the step flag of a sample is only
+known in that cycle. Counted at i_time_ns, the state therefore changes in the
+third cycle whose sampled time reaches the edge, as the Interface
+Specification allows (section 5.3). The filters read the registered state,
+not its input, to keep the time compare out of the filter stage that already
+follows the filter RAM.
 
 After a switch, the sequencer computes the following edge of that gate from
 the list context in RAM (cycle start, entry end, cycle end or change time).

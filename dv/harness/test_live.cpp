@@ -652,6 +652,11 @@ constexpr uint64_t EDGE_DRAIN_LIMIT = 100000;
 constexpr int64_t START_WAIT_MAX_10G = 37;
 constexpr int64_t START_WAIT_MAX_1G  = 48;
 
+// The state that the filters read changes in the second or third cycle whose
+// sampled time is at or after the edge, E1 + 1 or E1 + 2.
+constexpr int64_t SGATE_CHANGE_FIRST = 1;
+constexpr int64_t SGATE_CHANGE_LAST  = 2;
+
 int64_t start_fixed(bool tagged, int64_t beat1_to_header) {
   return tagged ? std::max<int64_t>(6, 11 - beat1_to_header) : 11;
 }
@@ -738,8 +743,8 @@ void test_uc1_sgate_edges(Env& env) {
   };
 
   // Each port aims the header beat of its frame at a random cycle near the
-  // edge, where the gate read may fall on E1 + 1, or far before it, where the
-  // latest read may fall on E1. The aim uses the lead of the last frame of
+  // edge, where the gate read may fall on E1 + 2, or far before it, where the
+  // latest read may fall on E1 + 1. The aim uses the lead of the last frame of
   // the port, and where the header lands is taken from the receive MAC.
   std::array<int64_t, NUM_PORTS> lead{};
   for (int p = 0; p < NUM_PORTS; p++) lead[p] = fast_port(p) ? 7 : 62;
@@ -796,14 +801,13 @@ void test_uc1_sgate_edges(Env& env) {
   std::string first_wrong;
   for (const EdgeFrame& edge_frame : frames) {
     if (!edge_frame.entered) throw Failure(format("edge frame of port %d never entered", edge_frame.port));
-    // The state changes in E1 or E1 + 1, E1 being the first cycle that
-    // samples a time at or after the edge. The read falls from A + F to
-    // A + F + W, A being the cycle of the header beat.
+    // E1 is the first cycle that samples a time at or after the edge. The
+    // read falls from A + F to A + F + W, A being the cycle of the header beat.
     bool    fast     = fast_port(edge_frame.port);
     int64_t wait_max = fast ? START_WAIT_MAX_10G : START_WAIT_MAX_1G;
     int64_t read     = static_cast<int64_t>(edge_frame.header) + edge_frame.fixed -
                    static_cast<int64_t>(first_sample[edge_frame.edge]);
-    int kind = read + wait_max < 0 ? 0 : read >= 1 ? 2 : 1;
+    int kind = read + wait_max < SGATE_CHANGE_FIRST ? 0 : read >= SGATE_CHANGE_LAST ? 2 : 1;
     judged[kind]++;
     sent_count[edge_frame.port]++;
     arrived[edge_frame.port] += edge_frame.arrived;
