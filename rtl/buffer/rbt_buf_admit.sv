@@ -342,7 +342,10 @@ module rbt_buf_admit
       out3.frame = rec_frame_r[e3_r.port];
       out3.cut   = rec_cut_r[e3_r.port];
       out3.mask  = rec_mask_r[e3_r.port];
-      if (!rec_admit_r[e3_r.port] && (e3_r.drop == DROP_NONE)) begin
+      // A receive error, SDU or meter code at the END would make the enqueue
+      // stage return a hold that the START never took, so only the filter
+      // code survives on a frame without cells.
+      if (!rec_admit_r[e3_r.port] && (e3_r.drop != DROP_FILTER)) begin
         out3.drop = DROP_NOROOM;
       end
     end

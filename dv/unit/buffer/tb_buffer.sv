@@ -374,7 +374,10 @@ module tb_buffer;
     e.length = LEN_W'(f.len);
     e.seq_in = SEQ_W'(f.id);
     e.drop   = f.start_drop;
-    if ((kind == EVT_END) && (f.start_drop == DROP_NONE)) e.drop = f.end_drop;
+    // a receive error comes ahead of the filter and keeps its code
+    if ((kind == EVT_END) && ((f.start_drop == DROP_NONE) || (f.end_drop == DROP_RX_ERR))) begin
+      e.drop = f.end_drop;
+    end
     return e;
   endfunction
 
@@ -652,7 +655,7 @@ module tb_buffer;
               $error("frame %0d: END fields differ from START", id);
               errors++;
             end
-            if (!f.admitted && adm_out.drop == DROP_NONE) begin
+            if (!f.admitted && adm_out.drop != DROP_FILTER && adm_out.drop != DROP_NOROOM) begin
               $error("frame %0d: END of a refused frame not marked", id);
               errors++;
             end
@@ -1317,6 +1320,49 @@ module tb_buffer;
     for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
     drain("class limits");
     check_idle("class limits");
+
+    // ---------------- refused frames with a bad end ----------------
+    // Frames dropped at START by the filter or the class limits hold no cells,
+    // whatever their END says.
+    apply_reset(3);
+    ready_pct    = 100;
+    model_limits = 1'b1;
+    serial_mode  = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b0;
+    cfg_cell_shr[0] = 2 * MAX_FRAME_CELLS;
+    cfg_write(R_CELL_SHR + 16 * 0, 2 * MAX_FRAME_CELLS);
+    set_cut(1'b0);
+    for (int n = 0; n < 8; n++) begin
+      frame_c f;
+      f = make_frame(0, (n < 2) ? 1518 : 200 + 100 * n, 0, 8'h02, 0, 1'b0);
+      if (n >= 2) f.end_drop = (n % 2 == 0) ? DROP_RX_ERR : DROP_SDU;
+      port_q[0].push_back(f);
+    end
+    for (int n = 0; n < 4; n++) begin
+      frame_c f;
+      f = make_frame(0, 200 + 100 * n, 2, 8'h02, 13, 1'b1);
+      f.start_drop = DROP_FILTER;
+      f.end_drop   = DROP_RX_ERR;
+      port_q[0].push_back(f);
+    end
+    while (port_q[0].size() != 0 || drv_frame[0] != null || evt_q.size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cfg_expect(R_DROPS + 16 * c, m_drops[c], $sformatf("bad end: CLASS_DROPS[%0d]", c));
+      cfg_expect(R_CELLS_USED + 16 * c, m_cells[c], $sformatf("bad end: CELLS_USED[%0d]", c));
+      cfg_expect(R_NODES_USED + 16 * c, m_nodes[c], $sformatf("bad end: NODES_USED[%0d]", c));
+    end
+    cfg_expect(R_FREE_CELLS, NUM_CELLS - 2 * MAX_FRAME_CELLS, "bad end: FREE_CELLS");
+    cfg_expect(R_FREE_NODES, NUM_NODES - 2, "bad end: FREE_NODES");
+    if (m_drops[0] != 6) begin
+      $error("bad end: %0d refusals, expected 6", m_drops[0]);
+      errors++;
+    end
+    serial_mode  = 1'b0;
+    model_limits = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("refused frames with a bad end");
+    check_idle("refused frames with a bad end");
 
     // ---------------- one stream, STARTs in consecutive cycles ----------------
     // Class 3 may hold 24 cells. Two frames of one stream start together on
