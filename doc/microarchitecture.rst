@@ -260,7 +260,10 @@ i_chan_idle and the queue state. In stage 3 it checks the class limits,
 allocates the first cell, which is the frame identifier, decides
 cut-through, and writes the admission record of the port. The result is
 registered in stage 4. An END reads the record in stage 3 and takes the
-first cell, the cut flag, the copy mask and DROP_NOROOM from it. A frame
+first cell, the cut flag, the copy mask and DROP_NOROOM from it. The END of
+a frame without cells leaves with DROP_NOROOM even when it carries a receive
+error, SDU or meter code, or with DROP_FILTER when filtering dropped it, so
+that the enqueue stage never returns a hold that was not taken. A frame
 dropped by filtering at START is not admitted, and a frame that the buffer
 refuses is marked DROP_NOROOM before recovery, so it never reaches recovery
 and never takes a number.
@@ -383,7 +386,8 @@ given in the table below.
    ====  ===============================================================
    1     cut-through copies of 10 Gb/s channels
    2     cut-through copies of 1 Gb/s channels that hold fewer than two
-         lines
+         lines, stored frames of 10 Gb/s channels that hold fewer than
+         three lines
    3     the rest, stored frames of every channel among them
    ====  ===============================================================
 
@@ -391,8 +395,14 @@ A 1 Gb/s cut-through copy leaves tier 2 once it holds two lines, because the
 copies of a 10 Gb/s frame flooded to several 1 Gb/s ports would otherwise
 take every read slot while their FIFOs fill at the writer's rate, and a stored
 10 Gb/s frame would run dry. Stored frames of 10 Gb/s channels stay in the
-last tier with those of 1 Gb/s channels, because a higher tier for them cost a
-1 Gb/s port about a tenth of its line rate in ``line_rate_mix``.
+last tier with those of 1 Gb/s channels while they hold three lines or more,
+because a higher tier for them at all times cost a 1 Gb/s port about a tenth
+of its line rate in ``line_rate_mix``. Below three lines they join tier 2.
+The 1 Gb/s copies of one 10 Gb/s frame can otherwise hold tier 2 for about
+48 cycles, since the editor FIFO takes their first two lines at once and
+each copy then enters tier 2 again, and a round of the last tier among eight
+channels then gives a 10 Gb/s reader a line every 16 cycles, less than the
+one line per 12.3 cycles it sends.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
 the MAC.

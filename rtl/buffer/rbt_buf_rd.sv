@@ -111,6 +111,7 @@ module rbt_buf_rd
   logic                           over_sdu;
   logic                           credit_ok;
   logic                           lead_short;
+  logic                           fast_short;
   logic                           open_now;
 
   // in-flight and buffered lines
@@ -165,10 +166,14 @@ module rbt_buf_rd
   // holds its lead, because the copies of a 10 Gb/s frame flooded to several
   // 1 Gb/s ports would otherwise fill their line FIFOs at the writer's rate
   // and take every slot from a stored 10 Gb/s frame. Stored frames share the
-  // last tier, so that a 10 Gb/s reader never starves a 1 Gb/s one.
+  // last tier, so that a 10 Gb/s reader never starves a 1 Gb/s one. A 10 Gb/s
+  // stored reader still joins the urgent tier below START_LINES lines,
+  // because a burst of 1 Gb/s copies in that tier and a round of the last
+  // tier can each outlast its line FIFO.
   assign lead_short = (32'(line_count) + 32'(meta_count)) < CUT_START_LINES;
+  assign fast_short = (32'(line_count) + 32'(meta_count)) < START_LINES;
   assign o_rd_first = desc_r.cut && FAST;
-  assign o_rd_urgent = desc_r.cut && (FAST || lead_short);
+  assign o_rd_urgent = desc_r.cut ? (FAST || lead_short) : (FAST && fast_short);
   assign o_rd_addr = {cell_r, line_r[LINE_SEL_W-1:0]};
 
   assign o_link_req  = (state_r == ST_READ) && need_link_r && !link_wait_r

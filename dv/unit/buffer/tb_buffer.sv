@@ -207,6 +207,16 @@ module tb_buffer;
   edit_desc_t ed_desc[NUM_CHANNELS];
   int pace[NUM_PORTS];
   int pace_cnt[NUM_PORTS];
+  // editor with an input FIFO, drained at the exact line rate of its port
+  localparam int EDIT_FIFO_WORDS = 4;
+  localparam int RATE_STEP = 125;  // per cycle, against the word times below
+  localparam int WORD_COST_FAST = 768;  // 6.144 cycles per word at 10 Gb/s
+  localparam int WORD_COST_SLOW = 7680;  // 61.44 cycles per word at 1 Gb/s
+  bit edit_fifo;
+  bit ed_fifo_last[NUM_CHANNELS][$];
+  bit tx_in_frame[NUM_CHANNELS];
+  int tx_credit[NUM_PORTS];
+  int dry_fifo[NUM_CHANNELS];
   int dry_events;
   int dry_cut;
   int overload_drops;
@@ -822,17 +832,50 @@ module tb_buffer;
           for (int i = 0; i < int'(w.bytes); i++) begin
             ed_data[ch].push_back(byte'(w.data[8*i+:8]));
           end
+          if (edit_fifo) ed_fifo_last[ch].push_back(w.last);
           if (w.last) begin
             check_frame(ch);
             ed_busy[ch] = 1'b0;
           end
         end
-        if (ready_pct != 0) rd_ready[ch] <= ($urandom_range(1, 100) <= ready_pct);
+        if (ready_pct != 0 && !edit_fifo) rd_ready[ch] <= ($urandom_range(1, 100) <= ready_pct);
+      end
+
+      // Editor with an input FIFO: it takes words while the FIFO has room and
+      // sends one per word time of its port, express first. A frame on the
+      // wire whose FIFO is empty at its word time ran dry.
+      if (edit_fifo) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          int cost;
+          int ch;
+          cost = (p < NUM_FAST_PORTS) ? WORD_COST_FAST : WORD_COST_SLOW;
+          tx_credit[p] += RATE_STEP;
+          if (tx_credit[p] >= cost) begin
+            ch = -1;
+            if (tx_in_frame[p]) ch = p;
+            else if (tx_in_frame[p+NUM_PORTS]) ch = p + NUM_PORTS;
+            else if (ed_fifo_last[p].size() != 0) ch = p;
+            else if (ed_fifo_last[p+NUM_PORTS].size() != 0) ch = p + NUM_PORTS;
+            if (ch < 0) begin
+              tx_credit[p] = cost;
+            end else begin
+              tx_credit[p] -= cost;
+              if (ed_fifo_last[ch].size() == 0) begin
+                dry_fifo[ch]++;
+              end else begin
+                tx_in_frame[ch] = !ed_fifo_last[ch].pop_front();
+              end
+            end
+          end
+        end
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          rd_ready[ch] <= (ed_fifo_last[ch].size() < EDIT_FIFO_WORDS);
+        end
       end
 
       // Line-rate editor: each port takes a word every pace cycles, express
       // first. A stored frame that has no word ready then ran dry.
-      if (ready_pct == 0) begin
+      if (ready_pct == 0 && !edit_fifo) begin
         for (int p = 0; p < NUM_PORTS; p++) begin
           int ch;
           rd_ready[p]           <= 1'b0;
@@ -873,6 +916,9 @@ module tb_buffer;
     rel_go = 1'b0;
     foreach (frer_pipe_v[k]) frer_pipe_v[k] = 1'b0;
     foreach (ed_busy[ch]) ed_busy[ch] = 1'b0;
+    foreach (ed_fifo_last[ch]) ed_fifo_last[ch].delete();
+    foreach (tx_in_frame[ch]) tx_in_frame[ch] = 1'b0;
+    foreach (tx_credit[p]) tx_credit[p] = 0;
     foreach (deq_block[ch]) deq_block[ch] = 1'b0;
     foreach (cell_owner[c]) cell_owner[c] = -1;
     frames.delete();
@@ -1342,7 +1388,7 @@ module tb_buffer;
       frame_c f;
       f = make_frame(0, 200 + 100 * n, 2, 8'h02, 13, 1'b1);
       f.start_drop = DROP_FILTER;
-      f.end_drop   = DROP_RX_ERR;
+      f.end_drop = DROP_RX_ERR;
       port_q[0].push_back(f);
     end
     while (port_q[0].size() != 0 || drv_frame[0] != null || evt_q.size() != 0) @(posedge clk);
@@ -1529,6 +1575,51 @@ module tb_buffer;
     random_traffic(80, 1'b1);
     drain("after reset");
     check_idle("after reset");
+
+    // ---------------- stored 10 Gb/s frames against cut-through floods ----------------
+    // Six 1 Gb/s copies of a 10 Gb/s frame open together well behind its
+    // writer and take their first lines back to back, each twice because the
+    // editor FIFO takes the first two lines at once. Stored frames open on the
+    // preemptable 1 Gb/s channels at the same time. Stored frames already on
+    // the wire at 10 Gb/s must not run dry (Interface Specification, Transmit).
+    apply_reset(3);
+    ready_pct = 0;
+    edit_fifo = 1'b1;
+    foreach (dry_fifo[ch]) dry_fifo[ch] = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      gate_open[p] = 1'b0;
+      port_gap[p]  = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) express_map[p][c] = (c >= 6);
+    end
+    port_gap[1] = 5;
+    port_q[2].push_back(make_frame(2, 1518, 7, 8'h01, 0, 1'b0));
+    port_q[3].push_back(make_frame(3, 1518, 7, 8'h02, 0, 1'b0));
+    for (int p = 2; p < NUM_PORTS; p++) begin
+      int src;
+      src = (p == 2) ? 3 : 2;
+      port_q[src].push_back(make_frame(src, 1518, 0, 8'(1) << p, 0, 1'b0));
+    end
+    while (!head[0*NUM_CLASSES+7].valid || !head[1*NUM_CLASSES+7].valid
+           || port_q[2].size() != 0 || port_q[3].size() != 0
+           || drv_frame[2] != null || drv_frame[3] != null || evt_q.size() != 0) begin
+      @(posedge clk);
+    end
+    repeat (50) @(posedge clk);
+    gate_open[0] = 1'b1;
+    gate_open[1] = 1'b1;
+    repeat (150) @(posedge clk);
+    port_q[1].push_back(make_frame(1, 1518, 7, 8'hFC, 0, 1'b0));
+    repeat (200) @(posedge clk);
+    for (int p = 2; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("stored frames against cut-through floods");
+    foreach (dry_fifo[ch]) begin
+      if (dry_fifo[ch] != 0) begin
+        $error("channel %0d ran dry %0d times at line rate", ch, dry_fifo[ch]);
+        errors++;
+      end
+    end
+    edit_fifo = 1'b0;
+    check_idle("stored frames against cut-through floods");
 
     if (errors == 0) begin
       $display("TEST PASSED");
