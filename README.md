@@ -145,7 +145,6 @@ test covers the issue yet.
 | Test | Issue |
 |---|---|
 | `uc1_sgate_edges` | A frame whose earliest stream gate read (Interface Specification, section 4.3) falls on the second cycle at or after an edge still sees the state before the edge, from 1 Gb/s and 10 Gb/s ports alike. From the third cycle on every frame sees the new state, so either the read or the state change comes one cycle later than the specification gives. |
-| `uc1_live_12` | The editor assertion a_reader_dry fires on the express channel of port 0 at cycle 5,923, in the setup phase under best-effort overload with cut-through on, before any stream is admitted. The same seed runs past that point with store-and-forward. |
 | - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the enqueue-stage event into the buffer descriptor RAM, the cell link RAM address from the readers, the recovery state update and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
 | - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
@@ -154,9 +153,6 @@ test covers the issue yet.
 | - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
 | - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
 | - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
-| `stats_psfp` | A frame dropped by a closed stream gate at its header that then ends with a receive error fires the buffer assertion that the node count of its class never goes below zero. Every counter up to that last step equals the model. |
-| `stats_psfp_nofrer` | The node count assertion of `stats_psfp`, on the build without FRER. |
-| `stats_psfp_nopreempt` | The node count assertion of `stats_psfp`, on the build without preemption. |
 | `psfp_gate_change` | In an extended stream gate cycle the entries past the nominal cycle end do not take their turn, so frames pass where a closed entry holds (the stream gate item below). |
 | `gate_min_interval` | The scheduler does not yet refuse a list change whose cycle time or one of whose entry intervals is below 16 ns. The test passes with the scheduler that refuses it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
