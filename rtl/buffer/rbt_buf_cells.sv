@@ -263,6 +263,51 @@ module rbt_buf_cells
   a_pop_one_link :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          pop_issue |-> (listed_r >= CELL_CNT_W'(2)));
+
+  // Cells held by writers and readers. A released chain is walked through a
+  // copy of the writer links to find the cells it gives back.
+  logic [NUM_CELLS-1:0] held_r;
+  logic [   CELL_W-1:0] chain_link_r [NUM_CELLS];
+  logic [NUM_CELLS-1:0] released;
+  logic [   CELL_W-1:0] chain_last;
+  logic                 release_held;
+
+  always_comb begin
+    logic [CELL_W-1:0] walk;
+    walk         = i_splice_first;
+    chain_last   = i_splice_first;
+    released     = '0;
+    release_held = 1'b1;
+    for (int step = 0; step < MAX_FRAME_CELLS; step++) begin
+      if (step < 32'(i_splice_cells)) begin
+        release_held   = release_held && held_r[walk] && !released[walk];
+        released[walk] = 1'b1;
+        chain_last     = walk;
+        walk           = chain_link_r[walk];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= (held_r & ~(i_splice_valid ? released : '0))
+              | (pf_pop ? (NUM_CELLS'(1) << pf_head) : '0);
+    end
+    if (next_ok && next_found) begin
+      chain_link_r[i_next_prev[next_index]] <= pf_head;
+    end
+  end
+
+  a_cell_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pf_pop |-> !held_r[pf_head]);
+  a_release_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         i_splice_valid |-> release_held
+                                         && (chain_last == i_splice_tail));
+  a_held_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(held_r) == 32'(in_use_r));
 `endif
 
 endmodule

@@ -71,6 +71,39 @@ module rbt_fifo #(
   a_no_overflow  : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |-> !i_push || i_pop);
   a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !i_pop);
   a_count_range  : assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  a_flags_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_empty == (count_r == '0)) && (o_full == (32'(count_r) == DEPTH)));
+
+  // One pushed word at a time is followed to the head, where it must be the
+  // word read, so words are never reordered, lost or duplicated.
+  logic             track_valid_r;
+  logic [CNT_W-1:0] track_ahead_r;
+  logic [WIDTH-1:0] track_data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_valid_r <= 1'b0;
+      track_ahead_r <= '0;
+      track_data_r  <= '0;
+    end else if (track_valid_r) begin
+      if (i_pop) begin
+        track_valid_r <= (track_ahead_r != '0);
+        track_ahead_r <= track_ahead_r - 1'b1;
+      end
+    end else if (i_push) begin
+      track_valid_r <= 1'b1;
+      track_ahead_r <= count_r - CNT_W'(i_pop);
+      track_data_r  <= i_data;
+    end
+  end
+
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_valid_r && (track_ahead_r == '0) |-> (o_data === track_data_r));
+  a_track_inside :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      track_valid_r |-> (track_ahead_r < count_r));
 `endif
 
 endmodule

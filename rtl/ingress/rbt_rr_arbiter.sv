@@ -74,6 +74,9 @@ module rbt_rr_arbiter #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  a_valid_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_valid == (i_req != '0)) && (!o_valid || o_grant[o_index]));
   // plain grants to other ports while a plain request waits
   logic [N-1:0][IDX_W:0] passed_r;
 
