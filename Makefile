@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, tests, synthesis and mutants of the bridge
+# Makefile : lint, tests, proofs, synthesis and mutants of the bridge
 # ============================================================================
 
 .DEFAULT_GOAL := help
@@ -16,13 +16,14 @@ include $(ROOT)/tools/flow.mk
 BUILDS := full nofrer nopreempt
 README := $(firstword $(wildcard $(ROOT)/README.rst $(ROOT)/README.md) $(ROOT)/README.rst)
 
-.PHONY: help ci lint elab test synth mutants mutants-draw model clean
+.PHONY: help ci lint elab test formal synth mutants mutants-draw model clean
 
 help:
-	@echo "make ci                   lint, elab, test and mutants, as CI runs them"
+	@echo "make ci                   lint, elab, test, formal and mutants, as CI runs them"
 	@echo "make lint                 Verilator and slang on every build"
 	@echo "make elab                 elaboration check on every build"
 	@echo "make test                 unit and top-level tests"
+	@echo "make formal               SymbiYosys proofs at small sizes"
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
 	@echo "make mutants-draw UNIT=x  add the mutants of unit x to the table"
@@ -31,7 +32,7 @@ help:
 # Every step runs even after a failure, and the test count closes the output.
 ci:
 	@failed=""; \
-	for step in lint elab test mutants; do \
+	for step in lint elab test formal mutants; do \
 	  echo "---- $$step"; \
 	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
 	done; \
@@ -138,6 +139,38 @@ $(TEST_DIR)/top/%.result: $(TEST_DIR)/top-build.stamp
 	  echo "build top-level models do not build" > $@; \
 	fi
 	@echo "ran $* : $$(cat $@)"
+
+# ----------------------------------------------------------------------------
+# Formal
+# ----------------------------------------------------------------------------
+# Each proof is a script in dv/formal, with its task after a colon. Mode and
+# depth are read from the script. Only a pass counts, so a refuted, undecided
+# or timed-out proof fails the target.
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_TIMEOUT ?= 300
+FORMAL_PROOFS  := fv_fifo fv_rr_arbiter fv_buf_cells:count fv_buf_cells:own
+
+formal:
+	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR); cd $(ROOT)/dv/formal; status=0; \
+	printf '%-20s %-6s %-6s %-28s %s\n' proof mode depth result seconds; \
+	for proof in $(FORMAL_PROOFS); do \
+	  script=$${proof%%:*}.sby; task=; [ "$$proof" != "$${proof#*:}" ] && task=$${proof#*:}; \
+	  name=$${proof/:/_}; prefix=$${task:+$$task: }; \
+	  mode=$$(grep -E "^($$prefix)?mode " $$script | awk '{print $$NF}'); \
+	  depth=$$(grep -E "^($$prefix)?depth " $$script | awk '{print $$NF}'); \
+	  if grep -qE "^($$prefix)?abc pdr" $$script; then depth=none; fi; \
+	  start=$$(date +%s); \
+	  timeout $(FORMAL_TIMEOUT) sby -f $$script -d $(FORMAL_DIR)/$$name $$task > $(FORMAL_DIR)/$$name.log 2>&1; rc=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$rc -eq 124 ]; then result="fail timeout"; \
+	  elif grep -q 'DONE (PASS' $(FORMAL_DIR)/$$name.log; then result=pass; \
+	  elif grep -q 'DONE (FAIL' $(FORMAL_DIR)/$$name.log; then result="fail property refuted"; \
+	  elif grep -q 'DONE (UNKNOWN' $(FORMAL_DIR)/$$name.log; then result="fail undecided"; \
+	  else result="fail did not run"; fi; \
+	  [ "$$result" = pass ] || status=1; \
+	  printf '%-20s %-6s %-6s %-28s %s\n' $$name $$mode $${depth:--} "$$result" $$seconds; \
+	done; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis

@@ -51,7 +51,8 @@ header is include/rbt_regs.h.
 ## Building and testing
 
 The test command is `make ci`, which runs lint, elaboration, every unit and
-top-level test, and the mutants, and ends with the line `N passed, N failed`.
+top-level test, the formal proofs and the mutants, and ends with the line
+`N passed, N failed`.
 `.ci/run` installs tshark and python3-scapy and calls it. Other targets are
 `make synth` (full-size synthesis at 480 MHz, with a report of cells,
 registers and worst paths per unit) and `make model` (the Murphi models of
@@ -145,7 +146,7 @@ test covers the issue yet.
 |---|---|
 | `uc1_live_4` | Two admitted class 6 copies on port 6 left 1.09 times their bound (275,979 against 253,680 in units of 0.1 ns). The wire was busy throughout with frames that go first, among them two bursts of a class 7 reservation sent in consecutive list cycles, which the bound counted once. The bound now counts the bursts of every cycle that a wait spans (Interface Specification, section 7.2). The admission model of the testbench does not follow that rule yet, so on this tree this test and every test that compares BOUND with the model fail until it does. |
 | - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the enqueue-stage event into the buffer descriptor RAM, the cell link RAM address from the readers, the recovery state update and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
-| - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X, the coverage target and the formal target are not built. |
+| - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X and the coverage target are not built. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
 | - | A stream gate edge reaches the filters within one cycle of schedule only while the edges of that gate are at least 1,650 ns apart and no register access to the stream gates and no stream gate restart is in progress in the 1,650 ns before it, a limit that the specification states. Closer edges can be applied late by the backlog of the shared list sequencer, and no test runs such lists. |
 | - | The entry arbiter gives a waiting START no bound of its own. Express STARTs go first and every grant moves the round-robin pointer, so one port can pass a plain START more than once. The wait that the specification gives for the stream gate read (at most 37 cycles from a 10 Gb/s port and 48 from a 1 Gb/s port) rests on the line-rate spacing of frames and is derived, not proved, and no test reaches it. |
