@@ -22,17 +22,17 @@ module fv_buf_cells
   localparam int unsigned SLOTS = 2;
 
   logic                                 first_avail;
-  logic [   CELL_W-1:0]                 first_cell;
-  logic [NUM_PORTS-1:0]                 next_req;
-  logic [NUM_PORTS-1:0][CELL_W-1:0]     next_prev;
-  logic [NUM_PORTS-1:0]                 next_grant;
-  logic [   CELL_W-1:0]                 next_cell;
-  logic [   CELL_W-1:0]                 splice_first;
-  logic [   CELL_W-1:0]                 splice_tail;
+  logic [       CELL_W-1:0]             first_cell;
+  logic [    NUM_PORTS-1:0]             next_req;
+  logic [    NUM_PORTS-1:0][CELL_W-1:0] next_prev;
+  logic [    NUM_PORTS-1:0]             next_grant;
+  logic [       CELL_W-1:0]             next_cell;
+  logic [       CELL_W-1:0]             splice_first;
+  logic [       CELL_W-1:0]             splice_tail;
   logic [FRAME_CELLS_W-1:0]             splice_cells;
   logic                                 look_grant;
-  logic [   CELL_W-1:0]                 look_next;
-  logic [CELL_CNT_W-1:0]                free_cells;
+  logic [       CELL_W-1:0]             look_next;
+  logic [   CELL_CNT_W-1:0]             free_cells;
 
   rbt_buf_cells u_dut (
       .i_clk         (i_clk),
@@ -58,15 +58,15 @@ module fv_buf_cells
   // --------------------------------------------------------------------------
   // Writers
   // --------------------------------------------------------------------------
-  logic started = 1'b0;
+  logic                                    started = 1'b0;
 
-  logic [SLOTS-1:0]                         open_r;
-  logic [SLOTS-1:0][   CELL_W-1:0]          head_r;
-  logic [SLOTS-1:0][   CELL_W-1:0]          tail_r;
-  logic [SLOTS-1:0][FRAME_CELLS_W-1:0]      cells_r;
-  logic [SLOTS-1:0][NUM_CELLS-1:0]          members_r;
-  logic [NUM_CELLS-1:0]                     held_r;
-  logic [NUM_CELLS-1:0]                     held_nxt;
+  logic [    SLOTS-1:0]                    open_r;
+  logic [    SLOTS-1:0][       CELL_W-1:0] head_r;
+  logic [    SLOTS-1:0][       CELL_W-1:0] tail_r;
+  logic [    SLOTS-1:0][FRAME_CELLS_W-1:0] cells_r;
+  logic [    SLOTS-1:0][    NUM_CELLS-1:0] members_r;
+  logic [NUM_CELLS-1:0]                    held_r;
+  logic [NUM_CELLS-1:0]                    held_nxt;
 
   always_comb begin
     next_req  = '0;
@@ -130,8 +130,7 @@ module fv_buf_cells
     assume (!i_splice_valid || open_r[i_splice_slot]);
     assume (!(i_first_take && i_splice_valid && i_first_slot == i_splice_slot));
     for (int slot = 0; slot < SLOTS; slot++) begin
-      assume (!i_next_req[slot]
-              || (open_r[slot] && 32'(cells_r[slot]) < MAX_FRAME_CELLS));
+      assume (!i_next_req[slot] || (open_r[slot] && 32'(cells_r[slot]) < MAX_FRAME_CELLS));
     end
   end
 

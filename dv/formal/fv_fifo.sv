@@ -137,8 +137,7 @@ module fv_fifo #(
       assert (!first_valid_r || !second_taken_r || second_valid_r);
       assert (32'(u_dut.rd_ptr_r) < DEPTH);
       assert (u_dut.wr_ptr_r == slot(u_dut.rd_ptr_r, ref_count_r));
-      if (first_valid_r)
-        assert (u_dut.mem_r[slot(u_dut.rd_ptr_r, first_ahead_r)] == first_data_r);
+      if (first_valid_r) assert (u_dut.mem_r[slot(u_dut.rd_ptr_r, first_ahead_r)] == first_data_r);
       if (second_valid_r)
         assert (u_dut.mem_r[slot(u_dut.rd_ptr_r, second_ahead_r)] == second_data_r);
     end

@@ -45,7 +45,7 @@ module fv_rr_arbiter #(
   // --------------------------------------------------------------------------
   // Plain grants passed by a waiting plain request
   // --------------------------------------------------------------------------
-  logic [N-1:0]      urgent;
+  logic [N-1:0]          urgent;
   logic [N-1:0][IDX_W:0] passed_r;
 
   assign urgent = i_req & i_prio;
