@@ -35,6 +35,7 @@ DV_CXXFLAGS     ?= -std=c++17 -O2
 DV_VFLAGS       ?= --cc --exe --build -j $(DV_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
                    --x-assign unique --x-initial unique --top-module rbt_top --output-split 3000 \
                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+DV_EXTRA_VFLAGS ?=
 DV_PLUSARGS     ?=
 DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
                    $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2) $(DV_PLUSARGS)
@@ -97,7 +98,7 @@ endef
 
 $(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $(DV_BUILD)/$*
-	$(DV_VERILATE) $(DV_VFLAGS) -F $(DV_RTL_DIR)/rbt_$*.f $(DV_SOURCES) --Mdir $(DV_BUILD)/$* \
+	$(DV_VERILATE) $(DV_VFLAGS) $(DV_EXTRA_VFLAGS) -F $(DV_RTL_DIR)/rbt_$*.f $(DV_SOURCES) --Mdir $(DV_BUILD)/$* \
 	  -CFLAGS "$(DV_CXXFLAGS) -I$(DV_ROOT)/include -I$(DV_HARNESS_DIR) $(DV_DEFINES_$*)" \
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -n 40 $(DV_BUILD)/$*/build.log; exit 1; }
 

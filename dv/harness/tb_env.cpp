@@ -10,6 +10,9 @@
 #include "Vrbt_top.h"
 #include "rbt_regs.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef TB_FRER_EN
 #define TB_FRER_EN 1
@@ -63,6 +66,9 @@ Env::Env(const Options& opts, int argc, char** argv)
 
 Env::~Env() {
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write((options.out_dir + "/coverage.dat").c_str());
+#endif
   delete top;
   delete context;
 }
