@@ -16,13 +16,14 @@ include $(ROOT)/tools/flow.mk
 BUILDS := full nofrer nopreempt
 README := $(firstword $(wildcard $(ROOT)/README.rst $(ROOT)/README.md) $(ROOT)/README.rst)
 
-.PHONY: help ci lint elab test synth mutants mutants-draw model clean
+.PHONY: help ci lint elab test coverage synth mutants mutants-draw model clean
 
 help:
 	@echo "make ci                   lint, elab, test and mutants, as CI runs them"
 	@echo "make lint                 Verilator and slang on every build"
 	@echo "make elab                 elaboration check on every build"
 	@echo "make test                 unit and top-level tests"
+	@echo "make coverage             line and branch coverage of the top-level tests"
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
 	@echo "make mutants-draw UNIT=x  add the mutants of unit x to the table"
@@ -138,6 +139,59 @@ $(TEST_DIR)/top/%.result: $(TEST_DIR)/top-build.stamp
 	  echo "build top-level models do not build" > $@; \
 	fi
 	@echo "ran $* : $$(cat $@)"
+
+# ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+# The top-level tests run again on a plain Verilator build with line
+# coverage, in a folder of their own. Every run leaves coverage.dat in its
+# run folder, and the report reads the merged database. The model is
+# compiled without -O2, so that the generated code keeps the -O1 and -O0
+# levels of the harness rules. At -O2 one build ran past ten minutes.
+# The three builds compile side by side with one job each.
+COVER_DIR     := $(BUILD)/coverage
+COVER_JOBS    ?= 4
+COVER_TIMEOUT ?= 600
+COVER_TARGET  := 90
+COVER_RESULTS := $(foreach t,$(TOP_TESTS),$(COVER_DIR)/top/$(t).result)
+COVER_ENV      = $(TEST_ENV) TEST_TIMEOUT=$(COVER_TIMEOUT) DV_SIM=verilator \
+                 DV_BUILD=$(COVER_DIR)/model DV_JOBS=1 DV_CXXFLAGS=-std=c++17 \
+                 DV_EXTRA_VFLAGS=--coverage-line
+
+coverage:
+	@rm -rf $(COVER_DIR)
+	@$(MAKE) --no-print-directory -j$(COVER_JOBS) coverage-results
+	@cd $(COVER_DIR); failed=0; \
+	for test in $(TOP_TESTS); do \
+	  result=$$(cat top/$$test.result); \
+	  [ "$${result%% *}" = pass ] || { echo "$$test : $$result"; failed=$$((failed + 1)); }; \
+	done; \
+	runs=$$(ls -d model/runs/*/* | wc -l); \
+	data=$$(ls model/runs/*/*/coverage.dat 2>/dev/null | wc -l); \
+	echo "$$runs runs, $$data coverage files, $$failed tests failed" > runs.txt; \
+	sort -rn top/seconds.txt | head -n 1 | awk '{print "longest test " $$2 ", " $$1 " s"}' >> runs.txt; \
+	cat runs.txt; \
+	[ $$data -gt 0 ] || exit 1; \
+	verilator_coverage --write merged.dat model/runs/*/*/coverage.dat > merge.log 2>&1 || { cat merge.log; exit 1; }; \
+	verilator_coverage --write-info merged.info merged.dat >> merge.log 2>&1 || { cat merge.log; exit 1; }; \
+	set -o pipefail; $(PYTHON) $(ROOT)/dv/coverage_report.py $(ROOT) merged.dat --target $(COVER_TARGET) \
+	  $(foreach b,$(BUILDS),--list rtl/rbt_$(b).f) | tee summary.txt; status=$$?; \
+	[ $$failed -eq 0 ] && [ $$data -eq $$runs ] || { echo "coverage: a test failed or left no data"; status=1; }; \
+	exit $$status
+
+.PHONY: coverage-results
+coverage-results: $(COVER_RESULTS)
+
+$(COVER_DIR)/model.stamp:
+	@mkdir -p $(COVER_DIR)/top
+	@$(COVER_ENV) $(MAKE) --no-print-directory -j3 -f $(ROOT)/dv/harness/harness.mk dv-build \
+	  > $(COVER_DIR)/build.log 2>&1 || { tail -n 40 $(COVER_DIR)/build.log; exit 1; }
+	@touch $@
+
+$(COVER_DIR)/top/%.result: $(COVER_DIR)/model.stamp
+	@start=$$(date +%s); $(COVER_ENV) $(ROOT)/dv/run_test.sh top $* $@ $(ROOT); \
+	seconds=$$(($$(date +%s) - start)); echo "$$seconds $*" >> $(COVER_DIR)/top/seconds.txt; \
+	echo "ran $* in $$seconds s : $$(cat $@)"
 
 # ----------------------------------------------------------------------------
 # Synthesis
