@@ -887,36 +887,47 @@ counts only in TX_ABORTS.
 
 .. table:: Admission registers
 
-   ===============  ===============  ====  ========  ==========================================
-   Offset           Name             Type  Reset     Fields
-   ===============  ===============  ====  ========  ==========================================
-   0x000            REQ_HANDLE       RW    0         [9:0] stream handle
-   0x004            REQ_CTRL         RW    0         [2:0] port, [6:4] class, [8] remove,
-                                                     [9] flip the stream table on accept
-   0x008            REQ_MAX_FRAME    RW    0         [10:0] largest frame as sent, bytes,
-                                                     without FCS
-   0x00C            REQ_FPI          RW    0         [15:0] frames per cycle of the port list
-   0x010            REQ_ACC_LAT      RW    0         accumulated latency, 0.1 ns
-   0x014            REQ_BUDGET       RW    0         latency budget, 0.1 ns
-   0x018            REQ_PUSH         WO    --        any value queues the request
-   0x020            RES_STATUS       RO    0         [0] valid, [1] accepted, [7:4] reason,
-                                                     [9:8] kind (0 add, 1 remove, 2 list
-                                                     change), [22:12] handle or port,
-                                                     [27:24] requests queued
-   0x024            RES_BOUND_OPER   RO    0         bound under the oper list, 0.1 ns
-   0x028            RES_BOUND_ADMIN  RO    0         bound under the pending list, 0.1 ns
-   0x02C            RES_POP          WO    --        any value removes the oldest result
-   0x030            BRIDGE_DELAY     RO    10000     fixed bridge delay, 0.1 ns
-   0x100 + 4p       RESIDUE          RW    143       port p: [10:0] non-preemptable residue,
-                                                     bytes
-   0x140 + 4p       UNGATED_CYCLE    RW    0         port p: cycle in which FPI is counted
-                                                     while GATE_ENABLE is clear, ns
-   0x200 + 4(8p+c)  BOUND            RO    all ones  current bound of port p, class c,
-                                                     0.1 ns, 0xFFFFFFFF when infinite
-   0x400 + 4(8p+c)  HEADROOM         RO    all ones  least headroom of port p, class c,
-                                                     0xFFFFFFFF when none
-   0x600 + 4h       ADMITTED         RO    0         handle h: [7:0] admitted ports
-   ===============  ===============  ====  ========  ==========================================
+   ===============  ===================  ====  ========  ==========================================
+   Offset           Name                 Type  Reset     Fields
+   ===============  ===================  ====  ========  ==========================================
+   0x000            REQ_HANDLE           RW    0         [9:0] stream handle
+   0x004            REQ_CTRL             RW    0         [2:0] port, [6:4] class, [8] remove,
+                                                         [9] flip the stream table on accept
+   0x008            REQ_MAX_FRAME        RW    0         [10:0] largest frame as sent, bytes,
+                                                         without FCS
+   0x00C            REQ_FPI              RW    0         [15:0] frames per cycle of the port list
+   0x010            REQ_ACC_LAT          RW    0         accumulated latency, 0.1 ns
+   0x014            REQ_BUDGET           RW    0         latency budget, 0.1 ns
+   0x018            REQ_PUSH             WO    --        any value queues the request
+   0x020            RES_STATUS           RO    0         [0] valid, [1] accepted, [7:4] reason,
+                                                         [9:8] kind (0 add, 1 remove, 2 list
+                                                         change), [22:12] handle or port,
+                                                         [27:24] requests queued
+   0x024            RES_BOUND_OPER       RO    0         bound under the oper list, 0.1 ns
+   0x028            RES_BOUND_ADMIN      RO    0         bound under the pending list, 0.1 ns
+   0x02C            RES_POP              WO    --        any value removes the oldest result
+   0x030            BRIDGE_DELAY         RO    10000     fixed bridge delay, 0.1 ns
+   0x040            ACCEPTED             RO    0         decisions accepted
+   0x044            REFUSED_BUDGET       RO    0         decisions refused as BUDGET
+   0x048            REFUSED_BREAKS       RO    0         decisions refused as BREAKS
+   0x04C            REFUSED_SHAPED       RO    0         decisions refused as SHAPED
+   0x050            REFUSED_DUPLICATE    RO    0         decisions refused as DUPLICATE
+   0x054            REFUSED_UNKNOWN      RO    0         decisions refused as UNKNOWN
+   0x058            REFUSED_CYCLE        RO    0         decisions refused as CYCLE
+   0x05C            REFUSED_INFINITE     RO    0         decisions refused as INFINITE
+   0x060            REFUSED_BAD_REQUEST  RO    0         decisions refused as BAD_REQUEST
+   0x064            LIST_ACCEPTED        RO    0         list changes accepted
+   0x068            LIST_REFUSED         RO    0         list changes refused
+   0x100 + 4p       RESIDUE              RW    143       port p: [10:0] non-preemptable residue,
+                                                         bytes
+   0x140 + 4p       UNGATED_CYCLE        RW    0         port p: cycle in which FPI is counted
+                                                         while GATE_ENABLE is clear, ns
+   0x200 + 4(8p+c)  BOUND                RO    all ones  current bound of port p, class c,
+                                                         0.1 ns, 0xFFFFFFFF when infinite
+   0x400 + 4(8p+c)  HEADROOM             RO    all ones  least headroom of port p, class c,
+                                                         0xFFFFFFFF when none
+   0x600 + 4h       ADMITTED             RO    0         handle h: [7:0] admitted ports
+   ===============  ===================  ====  ========  ==========================================
 
 RES_BOUND_OPER and RES_BOUND_ADMIN hold the bounds of the request class for
 an add that reached the bound check and for an accepted removal (after the
@@ -950,6 +961,16 @@ result FIFO is full. RES_STATUS shows the oldest result.
 When several reasons apply, the checks run in the order BAD_REQUEST,
 SHAPED, DUPLICATE, INFINITE, BUDGET, BREAKS, and the first that fails is
 reported.
+
+The decision counters count the results written to the result FIFO.
+ACCEPTED and the eight REFUSED registers count results of every kind (add,
+remove and list change) by their reason, so the counter of reason r is at
+0x040 + 4r, and the nine together equal the number of results written,
+modulo 2^32. LIST_ACCEPTED and LIST_REFUSED count the list changes among
+them. A counter is incremented in the cycle in which its result is written
+to the result FIFO, so a result is counted by the time it shows in
+RES_STATUS. The counters therefore equal the counts of the results read so far whenever no
+request or list change is waiting for its result.
 
 7 Admission Arithmetic
 ======================

@@ -255,6 +255,10 @@
 #define RBT_AD_RES_BOUND_ADMIN       (RBT_ADMIT_BASE + 0x028u)
 #define RBT_AD_RES_POP               (RBT_ADMIT_BASE + 0x02Cu)
 #define RBT_AD_BRIDGE_DELAY          (RBT_ADMIT_BASE + 0x030u)
+#define RBT_AD_ACCEPTED              (RBT_ADMIT_BASE + 0x040u)
+#define RBT_AD_REFUSED(r)            (RBT_ADMIT_BASE + 0x040u + (r) * 4u)
+#define RBT_AD_LIST_ACCEPTED         (RBT_ADMIT_BASE + 0x064u)
+#define RBT_AD_LIST_REFUSED          (RBT_ADMIT_BASE + 0x068u)
 #define RBT_AD_RESIDUE(p)            (RBT_ADMIT_BASE + 0x100u + (p) * 4u)
 #define RBT_AD_UNGATED_CYCLE(p)      (RBT_ADMIT_BASE + 0x140u + (p) * 4u)
 #define RBT_AD_BOUND(p, c)           (RBT_ADMIT_BASE + 0x200u + ((p) * 8u + (c)) * 4u)
@@ -284,5 +288,7 @@ enum rbt_admit_reason {
   RBT_AD_INFINITE_BW = 7,
   RBT_AD_BAD_REQUEST = 8
 };
+
+#define RBT_AD_NUM_REASONS           9u
 
 #endif /* RBT_REGS_H */

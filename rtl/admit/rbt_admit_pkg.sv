@@ -17,6 +17,8 @@ package rbt_admit_pkg;
   localparam int unsigned COUNT_W = HANDLE_W + 1;
   localparam int unsigned QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int unsigned RCOUNT_W = $clog2(RES_DEPTH + 1);
+  localparam int unsigned NUM_REASONS = 9;
+  localparam int unsigned STAT_W = 32;
 
   // Wire time of a frame in 0.1 ns units, with padding, preamble, FCS and
   // gap: 8 units per byte at 10 Gb/s, 80 at 1 Gb/s.

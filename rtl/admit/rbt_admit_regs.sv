@@ -21,6 +21,10 @@ module rbt_admit_regs
     input  logic     [QCOUNT_W-1:0] i_queue_count,
     input  logic                    i_result_empty,
     input  result_t                 i_result_head,
+    input  logic                    i_result_push,
+    input  kind_e                   i_result_kind,
+    input  logic                    i_result_accepted,
+    input  reason_e                 i_result_reason,
 
     // admitted ports of one handle, read between buffer lookups
     input  logic                 i_sel_valid,
@@ -51,6 +55,9 @@ module rbt_admit_regs
   localparam logic [CFG_ADDR_W-1:0] A_RES_BOUND_AD = 16'h0028;
   localparam logic [CFG_ADDR_W-1:0] A_RES_POP = 16'h002C;
   localparam logic [CFG_ADDR_W-1:0] A_BRIDGE_DELAY = 16'h0030;
+  localparam logic [CFG_ADDR_W-1:0] A_ACCEPTED = 16'h0040;
+  localparam logic [CFG_ADDR_W-1:0] A_LIST_ACCEPTED = 16'h0064;
+  localparam logic [CFG_ADDR_W-1:0] A_LIST_REFUSED = 16'h0068;
   localparam logic [CFG_ADDR_W-1:0] A_RESIDUE = 16'h0100;
   localparam logic [CFG_ADDR_W-1:0] A_UNGATED_CYCLE = 16'h0140;
   localparam logic [CFG_ADDR_W-1:0] A_BOUND = 16'h0200;
@@ -67,38 +74,44 @@ module rbt_admit_regs
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  rsp_e                                  rsp_r;
-  rsp_e                                  rsp_nxt;
-  logic                                  cfg_busy_r;
-  logic                                  cfg_rd_wait_r;
-  logic                                  cfg_done;
-  logic                                  cfg_err;
-  logic [          31:0]                 cfg_rdata;
-  logic                                  cfg_write;
-  logic                                  cfg_read;
-  logic [CFG_ADDR_W-1:0]                 cfg_addr;
+  rsp_e                                   rsp_r;
+  rsp_e                                   rsp_nxt;
+  logic                                   cfg_busy_r;
+  logic                                   cfg_rd_wait_r;
+  logic                                   cfg_done;
+  logic                                   cfg_err;
+  logic [           31:0]                 cfg_rdata;
+  logic                                   cfg_write;
+  logic                                   cfg_read;
+  logic [ CFG_ADDR_W-1:0]                 cfg_addr;
 
-  logic                                  hit_residue;
-  logic                                  hit_ungated;
-  logic                                  hit_bound;
-  logic                                  hit_headroom;
-  logic                                  hit_admitted;
-  logic [    PORT_W-1:0]                 addr_port;
-  logic [   QUEUE_W-1:0]                 addr_queue;
-  logic [          31:0]                 res_status;
+  logic                                   hit_residue;
+  logic                                   hit_ungated;
+  logic                                   hit_bound;
+  logic                                   hit_headroom;
+  logic                                   hit_admitted;
+  logic                                   hit_decisions;
+  logic [     PORT_W-1:0]                 addr_port;
+  logic [    QUEUE_W-1:0]                 addr_queue;
+  logic [           31:0]                 res_status;
 
   // request registers
-  logic [  HANDLE_W-1:0]                 req_handle_r;
-  logic [    PORT_W-1:0]                 req_port_r;
-  logic [   CLASS_W-1:0]                 req_class_r;
-  logic                                  req_remove_r;
-  logic                                  req_flip_r;
-  logic [     LEN_W-1:0]                 req_max_frame_r;
-  logic [     FPI_W-1:0]                 req_fpi_r;
-  logic [     LAT_W-1:0]                 req_acc_lat_r;
-  logic [     LAT_W-1:0]                 req_budget_r;
-  logic [ NUM_PORTS-1:0][     LEN_W-1:0] residue_r;
-  logic [ NUM_PORTS-1:0][INTERVAL_W-1:0] ungated_cycle_r;
+  logic [   HANDLE_W-1:0]                 req_handle_r;
+  logic [     PORT_W-1:0]                 req_port_r;
+  logic [    CLASS_W-1:0]                 req_class_r;
+  logic                                   req_remove_r;
+  logic                                   req_flip_r;
+  logic [      LEN_W-1:0]                 req_max_frame_r;
+  logic [      FPI_W-1:0]                 req_fpi_r;
+  logic [      LAT_W-1:0]                 req_acc_lat_r;
+  logic [      LAT_W-1:0]                 req_budget_r;
+  logic [  NUM_PORTS-1:0][     LEN_W-1:0] residue_r;
+  logic [  NUM_PORTS-1:0][INTERVAL_W-1:0] ungated_cycle_r;
+
+  // decision counters, indexed by reason
+  logic [NUM_REASONS-1:0][    STAT_W-1:0] decisions_r;
+  logic [     STAT_W-1:0]                 list_accepted_r;
+  logic [     STAT_W-1:0]                 list_refused_r;
 
   // --------------------------------------------------------------------------
   // Decode
@@ -111,6 +124,7 @@ module rbt_admit_regs
   assign hit_bound = (cfg_addr[15:8] == A_BOUND[15:8]);
   assign hit_headroom = (cfg_addr[15:8] == A_HEADROOM[15:8]);
   assign hit_admitted = (cfg_addr >= A_ADMITTED) && (cfg_addr < (A_ADMITTED + 16'(4 * NUM_STREAMS)));
+  assign hit_decisions = (cfg_addr[15:6] == A_ACCEPTED[15:6]) && (cfg_addr[5:2] < 4'(NUM_REASONS));
   assign o_mask_handle = HANDLE_W'((cfg_addr - A_ADMITTED) >> 2);
   assign addr_port = cfg_addr[2+:PORT_W];
   assign addr_queue = cfg_addr[2+:QUEUE_W];
@@ -166,8 +180,12 @@ module rbt_admit_regs
         A_RES_BOUND_OP: cfg_rdata = i_result_empty ? '0 : i_result_head.bound_oper;
         A_RES_BOUND_AD: cfg_rdata = i_result_empty ? '0 : i_result_head.bound_pend;
         A_BRIDGE_DELAY: cfg_rdata = 32'(BRIDGE_DELAY);
+        A_LIST_ACCEPTED: cfg_rdata = list_accepted_r;
+        A_LIST_REFUSED: cfg_rdata = list_refused_r;
         default: begin
-          if (hit_residue) begin
+          if (hit_decisions) begin
+            cfg_rdata = decisions_r[cfg_addr[5:2]];
+          end else if (hit_residue) begin
             cfg_rdata = 32'(residue_r[addr_port]);
           end else if (hit_ungated) begin
             cfg_rdata = 32'(ungated_cycle_r[addr_port]);
@@ -218,6 +236,27 @@ module rbt_admit_regs
           end
         end
       endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decision counters
+  // --------------------------------------------------------------------------
+  // Counted as the result enters the result FIFO, so a result seen in
+  // RES_STATUS is already counted.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decisions_r     <= '0;
+      list_accepted_r <= '0;
+      list_refused_r  <= '0;
+    end else if (i_result_push) begin
+      decisions_r[i_result_reason] <= decisions_r[i_result_reason] + 1'b1;
+      if ((i_result_kind == KIND_SWAP) && i_result_accepted) begin
+        list_accepted_r <= list_accepted_r + 1'b1;
+      end
+      if ((i_result_kind == KIND_SWAP) && !i_result_accepted) begin
+        list_refused_r <= list_refused_r + 1'b1;
+      end
     end
   end
 
@@ -291,6 +330,32 @@ module rbt_admit_regs
   a_no_access_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                           !i_init_done |-> !o_push && !o_pop && !o_mask_rd);
+
+  // decision counters against a count of every result written
+  logic [STAT_W-1:0] results_written_r;
+  logic [STAT_W-1:0] decisions_sum;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      results_written_r <= '0;
+    end else if (i_result_push) begin
+      results_written_r <= results_written_r + 1'b1;
+    end
+  end
+
+  always_comb begin
+    decisions_sum = '0;
+    for (int r = 0; r < NUM_REASONS; r++) begin
+      decisions_sum = decisions_sum + decisions_r[r];
+    end
+  end
+
+  a_decisions_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decisions_sum == results_written_r);
+  a_reason_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_push |-> (32'(i_result_reason) < NUM_REASONS)
+                        && (i_result_accepted == (i_result_reason == REASON_OK)));
 `endif
 
 endmodule

@@ -17,6 +17,8 @@ module tb_admit;
   localparam logic [15:0] A_HANDLE = 16'h000, A_CTRL = 16'h004, A_MAXF = 16'h008, A_FPI = 16'h00C;
   localparam logic [15:0] A_ACC = 16'h010, A_BUDGET = 16'h014, A_PUSH = 16'h018, A_STATUS = 16'h020;
   localparam logic [15:0] A_BOPER = 16'h024, A_BPEND = 16'h028, A_POP = 16'h02C, A_DELAY = 16'h030;
+  localparam logic [15:0] A_ACCEPTED = 16'h040, A_LIST_OK = 16'h064, A_LIST_REFUSED = 16'h068;
+  localparam int NUM_REASONS = 9;
 
   // --------------------------------------------------------------------------
   // DUT
@@ -110,16 +112,21 @@ module tb_admit;
     longint   budget;
   } rsv_t;
 
-  rsv_t   model              [NUM_STREAMS];
+  rsv_t   model                 [NUM_STREAMS];
   int     model_class_new;
-  longint bound_model        [  NUM_PORTS] [NUM_CLASSES];
+  longint bound_model           [  NUM_PORTS] [NUM_CLASSES];
   int     flip_count = 0;
   int     restore_count = 0;
-  longint residue            [  NUM_PORTS];
-  longint ungated_cycle      [  NUM_PORTS];
+  longint residue               [  NUM_PORTS];
+  longint ungated_cycle         [  NUM_PORTS];
   int     errors = 0;
   int     checked = 0;
   int     accepted_count = 0;
+
+  // decisions seen, by reason, and list changes
+  int     reason_seen           [NUM_REASONS];
+  int     list_ok_seen = 0;
+  int     list_refused_seen = 0;
 
   function automatic longint wire_units(int bytes, int port);
     int padded = (bytes < 60) ? 60 : bytes;
@@ -354,6 +361,7 @@ module tb_admit;
     rd(A_BPEND, bound_pend);
     wr(A_POP, 32'd1);
     reason = int'(status[7:4]);
+    reason_seen[exp_reason]++;
     checked++;
 
     if (reason != exp_reason || status[1] != (exp_reason == 0)) begin
@@ -408,7 +416,8 @@ module tb_admit;
   // --------------------------------------------------------------------------
   // List change through the queue
   // --------------------------------------------------------------------------
-  task automatic swap(input int port, input int expect_ok, input string tag);
+  task automatic swap(input int port, input int expect_ok, input int expect_reason,
+                      input string tag);
     int seen = -1;
     @(posedge clk);
     swap_req  <= 1'b1;
@@ -436,8 +445,15 @@ module tb_admit;
         $error("%s: no swap result", tag);
         errors++;
       end
+      if (int'(status[7:4]) != expect_reason) begin
+        $error("%s: swap reason %0d, expected %0d", tag, status[7:4], expect_reason);
+        errors++;
+      end
       wr(A_POP, 1);
     end
+    reason_seen[expect_reason]++;
+    if (expect_ok == 1) list_ok_seen++;
+    else list_refused_seen++;
     if (seen != expect_ok) begin
       $error("%s: swap ok %0d, expected %0d", tag, seen, expect_ok);
       errors++;
@@ -445,6 +461,35 @@ module tb_admit;
     if (expect_ok == 1) update_bound_model(port);
     check_bounds(port, tag);
     checked++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Decision counters
+  // --------------------------------------------------------------------------
+  // Read while no request is queued or under way, so every count is final.
+  task automatic check_decisions(input string tag);
+    logic [31:0] value;
+    for (int r = 0; r < NUM_REASONS; r++) begin
+      rd(A_ACCEPTED + 16'(4 * r), value);
+      if (value != 32'(reason_seen[r])) begin
+        $error("%s: decision counter of reason %0d reads %0d, expected %0d", tag, r, value,
+               reason_seen[r]);
+        errors++;
+      end
+      wr(A_ACCEPTED + 16'(4 * r), 32'd0, 1'b1);
+    end
+    rd(A_LIST_OK, value);
+    if (value != 32'(list_ok_seen)) begin
+      $error("%s: LIST_ACCEPTED reads %0d, expected %0d", tag, value, list_ok_seen);
+      errors++;
+    end
+    rd(A_LIST_REFUSED, value);
+    if (value != 32'(list_refused_seen)) begin
+      $error("%s: LIST_REFUSED reads %0d, expected %0d", tag, value, list_refused_seen);
+      errors++;
+    end
+    wr(A_LIST_OK, 32'd0, 1'b1);
+    wr(A_LIST_REFUSED, 32'd0, 1'b1);
   endtask
 
   // --------------------------------------------------------------------------
@@ -499,6 +544,7 @@ module tb_admit;
       end
     end
     for (int h = 0; h < NUM_STREAMS; h++) model[h] = '{default: 0};
+    for (int r = 0; r < NUM_REASONS; r++) reason_seen[r] = 0;
     for (int p = 0; p < NUM_PORTS; p++)
     for (int c = 0; c < NUM_CLASSES; c++) bound_model[p][c] = INF;
 
@@ -511,6 +557,8 @@ module tb_admit;
       $error("BRIDGE_DELAY %0d before init done", value);
       errors++;
     end
+    check_decisions("after reset");
+    rd(A_LIST_REFUSED + 16'h4, value, 1'b1);
 
     // ---------------- directed cases ----------------
     // every port counts FPI per 1 ms while its gates are off
@@ -557,20 +605,20 @@ module tb_admit;
     for (int c = 0; c < NUM_CLASSES; c++)
     admin_sum[5][c] = gated_list(1000000, 500000, 500000, 500000, 0, 1'b1);
     request(10, 5, 6, 0, 500, 1, 0, 5500000, 1'b0, "junction tight", -1);
-    swap(5, 0, "junction swap refused");
+    swap(5, 0, 2, "junction swap refused");
     // another cycle time is refused while reservations exist
     for (int c = 0; c < NUM_CLASSES; c++)
     admin_sum[5][c] = gated_list(250000, 100000, 150000, 0, 0, 1'b1);
-    swap(5, 0, "cycle change refused");
+    swap(5, 0, 6, "cycle change refused");
     // same cycle, mild list: accepted
     for (int c = 0; c < NUM_CLASSES; c++)
     admin_sum[5][c] = gated_list(1000000, 1000, 999000, 0, 1000, 1'b1);
-    swap(5, 1, "same cycle accepted");
+    swap(5, 1, 0, "same cycle accepted");
     for (int c = 0; c < NUM_CLASSES; c++) admin_sum[5][c] = open_list();
     // a port without reservations takes any change
     for (int c = 0; c < NUM_CLASSES; c++)
     admin_sum[6][c] = gated_list(250000, 1000, 1000, 0, 0, 1'b1);
-    swap(6, 1, "free port");
+    swap(6, 1, 0, "free port");
     for (int c = 0; c < NUM_CLASSES; c++) admin_sum[6][c] = open_list();
 
     // bursts of every cycle that a wait spans, 18 us cycle with no class closed
@@ -579,7 +627,7 @@ module tb_admit;
       admin_sum[3][c] = gated_list(18000, 0, -1, 300, 0, 1'b1);
     end
     request(11, 3, 7, 0, 64, 1, 0, 2000000, 1'b0, "junction of four bursts", 0);
-    swap(3, 1, "junction of four bursts swapped");
+    swap(3, 1, 0, "junction of four bursts swapped");
     for (int c = 0; c < NUM_CLASSES; c++) admin_sum[3][c] = open_list();
     request(12, 3, 7, 0, 201, 4, 0, 4000000, 1'b0, "four bursts", 0);
     request(13, 3, 6, 0, 273, 2, 0, 4000000, 1'b0, "six bursts", 0);
@@ -635,9 +683,11 @@ module tb_admit;
         $error("queued request %0d: status %h", i, value);
         errors++;
       end
+      reason_seen[8]++;
       wr(A_POP, 1);
     end
     repeat (4) @(posedge clk);
+    check_decisions("after the directed cases");
     if (flip_pending || restore_count != 5) begin
       $error("flip pending %0d, restores %0d after the queue drained", flip_pending, restore_count);
       errors++;
@@ -688,6 +738,7 @@ module tb_admit;
       end
     end
 
+    check_decisions("at the end");
     $display("admission: %0d requests checked, %0d accepted", checked, accepted_count);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "TEST FAILED: %0d errors", errors);
