@@ -794,6 +794,7 @@ void test_stats_admission(Env& env) {
   bench.set_classes(LIST_PORT, 0x80, 0);
   bench.mirror = false;
   bench.set_shaper(ADMIT_PORT, 0, 5, true);
+  bench.set_ungated_cycle(ADMIT_PORT, 1000000);
 
   // reasons on the ungated port
   const uint64_t wide = 100000000;
