@@ -53,6 +53,8 @@ class AdmitBench {
   bool        mirror = false;
   std::vector<std::string> errors;
   std::array<uint64_t, 9> reasons{};
+  uint64_t                list_accepted = 0;
+  uint64_t                list_refused  = 0;
 
   // after a reset of the design
   void restart() {
@@ -231,6 +233,7 @@ class AdmitBench {
     three_bursts += want.has_bounds && want.has_pending && want.bursts == 3;
     write_ok(RBT_AD_RES_POP, 1);
     reasons[std::min(want.reason, 8)]++;
+    if (request.kind == AdmitKind::list) (want.accepted ? list_accepted : list_refused)++;
 
     bool same_decision = RBT_AD_RES_ACCEPTED(status) == uint32_t(want.accepted);
     if ((status & 0x7FFFFFu) != want.status_image() && explained++ < 3 && !explanation.empty())

@@ -767,6 +767,16 @@ void compare_queue(AdmitBench& bench, Mismatches& out, int outstanding) {
   out.compare("RES_STATUS valid", RBT_AD_RES_VALID(status), outstanding > 0);
 }
 
+// Every result has been read, so each counter holds the count of its
+// decisions (Admission registers).
+void compare_decisions(AdmitBench& bench, Mismatches& out) {
+  for (int reason = 0; reason < 9; reason++)
+    out.compare(reason ? "REFUSED_" + reason_name(reason) : std::string("ACCEPTED"),
+                bench.read(RBT_AD_REFUSED(reason)), bench.reasons[reason]);
+  out.compare("LIST_ACCEPTED", bench.read(RBT_AD_LIST_ACCEPTED), bench.list_accepted);
+  out.compare("LIST_REFUSED", bench.read(RBT_AD_LIST_REFUSED), bench.list_refused);
+}
+
 void admit_traffic(Env& env, int rounds) {
   static const int handles[] = {40, 60, 61};
   for (int i = 0; i < rounds; i++)
@@ -838,6 +848,12 @@ void test_stats_admission(Env& env) {
   for (int reason = 0; reason < 9; reason++) seen[reason] = bench.reasons[reason];
   for (int reason = 0; reason < 9; reason++)
     check(seen[reason] > 0, format("testbench: reason %s was never expected", reason_name(reason).c_str()));
+  check(bench.list_accepted > 0 && bench.list_refused > 0, "testbench: a list change outcome was never expected");
+  {
+    Mismatches out("of the decision counters after every reason");
+    compare_decisions(bench, out);
+    out.done(env);
+  }
 
   // queue count with the result FIFO full
   {
@@ -852,6 +868,7 @@ void test_stats_admission(Env& env) {
     compare_queue(bench, out, 11);
     bench.collect_all();
     compare_queue(bench, out, 0);
+    compare_decisions(bench, out);
     out.done(env);
   }
   for (int p = 0; p < NUM_PORTS; p++) bench.sweep_ports.insert(p);
@@ -882,6 +899,7 @@ void test_stats_admission(Env& env) {
   {
     Mismatches out("at the end");
     compare_ports(env, out);
+    compare_decisions(bench, out);
     out.done(env);
   }
   env.finish();
