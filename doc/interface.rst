@@ -783,12 +783,32 @@ answers SLVERR.
    0x0308 + 0x10c      CLASS_DROPS       RO    0        frames refused, 32-bit
    0x0400 + 4q         QUEUE_DEPTH       RO    0        queue q = 8 x port + class:
                                                         [12:0] frames waiting
+   0x0500 + 4q         QUEUE_DROPS       RO    0        queue q: copies refused, 32-bit
    ==================  ================  ====  =======  ================================
 
 A write that would make the reserved cells of all classes exceed 2,048, or
 the reserved nodes exceed 4,096, answers SLVERR. A write to PORT_BE_CLASS or
 RESERVED_CLASSES while the port holds admitted reservations answers SLVERR.
 When the bridge is idle, FREE_CELLS reads 2,048 and FREE_NODES 4,096.
+
+CLASS_DROPS and QUEUE_DROPS count the refusals of section 4.5, which are
+decided when the header of a frame completes. CLASS_DROPS of class c counts
+one for every frame in which class c lacks room for its copies. A frame
+refused because no free cell is left for its first cell counts once, at the
+frame class. QUEUE_DROPS of queue q counts the copies lost to these
+refusals, one for each egress port of the frame mask whose copy is lost, at
+the class that the copy has on that port after demotion. Every copy of a
+refused frame is counted. When a frame is admitted and only the class of its
+demoted copies lacks room, only those copies are counted.
+
+A frame that filtering drops at its header is not refused and is counted in
+neither, nor is a frame with an empty mask. Frames lost after admission (a
+receive error, SDU or meter drop at the end of the frame, elimination, or a
+copy aborted at transmission) are not counted either. The CLASS_DROPS and
+QUEUE_DROPS counts of one refusal change together in one cycle, a few
+cycles after the header completes and never at the end of the frame, so
+they are compared with expected values at a quiet point, after the last
+header has been decided.
 
 6.7 Scheduler
 -------------

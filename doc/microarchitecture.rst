@@ -268,6 +268,12 @@ dropped by filtering at START is not admitted, and a frame that the buffer
 refuses is marked DROP_NOROOM before recovery, so it never reaches recovery
 and never takes a number.
 
+The copies lost to a refusal are rebuilt in stage 4 from the registered event
+(its whole mask when it carries DROP_NOROOM, otherwise the copies of its
+refused classes) with their queue classes, and the register block adds them
+to the 64 queue drop counters at the end of that cycle. The decision logic
+of stage 3 drives no new load for this.
+
 2.4 Queues and Readers
 ----------------------
 

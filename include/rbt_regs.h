@@ -174,6 +174,7 @@
 #define RBT_BUF_NODES_USED(c)        (RBT_BUFFER_BASE + 0x0304u + (c) * 0x10u)
 #define RBT_BUF_CLASS_DROPS(c)       (RBT_BUFFER_BASE + 0x0308u + (c) * 0x10u)
 #define RBT_BUF_QUEUE_DEPTH(q)       (RBT_BUFFER_BASE + 0x0400u + (q) * 4u)
+#define RBT_BUF_QUEUE_DROPS(q)       (RBT_BUFFER_BASE + 0x0500u + (q) * 4u)
 #define RBT_BUF_CUT_THROUGH_EN       (1u << 0)
 
 /* ---------------------------------------------------------------------------

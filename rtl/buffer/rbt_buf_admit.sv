@@ -55,7 +55,11 @@ module rbt_buf_admit
     // usage
     output logic [NUM_CLASSES-1:0][CELL_CNT_W:0] o_cells_used,
     output logic [NUM_CLASSES-1:0][NODE_CNT_W:0] o_nodes_used,
-    output logic [NUM_CLASSES-1:0][        31:0] o_drops
+    output logic [NUM_CLASSES-1:0][        31:0] o_drops,
+
+    // copies lost to a refusal, one cycle after the decision
+    output logic    [NUM_PORTS-1:0] o_lost,
+    output qclass_t                 o_lost_qclass
 );
 
   localparam int unsigned CU_W = CELL_CNT_W + 1;  // class cell usage
@@ -385,11 +389,14 @@ module rbt_buf_admit
   // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
-  logic                                 v4_r;
-  evt_t                                 e4_r;
-  logic [NUM_CLASSES-1:0]               charge4_r;
-  logic [NUM_CLASSES-1:0][COPIES_W-1:0] charge_nodes4_r;
-  logic [NUM_CLASSES-1:0]               count_drop4_r;
+  logic                                    v4_r;
+  evt_t                                    e4_r;
+  logic    [NUM_CLASSES-1:0]               charge4_r;
+  logic    [NUM_CLASSES-1:0][COPIES_W-1:0] charge_nodes4_r;
+  logic    [NUM_CLASSES-1:0]               count_drop4_r;
+  logic                                    refusable4_r;
+  logic    [  NUM_PORTS-1:0]               refused_copies4_r;
+  qclass_t                                 qclass4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -397,20 +404,31 @@ module rbt_buf_admit
       charge4_r       <= '0;
       charge_nodes4_r <= '0;
       count_drop4_r   <= '0;
+      refusable4_r    <= 1'b0;
     end else begin
       v4_r            <= v3_r;
       charge4_r       <= charge3;
       charge_nodes4_r <= charge_nodes3;
       count_drop4_r   <= count_drop3;
+      refusable4_r    <= start3 && (e3_r.drop == DROP_NONE) && (e3_r.mask != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    e4_r <= out3;
+    e4_r              <= out3;
+    refused_copies4_r <= e3_r.mask & ~mask3;
+    qclass4_r         <= qclass3_r;
   end
 
   assign o_evt_valid = v4_r;
-  assign o_evt       = e4_r;
+  assign o_evt = e4_r;
+
+  // Lost copies are rebuilt from the stage 4 event rather than from admit3,
+  // to keep new loads off the decision path. A refused frame leaves with
+  // DROP_NOROOM and its whole mask. An admitted frame loses only the copies
+  // of its refused classes.
+  assign o_lost = !refusable4_r ? '0 : (e4_r.drop == DROP_NOROOM) ? e4_r.mask : refused_copies4_r;
+  assign o_lost_qclass = qclass4_r;
 
   // --------------------------------------------------------------------------
   // Usage counters
@@ -476,6 +494,8 @@ module rbt_buf_admit
   assert property (@(posedge i_clk) disable iff (!i_rst_n) v3_r |-> (e3_r.kind != EVT_RELEASE));
   a_cut_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut3 |-> admit3);
+  a_lost_iff_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_lost != '0) == (count_drop4_r != '0));
 `endif
 
 endmodule

@@ -26,7 +26,11 @@ module rbt_buf_regs
     input logic [NUM_CLASSES-1:0][  CELL_CNT_W:0] i_cells_used,
     input logic [NUM_CLASSES-1:0][  NODE_CNT_W:0] i_nodes_used,
     input logic [NUM_CLASSES-1:0][          31:0] i_drops,
-    input logic [ NUM_QUEUES-1:0][NODE_CNT_W-1:0] i_depth
+    input logic [ NUM_QUEUES-1:0][NODE_CNT_W-1:0] i_depth,
+
+    // copies lost to a refusal
+    input logic [NUM_PORTS-1:0]              i_lost,
+    input logic [NUM_PORTS-1:0][CLASS_W-1:0] i_lost_qclass
 );
 
   localparam int unsigned SUM_W = 16;
@@ -41,6 +45,7 @@ module rbt_buf_regs
   localparam logic [CFG_ADDR_W-1:0] A_FREE_NODES = 16'h0208;
   localparam logic [CFG_ADDR_W-1:0] A_USAGE_BASE = 16'h0300;
   localparam logic [CFG_ADDR_W-1:0] A_DEPTH_BASE = 16'h0400;
+  localparam logic [CFG_ADDR_W-1:0] A_QUEUE_DROPS_BASE = 16'h0500;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -84,6 +89,32 @@ module rbt_buf_regs
   end
 
   // --------------------------------------------------------------------------
+  // Queue drop counters
+  // --------------------------------------------------------------------------
+  logic [NUM_QUEUES-1:0]       queue_lost;
+  logic [NUM_QUEUES-1:0][31:0] queue_drops_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        queue_lost[p*NUM_CLASSES+c] = i_lost[p] && (i_lost_qclass[p] == CLASS_W'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_drops_r <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (queue_lost[q]) begin
+          queue_drops_r[q] <= queue_drops_r[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Access
   // --------------------------------------------------------------------------
   state_e                    state_r;
@@ -101,6 +132,7 @@ module rbt_buf_regs
   logic                      in_port;
   logic                      in_usage;
   logic                      in_depth;
+  logic                      in_queue_drops;
   logic                      hit;
   logic                      read_only;
   logic                      refused;
@@ -115,6 +147,7 @@ module rbt_buf_regs
   assign in_port = (addr[CFG_ADDR_W-1:7] == A_PORT_BASE[CFG_ADDR_W-1:7]) && !addr[3];
   assign in_usage = (addr[CFG_ADDR_W-1:7] == A_USAGE_BASE[CFG_ADDR_W-1:7]) && (addr[3:2] != 2'd3);
   assign in_depth = (addr[CFG_ADDR_W-1:8] == A_DEPTH_BASE[CFG_ADDR_W-1:8]);
+  assign in_queue_drops = (addr[CFG_ADDR_W-1:8] == A_QUEUE_DROPS_BASE[CFG_ADDR_W-1:8]);
 
   assign cell_sum_new = cell_sum_r - SUM_W'(cell_reserved_r[index]) + SUM_W'(req_r.wdata[11:0]);
   assign node_sum_new = node_sum_r - SUM_W'(node_reserved_r[index]) + SUM_W'(req_r.wdata[12:0]);
@@ -157,6 +190,9 @@ module rbt_buf_regs
       endcase
     end else if (in_depth) begin
       rdata     = 32'(i_depth[queue]);
+      read_only = 1'b1;
+    end else if (in_queue_drops) begin
+      rdata     = queue_drops_r[queue];
       read_only = 1'b1;
     end else begin
       hit = 1'b0;
@@ -230,6 +266,12 @@ module rbt_buf_regs
   a_node_reserve_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          (state_r == ST_IDLE) |-> node_sum_r <= SUM_W'(NUM_NODES));
+  int queue_lost_count;
+  int lost_count;
+  assign queue_lost_count = $countones(queue_lost);
+  assign lost_count       = $countones(i_lost);
+  a_queue_lost_per_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_lost_count == lost_count);
 `endif
 
 endmodule

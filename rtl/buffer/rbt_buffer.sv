@@ -77,6 +77,8 @@ module rbt_buffer
   logic       [        NODE_CNT_W-1:0]                    free_nodes;
   logic       [        NUM_QUEUES-1:0][   NODE_CNT_W-1:0] depth;
   logic       [        NUM_QUEUES-1:0]                    queue_empty;
+  logic       [         NUM_PORTS-1:0]                    lost;
+  qclass_t                                                lost_qclass;
 
   logic                                                   first_avail;
   logic                                                   first_take;
@@ -213,7 +215,9 @@ module rbt_buffer
       .i_cells_used      (cells_used),
       .i_nodes_used      (nodes_used),
       .i_drops           (drops),
-      .i_depth           (depth)
+      .i_depth           (depth),
+      .i_lost            (lost),
+      .i_lost_qclass     (lost_qclass)
   );
 
   // --------------------------------------------------------------------------
@@ -254,7 +258,9 @@ module rbt_buffer
       .i_rel_done_class  (rel_done_class),
       .o_cells_used      (cells_used),
       .o_nodes_used      (nodes_used),
-      .o_drops           (drops)
+      .o_drops           (drops),
+      .o_lost            (lost),
+      .o_lost_qclass     (lost_qclass)
   );
 
   rbt_ram_1r1w #(
