@@ -89,6 +89,7 @@ void BridgeModel::reset() {
   buffer_tracked = false;
   usage          = {};
   queue_depth    = {};
+  queue_drops    = {};
   stored_frames.clear();
   sched.reset();
   admitted_ports = {};
@@ -802,6 +803,8 @@ bool BridgeModel::buffer_admit(uint32_t id, const Prediction& result, bool& refu
   if (result.filter != FilterVerdict::none)
     throw Failure(format("not modelled: filtered frame id %u refused by the buffer", id));
   usage[cls].drops++;
+  for (int egress = 0; egress < NUM_PORTS; egress++)
+    if (result.mask & (1u << egress)) queue_drops[egress * NUM_CLASSES + cls]++;
   refused = true;
   return false;
 }

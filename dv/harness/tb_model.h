@@ -266,6 +266,7 @@ class BridgeModel {
   bool                                        buffer_tracked = false;
   std::array<ClassUsage, NUM_CLASSES>         usage{};
   std::array<uint32_t, NUM_PORTS * NUM_CLASSES> queue_depth{};
+  std::array<uint32_t, NUM_PORTS * NUM_CLASSES> queue_drops{};
   std::map<uint32_t, StoredFrame>             stored_frames;
 
   // egress ports on which each handle is admitted, set by the admission tests

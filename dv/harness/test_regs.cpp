@@ -131,6 +131,7 @@ std::vector<Register> register_map(const Env& env) {
       {"NODES_USED", RBT_BUF_NODES_USED(0), Kind::ro, 0, ALL_ONES, 8, 0x10},
       {"CLASS_DROPS", RBT_BUF_CLASS_DROPS(0), Kind::ro, 0, ALL_ONES, 8, 0x10},
       {"QUEUE_DEPTH", RBT_BUF_QUEUE_DEPTH(0), Kind::ro, 0, ALL_ONES, 64, 4},
+      {"QUEUE_DROPS", RBT_BUF_QUEUE_DROPS(0), Kind::ro, 0, ALL_ONES, 64, 4},
 
       // scheduler: CONFIG_CHANGE is never set, and an entry operation stays
       // within its three values
@@ -202,7 +203,7 @@ std::vector<Register> register_map(const Env& env) {
 const uint32_t UNMAPPED[] = {
     0x0001C,  0x00020,  0x00100,  0x0FFFC,  0x10028,  0x1003C,  0x10200,  0x11018,  0x1FFFC,
     0x2001C,  0x27FFC,  0x28014,  0x2A000,  0x2C028,  0x2C0C0,  0x30000 + 0x1400,  0x3402C,
-    0x38000,  0x40080,  0x40180,  0x4020C,  0x40380,  0x40500,  0x50038,  0x50044,  0x500B4,
+    0x38000,  0x40080,  0x40180,  0x4020C,  0x40380,  0x40600,  0x50038,  0x50044,  0x500B4,
     0x50300,  0x58000 + 0x10,  0x5F000,  0x6001C,  0x60200,  0x7001C,  0x70034,  0x70120,
     0x70300,  0x70500,  0x71600,  0x7FFFC,  0x80000,  0x9000C,  0xF0018,  0x00002,  0x10001,
     0x70003,  0x100018, 0x80000000u, 0xFFF00000u,

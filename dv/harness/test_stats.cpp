@@ -138,6 +138,9 @@ void compare_buffer(Env& env, Mismatches& out) {
   for (int q = 0; q < NUM_PORTS * NUM_CLASSES; q++)
     out.compare(format("QUEUE_DEPTH[port %d class %d]", q / NUM_CLASSES, q % NUM_CLASSES),
                 env.read_ok(RBT_BUF_QUEUE_DEPTH(q)) & 0x1FFFu, model.queue_depth[q]);
+  for (int q = 0; q < NUM_PORTS * NUM_CLASSES; q++)
+    out.compare(format("QUEUE_DROPS[port %d class %d]", q / NUM_CLASSES, q % NUM_CLASSES),
+                env.read_ok(RBT_BUF_QUEUE_DROPS(q)), model.queue_drops[q]);
 }
 
 void compare_filters(Env& env, Mismatches& out, const std::vector<int>& filters) {
@@ -406,6 +409,10 @@ void test_stats_drops(Env& env) {
   check(env.model.usage[1].drops && env.model.usage[2].drops && env.model.usage[3].drops,
         "testbench: a buffer limit was never reached");
   env.figure("class_drops", drops, "frames");
+  uint32_t copies_refused = 0;
+  for (uint32_t count : env.model.queue_drops) copies_refused += count;
+  check(copies_refused >= drops, "testbench: fewer refused copies than refused frames");
+  env.figure("queue_drops", copies_refused, "copies");
 
   // release, then a second fill
   for (int p = 1; p <= 2; p++) env.write_ok(RBT_SCH_PORT_CTRL(p), RBT_SCH_ADMIN_GATES(0xFF));

@@ -29,6 +29,7 @@ module tb_buffer;
   localparam int R_NODES_USED = 'h0304;
   localparam int R_DROPS = 'h0308;
   localparam int R_DEPTH = 'h0400;
+  localparam int R_QUEUE_DROPS = 'h0500;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -250,6 +251,7 @@ module tb_buffer;
   int m_cells[NUM_CLASSES];
   int m_nodes[NUM_CLASSES];
   int m_drops[NUM_CLASSES];
+  int m_queue_drops[NUM_QUEUES];  // since the last reset
 
   // --------------------------------------------------------------------------
   // Register access
@@ -351,6 +353,9 @@ module tb_buffer;
     admit = !refused[f.tclass] && (mask != 0);
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (refused[c]) m_drops[c]++;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (f.mask[p] && !(admit && mask[p])) m_queue_drops[p*NUM_CLASSES+queue_class(f, p)]++;
     end
     if (admit) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -931,6 +936,7 @@ module tb_buffer;
       m_nodes[c]      = 0;
       m_drops[c]      = 0;
     end
+    foreach (m_queue_drops[q]) m_queue_drops[q] = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       cfg_be[p]       = 0;
       cfg_reserved[p] = '0;
@@ -1010,6 +1016,13 @@ module tb_buffer;
       end
     end
     repeat (100) @(posedge clk);
+  endtask
+
+  task automatic check_queue_drops(string name);
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cfg_expect(R_QUEUE_DROPS + 4 * q, m_queue_drops[q], $sformatf(
+                 "%s: QUEUE_DROPS[port %0d class %0d]", name, q / NUM_CLASSES, q % NUM_CLASSES));
+    end
   endtask
 
   task automatic check_idle(string name);
@@ -1151,7 +1164,8 @@ module tb_buffer;
     cfg_write(R_RESERVED + 16 * 2, 0);
     cfg_write('h0108, 1, 1'b1);
     cfg_write('h030C, 1, 1'b1);
-    cfg_write('h0500, 1, 1'b1);
+    cfg_write('h0600, 1, 1'b1);
+    cfg_write(R_QUEUE_DROPS + 4 * 63, 1, 1'b1);
     cfg_write(R_DEPTH + 8, 1, 1'b1);
     cfg_write(R_DROPS, 1, 1'b1);
 
@@ -1357,8 +1371,14 @@ module tb_buffer;
       cfg_expect(R_CELLS_USED + 16 * c, m_cells[c], $sformatf("CELLS_USED[%0d] under load", c));
       cfg_expect(R_NODES_USED + 16 * c, m_nodes[c], $sformatf("NODES_USED[%0d] under load", c));
     end
+    check_queue_drops("class limits");
     if (m_drops[0] == 0) begin
       $error("class limits: best effort was never refused");
+      errors++;
+    end
+    if (m_queue_drops[5*NUM_CLASSES+0] != 1) begin
+      $error("class limits: %0d demoted copies refused on port 5, expected 1",
+             m_queue_drops[5*NUM_CLASSES+0]);
       errors++;
     end
     serial_mode  = 1'b0;
@@ -1400,6 +1420,7 @@ module tb_buffer;
     end
     cfg_expect(R_FREE_CELLS, NUM_CELLS - 2 * MAX_FRAME_CELLS, "bad end: FREE_CELLS");
     cfg_expect(R_FREE_NODES, NUM_NODES - 2, "bad end: FREE_NODES");
+    check_queue_drops("bad end");
     if (m_drops[0] != 6) begin
       $error("bad end: %0d refusals, expected 6", m_drops[0]);
       errors++;
@@ -1433,6 +1454,7 @@ module tb_buffer;
     cfg_expect(R_CELLS_USED + 16 * 3, 18, "one stream: CELLS_USED[3]");
     cfg_expect(R_NODES_USED + 16 * 3, 4, "one stream: NODES_USED[3]");
     cfg_expect(R_DROPS + 16 * 3, drops_before + 2, "one stream: CLASS_DROPS[3]");
+    check_queue_drops("one stream");
     if (m_cells[3] != 18 || m_drops[3] != 2) begin
       $error("one stream: model counts %0d cells and %0d drops", m_cells[3], m_drops[3]);
       errors++;
