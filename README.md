@@ -55,7 +55,8 @@ top-level test, the formal proofs and the mutants, and ends with the line
 `N passed, N failed`.
 `.ci/run` installs tshark and python3-scapy and calls it. Other targets are
 `make synth` (full-size synthesis at 480 MHz, with a report of cells,
-registers and worst paths per unit) and `make model` (the Murphi models of
+registers and worst paths per unit), `make coverage` (line and branch
+coverage of the top-level tests, about ten minutes on 8 cores) and `make model` (the Murphi models of
 replication and elimination, which need the rumur package). The
 commands of the synthesis, layout, simulation and equivalence tools are kept
 in tools/, and tools/README.rst gives their versions and the step each one
@@ -84,10 +85,12 @@ the results, and a latency is the maximum over all samples of its test.
 | Stream gate edges as frames see them, eight gates switching together, frames placed from 66 cycles before to 4 cycles after each edge | the state before the edge up to the latest gate read, the state after it from the earliest read (Interface Specification, sections 4.3 and 5.3) | 0 wrong verdicts of 320 frames. The 85 frames whose latest read falls before the earliest state change see the old state, the 94 whose earliest read falls after the latest change see the new one, and 141 may see either | `make test` (`uc1_sgate_edges`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
-| Protocol models of replication and elimination | no error, under five minutes each | both pass, 84 s and 52 s | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -1,365.4 ps (recovery window address of the side-by-side event pipeline), total negative slack -3,275,406 ps | `make synth` |
+| Formal proofs at small sizes: FIFO order and flags, round-robin arbiter fairness, buffer cell count and cell ownership | proved | FIFO, arbiter and cell count proved by induction, cell ownership checked to 14 cycles from reset (bounded, known issue) | `make formal` |
+| Line and branch coverage of the RTL by the top-level tests | 90 % | 95.2 % (2,807 of 2,950 points), every folder at 93.4 % or more except rtl/psfp at 87.6 % | `make coverage` |
+| Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 160 s (16,377,891 states) and the pipeline model in 129 s (2,755,613 states) | `make model` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -348.2 ps (recovery state loop), total negative slack -511,880 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 833,998 cells, of them 196,402 registers | `make synth` |
+| Cells and registers, full design | reported | 880,270 cells, of them 207,128 registers | `make synth` |
 | `make ci` run time on 8 cores | about 10 minutes | 10.8 minutes | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
@@ -96,15 +99,15 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 55,017 | 14,232 | -210.1 |
-| rbt_buffer | 229,488 | 60,699 | -825.2 |
-| rbt_edit | 65,373 | 15,594 | -211.8 |
-| rbt_frer | 35,306 | 7,730 | -1365.4 |
-| rbt_ingress | 70,787 | 17,067 | -114.5 |
-| rbt_psfp | 60,778 | 13,589 | -273.9 |
-| rbt_regs | 1,357 | 258 | met |
-| rbt_sched | 315,880 | 67,233 | -338.4 |
-| total | 833,998 | 196,402 | -1365.4 |
+| rbt_admit | 67,133 | 16,141 | -302.1 |
+| rbt_buffer | 241,591 | 64,291 | -187.4 |
+| rbt_edit | 65,634 | 15,594 | -58.6 |
+| rbt_frer | 35,901 | 8,684 | -348.2 |
+| rbt_ingress | 70,173 | 17,073 | -192.8 |
+| rbt_psfp | 63,835 | 13,592 | -335.6 |
+| rbt_regs | 1,360 | 258 | met |
+| rbt_sched | 334,618 | 71,495 | -323.3 |
+| total | 880,270 | 207,128 | -348.2 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
 (17,152) and reader line FIFOs (17,024), the editor express and preemptable
@@ -117,26 +120,26 @@ end groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -1365.4 | rbt_frer | rbt_frer | `g_frer.u_frer/s3_r` | `g_frer.u_frer/u_rcv.u_window.g_macros.g_rows.g_cols.g_256x32.u_macro` |
-| -825.2 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/u_desc.g_macros.g_rows.g_cols.g_128x64.u_macro` |
-| -496.5 | rbt_buffer | rbt_buffer | `u_buffer/g_rd.u_rd.desc_r` | `u_buffer/u_cells.u_link.g_macros.g_rows.g_cols.g_128x64.u_macro` |
-| -453.1 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/u_rcv.st4_r` |
-| -439.4 | rbt_frer | rbt_frer | `g_frer.u_frer/s6_r` | `g_frer.u_frer/u_rcv.u_count.fwd_data_r` |
-| -404.4 | rbt_frer | rbt_frer | `g_frer.u_frer/s6_r` | `g_frer.u_frer/u_rcv.u_count.u_counters.g_macros.g_rows.g_cols.g_128x64.u_macro` |
-| -371.8 | rbt_buffer | rbt_buffer | `u_buffer/u_release.u_close_arb.next_r` | `u_buffer/u_release.written_r` |
-| -365.2 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.u_link.g_macros.g_stage.write_r` |
-| -338.4 | inputs | rbt_sched | `i_time_ns` | `u_sched/u_time.limit_lo_r` |
-| -331.0 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/take6_r` |
-| -324.0 | rbt_buffer | rbt_buffer | `u_buffer/u_release.u_zero.rd_ptr_r` | `u_buffer/u_release.fr_item_r` |
-| -323.9 | rbt_buffer | rbt_buffer | `u_buffer/g_rd.u_rd.state_r` | `u_buffer/u_release.wb_frame_r` |
-| -320.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_banks.oper_bank_r` | `u_sched/g_port.u_port.u_engine.u_calc.walk_sum_r` |
-| -312.2 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.count_r` |
-| -299.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.u_guard.need_r` |
-| -293.3 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/u_rcv.inc4_r` |
-| -293.1 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.reload_r` |
-| -287.6 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.match4_r` | `g_frer.u_frer/verdict6_r` |
-| -285.7 | rbt_buffer | rbt_buffer | `u_buffer/u_queue.u_jobs_hi.rd_ptr_r` | `u_buffer/u_queue.u_link.g_macros.g_stage.waddr_r` |
-| -273.9 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.elapsed_r` | `u_psfp/u_meter.u_mul_excess.part_r` |
+| -348.2 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.st4_r` | `g_frer.u_frer/u_rcv.st4_r` |
+| -335.6 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.patch_hit_r` | `u_psfp/u_meter.wr_r` |
+| -323.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_banks.scan_phys_r` | `u_sched/g_port.u_port.u_analyzer.sum_r` |
+| -302.1 | rbt_admit | rbt_admit | `u_admit/class_r` | `u_admit/need_r` |
+| -294.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.su_r` |
+| -282.4 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.seq_r` | `u_psfp/u_gates.u_lists.u_time.lo_r` |
+| -273.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.start_off_r` |
+| -266.5 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
+| -255.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.cur_intv_r` |
+| -249.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_edges.aim_compared_r` |
+| -242.3 | rbt_admit | rbt_admit | `u_admit/u_calc.multiple_r` | `u_admit/u_calc.fit_r` |
+| -242.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_calc.calc_r` |
+| -232.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -232.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.continues_r` | `u_sched/g_port.u_port.u_analyzer.cur_len_r` |
+| -224.2 | rbt_admit | rbt_admit | `u_admit/u_calc.class_r` | `u_admit/u_calc.own_r` |
+| -217.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.cs_r` | `u_sched/g_port.u_port.u_engine.u_cycle.delta_r` |
+| -216.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.mode_r` |
+| -214.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_cycle.ce_r` |
+| -212.7 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.patch_hit_r` | `u_psfp/u_filter.out_evt_r` |
+| -209.5 | rbt_admit | rbt_admit | `u_admit/cur_r` | `u_admit/u_calc.cycle_oper_r` |
 
 ## Known issues
 
@@ -145,14 +148,16 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery window address of the side-by-side event pipeline, the enqueue-stage event into the buffer descriptor RAM, the cell link RAM address from the readers, the recovery state update and the buffer release. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
-| - | Layout (`make pnr`), the equivalence check of the routed netlist, gate-level simulation from X and the coverage target are not built. |
+| - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery state loop, the meter bucket loop, the list analyzer sums and the change time arithmetic of the gate list engine, the admission class and burst count checks, the stream gate sequencer and the credit update of the shapers. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
+| - | Layout (`make pnr`), the equivalence check of the routed netlist and gate-level simulation from X are not built. |
+| - | `make coverage` runs outside `make ci`, because it runs every top-level test a second time on its own builds. It counts the top-level tests only, because the scheduler unit testbench does not build under plain Verilator. rtl/psfp stays below 90 % (figure in the results table), because no top-level test restarts a stream gate while its list runs. The test plan defines no cover points. |
+| - | The formal proof of buffer cell ownership is a bounded check, 14 cycles from reset, because the full proof did not converge. Queue order and the recovery park queue have no proof. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
+| - | Frames see a stream gate edge in the second or third cycle whose sampled time reaches it, one cycle later than a port gate edge, because the stream gates take the time from the scheduler's time base register, where a time step is known (Interface Specification, section 5.3). The requirements give one cycle for gate edges. |
 | - | A stream gate edge reaches the filters on time (Interface Specification, section 5.3) only while the edges of that gate are at least 1,650 ns apart and no register access to the stream gates and no stream gate restart is in progress in the 1,650 ns before it, a limit that the specification states. Closer edges can be applied late by the backlog of the shared list sequencer, and no test runs such lists. |
-| - | The entry arbiter gives a waiting START no bound of its own. Express STARTs go first and every grant moves the round-robin pointer, so one port can pass a plain START more than once. The wait that the specification gives for the stream gate read (at most 37 cycles from a 10 Gb/s port and 48 from a 1 Gb/s port) rests on the line-rate spacing of frames and is derived, not proved, and no test reaches it. |
-| - | A port list whose entries are shorter than about six cycles never catches up after a restart, so its gates stay closed. The specification states no minimum interval and no test covers it. |
-| - | The Murphi model of the recovery pipeline still models the serial event pipeline, not the side-by-side stages. The release abort path of the in-order release stage (a release whose slot changed in flight) is reached by no test, and the stage 5 meter and recovery join has had no synthesis trial of its own. |
-| - | The top-level assertions between units have not been shown to fire on a planted fault. rbt_gcl_engine holds 614 lines of logic, just past the split limit. |
-| `psfp_gate_change` | In an extended stream gate cycle the entries past the nominal cycle end do not take their turn, so frames pass where a closed entry holds (the stream gate item below). |
-| `gate_min_interval` | The scheduler does not yet refuse a list change whose cycle time or one of whose entry intervals is below 16 ns. The test passes with the scheduler that refuses it. |
+| - | The wait that the specification gives for the stream gate read (at most 37 cycles from a 10 Gb/s port and 48 from a 1 Gb/s port) is derived from the arbitration rules and the line-rate spacing of frames. It is not proved, and no test reaches it. The entry arbiter's bound of one round per tier is proved at four requesters (`make formal`). |
+| - | When a list change needs the cycle before it extended (OPER_CYCLE_EXT not 0) and falls within a few hundred ns of its approval, the nominal end of that cycle can pass before the change time is known, and the change then cuts the next cycle short instead. No test covers it. |
+| - | A cut-through copy that ends with tuser keeps the QMAX_SDU charge of its class (Interface Specification, section 4.7), so its egress sends nothing else for up to the wire time of QMAX_SDU (12.4 us at 1 Gb/s) after it. |
+| - | The read tiers of the buffer readers were set from failing runs. No analysis bounds the wait of a stored reader at the read slot, and only the assertion a_reader_dry and the editor model of the buffer unit testbench check that a frame never runs dry. |
+| - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
