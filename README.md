@@ -70,10 +70,10 @@ the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 73 passed, 0 failed, 1 listed below as a known issue | `make test` |
+| Unit and top-level tests | all pass | 101 passed, 0 failed | `make test` |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
-| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.11 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
+| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.93 to 100.11 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
 | Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | no loss, egress 100.00 % of offered, every copy after the first cut through (lead at most 15 cycles against at least 31 stored) | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
 | Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | 40 cycles (idle egress 36 to 40, loaded 36 to 40) | `make test` (`cut_through_latency`) |
 | The same with eight cut-through frames started together (review S2) | 48 cycles | 44 cycles, no frame ran dry | `make test` (`cut_through_contention`) |
@@ -81,7 +81,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Stream gate read after the header beat, one port alone and all eight ports starting frames together, tagged and untagged, with runts | fixed part and wait as in the specification (Filtering and Policing) | fixed part exactly 11 untagged and 6 to 10 tagged (7 or 8 at 10 Gb/s line rate, 6 at 1 Gb/s), wait at most 7 cycles | `make test` (`tb_start_lag`) |
 | Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_9`) |
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.41 | `make test` (`admission_latency`) |
-| Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 19 of 20 parts pass, with 950 changes. 4,731 admitted copies timed, 92 to 489 per part, worst latency to bound 0.82 (0.34 to 0.82 by part). `uc1_live_12` stops in its setup on an editor assertion (known issue). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
+| Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 4,989 admitted copies timed, 92 to 489 per part, worst latency to bound 0.82 (0.34 to 0.82 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Stream gate edges as frames see them, eight gates switching together, frames placed from 66 cycles before to 4 cycles after each edge | the state before the edge up to the latest gate read, the state after it from the earliest read (Interface Specification, sections 4.3 and 5.3) | 0 wrong verdicts of 320 frames. The 85 frames whose latest read falls before the earliest state change see the old state, the 94 whose earliest read falls after the latest change see the new one, and 141 may see either | `make test` (`uc1_sgate_edges`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
@@ -91,7 +91,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -348.2 ps (recovery state loop), total negative slack -511,880 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
 | Cells and registers, full design | reported | 880,270 cells, of them 207,128 registers | `make synth` |
-| `make ci` run time on 8 cores | about 10 minutes | 10.8 minutes | `.ci/run` |
+| `make ci` run time on 8 cores | about 10 minutes | 20.6 minutes (known issue) | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -161,3 +161,4 @@ test covers the issue yet.
 | - | The read tiers of the buffer readers were set from failing runs. No analysis bounds the wait of a stored reader at the read slot, and only the assertion a_reader_dry and the editor model of the buffer unit testbench check that a frame never runs dry. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
+| - | `make ci` takes 20.6 minutes on 8 cores, twice the ten minutes that CI aims at. When every test runs side by side, `admission_random_0` to `_9` (140 to 167 s), `overload` (162 s) and `admission_latency` (203 s) run past two minutes of wall time each and need splitting into shorter parts. |
