@@ -375,30 +375,6 @@ void test_admission_random(Env& env) {
 // ----------------------------------------------------------------------------
 namespace {
 
-AdmitRequest add_request(int handle, int port, int cls, uint32_t max_frame, uint32_t fpi, uint32_t acc_lat,
-                         uint32_t budget, bool flip = false) {
-  AdmitRequest request;
-  request.kind             = AdmitKind::add;
-  request.handle           = handle;
-  request.port             = port;
-  request.flip             = flip;
-  request.params.cls       = cls;
-  request.params.max_frame = max_frame;
-  request.params.fpi       = fpi;
-  request.params.acc_lat   = acc_lat;
-  request.params.budget    = budget;
-  return request;
-}
-
-AdmitRequest remove_request(int handle, int port, int cls) {
-  AdmitRequest request;
-  request.kind       = AdmitKind::remove;
-  request.handle     = handle;
-  request.port       = port;
-  request.params.cls = cls;
-  return request;
-}
-
 void check(bool condition, const std::string& reason) {
   if (!condition) throw Failure(reason);
 }

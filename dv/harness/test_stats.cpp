@@ -745,26 +745,6 @@ constexpr int ADMIT_PORT = 4;
 constexpr int LIST_PORT  = 5;
 constexpr int ADMIT_VID  = 50;
 
-AdmitRequest admit_add(int handle, int port, int cls, uint32_t max_frame, uint32_t fpi, uint32_t budget) {
-  AdmitRequest request;
-  request.handle           = handle;
-  request.port             = port;
-  request.params.cls       = cls;
-  request.params.max_frame = max_frame;
-  request.params.fpi       = fpi;
-  request.params.budget    = budget;
-  return request;
-}
-
-AdmitRequest admit_remove(int handle, int port, int cls) {
-  AdmitRequest request;
-  request.kind       = AdmitKind::remove;
-  request.handle     = handle;
-  request.port       = port;
-  request.params.cls = cls;
-  return request;
-}
-
 // The result FIFO holds eight results and no request leaves the queue while
 // it is full (Admission registers).
 void compare_queue(AdmitBench& bench, Mismatches& out, int outstanding) {
@@ -815,21 +795,21 @@ void test_stats_admission(Env& env) {
 
   // reasons on the ungated port
   const uint64_t wide = 100000000;
-  bench.push(admit_add(40, ADMIT_PORT, 6, 300, 1, wide));
-  bench.push(admit_add(40, ADMIT_PORT, 6, 300, 1, wide));
-  bench.push(admit_add(41, ADMIT_PORT, 2, 300, 1, wide));
-  bench.push(admit_add(42, ADMIT_PORT, 6, 300, 0, wide));
+  bench.push(add_request(40, ADMIT_PORT, 6, 300, 1, 0, wide));
+  bench.push(add_request(40, ADMIT_PORT, 6, 300, 1, 0, wide));
+  bench.push(add_request(41, ADMIT_PORT, 2, 300, 1, 0, wide));
+  bench.push(add_request(42, ADMIT_PORT, 6, 300, 0, 0, wide));
   bench.collect_all();
-  bench.push(admit_add(43, ADMIT_PORT, 5, 300, 1, wide));
-  bench.push(admit_add(44, ADMIT_PORT, 4, 300, 1, wide));
-  bench.push(admit_remove(45, ADMIT_PORT, 6));
-  bench.push(admit_add(46, ADMIT_PORT, 7, 300, 1, 10));
+  bench.push(add_request(43, ADMIT_PORT, 5, 300, 1, 0, wide));
+  bench.push(add_request(44, ADMIT_PORT, 4, 300, 1, 0, wide));
+  bench.push(remove_request(45, ADMIT_PORT, 6));
+  bench.push(add_request(46, ADMIT_PORT, 7, 300, 1, 0, 10));
   bench.collect_all();
 
   // a tight class 6 stream, broken by a class 7 burst
   uint64_t tight = bench.model.bounds(ADMIT_PORT, 6, bench.model.wire(ADMIT_PORT, 300)).larger();
-  bench.push(admit_add(47, ADMIT_PORT, 6, 300, 1, static_cast<uint32_t>(tight + 10)));
-  bench.push(admit_add(48, ADMIT_PORT, 7, 1500, 4, wide));
+  bench.push(add_request(47, ADMIT_PORT, 6, 300, 1, 0, static_cast<uint32_t>(tight + 10)));
+  bench.push(add_request(48, ADMIT_PORT, 7, 1500, 4, 0, wide));
   bench.collect_all();
 
   // a gated port: a window too short, then a list with another cycle time
@@ -842,8 +822,8 @@ void test_stats_admission(Env& env) {
   bench.request_change(LIST_PORT);
   bench.collect_all();
   bench.wait_swap(LIST_PORT);
-  bench.push(admit_add(50, LIST_PORT, 7, 200, 1, 5000000));
-  bench.push(admit_add(51, LIST_PORT, 7, 1500, 20, wide));
+  bench.push(add_request(50, LIST_PORT, 7, 200, 1, 0, 5000000));
+  bench.push(add_request(51, LIST_PORT, 7, 1500, 20, 0, wide));
   bench.collect_all();
   list.base  = env.time.ns() + 5000000;
   list.cycle = 1000000;
@@ -865,11 +845,11 @@ void test_stats_admission(Env& env) {
   // queue count with the result FIFO full
   {
     Mismatches out("of the admission queue");
-    for (int i = 0; i < 8; i++) bench.push(admit_remove(100 + i, ADMIT_PORT, 7));
+    for (int i = 0; i < 8; i++) bench.push(remove_request(100 + i, ADMIT_PORT, 7));
     compare_queue(bench, out, 8);
-    for (int i = 0; i < 4; i++) bench.push(admit_remove(110 + i, ADMIT_PORT, 7));
+    for (int i = 0; i < 4; i++) bench.push(remove_request(110 + i, ADMIT_PORT, 7));
     compare_queue(bench, out, 12);
-    int resp = bench.push_resp(admit_remove(120, ADMIT_PORT, 7));
+    int resp = bench.push_resp(remove_request(120, ADMIT_PORT, 7));
     if (resp != RESP_SLVERR) out.note(format("a fifth queued request answered %d, expected SLVERR", resp));
     bench.collect_one();
     compare_queue(bench, out, 11);
@@ -897,7 +877,7 @@ void test_stats_admission(Env& env) {
     compare_buffer(env, out);
     out.done(env);
   }
-  bench.push(admit_remove(40, ADMIT_PORT, 6));
+  bench.push(remove_request(40, ADMIT_PORT, 6));
   bench.collect_all();
   bench.check_state();
   env.model.admitted_ports[40] = bench.model.admitted(40);
