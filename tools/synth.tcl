@@ -2,10 +2,10 @@
 # synth.tcl : full-size synthesis at the slow corner
 # ============================================================================
 # Words: -list F -sdc F -out DIR -threads N -libs {..} -lefs {..} -dont_use {..}
-# -units {..} and, for trials only, -memory_limit BITS.
+# -units {..}, -top NAME and, for trials only, -memory_limit BITS.
 # Liberty files are read in the order given, so the macros must come last.
 
-array set opt {-threads 1 -lefs {} -dont_use {} -memory_limit {} -units {} -path_scan 20000}
+array set opt {-threads 1 -lefs {} -dont_use {} -memory_limit {} -units {} -path_scan 20000 -top rbt_top}
 array set opt $argv
 foreach key {-list -sdc -out -libs} {
   if {![info exists opt($key)]} {
@@ -34,7 +34,10 @@ proc read_list {path} {
     set word [lindex $words $index]
     incr index
     if {[regexp {^-G([^=]+)=(.*)$} $word -> name value]} {
-      read_rtl -parameter $name=$value
+      # A unit alone keeps its own defaults, which are those of the full build.
+      if {$::opt(-top) eq "rbt_top"} {
+        read_rtl -parameter $name=$value
+      }
     } elseif {$word eq "-F" || $word eq "-f"} {
       set nested [lindex $words $index]
       incr index
@@ -74,9 +77,9 @@ if {[llength $opt(-units)]} {
   set_keep_hierarchy -in_place $opt(-units)
 }
 
-read_rtl -top rbt_top
+read_rtl -top $opt(-top)
 read_list $opt(-list)
-link_design rbt_top
+link_design $opt(-top)
 read_sdc $opt(-sdc)
 
 # ----------------------------------------------------------------------------
@@ -88,7 +91,7 @@ read_sdc $opt(-sdc)
 synthesize -effort high
 
 file mkdir $opt(-out)
-write_netlist $opt(-out)/rbt_top.v
+write_netlist $opt(-out)/$opt(-top).v
 report_results
 report_estimate -path_count 4
 report_memories
