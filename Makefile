@@ -16,7 +16,7 @@ include $(ROOT)/tools/flow.mk
 BUILDS := full nofrer nopreempt
 README := $(firstword $(wildcard $(ROOT)/README.rst $(ROOT)/README.md) $(ROOT)/README.rst)
 
-.PHONY: help ci lint elab test formal coverage synth mutants mutants-draw model clean
+.PHONY: help ci lint elab test formal coverage synth synth-unit mutants mutants-draw model clean
 
 help:
 	@echo "make ci                   lint, elab, test, formal and mutants, as CI runs them"
@@ -26,6 +26,7 @@ help:
 	@echo "make formal               SymbiYosys proofs at small sizes"
 	@echo "make coverage             line and branch coverage of the top-level tests"
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
+	@echo "make synth-unit UNIT=x    one unit alone, setup only"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
 	@echo "make mutants-draw UNIT=x  add the mutants of unit x to the table"
 	@echo "make model                model-check the Murphi models"
@@ -263,6 +264,16 @@ synth:
 	  OUT=$(SYNTH_DIR) $(STA) -no_init -no_splash -exit $(ROOT)/syn/sta_hold.tcl > $(SYNTH_DIR)/sta.log 2>&1
 	@echo "---- synthesis at 480 MHz"; cat $(SYNTH_DIR)/summary.txt
 	@echo "---- units"; cat $(SYNTH_DIR)/units.txt
+
+# One unit alone, setup only, for quick trials: make synth-unit UNIT=rbt_frer
+synth-unit:
+	@test -n "$(UNIT)" || { echo "name the unit: make synth-unit UNIT=rbt_x"; exit 2; }
+	@rm -rf $(SYNTH_DIR)-$(UNIT); mkdir -p $(SYNTH_DIR)-$(UNIT)
+	set -o pipefail; $(SYNTH_RUN) -list $(ROOT)/rtl/rbt_asap7.f -sdc $(ROOT)/syn/rbt_unit.sdc \
+	  -out $(SYNTH_DIR)-$(UNIT) -threads $(SYNTH_THREADS) -libs "$(LIB_SLOW) $(LIB_MACROS)" \
+	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" -top $(UNIT) \
+	  > $(SYNTH_DIR)-$(UNIT)/synth.log 2>&1
+	@echo "---- $(UNIT) at 480 MHz"; cat $(SYNTH_DIR)-$(UNIT)/summary.txt; cat $(SYNTH_DIR)-$(UNIT)/units.txt
 
 # ----------------------------------------------------------------------------
 # Mutants
