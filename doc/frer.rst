@@ -36,8 +36,9 @@ The stages are listed below.
    3      recovery state read by function, window read latched
    4      admitted event joins, older bypass candidates merged into the state
           word register, bypass match, generation counter read
-   5      bypass, vector recovery, in-order decision, number, slot check of
-          a release, counter read, descriptor read of a release given
+   5      vector recovery and in-order decision on both candidate states,
+          pick by the commit of stage 6, number, slot check of a release,
+          counter read, descriptor read of a release given
    6      join register, then under the pass bit: state, counters, timer
           view, release view and generation counter written, release queue
           updated, park
@@ -50,8 +51,13 @@ word is registered before use, so the update in stage 5 starts from
 flip-flops. The registered word cannot show the writes of the three
 operations ahead of it, so stage 5 takes the state from stage 6, 7 or 8
 when the function matches. Stages 7 and 8 and the RAM word are merged into
-the register in stage 4, so stage 5 selects only between it and stage 6,
-with a select that also comes from flip-flops.
+the register in stage 4. Whether stage 6 holds the newer state is known only
+from its commit bit, which depends on the meter result of that cycle. Stage 5
+therefore works the operation on both candidates side by side, the merged
+register and the stage 6 state, and the match of stage 6 and its commit bit
+pick the result at the end of the cycle. The loop from the stage 6 register
+back to itself then holds one update and one pick, and the meter result
+reaches only the pick.
 
 Recovery runs in stage 5 as if the frame had passed the meter, whose color
 appears in the same cycle. An operation commits in stage 6 only when the

@@ -31,22 +31,14 @@ module rbt_frer_count
   rcv_count_t                  ram_data;
   rcv_count_t                  current;
   rcv_count_t                  updated;
-  logic       [           5:0] seen;
-  logic       [LOST_ADD_W-1:0] lost_add;
   logic       [           5:0] steps;
+  logic       [LOST_ADD_W-1:0] lost_add;
   logic                        wr_en;
   logic       [ FRER_FN_W-1:0] wr_fn;
   rcv_count_t                  wr_data;
   rcv_count_t                  fwd_data_r;
-
-  function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
-    logic [5:0] n;
-    n = '0;
-    for (int i = 0; i < MAX_HISTORY; i++) begin
-      n = n + 6'(bits[i]);
-    end
-    return n;
-  endfunction
+  (* keep *)rcv_count_t                  sum_fwd;
+  (* keep *)rcv_count_t                  sum_ram;
 
   rbt_ram_1r1w #(
       .DEPTH(NUM_FRER_FN),
@@ -70,7 +62,8 @@ module rbt_frer_count
   (* keep *) logic [FIELDS-1:0] fwd_sel_r;
 
   // Both candidates are counted before the forwarding select, so the select
-  // ends the path instead of starting the adders.
+  // ends the path instead of starting the adders. The two sums are kept
+  // apart, because a shared adder behind the select missed the clock.
   // one-bit steps in the order passed, discarded, out_of_ord, rogue,
   // tagless, resets
   function automatic rcv_count_t add_inc(input rcv_count_t value, input logic [5:0] step,
@@ -101,14 +94,15 @@ module rbt_frer_count
   endfunction
 
   always_comb begin
-    seen = popcount(i_inc.lost_seen);
-    lost_add = LOST_ADD_W'(i_inc.lost_fixed) + LOST_ADD_W'(i_inc.lost_shift) - LOST_ADD_W'(seen);
+    lost_add = LOST_ADD_W'(i_inc.lost_fixed) + LOST_ADD_W'(i_inc.lost_shift) -
+               LOST_ADD_W'(i_inc.lost_seen);
     steps = {
       i_inc.passed, i_inc.discarded, i_inc.out_of_ord, i_inc.rogue, i_inc.tagless, i_inc.resets
     };
     current = pick(fwd_sel_r, fwd_data_r, ram_data);
-    updated =
-        pick(fwd_sel_r, add_inc(fwd_data_r, steps, lost_add), add_inc(ram_data, steps, lost_add));
+    sum_fwd = add_inc(fwd_data_r, steps, lost_add);
+    sum_ram = add_inc(ram_data, steps, lost_add);
+    updated = pick(fwd_sel_r, sum_fwd, sum_ram);
     wr_en = i_clear | i_upd_valid;
     wr_fn = i_clear ? i_clear_fn : i_upd_fn;
     wr_data = i_clear ? '0 : updated;
@@ -131,7 +125,7 @@ module rbt_frer_count
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && i_upd_valid));
   a_lost_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> (32'(seen) <= 32'(i_inc.lost_shift)) || (i_inc.lost_shift == '0));
+      i_upd_valid |-> (32'(i_inc.lost_seen) <= 32'(i_inc.lost_shift)) || (i_inc.lost_shift == '0));
 `endif
 
 endmodule

@@ -21,6 +21,7 @@ package rbt_frer_pkg;
   localparam int unsigned RCV_REG_W = 4;
   localparam int unsigned WIN_ADDR_W = FRER_FN_W + SLOT_W;
   localparam int unsigned NUM_WIN = NUM_FRER_FN * NUM_SLOTS;
+  localparam int unsigned REL_COPIES = 4;  // release slot copies in the recovery loop
 
   // --------------------------------------------------------------------------
   // Register map
@@ -127,17 +128,18 @@ package rbt_frer_pkg;
   localparam int unsigned RCV_COUNT_W = $bits(rcv_count_t);
 
   // Counter changes of one operation. LOST grows by lost_fixed plus
-  // lost_shift less the ones in lost_seen.
+  // lost_shift less lost_seen, the numbers already seen among those shifted
+  // out of the history.
   typedef struct packed {
-    logic                   passed;
-    logic                   discarded;
-    logic                   out_of_ord;
-    logic                   rogue;
-    logic                   tagless;
-    logic                   resets;
-    logic [SEQ_W-1:0]       lost_fixed;
-    logic [5:0]             lost_shift;
-    logic [MAX_HISTORY-1:0] lost_seen;
+    logic             passed;
+    logic             discarded;
+    logic             out_of_ord;
+    logic             rogue;
+    logic             tagless;
+    logic             resets;
+    logic [SEQ_W-1:0] lost_fixed;
+    logic [5:0]       lost_shift;
+    logic [5:0]       lost_seen;
   } rcv_inc_t;
 
   // --------------------------------------------------------------------------
@@ -165,16 +167,37 @@ package rbt_frer_pkg;
   // --------------------------------------------------------------------------
   // Window slots
   // --------------------------------------------------------------------------
-  // index of the first set bit, NUM_SLOTS when none
-  function automatic logic [SLOT_W:0] first_set(input logic [NUM_SLOTS-1:0] bits);
-    logic [SLOT_W:0] k;
-    k = (SLOT_W + 1)'(NUM_SLOTS);
-    for (int i = NUM_SLOTS - 1; i >= 0; i--) begin
+  // Index of the first set bit, NUM_SLOTS when none. The search runs in
+  // groups of eight and then across the groups, because a plain scan of all
+  // 64 bits came out as one long chain in the recovery loop.
+  localparam int unsigned GROUP_W = 3;
+  localparam int unsigned GROUP = 1 << GROUP_W;
+  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP;
+
+  function automatic logic [GROUP_W-1:0] first_in_group(input logic [GROUP-1:0] bits);
+    logic [GROUP_W-1:0] k;
+    k = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
       if (bits[i]) begin
-        k = (SLOT_W + 1)'(i);
+        k = GROUP_W'(i);
       end
     end
     return k;
+  endfunction
+
+  function automatic logic [SLOT_W:0] first_set(input logic [NUM_SLOTS-1:0] bits);
+    logic [    NUM_GROUPS-1:0]              group_any;
+    logic [    NUM_GROUPS-1:0][GROUP_W-1:0] group_first;
+    logic [SLOT_W-GROUP_W-1:0]              group;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_any[g]   = |bits[g*GROUP+:GROUP];
+      group_first[g] = first_in_group(bits[g*GROUP+:GROUP]);
+    end
+    group = (SLOT_W - GROUP_W)'(first_in_group(GROUP'(group_any)));
+    if (group_any == '0) begin
+      return (SLOT_W + 1)'(NUM_SLOTS);
+    end
+    return {1'b0, group, group_first[group]};
   endfunction
 
   function automatic logic [NUM_SLOTS-1:0] rotate_right(input logic [NUM_SLOTS-1:0] bits,

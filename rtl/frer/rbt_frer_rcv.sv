@@ -74,7 +74,6 @@ module rbt_frer_rcv
   rcv_state_t                  base_nxt;
   logic                        hit4;
   logic                        hit5;
-  rcv_state_t                  cur;
   rcv_state_t                  nxt;
   logic                        release_now;
   rcv_inc_t                    inc;
@@ -88,6 +87,7 @@ module rbt_frer_rcv
   logic                        valid4_r;
   logic       [ FRER_FN_W-1:0] fn4_r;
   rcv_state_t                  st4_r;
+  (* keep *)logic       [    SLOT_W-1:0] rel_slot_out_r;
   logic                        release4_r;
   logic                        commit4;
   logic                        win_we_r;
@@ -226,7 +226,7 @@ module rbt_frer_rcv
       .i_clk    (i_clk),
       .i_wr_en  (commit4),
       .i_wr_addr(fn4_r),
-      .i_wr_data(next_slot(st4_r.held, st4_r.rel[SLOT_W-1:0])),
+      .i_wr_data(next_slot(st4_r.held, rel_slot_out_r)),
       .i_rd_en  (i_view_rd_en),
       .i_rd_addr(i_view_rd_fn),
       .o_rd_data(o_view_slot)
@@ -238,9 +238,7 @@ module rbt_frer_rcv
   // The RAM word cannot show the writes of the three operations ahead: one
   // is written now, one was written on the edge that registered the word and
   // one on the edge of the read itself. The two older ones and the RAM word
-  // are merged into base_r one cycle early, so only the newest write is
-  // selected in the cycle of the operation. Its select is kept in several
-  // copies, because it drives every bit of the state word.
+  // are merged into base_r one cycle early.
   assign hit4 = commit4 && (fn4_r == rd_fn_q_r);
   assign hit5 = valid5_r && (fn5_r == rd_fn_q_r);
 
@@ -254,38 +252,52 @@ module rbt_frer_rcv
     end
   end
 
-  (* keep *) logic [SEL_COPIES-1:0] match4_r;
+  // The newest write is known only when the meter result of its frame
+  // arrives, in the cycle of the operation. The operation is therefore
+  // worked on both candidate states, and the commit picks the result at
+  // the end of the cycle. The pick drives every result bit, so its match is
+  // kept in several copies.
+  (* keep *) logic [SEL_COPIES:0] match4_r;
+  (* keep *) logic [REL_COPIES-1:0][SLOT_W-1:0] rel_slot_base_r;
+  (* keep *) logic [REL_COPIES-1:0][SLOT_W-1:0] rel_slot4_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_fn_q_r <= '0;
       match4_r  <= '0;
       base_r    <= '0;
+      rel_slot_base_r <= '0;
     end else begin
       rd_fn_q_r <= i_rd_fn;
-      match4_r  <= {SEL_COPIES{i_op_valid && (i_fn == rd_fn_q_r)}};
+      match4_r  <= {(SEL_COPIES + 1) {i_op_valid && (i_fn == rd_fn_q_r)}};
       base_r    <= base_nxt;
+      rel_slot_base_r <= {REL_COPIES{base_nxt.rel[SLOT_W-1:0]}};
     end
   end
 
-  // An operation that did not commit leaves the state of the ones before it.
-  logic [RCV_STATE_W-1:0] cur_bits;
-  logic [RCV_STATE_W-1:0] st4_bits;
-  logic [RCV_STATE_W-1:0] base_bits;
-
-  assign st4_bits  = st4_r;
-  assign base_bits = base_r;
-
-  for (genvar b = 0; b < RCV_STATE_W; b++) begin : g_cur
-    assign cur_bits[b] = (match4_r[b/SLICE_W] && i_commit) ? st4_bits[b] : base_bits[b];
-  end
-
-  assign cur = rcv_state_t'(cur_bits);
-
   // --------------------------------------------------------------------------
-  // Operation
+  // Operation on both candidates
   // --------------------------------------------------------------------------
-  rbt_frer_step u_step (
+  typedef struct packed {
+    verdict_e              verdict;
+    logic [31:0]           cfg_rdata;
+    logic                  cfg_err;
+    logic                  irq;
+    logic                  release_now;
+    rcv_inc_t              inc;
+    logic                  win_wr_en;
+    logic [WIN_ADDR_W-1:0] win_wr_addr;
+    logic                  win_rd_en;
+    logic [WIN_ADDR_W-1:0] win_rd_addr;
+  } step_out_t;
+
+  rcv_state_t nxt_base;
+  rcv_state_t nxt_fwd;
+  step_out_t  out_base;
+  step_out_t  out_fwd;
+  step_out_t  out_pick;
+
+  rbt_frer_step u_step_base (
       .i_op_valid   (i_op_valid),
       .i_op         (i_op),
       .i_fn         (i_fn),
@@ -295,19 +307,70 @@ module rbt_frer_rcv
       .i_cfg_reg    (i_cfg_reg),
       .i_cfg_wdata  (i_cfg_wdata),
       .i_now_us     (i_now_us),
-      .i_state      (cur),
-      .o_state      (nxt),
-      .o_verdict    (o_verdict),
-      .o_cfg_rdata  (cfg_rdata),
-      .o_cfg_err    (o_cfg_err),
-      .o_irq        (o_irq),
-      .o_release    (release_now),
-      .o_inc        (inc),
-      .o_win_wr_en  (win_wr_en),
-      .o_win_wr_addr(win_wr_addr),
-      .o_win_rd_en  (win_rd_en),
-      .o_win_rd_addr(win_rd_addr)
+      .i_state      (base_r),
+      .i_rel_slot   (rel_slot_base_r),
+      .o_state      (nxt_base),
+      .o_verdict    (out_base.verdict),
+      .o_cfg_rdata  (out_base.cfg_rdata),
+      .o_cfg_err    (out_base.cfg_err),
+      .o_irq        (out_base.irq),
+      .o_release    (out_base.release_now),
+      .o_inc        (out_base.inc),
+      .o_win_wr_en  (out_base.win_wr_en),
+      .o_win_wr_addr(out_base.win_wr_addr),
+      .o_win_rd_en  (out_base.win_rd_en),
+      .o_win_rd_addr(out_base.win_rd_addr)
   );
+
+  rbt_frer_step u_step_fwd (
+      .i_op_valid   (i_op_valid),
+      .i_op         (i_op),
+      .i_fn         (i_fn),
+      .i_rtag       (i_rtag),
+      .i_seq        (i_seq),
+      .i_cfg_write  (i_cfg_write),
+      .i_cfg_reg    (i_cfg_reg),
+      .i_cfg_wdata  (i_cfg_wdata),
+      .i_now_us     (i_now_us),
+      .i_state      (st4_r),
+      .i_rel_slot   (rel_slot4_r),
+      .o_state      (nxt_fwd),
+      .o_verdict    (out_fwd.verdict),
+      .o_cfg_rdata  (out_fwd.cfg_rdata),
+      .o_cfg_err    (out_fwd.cfg_err),
+      .o_irq        (out_fwd.irq),
+      .o_release    (out_fwd.release_now),
+      .o_inc        (out_fwd.inc),
+      .o_win_wr_en  (out_fwd.win_wr_en),
+      .o_win_wr_addr(out_fwd.win_wr_addr),
+      .o_win_rd_en  (out_fwd.win_rd_en),
+      .o_win_rd_addr(out_fwd.win_rd_addr)
+  );
+
+  // pick by the commit of the operation ahead
+  logic [RCV_STATE_W-1:0] nxt_bits;
+  logic [RCV_STATE_W-1:0] nxt_base_bits;
+  logic [RCV_STATE_W-1:0] nxt_fwd_bits;
+
+  assign nxt_base_bits = nxt_base;
+  assign nxt_fwd_bits  = nxt_fwd;
+
+  for (genvar b = 0; b < RCV_STATE_W; b++) begin : g_pick
+    assign nxt_bits[b] = (match4_r[b/SLICE_W] && i_commit) ? nxt_fwd_bits[b] : nxt_base_bits[b];
+  end
+
+  assign nxt         = rcv_state_t'(nxt_bits);
+  assign out_pick    = (match4_r[SEL_COPIES] && i_commit) ? out_fwd : out_base;
+  assign o_verdict   = out_pick.verdict;
+  assign cfg_rdata   = out_pick.cfg_rdata;
+  assign o_cfg_err   = out_pick.cfg_err;
+  assign o_irq       = out_pick.irq;
+  assign release_now = out_pick.release_now;
+  assign inc         = out_pick.inc;
+  assign win_wr_en   = out_pick.win_wr_en;
+  assign win_wr_addr = out_pick.win_wr_addr;
+  assign win_rd_en   = out_pick.win_rd_en;
+  assign win_rd_addr = out_pick.win_rd_addr;
 
   // --------------------------------------------------------------------------
   // Counters
@@ -344,33 +407,37 @@ module rbt_frer_rcv
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid4_r     <= 1'b0;
-      fn4_r        <= '0;
-      st4_r        <= '0;
-      release4_r   <= 1'b0;
-      win_we_r     <= 1'b0;
-      win_addr_r   <= '0;
-      win_frame_r  <= '0;
-      valid5_r     <= 1'b0;
-      fn5_r        <= '0;
-      st5_r        <= '0;
-      inc4_r       <= '0;
-      cfg_rdata4_r <= '0;
-      cfg_reg4_r   <= '0;
+      valid4_r       <= 1'b0;
+      fn4_r          <= '0;
+      st4_r          <= '0;
+      rel_slot4_r    <= '0;
+      rel_slot_out_r <= '0;
+      release4_r     <= 1'b0;
+      win_we_r       <= 1'b0;
+      win_addr_r     <= '0;
+      win_frame_r    <= '0;
+      valid5_r       <= 1'b0;
+      fn5_r          <= '0;
+      st5_r          <= '0;
+      inc4_r         <= '0;
+      cfg_rdata4_r   <= '0;
+      cfg_reg4_r     <= '0;
     end else begin
-      valid4_r     <= i_op_valid;
-      fn4_r        <= i_fn;
-      st4_r        <= nxt;
-      release4_r   <= i_op_valid && (i_op == OP_RELEASE);
-      win_we_r     <= win_wr_en;
-      win_addr_r   <= win_wr_addr;
-      win_frame_r  <= i_frame;
-      valid5_r     <= commit4;
-      fn5_r        <= fn4_r;
-      st5_r        <= st4_r;
-      inc4_r       <= inc;
-      cfg_rdata4_r <= cfg_rdata;
-      cfg_reg4_r   <= i_cfg_reg;
+      valid4_r       <= i_op_valid;
+      fn4_r          <= i_fn;
+      st4_r          <= nxt;
+      rel_slot4_r    <= {REL_COPIES{nxt.rel[SLOT_W-1:0]}};
+      rel_slot_out_r <= nxt.rel[SLOT_W-1:0];
+      release4_r     <= i_op_valid && (i_op == OP_RELEASE);
+      win_we_r       <= win_wr_en;
+      win_addr_r     <= win_wr_addr;
+      win_frame_r    <= i_frame;
+      valid5_r       <= commit4;
+      fn5_r          <= fn4_r;
+      st5_r          <= st4_r;
+      inc4_r         <= inc;
+      cfg_rdata4_r   <= cfg_rdata;
+      cfg_reg4_r     <= i_cfg_reg;
     end
   end
 
@@ -379,7 +446,7 @@ module rbt_frer_rcv
   assign o_done_valid = commit4;
   assign o_done_fn = fn4_r;
   assign o_done_release = release4_r;
-  assign o_work_left = !st4_r.take_any && (st4_r.held[st4_r.rel[SLOT_W-1:0]] || st4_r.flushing);
+  assign o_work_left = !st4_r.take_any && (st4_r.held[rel_slot_out_r] || st4_r.flushing);
 
   assign o_tmr_wr_en = i_clear | commit4;
   assign o_tmr_wr_fn = i_clear ? i_clear_fn : fn4_r;

@@ -5,23 +5,24 @@ module rbt_frer_step
   import rbt_pkg::*;
   import rbt_frer_pkg::*;
 (
-    input  logic                       i_op_valid,
-    input  op_e                        i_op,
-    input  logic       [FRER_FN_W-1:0] i_fn,
-    input  logic                       i_rtag,
-    input  logic       [    SEQ_W-1:0] i_seq,
-    input  logic                       i_cfg_write,
-    input  logic       [RCV_REG_W-1:0] i_cfg_reg,
-    input  logic       [     US_W-1:0] i_cfg_wdata,
-    input  logic       [  STAMP_W-1:0] i_now_us,
-    input  rcv_state_t                 i_state,
-    output rcv_state_t                 o_state,
-    output verdict_e                   o_verdict,
-    output logic       [         31:0] o_cfg_rdata,
-    output logic                       o_cfg_err,
-    output logic                       o_irq,
-    output logic                       o_release,
-    output rcv_inc_t                   o_inc,
+    input  logic                                    i_op_valid,
+    input  op_e                                     i_op,
+    input  logic       [ FRER_FN_W-1:0]             i_fn,
+    input  logic                                    i_rtag,
+    input  logic       [     SEQ_W-1:0]             i_seq,
+    input  logic                                    i_cfg_write,
+    input  logic       [ RCV_REG_W-1:0]             i_cfg_reg,
+    input  logic       [      US_W-1:0]             i_cfg_wdata,
+    input  logic       [   STAMP_W-1:0]             i_now_us,
+    input  rcv_state_t                              i_state,
+    input  logic       [REL_COPIES-1:0][SLOT_W-1:0] i_rel_slot,
+    output rcv_state_t                              o_state,
+    output verdict_e                                o_verdict,
+    output logic       [          31:0]             o_cfg_rdata,
+    output logic                                    o_cfg_err,
+    output logic                                    o_irq,
+    output logic                                    o_release,
+    output rcv_inc_t                                o_inc,
 
     // window
     output logic                  o_win_wr_en,
@@ -30,49 +31,55 @@ module rbt_frer_step
     output logic [WIN_ADDR_W-1:0] o_win_rd_addr
 );
 
-  rcv_state_t                   cur;
-  rcv_state_t                   nxt;
-  rcv_inc_t                     inc;
-  logic                         win_wr_en;
-  logic       [ WIN_ADDR_W-1:0] win_wr_addr;
-  logic                         win_rd_en;
-  logic       [ WIN_ADDR_W-1:0] win_rd_addr;
-  logic                         release_now;
+  rcv_state_t                    cur;
+  rcv_state_t                    nxt;
+  rcv_inc_t                      inc;
+  logic                          win_wr_en;
+  logic       [  WIN_ADDR_W-1:0] win_wr_addr;
+  logic                          win_rd_en;
+  logic       [  WIN_ADDR_W-1:0] win_rd_addr;
+  logic                          release_now;
 
-  verdict_e                     verdict;
-  logic                         irq;
-  logic       [           31:0] cfg_rdata;
-  logic                         cfg_err;
-  logic       [      SEQ_W-1:0] delta;
-  logic                         delta_neg;
-  logic       [      SEQ_W-1:0] delta_mag;
-  logic       [      SEQ_W-1:0] hist_len16;
-  logic                         rogue;
-  logic       [MAX_HISTORY-1:0] hist_mask;
-  logic       [MAX_HISTORY-1:0] keep_mask;
-  logic       [MAX_HISTORY-1:0] out_bits;
-  logic       [      SEQ_W-1:0] to_rel;
-  logic       [      SEQ_W-1:0] to_base;
-  logic       [      SEQ_W-1:0] to_flush;
-  logic       [      SEQ_W-1:0] to_top;
-  logic                         ordered;
-  logic                         vector_pass;
-  logic       [      SEQ_W-1:0] top;
-  logic       [     SLOT_W-1:0] seq_slot;
-  logic       [  NUM_SLOTS-1:0] rotated;
-  logic       [       SLOT_W:0] first_held;
-  logic       [      SEQ_W-1:0] target;
-  logic       [      SEQ_W-1:0] limit;
-  logic       [     SLOT_W-1:0] rel_slot;
+  verdict_e                      verdict;
+  logic                          irq;
+  logic       [            31:0] cfg_rdata;
+  logic                          cfg_err;
+  logic       [       SEQ_W-1:0] delta;
+  logic                          delta_neg;
+  logic       [             4:0] delta_mag;
+  logic       [       SEQ_W-1:0] delta_plus;
+  logic       [       SEQ_W-1:0] hist_len16;
+  logic                          rogue;
+  logic       [ MAX_HISTORY-1:0] hist_mask;
+  logic       [ MAX_HISTORY-1:0] keep_mask;
+  logic       [ MAX_HISTORY-1:0] out_bits;
+  logic       [       SEQ_W-1:0] to_rel;
+  logic       [       SEQ_W-1:0] rel_after;
+  logic       [       SEQ_W-1:0] to_base;
+  logic       [       SEQ_W-1:0] to_flush;
+  logic       [       SEQ_W-1:0] to_top;
+  logic                          ordered;
+  logic                          vector_pass;
+  logic       [      SLOT_W-1:0] seq_slot;
+  logic       [   NUM_SLOTS-1:0] rotated;
+  logic       [   NUM_SLOTS-1:0] rotated_step;
+  logic       [        SLOT_W:0] first_held;
+  logic       [       SEQ_W-1:0] target;
+  logic       [       SEQ_W-1:0] limit;
+  logic       [      SLOT_W-1:0] rel_slot;
 
-  logic       [    STAMP_W-1:0] reset_elapsed;
-  logic       [    STAMP_W-1:0] hold_elapsed;
-  logic                         reset_due;
-  logic                         hold_due;
-  logic       [ HIST_LEN_W-1:0] new_len;
-  logic       [      SEQ_W-1:0] overflow_to;
-  logic       [      SEQ_W-1:0] beyond_flush;
-  logic       [      SEQ_W-1:0] beyond_top;
+  (* keep *)logic       [       SEQ_W-1:0] seq_next;
+  (* keep *)logic       [       SEQ_W-1:0] recov_next;
+  (* keep *)logic       [SEQ_W-SLOT_W-2:0] rel_high_next;
+  logic       [      SLOT_W+1:0] rel_low_after;
+  logic       [     STAMP_W-1:0] reset_elapsed;
+  logic       [     STAMP_W-1:0] hold_elapsed;
+  logic                          reset_due;
+  logic                          hold_due;
+  logic       [  HIST_LEN_W-1:0] new_len;
+  logic       [       SEQ_W-1:0] overflow_to;
+  logic       [       SEQ_W-1:0] beyond_flush;
+  logic       [       SEQ_W-1:0] beyond_top;
 
   // --------------------------------------------------------------------------
   // Helpers
@@ -87,24 +94,57 @@ module rbt_frer_step
     return mask;
   endfunction
 
+  function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
+    logic [5:0] n;
+    n = '0;
+    for (int i = 0; i < MAX_HISTORY; i++) begin
+      n = n + 6'(bits[i]);
+    end
+    return n;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Arithmetic on the current state
   // --------------------------------------------------------------------------
   always_comb begin
     hist_len16 = SEQ_W'(cur.hist_len);
+
+    // The increments are kept apart, because one shared increment behind
+    // the choice of the new top missed the clock.
+    seq_next = i_seq + 1'b1;
+    recov_next = cur.recov + 1'b1;
+    rel_high_next = cur.rel[SEQ_W-1:SLOT_W+1] + 1'b1;
+
     delta = i_seq - cur.recov;
     delta_neg = delta[SEQ_W-1];
-    delta_mag = delta_neg ? (~delta + 1'b1) : delta;
-    rogue = (delta_mag >= hist_len16);
+    delta_mag = delta_neg ? (~delta[4:0] + 1'b1) : delta[4:0];
+
+    // Distance at least the history length, from sums taken beside delta
+    // rather than from its magnitude, to keep one carry chain.
+    delta_plus = i_seq - cur.recov + hist_len16;
+    beyond_top = i_seq - cur.recov - hist_len16;
+    rogue = delta_neg ? (delta_plus[SEQ_W-1] || (delta_plus == '0)) : !beyond_top[SEQ_W-1];
     hist_mask = low_mask(cur.hist_len);
-    keep_mask = low_mask(cur.hist_len - HIST_LEN_W'(delta_mag));
+    // used only on a forward move, where the distance is delta itself
+    keep_mask = low_mask(cur.hist_len - HIST_LEN_W'(delta));
     out_bits = cur.hist & hist_mask & ~keep_mask;
     ordered = cur.in_order || (cur.held_count != '0) || cur.flushing || cur.reset_pending;
     seq_slot = i_seq[SLOT_W-1:0];
     rel_slot = cur.rel[SLOT_W-1:0];
-    rotated = rotate_right(cur.held, rel_slot);
+    // The rotation runs in one stage per amount bit, each bit read from the
+    // copy of the release slot that serves its quarter of the word, to split
+    // the load.
+    rotated = cur.held;
+    for (int k = 0; k < SLOT_W; k++) begin
+      rotated_step = rotated;
+      for (int i = 0; i < NUM_SLOTS; i++) begin
+        if (i_rel_slot[i*REL_COPIES/NUM_SLOTS][k]) begin
+          rotated[i] = rotated_step[(i+(1<<k))%NUM_SLOTS];
+        end
+      end
+    end
     first_held = first_set(rotated);
-    target = cur.reset_pending ? (cur.recov + 1'b1) : cur.flush_to;
+    target = cur.reset_pending ? recov_next : cur.flush_to;
     limit = cur.flushing ? (target - cur.rel) : '0;
     reset_elapsed = i_now_us - cur.last_us;
     hold_elapsed = i_now_us - cur.hold_us;
@@ -115,10 +155,16 @@ module rbt_frer_step
     new_len = i_cfg_wdata[HIST_LEN_W-1:0];
     overflow_to = i_seq - hist_len16 + 1'b1;
     beyond_flush = overflow_to - cur.flush_to;
-    beyond_top = delta - hist_len16;
     to_rel = i_seq - cur.rel;
     to_flush = i_seq - cur.flush_to;
     to_top = delta - 1'b1;
+    // release point after the first held frame, the high part picked by
+    // the carry of the low one
+    rel_low_after = {1'b0, cur.rel[SLOT_W:0]} + (SLOT_W + 2)'(first_held) + 1'b1;
+    rel_after = {
+      rel_low_after[SLOT_W+1] ? rel_high_next : cur.rel[SEQ_W-1:SLOT_W+1], rel_low_after[SLOT_W:0]
+    };
+
   end
 
   // --------------------------------------------------------------------------
@@ -137,7 +183,6 @@ module rbt_frer_step
     win_rd_addr = {i_fn, rel_slot + first_held[SLOT_W-1:0]};
     vector_pass = 1'b0;
     release_now = 1'b0;
-    top         = cur.recov;
     to_base     = '0;
 
     unique case (i_op)
@@ -154,7 +199,7 @@ module rbt_frer_step
           nxt.take_any = 1'b0;
           nxt.recov    = i_seq;
           nxt.hist     = hist_mask;
-          nxt.rel      = i_seq + 1'b1;
+          nxt.rel      = seq_next;
           inc.passed   = 1'b1;
           nxt.last_us  = i_now_us;
         end else if (rogue) begin
@@ -175,14 +220,14 @@ module rbt_frer_step
           nxt.recov   = i_seq;
           if (!ordered) begin
             inc.lost_shift = delta[5:0];
-            inc.lost_seen  = out_bits;
+            inc.lost_seen  = popcount(out_bits);
           end
         end
 
         // a frame that passes the old state withdraws a waiting reset
         if (vector_pass && cur.reset_pending) begin
           nxt.reset_pending = 1'b0;
-          nxt.flush_to      = top + 1'b1;
+          nxt.flush_to      = recov_next;
         end
 
         // Distance to the release base, from differences formed ahead of the
@@ -200,11 +245,11 @@ module rbt_frer_step
           if (!ordered) begin
             verdict    = VERDICT_PASS;
             inc.passed = 1'b1;
-            nxt.rel    = nxt.recov + 1'b1;
+            nxt.rel    = (delta_neg || (i_seq == cur.recov)) ? recov_next : seq_next;
           end else if ((i_seq == cur.rel) && !cur.flushing) begin
             verdict    = VERDICT_PASS;
             inc.passed = 1'b1;
-            nxt.rel    = i_seq + 1'b1;
+            nxt.rel    = seq_next;
           end else if (to_base[SEQ_W-1] || cur.held[seq_slot]) begin
             // numbers below a running flush target are given up already
             // behind the release point, or its slot is still taken
@@ -244,12 +289,13 @@ module rbt_frer_step
             nxt.held[rel_slot+first_held[SLOT_W-1:0]] = 1'b0;
             nxt.held_count                            = cur.held_count - 1'b1;
             inc.lost_fixed                            = SEQ_W'(first_held);
-            nxt.rel                                   = cur.rel + SEQ_W'(first_held) + 1'b1;
+            nxt.rel                                   = rel_after;
           end else if (cur.flushing) begin
             inc.lost_fixed = limit;
             nxt.rel = target;
           end
-          if (cur.flushing && (nxt.rel == target)) begin
+          // target reached, from the distance rather than the new number
+          if (cur.flushing && (!release_now || (SEQ_W'(first_held) + 1'b1 == limit))) begin
             nxt.flushing = 1'b0;
             if (cur.reset_pending) begin
               nxt.reset_pending = 1'b0;
@@ -278,7 +324,7 @@ module rbt_frer_step
           end
         end else if (hold_due) begin
           nxt.flushing = 1'b1;
-          nxt.flush_to = cur.recov + 1'b1;
+          nxt.flush_to = recov_next;
         end
       end
 
