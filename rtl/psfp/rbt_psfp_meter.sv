@@ -99,7 +99,8 @@ module rbt_psfp_meter
   logic                         wr_frame_r;
   meter_prep_t                  prep_r;
   sizes_t                       sizes_r;
-  logic                         patch_hit_r;
+  (* keep *)patch_hit_t                   patch_hit_r;
+  logic                         patch_hit;
 
   logic         [ELAPSED_W-1:0] elapsed;
   logic         [ REFILL_W-1:0] add_committed;
@@ -412,6 +413,8 @@ module rbt_psfp_meter
     end
   end
 
+  assign patch_hit = wr_nxt.valid && (wr_nxt.meter == s5_r.meter);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_r.valid      <= 1'b0;
@@ -423,7 +426,9 @@ module rbt_psfp_meter
       wr_frame_r      <= s6_valid_r;
     end
     wr_r[$bits(meter_wr_t)-2:0]      <= wr_nxt[$bits(meter_wr_t)-2:0];
-    patch_hit_r                      <= wr_nxt.valid && (wr_nxt.meter == s5_r.meter);
+    patch_hit_r.committed            <= {LOOP_COPIES{patch_hit && wr_nxt.en_committed}};
+    patch_hit_r.excess               <= {LOOP_COPIES{patch_hit && wr_nxt.en_excess}};
+    patch_hit_r.red                  <= patch_hit && wr_nxt.en_red;
     wr_last_r[$bits(meter_wr_t)-2:0] <= wr_r[$bits(meter_wr_t)-2:0];
   end
 

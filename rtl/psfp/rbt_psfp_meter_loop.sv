@@ -13,7 +13,7 @@ module rbt_psfp_meter_loop
     input logic         i_valid,
     input meter_stage_t i_stage,
     input meter_prep_t  i_prep,
-    input logic         i_patch_hit,
+    input patch_hit_t   i_patch_hit,
     input meter_wr_t    i_wr,
     // verilator lint_on UNUSEDSIGNAL
 
@@ -26,84 +26,107 @@ module rbt_psfp_meter_loop
 
   // Every sum is taken against a threshold prepared a stage earlier, so the
   // loop from the write stage back to here holds one carry chain. The
-  // forwarding select is decided a stage early for the same reason. The loop
-  // values stay within the bucket width, so their top bits go unused.
+  // forwarding select is decided a stage early for the same reason, and kept
+  // in copies to cut its load. Each candidate sum is kept as a signal of its
+  // own, because synthesis otherwise shared one adder behind the colour
+  // selects and put two carry chains in the loop. The loop values stay within
+  // the bucket width, so their top bits go unused.
+  localparam int unsigned SLICE_W = (BUCKET_W + LOOP_COPIES - 1) / LOOP_COPIES;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  meter_stage_t                stage;
-  token_t                      bucket_c;
-  token_t                      bucket_e;
-  token_t                      coupled_sat;
-  token_t                      coupled_fit;
-  logic                        over;
-  logic                        green_fits;
-  token_t                      committed_refill;
-  token_t                      committed_green;
-  logic                        coupled;
-  logic                        sat_a;
-  logic                        sat_b;
-  logic                        yellow_fits;
-  token_t                      excess_refill;
-  token_t                      excess_yellow;
-  logic                        red_in;
-  logic                        green;
-  logic                        yellow;
-  logic         [BUCKET_W-1:0] committed_new;
-  logic         [BUCKET_W-1:0] excess_new;
-  logic                        red_new;
+  logic   [BUCKET_W-1:0] committed_in;
+  logic   [BUCKET_W-1:0] excess_in;
+  logic                  red_in;
+  token_t                bucket_c;
+  token_t                bucket_e;
+  (* keep *)token_t                sum_c_refill;
+  (* keep *)token_t                sum_c_green;
+  (* keep *)token_t                sum_e_refill;
+  (* keep *)token_t                sum_e_yellow;
+  (* keep *)token_t                sum_coupled_sat;
+  (* keep *)token_t                sum_coupled_fit;
+  (* keep *)token_t                sum_coupled_refill;
+  logic                  over;
+  logic                  green_ge;
+  logic                  sat_a;
+  logic                  yellow_ge;
+  logic                  green_fits;
+  token_t                committed_refill;
+  token_t                committed_green;
+  logic                  coupled;
+  logic                  sat_b;
+  logic                  yellow_fits;
+  token_t                excess_refill;
+  token_t                excess_yellow;
+  logic                  red_mark;
+  logic                  green;
+  logic                  yellow;
+  logic   [BUCKET_W-1:0] committed_new;
+  logic   [BUCKET_W-1:0] excess_new;
+  logic                  red_new;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    stage = i_stage;
-    if (i_patch_hit) begin
-      if (i_wr.en_committed) stage.committed = i_wr.committed;
-      if (i_wr.en_excess) stage.excess = i_wr.excess;
-      if (i_wr.en_red) stage.red = i_wr.red;
-    end
-    bucket_c         = token_t'(stage.committed);
-    bucket_e         = token_t'(stage.excess);
+  // forwarded buckets
+  for (genvar b = 0; b < BUCKET_W; b++) begin : g_fwd
+    assign committed_in[b] = i_patch_hit.committed[b/SLICE_W] ? i_wr.committed[b]
+                                                              : i_stage.committed[b];
+    assign excess_in[b] = i_patch_hit.excess[b/SLICE_W] ? i_wr.excess[b] : i_stage.excess[b];
+  end
 
-    // three-operand sums, each one carry chain
-    coupled_sat      = bucket_c + bucket_e + i_prep.coupled_bias;
-    coupled_fit      = bucket_c + bucket_e + i_prep.coupled_yellow_bias;
+  assign red_in = i_patch_hit.red ? i_wr.red : i_stage.red;
+
+  always_comb begin
+    bucket_c           = token_t'(committed_in);
+    bucket_e           = token_t'(excess_in);
+
+    // candidate sums and compares, side by side
+    sum_c_refill       = bucket_c + i_prep.add_committed;
+    sum_c_green        = bucket_c + i_prep.green_offset;
+    sum_e_refill       = bucket_e + i_prep.add_excess;
+    sum_e_yellow       = bucket_e + i_prep.yellow_offset;
+    sum_coupled_sat    = bucket_c + bucket_e + i_prep.coupled_bias;
+    sum_coupled_fit    = bucket_c + bucket_e + i_prep.coupled_yellow_bias;
+    sum_coupled_refill = bucket_c + bucket_e + i_prep.coupled_offset;
+    over               = bucket_c > i_prep.over_limit;
+    green_ge           = bucket_c >= i_prep.green_limit;
+    sat_a              = bucket_e > i_prep.excess_limit;
+    yellow_ge          = bucket_e >= i_prep.yellow_limit;
+    sat_b              = !sum_coupled_sat[TOKEN_W-1];
 
     // committed bucket
-    over             = bucket_c > i_prep.over_limit;
-    green_fits       = over ? i_prep.green_when_full : (bucket_c >= i_prep.green_limit);
-    committed_refill = over ? i_prep.committed_full : bucket_c + i_prep.add_committed;
-    committed_green  = over ? i_prep.committed_less_len : bucket_c + i_prep.green_offset;
+    green_fits         = over ? i_prep.green_when_full : green_ge;
+    committed_refill   = over ? i_prep.committed_full : sum_c_refill;
+    committed_green    = over ? i_prep.committed_less_len : sum_c_green;
 
     // excess bucket, with the committed overflow when coupled
-    coupled          = stage.cfg.coupling && over;
-    sat_a            = bucket_e > i_prep.excess_limit;
-    sat_b            = !coupled_sat[TOKEN_W-1];
+    coupled            = i_stage.cfg.coupling && over;
     if (coupled) begin
-      yellow_fits = sat_b ? i_prep.yellow_when_full : !coupled_fit[TOKEN_W-1];
-      excess_refill = sat_b ? i_prep.excess_full : bucket_c + bucket_e + i_prep.coupled_offset;
-      excess_yellow = sat_b ? i_prep.excess_less_len
-                            : bucket_c + bucket_e + i_prep.coupled_yellow_bias;
+      yellow_fits   = sat_b ? i_prep.yellow_when_full : !sum_coupled_fit[TOKEN_W-1];
+      excess_refill = sat_b ? i_prep.excess_full : sum_coupled_refill;
+      excess_yellow = sat_b ? i_prep.excess_less_len : sum_coupled_fit;
     end else begin
-      yellow_fits   = sat_a ? i_prep.yellow_when_full : (bucket_e >= i_prep.yellow_limit);
-      excess_refill = sat_a ? i_prep.excess_full : bucket_e + i_prep.add_excess;
-      excess_yellow = sat_a ? i_prep.excess_less_len : bucket_e + i_prep.yellow_offset;
+      yellow_fits   = sat_a ? i_prep.yellow_when_full : yellow_ge;
+      excess_refill = sat_a ? i_prep.excess_full : sum_e_refill;
+      excess_yellow = sat_a ? i_prep.excess_less_len : sum_e_yellow;
     end
 
-    // color
-    red_in        = stage.cfg.mark_all_red && stage.red;
-    green         = !red_in && !(stage.cfg.color_aware && stage.dei) && green_fits;
-    yellow        = !red_in && !green && yellow_fits;
+    // colour
+    red_mark      = i_stage.cfg.mark_all_red && red_in;
+    green         = !red_mark && !(i_stage.cfg.color_aware && i_stage.dei) && green_fits;
+    yellow        = !red_mark && !green && yellow_fits;
 
     committed_new = BUCKET_W'(committed_refill);
     excess_new    = BUCKET_W'(excess_refill);
-    red_new       = stage.red;
-    if (stage.charge) begin
+    red_new       = red_in;
+    if (i_stage.charge) begin
       if (green) committed_new = BUCKET_W'(committed_green);
       if (yellow) excess_new = BUCKET_W'(excess_yellow);
-      if (!green && !yellow && stage.cfg.mark_all_red) red_new = 1'b1;
+      if (!green && !yellow && i_stage.cfg.mark_all_red) red_new = 1'b1;
     end
   end
 
   assign o_color       = green ? COLOR_GREEN : (yellow ? COLOR_YELLOW : COLOR_RED);
-  assign o_drop_yellow = stage.cfg.drop_yellow;
+  assign o_drop_yellow = i_stage.cfg.drop_yellow;
   assign o_committed   = committed_new;
   assign o_excess      = excess_new;
   assign o_red         = red_new;
@@ -114,8 +137,8 @@ module rbt_psfp_meter_loop
 `ifndef SYNTHESIS
   a_buckets_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && stage.committed <= BUCKET_W'({stage.cfg.cbs, FRAC_W'(0)})
-      |-> committed_new <= BUCKET_W'({stage.cfg.cbs, FRAC_W'(0)}));
+      i_valid && committed_in <= BUCKET_W'({i_stage.cfg.cbs, FRAC_W'(0)})
+      |-> committed_new <= BUCKET_W'({i_stage.cfg.cbs, FRAC_W'(0)}));
 `endif
 
 endmodule
