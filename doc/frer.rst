@@ -75,9 +75,18 @@ stage 6. A release must have its frame in a register by stage 5, so it reads
 its slot from a release view (the next slot to release of each function,
 written by every commit) in stage 0 and the window in stage 3. The view read
 does not show the write of its own cycle, so it holds the commits of the
-operations seven or more ahead. Stage 5 recomputes the slot from the
-bypassed state, and a release whose slot moved takes no frame, commits
-nothing and goes back into the queue.
+operations seven or more ahead. Stage 5 checks the slot against the
+bypassed state instead of searching the 64-bit map, which keeps the search
+out of the update loop. The slot must be held and no held slot may lie
+between the release point and it. A release whose slot fails the check takes
+no frame, commits nothing and goes back into the queue.
+
+A release never enters stage 0 in the cycle after an operation of its own
+function (known in stage 1 from the selection read), so in stage 5 it
+always takes the merged word and never the stage 6 state. The copy of the
+update that works on the stage 6 state has no release logic. A release
+waits at most one more cycle for this, which no port can tell from the
+release queue wait.
 
 The window registers its inputs, so a release gives its read from stage 2
 and the RAM latches it in stage 3. A park is given only in a cycle in which
@@ -190,7 +199,10 @@ write, the state word registered in stage 4, the bypass of stages 6, 7 and
 8 under the pass bit, the release view, the window with its registered
 inputs, the park queue, and the release queue with its pending bit. The
 entry puts events ahead of timeouts and timeouts ahead of releases, and
-releases enter at most every second cycle. These are the only stalls.
+releases enter at most every second cycle and never in the cycle after an
+operation of their function. These are the only stalls. A release checks
+the slot from its view against the state as stage 5 does, and aborts when
+the slot is not the first held one.
 
 The checks are listed below. A state with no successor is reported as a
 deadlock, and a run that ends with every path dry, the pipeline empty and

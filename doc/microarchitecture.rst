@@ -214,10 +214,13 @@ that takes no frame leaves the word unused. Releases enter stage 0 at most
 every second cycle, so that a reader lookup waits at most one cycle behind
 them.
 
-Stage 5 recomputes the slot from the bypassed state. When the two differ, an
-operation of the same function ahead of the release has moved the release
-point or the held map, and the release takes no frame, changes no state and
-queues its function again. An operation ahead cannot park a frame in the
+Stage 5 does not search the held map. It checks the slot from the view
+against the bypassed state: the slot must be held, and no held slot may lie
+between the release point and it. When the check fails, an operation of the
+same function ahead of the release has moved the release point or the held
+map, and the release takes no frame, changes no state, gives up no missing
+number and queues its function again. With nothing held the check passes,
+and the release only gives up numbers up to a flush target. An operation ahead cannot park a frame in the
 chosen slot, because that slot holds the frame to be released, and only one
 release of a function is in flight. The view read in stage 0 does not show
 the write-back of its own cycle, so the operations one to six ahead of a

@@ -468,6 +468,18 @@ begin
       cur := s[5].ram;
     end;
     assert same(cur, ref) "bypassed state differs from the committed state";
+    -- A release takes its slot from the view and checks it against the map.
+    -- When the slot is not the first held one it changes nothing and goes
+    -- back into the queue. A view left undefined may hold any slot, so the
+    -- check is taken to fail.
+    nx[6].abort := false;
+    if s[5].op = OP_RELEASE & !cur.take_any & cur.held_count > 0 then
+      if isundefined(s[5].view) then
+        nx[6].abort := true;
+      else
+        nx[6].abort := next_slot(cur) != s[5].view;
+      end;
+    end;
     if s[5].op = OP_EVENT then
       step(s[5].op, s[5].seq, cur, nx[6].res);
     else
@@ -475,10 +487,8 @@ begin
     end;
     nx[6].st := cur;
     undefine nx[6].ram;
-    nx[6].abort := false;
-    if nx[6].res.release then
-      assert !isundefined(s[5].view) "a release takes a frame without a view";
-      nx[6].abort := nx[6].res.number % WINDOW != s[5].view;
+    if nx[6].res.release & !nx[6].abort then
+      assert nx[6].res.number % WINDOW = s[5].view "a release takes another slot than its view";
     end;
   end;
 
@@ -729,13 +739,14 @@ begin
   clock(x);
 end;
 
--- releases enter at most every second cycle
+-- Releases enter at most every second cycle, and never right behind an
+-- operation of their function. Every operation here is of the one function.
 rule "no event"
   busy()
 ==>
 var x : stage_s;
 begin
-  if queued & !(s[1].valid & s[1].op = OP_RELEASE) then
+  if queued & !s[1].valid then
     x := entry(OP_RELEASE);
     queued := false;
   else

@@ -114,6 +114,7 @@ module rbt_frer
   logic                                     inject_cfg;
   logic                                     inject_timer;
   logic                                     inject_release;
+  logic        [  FRER_FN_W-1:0]            s1_fn;
 
   // units
   sel_t                                     sel_data;
@@ -130,7 +131,9 @@ module rbt_frer
   logic                                     rcv_err;
   logic                                     rcv_irq;
   logic                                     release_now;
-  logic        [ WIN_ADDR_W-1:0]            release_addr;
+  logic                                     release_stale;
+  // A second copy of the number of stage 5 serves the second update copy.
+  (* keep *)logic        [      SEQ_W-1:0]            seq5_copy_r;
   logic        [     SLOT_W-1:0]            view_slot;
   logic        [     CELL_W-1:0]            spec_data;
   logic                                     done_valid;
@@ -201,8 +204,12 @@ module rbt_frer
     inject_timer = !i_entry_valid && !cfg_ready_to_go && init_done_r && tmr_req_valid;
     // Releases enter at most every second cycle, so that their descriptor
     // reads leave a slot in between for the reader lookups.
+    // A release also waits for the cycle after an operation of its own
+    // function, so that stage 5 never forwards a state to a release.
+    s1_fn = (s1_r.op == OP_EVENT) ? sel_data.rcv_fn : s1_r.fn;
     inject_release = !i_entry_valid && !cfg_ready_to_go && init_done_r && !tmr_req_valid &&
-                     !rq_empty && !(s1_r.valid && (s1_r.op == OP_RELEASE));
+                     !rq_empty && !(s1_r.valid && (s1_r.op == OP_RELEASE)) &&
+                     !(s1_r.valid && (s1_fn == rq_head));
 
     s0 = '0;
     s0.evt = i_entry;
@@ -337,6 +344,7 @@ module rbt_frer
       .i_fn           (s5_r.fn),
       .i_rtag         (s5_r.evt.rtag),
       .i_seq          (s5_r.evt.seq_in),
+      .i_seq_copy     (seq5_copy_r),
       .i_frame        (s5_r.evt.frame),
       .i_cfg_write    (s5_r.cfg_write),
       .i_cfg_reg      (s5_r.cfg_reg),
@@ -346,8 +354,9 @@ module rbt_frer
       .o_cfg_rdata    (rcv_rdata),
       .o_cfg_err      (rcv_err),
       .o_irq          (rcv_irq),
+      .i_next_slot    (s4_r.spec_addr[SLOT_W-1:0]),
       .o_release      (release_now),
-      .o_release_addr (release_addr),
+      .o_stale        (release_stale),
       .i_commit       (commit6),
       .o_done_valid   (done_valid),
       .o_done_fn      (done_fn),
@@ -522,6 +531,7 @@ module rbt_frer
       rel6_r          <= 1'b0;
       abort6_r        <= 1'b0;
       spec_frame5_r   <= '0;
+      seq5_copy_r     <= '0;
       rel_frame6_r    <= '0;
       rsp_r           <= '0;
       cfg_busy_r      <= 1'b0;
@@ -547,8 +557,9 @@ module rbt_frer
       take6_r       <= w5_r.gen_act && (verdict != VERDICT_DISCARD);
       gen6_r        <= gen_value;
       spec_frame5_r <= spec_data;
-      rel6_r        <= release_now && (release_addr == s5_r.spec_addr);
-      abort6_r      <= release_now && (release_addr != s5_r.spec_addr);
+      seq5_copy_r   <= s5_nxt.evt.seq_in;
+      rel6_r        <= release_now;
+      abort6_r      <= release_stale;
       rel_frame6_r  <= spec_frame5_r;
       irq_r         <= rcv_irq;
 

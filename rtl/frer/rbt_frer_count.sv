@@ -23,22 +23,18 @@ module rbt_frer_count
     input logic [FRER_FN_W-1:0] i_clear_fn
 );
 
-  // LOST changes by at most a sequence number span, so its change is
-  // summed narrow and sign-extended before the wide add.
-  localparam int unsigned LOST_ADD_W = SEQ_W + 2;
   localparam int unsigned FIELDS = 7;
 
-  rcv_count_t                  ram_data;
-  rcv_count_t                  current;
-  rcv_count_t                  updated;
-  logic       [           5:0] steps;
-  logic       [LOST_ADD_W-1:0] lost_add;
-  logic                        wr_en;
-  logic       [ FRER_FN_W-1:0] wr_fn;
-  rcv_count_t                  wr_data;
-  rcv_count_t                  fwd_data_r;
-  (* keep *)rcv_count_t                  sum_fwd;
-  (* keep *)rcv_count_t                  sum_ram;
+  rcv_count_t                 ram_data;
+  rcv_count_t                 current;
+  rcv_count_t                 updated;
+  logic       [          5:0] steps;
+  logic                       wr_en;
+  logic       [FRER_FN_W-1:0] wr_fn;
+  rcv_count_t                 wr_data;
+  rcv_count_t                 fwd_data_r;
+  (* keep *)rcv_count_t                 sum_fwd;
+  (* keep *)rcv_count_t                 sum_ram;
 
   rbt_ram_1r1w #(
       .DEPTH(NUM_FRER_FN),
@@ -67,14 +63,14 @@ module rbt_frer_count
   // one-bit steps in the order passed, discarded, out_of_ord, rogue,
   // tagless, resets
   function automatic rcv_count_t add_inc(input rcv_count_t value, input logic [5:0] step,
-                                         input logic [LOST_ADD_W-1:0] lost_change);
+                                         input logic [SEQ_W-1:0] lost);
     rcv_count_t sum;
     sum            = value;
     sum.passed     = value.passed + CNT_W'(step[5]);
     sum.discarded  = value.discarded + CNT_W'(step[4]);
     sum.out_of_ord = value.out_of_ord + CNT_W'(step[3]);
     sum.rogue      = value.rogue + CNT_W'(step[2]);
-    sum.lost       = value.lost + CNT_W'($signed(lost_change));
+    sum.lost       = value.lost + CNT_W'(lost);
     sum.tagless    = value.tagless + CNT_W'(step[1]);
     sum.resets     = value.resets + CNT_W'(step[0]);
     return sum;
@@ -94,14 +90,12 @@ module rbt_frer_count
   endfunction
 
   always_comb begin
-    lost_add = LOST_ADD_W'(i_inc.lost_fixed) + LOST_ADD_W'(i_inc.lost_shift) -
-               LOST_ADD_W'(i_inc.lost_seen);
     steps = {
       i_inc.passed, i_inc.discarded, i_inc.out_of_ord, i_inc.rogue, i_inc.tagless, i_inc.resets
     };
     current = pick(fwd_sel_r, fwd_data_r, ram_data);
-    sum_fwd = add_inc(fwd_data_r, steps, lost_add);
-    sum_ram = add_inc(ram_data, steps, lost_add);
+    sum_fwd = add_inc(fwd_data_r, steps, i_inc.lost);
+    sum_ram = add_inc(ram_data, steps, i_inc.lost);
     updated = pick(fwd_sel_r, sum_fwd, sum_ram);
     wr_en = i_clear | i_upd_valid;
     wr_fn = i_clear ? i_clear_fn : i_upd_fn;
@@ -123,9 +117,6 @@ module rbt_frer_count
 `ifndef SYNTHESIS
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && i_upd_valid));
-  a_lost_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_upd_valid |-> (32'(i_inc.lost_seen) <= 32'(i_inc.lost_shift)) || (i_inc.lost_shift == '0));
 `endif
 
 endmodule

@@ -127,9 +127,8 @@ package rbt_frer_pkg;
 
   localparam int unsigned RCV_COUNT_W = $bits(rcv_count_t);
 
-  // Counter changes of one operation. LOST grows by lost_fixed plus
-  // lost_shift less lost_seen, the numbers already seen among those shifted
-  // out of the history.
+  // Counter changes of one operation. LOST grows by lost, the numbers given
+  // up by a release or shifted out of the history unseen by an event.
   typedef struct packed {
     logic             passed;
     logic             discarded;
@@ -137,9 +136,7 @@ package rbt_frer_pkg;
     logic             rogue;
     logic             tagless;
     logic             resets;
-    logic [SEQ_W-1:0] lost_fixed;
-    logic [5:0]       lost_shift;
-    logic [5:0]       lost_seen;
+    logic [SEQ_W-1:0] lost;
   } rcv_inc_t;
 
   // --------------------------------------------------------------------------

@@ -32,6 +32,7 @@ module rbt_frer_rcv
     input  logic     [FRER_FN_W-1:0] i_fn,
     input  logic                     i_rtag,
     input  logic     [    SEQ_W-1:0] i_seq,
+    input  logic     [    SEQ_W-1:0] i_seq_copy,
     input  logic     [   CELL_W-1:0] i_frame,
     input  logic                     i_cfg_write,
     input  logic     [RCV_REG_W-1:0] i_cfg_reg,
@@ -42,9 +43,11 @@ module rbt_frer_rcv
     output logic                     o_cfg_err,
     output logic                     o_irq,
 
-    // release decided by the operation, and the window slot it takes
-    output logic                  o_release,
-    output logic [WIN_ADDR_W-1:0] o_release_addr,
+    // Release slot of the operation, one cycle ahead of it. A release whose
+    // slot is no longer the first held one changes nothing and is stale.
+    input  logic [SLOT_W-1:0] i_next_slot,
+    output logic              o_release,
+    output logic              o_stale,
 
     // the operation one cycle later commits its writes
     input logic i_commit,
@@ -101,7 +104,6 @@ module rbt_frer_rcv
   logic                        win_wr_en;
   logic       [WIN_ADDR_W-1:0] win_wr_addr;
   logic                        win_rd_en;
-  logic       [WIN_ADDR_W-1:0] win_rd_addr;
   logic                        win_park;
   logic                        win_en;
   logic       [WIN_ADDR_W-1:0] win_addr;
@@ -253,25 +255,32 @@ module rbt_frer_rcv
   end
 
   // The newest write is known only when the meter result of its frame
-  // arrives, in the cycle of the operation. The operation is therefore
+  // arrives, in the cycle of the operation. A release never enters right
+  // behind an operation of its function, so it always takes the merged word. The operation is therefore
   // worked on both candidate states, and the commit picks the result at
   // the end of the cycle. The pick drives every result bit, so its match is
   // kept in several copies.
   (* keep *) logic [SEL_COPIES:0] match4_r;
   (* keep *) logic [REL_COPIES-1:0][SLOT_W-1:0] rel_slot_base_r;
   (* keep *) logic [REL_COPIES-1:0][SLOT_W-1:0] rel_slot4_r;
+  (* keep *) logic [REL_COPIES-1:0][SLOT_W-1:0] slot_base_r;
+  (* keep *) logic [REL_COPIES-1:0][SLOT_W-1:0] slot_fwd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_fn_q_r <= '0;
-      match4_r  <= '0;
-      base_r    <= '0;
+      rd_fn_q_r       <= '0;
+      match4_r        <= '0;
+      base_r          <= '0;
       rel_slot_base_r <= '0;
+      slot_base_r     <= '0;
+      slot_fwd_r      <= '0;
     end else begin
-      rd_fn_q_r <= i_rd_fn;
-      match4_r  <= {(SEL_COPIES + 1) {i_op_valid && (i_fn == rd_fn_q_r)}};
-      base_r    <= base_nxt;
+      rd_fn_q_r       <= i_rd_fn;
+      match4_r        <= {(SEL_COPIES + 1) {i_op_valid && (i_fn == rd_fn_q_r)}};
+      base_r          <= base_nxt;
       rel_slot_base_r <= {REL_COPIES{base_nxt.rel[SLOT_W-1:0]}};
+      slot_base_r     <= {REL_COPIES{i_next_slot}};
+      slot_fwd_r      <= {REL_COPIES{i_next_slot}};
     end
   end
 
@@ -288,7 +297,7 @@ module rbt_frer_rcv
     logic                  win_wr_en;
     logic [WIN_ADDR_W-1:0] win_wr_addr;
     logic                  win_rd_en;
-    logic [WIN_ADDR_W-1:0] win_rd_addr;
+    logic                  stale;
   } step_out_t;
 
   rcv_state_t nxt_base;
@@ -309,6 +318,7 @@ module rbt_frer_rcv
       .i_now_us     (i_now_us),
       .i_state      (base_r),
       .i_rel_slot   (rel_slot_base_r),
+      .i_slot       (slot_base_r),
       .o_state      (nxt_base),
       .o_verdict    (out_base.verdict),
       .o_cfg_rdata  (out_base.cfg_rdata),
@@ -316,24 +326,27 @@ module rbt_frer_rcv
       .o_irq        (out_base.irq),
       .o_release    (out_base.release_now),
       .o_inc        (out_base.inc),
+      .o_stale      (out_base.stale),
       .o_win_wr_en  (out_base.win_wr_en),
       .o_win_wr_addr(out_base.win_wr_addr),
-      .o_win_rd_en  (out_base.win_rd_en),
-      .o_win_rd_addr(out_base.win_rd_addr)
+      .o_win_rd_en  (out_base.win_rd_en)
   );
 
-  rbt_frer_step u_step_fwd (
+  rbt_frer_step #(
+      .RELEASE_EN(1'b0)
+  ) u_step_fwd (
       .i_op_valid   (i_op_valid),
       .i_op         (i_op),
       .i_fn         (i_fn),
       .i_rtag       (i_rtag),
-      .i_seq        (i_seq),
+      .i_seq        (i_seq_copy),
       .i_cfg_write  (i_cfg_write),
       .i_cfg_reg    (i_cfg_reg),
       .i_cfg_wdata  (i_cfg_wdata),
       .i_now_us     (i_now_us),
       .i_state      (st4_r),
       .i_rel_slot   (rel_slot4_r),
+      .i_slot       (slot_fwd_r),
       .o_state      (nxt_fwd),
       .o_verdict    (out_fwd.verdict),
       .o_cfg_rdata  (out_fwd.cfg_rdata),
@@ -341,10 +354,10 @@ module rbt_frer_rcv
       .o_irq        (out_fwd.irq),
       .o_release    (out_fwd.release_now),
       .o_inc        (out_fwd.inc),
+      .o_stale      (out_fwd.stale),
       .o_win_wr_en  (out_fwd.win_wr_en),
       .o_win_wr_addr(out_fwd.win_wr_addr),
-      .o_win_rd_en  (out_fwd.win_rd_en),
-      .o_win_rd_addr(out_fwd.win_rd_addr)
+      .o_win_rd_en  (out_fwd.win_rd_en)
   );
 
   // pick by the commit of the operation ahead
@@ -370,7 +383,6 @@ module rbt_frer_rcv
   assign win_wr_en   = out_pick.win_wr_en;
   assign win_wr_addr = out_pick.win_wr_addr;
   assign win_rd_en   = out_pick.win_rd_en;
-  assign win_rd_addr = out_pick.win_rd_addr;
 
   // --------------------------------------------------------------------------
   // Counters
@@ -442,7 +454,7 @@ module rbt_frer_rcv
   end
 
   assign o_release = i_op_valid && release_now;
-  assign o_release_addr = win_rd_addr;
+  assign o_stale = out_pick.stale;
   assign o_done_valid = commit4;
   assign o_done_fn = fn4_r;
   assign o_done_release = release4_r;
@@ -466,6 +478,9 @@ module rbt_frer_rcv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(win_wr_en && win_rd_en));
   a_park_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) park_count_r < PARK_CNT_W'(PARK_DEPTH));
+  a_release_not_forwarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_op_valid && (i_op == OP_RELEASE) |-> !match4_r[SEL_COPIES]);
   a_read_given_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_spec_pre_en[0] |=> i_spec_rd_en);
   a_pre_copies :

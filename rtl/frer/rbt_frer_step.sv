@@ -4,7 +4,10 @@
 module rbt_frer_step
   import rbt_pkg::*;
   import rbt_frer_pkg::*;
-(
+#(
+    // a copy that never sees a release leaves its logic out
+    parameter bit RELEASE_EN = 1'b1
+) (
     input  logic                                    i_op_valid,
     input  op_e                                     i_op,
     input  logic       [ FRER_FN_W-1:0]             i_fn,
@@ -16,6 +19,7 @@ module rbt_frer_step
     input  logic       [   STAMP_W-1:0]             i_now_us,
     input  rcv_state_t                              i_state,
     input  logic       [REL_COPIES-1:0][SLOT_W-1:0] i_rel_slot,
+    input  logic       [REL_COPIES-1:0][SLOT_W-1:0] i_slot,
     output rcv_state_t                              o_state,
     output verdict_e                                o_verdict,
     output logic       [          31:0]             o_cfg_rdata,
@@ -23,12 +27,12 @@ module rbt_frer_step
     output logic                                    o_irq,
     output logic                                    o_release,
     output rcv_inc_t                                o_inc,
+    output logic                                    o_stale,
 
     // window
     output logic                  o_win_wr_en,
     output logic [WIN_ADDR_W-1:0] o_win_wr_addr,
-    output logic                  o_win_rd_en,
-    output logic [WIN_ADDR_W-1:0] o_win_rd_addr
+    output logic                  o_win_rd_en
 );
 
   rcv_state_t                    cur;
@@ -37,7 +41,6 @@ module rbt_frer_step
   logic                          win_wr_en;
   logic       [  WIN_ADDR_W-1:0] win_wr_addr;
   logic                          win_rd_en;
-  logic       [  WIN_ADDR_W-1:0] win_rd_addr;
   logic                          release_now;
 
   verdict_e                      verdict;
@@ -52,8 +55,10 @@ module rbt_frer_step
   logic                          rogue;
   logic       [ MAX_HISTORY-1:0] hist_mask;
   logic       [ MAX_HISTORY-1:0] keep_mask;
-  logic       [ MAX_HISTORY-1:0] out_bits;
+  logic       [ MAX_HISTORY-1:0] lost_bits;
   logic       [       SEQ_W-1:0] to_rel;
+  logic       [       SEQ_W-1:0] rel_less;
+  logic                          to_rel_far;
   logic       [       SEQ_W-1:0] rel_after;
   logic       [       SEQ_W-1:0] to_base;
   logic       [       SEQ_W-1:0] to_flush;
@@ -61,8 +66,13 @@ module rbt_frer_step
   logic                          ordered;
   logic                          vector_pass;
   logic       [      SLOT_W-1:0] seq_slot;
-  logic       [   NUM_SLOTS-1:0] rotated;
-  logic       [   NUM_SLOTS-1:0] rotated_step;
+  logic       [   NUM_SLOTS-1:0] from_rel;
+  logic       [   NUM_SLOTS-1:0] from_slot;
+  logic       [   NUM_SLOTS-1:0] slot_bit;
+  logic       [   NUM_SLOTS-1:0] between;
+  logic                          none_held;
+  logic                          slot_moved;
+  logic       [      SLOT_W-1:0] slot_gap;
   logic       [        SLOT_W:0] first_held;
   logic       [       SEQ_W-1:0] target;
   logic       [       SEQ_W-1:0] limit;
@@ -127,23 +137,23 @@ module rbt_frer_step
     hist_mask = low_mask(cur.hist_len);
     // used only on a forward move, where the distance is delta itself
     keep_mask = low_mask(cur.hist_len - HIST_LEN_W'(delta));
-    out_bits = cur.hist & hist_mask & ~keep_mask;
+    lost_bits = ~cur.hist & hist_mask & ~keep_mask;
     ordered = cur.in_order || (cur.held_count != '0) || cur.flushing || cur.reset_pending;
     seq_slot = i_seq[SLOT_W-1:0];
     rel_slot = cur.rel[SLOT_W-1:0];
-    // The rotation runs in one stage per amount bit, each bit read from the
-    // copy of the release slot that serves its quarter of the word, to split
-    // the load.
-    rotated = cur.held;
-    for (int k = 0; k < SLOT_W; k++) begin
-      rotated_step = rotated;
-      for (int i = 0; i < NUM_SLOTS; i++) begin
-        if (i_rel_slot[i*REL_COPIES/NUM_SLOTS][k]) begin
-          rotated[i] = rotated_step[(i+(1<<k))%NUM_SLOTS];
-        end
-      end
+    // A release takes its slot from the view. That slot is the first held
+    // one from the release point only when it is held and no held slot lies
+    // between the two, which is checked here instead of searching the map.
+    none_held = (cur.held == '0);
+    slot_gap = i_slot[0] - rel_slot;
+    for (int i = 0; i < NUM_SLOTS; i++) begin
+      from_rel[i]  = (SLOT_W'(i) >= i_rel_slot[i*REL_COPIES/NUM_SLOTS]);
+      from_slot[i] = (SLOT_W'(i) >= i_slot[i*REL_COPIES/NUM_SLOTS]);
+      slot_bit[i]  = (SLOT_W'(i) == i_slot[i*REL_COPIES/NUM_SLOTS]);
     end
-    first_held = first_set(rotated);
+    between = (rel_slot <= i_slot[0]) ? (from_rel & ~from_slot) : (from_rel | ~from_slot);
+    slot_moved = !none_held && (((cur.held & slot_bit) == '0) || ((cur.held & between) != '0));
+    first_held = none_held ? (SLOT_W + 1)'(NUM_SLOTS) : {1'b0, slot_gap};
     target = cur.reset_pending ? recov_next : cur.flush_to;
     limit = cur.flushing ? (target - cur.rel) : '0;
     reset_elapsed = i_now_us - cur.last_us;
@@ -156,6 +166,12 @@ module rbt_frer_step
     overflow_to = i_seq - hist_len16 + 1'b1;
     beyond_flush = overflow_to - cur.flush_to;
     to_rel = i_seq - cur.rel;
+
+    // to_rel at least the history length: the distance less the length is
+    // then below 2^16 - length, which one sum and a short compare show
+    rel_less = i_seq - cur.rel - hist_len16;
+    to_rel_far = !((&rel_less[SEQ_W-1:SLOT_W]) &&
+                   (rel_less[SLOT_W-1:0] >= (SLOT_W'(NUM_SLOTS) - SLOT_W'(cur.hist_len))));
     to_flush = i_seq - cur.flush_to;
     to_top = delta - 1'b1;
     // release point after the first held frame, the high part picked by
@@ -180,7 +196,6 @@ module rbt_frer_step
     win_wr_en   = 1'b0;
     win_wr_addr = {i_fn, seq_slot};
     win_rd_en   = 1'b0;
-    win_rd_addr = {i_fn, rel_slot + first_held[SLOT_W-1:0]};
     vector_pass = 1'b0;
     release_now = 1'b0;
     to_base     = '0;
@@ -219,8 +234,7 @@ module rbt_frer_step
           nxt.hist    = ((cur.hist << delta[4:0]) | MAX_HISTORY'(1)) & hist_mask;
           nxt.recov   = i_seq;
           if (!ordered) begin
-            inc.lost_shift = delta[5:0];
-            inc.lost_seen  = popcount(out_bits);
+            inc.lost = SEQ_W'(popcount(lost_bits));
           end
         end
 
@@ -265,7 +279,7 @@ module rbt_frer_step
               nxt.hold_us = i_now_us;
             end
             // too far ahead: give up the oldest numbers
-            if ((to_rel >= hist_len16) && !nxt.reset_pending) begin
+            if (to_rel_far && !nxt.reset_pending) begin
               // The target in force is top + 1 once a reset was withdrawn.
               if (!cur.flushing || (cur.reset_pending ? !beyond_top[SEQ_W-1]
                                                       : !beyond_flush[SEQ_W-1])) begin
@@ -282,27 +296,30 @@ module rbt_frer_step
       // Release one held frame, or give up missing numbers
       // ------------------------------------------------------------------
       OP_RELEASE: begin
-        if (!cur.take_any) begin
-          if (first_held == '0 || (cur.flushing && (SEQ_W'(first_held) < limit))) begin
-            release_now                               = 1'b1;
-            win_rd_en                                 = 1'b1;
-            nxt.held[rel_slot+first_held[SLOT_W-1:0]] = 1'b0;
-            nxt.held_count                            = cur.held_count - 1'b1;
-            inc.lost_fixed                            = SEQ_W'(first_held);
-            nxt.rel                                   = rel_after;
-          end else if (cur.flushing) begin
-            inc.lost_fixed = limit;
-            nxt.rel = target;
-          end
-          // target reached, from the distance rather than the new number
-          if (cur.flushing && (!release_now || (SEQ_W'(first_held) + 1'b1 == limit))) begin
-            nxt.flushing = 1'b0;
-            if (cur.reset_pending) begin
-              nxt.reset_pending = 1'b0;
-              nxt.take_any      = 1'b1;
-              nxt.hist          = '0;
-            end else if (nxt.held_count != '0) begin
-              nxt.hold_us = i_now_us;
+        if (RELEASE_EN) begin
+          if (!cur.take_any) begin
+            if (!slot_moved && (first_held == '0 || (cur.flushing && (SEQ_W'(first_held) < limit)))) begin
+              release_now    = 1'b1;
+              win_rd_en      = 1'b1;
+              nxt.held       = cur.held & ~slot_bit;
+              nxt.held_count = cur.held_count - 1'b1;
+              inc.lost       = SEQ_W'(first_held);
+              nxt.rel        = rel_after;
+            end else if (!slot_moved && cur.flushing) begin
+              inc.lost = limit;
+              nxt.rel  = target;
+            end
+            // target reached, from the distance rather than the new number
+            if (!slot_moved && cur.flushing &&
+              (!release_now || (SEQ_W'(first_held) + 1'b1 == limit))) begin
+              nxt.flushing = 1'b0;
+              if (cur.reset_pending) begin
+                nxt.reset_pending = 1'b0;
+                nxt.take_any      = 1'b1;
+                nxt.hist          = '0;
+              end else if (nxt.held_count != '0) begin
+                nxt.hold_us = i_now_us;
+              end
             end
           end
         end
@@ -384,11 +401,11 @@ module rbt_frer_step
   assign o_irq         = irq;
   assign o_release     = release_now;
   assign o_inc         = inc;
+  assign o_stale       = i_op_valid && (i_op == OP_RELEASE) && !cur.take_any && slot_moved;
   assign cur           = i_state;
   assign o_state       = nxt;
   assign o_win_wr_en   = win_wr_en;
   assign o_win_wr_addr = win_wr_addr;
   assign o_win_rd_en   = win_rd_en;
-  assign o_win_rd_addr = win_rd_addr;
 
 endmodule
