@@ -99,8 +99,6 @@ module rbt_psfp_meter
   logic                         wr_frame_r;
   meter_prep_t                  prep_r;
   sizes_t                       sizes_r;
-  (* keep *)patch_hit_t                   patch_hit_r;
-  logic                         patch_hit;
 
   logic         [ELAPSED_W-1:0] elapsed;
   logic         [ REFILL_W-1:0] add_committed;
@@ -316,7 +314,9 @@ module rbt_psfp_meter
     s3_r <= patch(s2_data, wr_r);
     s4_r <= patch(s3_r, wr_r);
     s5_r <= patch(s4_r, wr_r);
-    s6_r <= patch(s5_r, wr_r);
+    // The write of this cycle is patched in at the end, so the bucket loop
+    // starts from a register and the select ends the loop.
+    s6_r <= patch(patch(s5_r, wr_r), wr_nxt);
   end
 
   // --------------------------------------------------------------------------
@@ -379,8 +379,6 @@ module rbt_psfp_meter
       .i_valid      (s6_valid_r),
       .i_stage      (s6_r),
       .i_prep       (prep_r),
-      .i_patch_hit  (patch_hit_r),
-      .i_wr         (wr_r),
       .o_color      (loop_color),
       .o_drop_yellow(loop_drop_yellow),
       .o_committed  (committed_new),
@@ -413,8 +411,6 @@ module rbt_psfp_meter
     end
   end
 
-  assign patch_hit = wr_nxt.valid && (wr_nxt.meter == s5_r.meter);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_r.valid      <= 1'b0;
@@ -426,9 +422,6 @@ module rbt_psfp_meter
       wr_frame_r      <= s6_valid_r;
     end
     wr_r[$bits(meter_wr_t)-2:0]      <= wr_nxt[$bits(meter_wr_t)-2:0];
-    patch_hit_r.committed            <= {LOOP_COPIES{patch_hit && wr_nxt.en_committed}};
-    patch_hit_r.excess               <= {LOOP_COPIES{patch_hit && wr_nxt.en_excess}};
-    patch_hit_r.red                  <= patch_hit && wr_nxt.en_red;
     wr_last_r[$bits(meter_wr_t)-2:0] <= wr_r[$bits(meter_wr_t)-2:0];
   end
 

@@ -13,8 +13,6 @@ module rbt_psfp_meter_loop
     input logic         i_valid,
     input meter_stage_t i_stage,
     input meter_prep_t  i_prep,
-    input patch_hit_t   i_patch_hit,
-    input meter_wr_t    i_wr,
     // verilator lint_on UNUSEDSIGNAL
 
     output color_e                o_color,
@@ -25,14 +23,11 @@ module rbt_psfp_meter_loop
 );
 
   // Every sum is taken against a threshold prepared a stage earlier, so the
-  // loop from the write stage back to here holds one carry chain. The
-  // forwarding select is decided a stage early for the same reason, and kept
-  // in copies to cut its load. Each candidate sum is kept as a signal of its
-  // own, because synthesis otherwise shared one adder behind the colour
-  // selects and put two carry chains in the loop. The loop values stay within
+  // loop holds one carry chain. The write of a frame ahead is patched into
+  // the stage register, so the loop starts from flip-flops. Each candidate
+  // sum is kept as a signal of its own, because synthesis otherwise shared
+  // one adder behind the colour selects and put two carry chains in the loop. The loop values stay within
   // the bucket width, so their top bits go unused.
-  localparam int unsigned SLICE_W = (BUCKET_W + LOOP_COPIES - 1) / LOOP_COPIES;
-
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [BUCKET_W-1:0] committed_in;
   logic   [BUCKET_W-1:0] excess_in;
@@ -66,14 +61,9 @@ module rbt_psfp_meter_loop
   logic                  red_new;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // forwarded buckets
-  for (genvar b = 0; b < BUCKET_W; b++) begin : g_fwd
-    assign committed_in[b] = i_patch_hit.committed[b/SLICE_W] ? i_wr.committed[b]
-                                                              : i_stage.committed[b];
-    assign excess_in[b] = i_patch_hit.excess[b/SLICE_W] ? i_wr.excess[b] : i_stage.excess[b];
-  end
-
-  assign red_in = i_patch_hit.red ? i_wr.red : i_stage.red;
+  assign committed_in = i_stage.committed;
+  assign excess_in    = i_stage.excess;
+  assign red_in       = i_stage.red;
 
   always_comb begin
     bucket_c           = token_t'(committed_in);

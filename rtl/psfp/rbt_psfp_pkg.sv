@@ -94,15 +94,6 @@ package rbt_psfp_pkg;
     logic                red;
   } meter_stage_t;
 
-  // Forwarding selects of the bucket loop, each field in copies
-  localparam int unsigned LOOP_COPIES = 8;
-
-  typedef struct packed {
-    logic                   red;
-    logic [LOOP_COPIES-1:0] excess;
-    logic [LOOP_COPIES-1:0] committed;
-  } patch_hit_t;
-
   // thresholds prepared ahead of the bucket loop
   typedef struct packed {
     token_t committed_full;
