@@ -175,8 +175,8 @@ not yet show.
    meter buckets, stamp   0     6      in-flight stamp search in stage 0 over
                                        stages 1 to 6, the write of stage 6
                                        included, write-back of each cycle into
-                                       stages 1 to 5, select for the loop
-                                       decided a stage early
+                                       stages 1 to 6, so the loop starts from
+                                       flip-flops
    filter counters        5     7      two forwarding registers
    recovery state         3     6      states of stages 6, 7 and 8, matched in
                                        stage 4

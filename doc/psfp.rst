@@ -67,9 +67,9 @@ earlier, and each comparison or new value is one carry chain of at most
 three operands, so the loop holds one 48-bit add and a few selects.
 Back-to-back ENDs on one meter see each other's update: the request stage
 finds the stamp of the youngest update in flight, the write of the
-write-back stage included, the following stages take the write-back of
-each cycle, and the loop takes it through a select decided one stage
-earlier. A write to CBS or EBS fills that bucket through the same write-back
+write-back stage included, and the following stages take the write-back of
+each cycle. The loop stage register takes the write-back of its own cycle
+too, so the loop starts from flip-flops and ends in that select. A write to CBS or EBS fills that bucket through the same write-back
 slot, so frames in flight see it in order.
 
 An END whose frame was dropped before the meter (receive error, START drop,

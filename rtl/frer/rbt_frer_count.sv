@@ -29,6 +29,8 @@ module rbt_frer_count
   rcv_count_t                 current;
   rcv_count_t                 updated;
   logic       [          5:0] steps;
+  logic       [          5:0] lost_count;
+  logic                       by_count;
   logic                       wr_en;
   logic       [FRER_FN_W-1:0] wr_fn;
   rcv_count_t                 wr_data;
@@ -62,15 +64,33 @@ module rbt_frer_count
   // apart, because a shared adder behind the select missed the clock.
   // one-bit steps in the order passed, discarded, out_of_ord, rogue,
   // tagless, resets
+  function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
+    logic [5:0] n;
+    n = '0;
+    for (int i = 0; i < MAX_HISTORY; i++) begin
+      n = n + 6'(bits[i]);
+    end
+    return n;
+  endfunction
+
+  // LOST of an event grows by a count of at most 31, which is added to the
+  // low six bits while the increment of the rest is formed beside the count.
+  localparam int unsigned SEEN_W = 6;
+
   function automatic rcv_count_t add_inc(input rcv_count_t value, input logic [5:0] step,
-                                         input logic [SEQ_W-1:0] lost);
-    rcv_count_t sum;
+                                         input logic [SEQ_W-1:0] lost, input logic counted,
+                                         input logic [SEEN_W-1:0] count);
+    logic       [        SEEN_W:0] low;
+    logic       [CNT_W-SEEN_W-1:0] high;
+    rcv_count_t                    sum;
     sum            = value;
     sum.passed     = value.passed + CNT_W'(step[5]);
     sum.discarded  = value.discarded + CNT_W'(step[4]);
     sum.out_of_ord = value.out_of_ord + CNT_W'(step[3]);
     sum.rogue      = value.rogue + CNT_W'(step[2]);
-    sum.lost       = value.lost + CNT_W'(lost);
+    low            = {1'b0, value.lost[SEEN_W-1:0]} + (SEEN_W + 1)'(count);
+    high           = value.lost[CNT_W-1:SEEN_W] + (CNT_W - SEEN_W)'(low[SEEN_W]);
+    sum.lost       = counted ? {high, low[SEEN_W-1:0]} : value.lost + CNT_W'(lost);
     sum.tagless    = value.tagless + CNT_W'(step[1]);
     sum.resets     = value.resets + CNT_W'(step[0]);
     return sum;
@@ -90,12 +110,15 @@ module rbt_frer_count
   endfunction
 
   always_comb begin
+    // A release gives up lost, an event the count of lost_bits, never both.
+    lost_count = popcount(i_inc.lost_bits);
+    by_count = (i_inc.lost_bits != '0);
     steps = {
       i_inc.passed, i_inc.discarded, i_inc.out_of_ord, i_inc.rogue, i_inc.tagless, i_inc.resets
     };
     current = pick(fwd_sel_r, fwd_data_r, ram_data);
-    sum_fwd = add_inc(fwd_data_r, steps, i_inc.lost);
-    sum_ram = add_inc(ram_data, steps, i_inc.lost);
+    sum_fwd = add_inc(fwd_data_r, steps, i_inc.lost, by_count, lost_count);
+    sum_ram = add_inc(ram_data, steps, i_inc.lost, by_count, lost_count);
     updated = pick(fwd_sel_r, sum_fwd, sum_ram);
     wr_en = i_clear | i_upd_valid;
     wr_fn = i_clear ? i_clear_fn : i_upd_fn;
@@ -115,6 +138,9 @@ module rbt_frer_count
   end
 
 `ifndef SYNTHESIS
+  a_lost_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_upd_valid |-> (i_inc.lost == '0) || (i_inc.lost_bits == '0));
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_clear && i_upd_valid));
 `endif

@@ -128,15 +128,18 @@ package rbt_frer_pkg;
   localparam int unsigned RCV_COUNT_W = $bits(rcv_count_t);
 
   // Counter changes of one operation. LOST grows by lost, the numbers given
-  // up by a release or shifted out of the history unseen by an event.
+  // up by a release, or by the count of lost_bits, the numbers that an event
+  // shifted out of the history unseen. The count is taken in the counter
+  // stage, to keep it out of the update.
   typedef struct packed {
-    logic             passed;
-    logic             discarded;
-    logic             out_of_ord;
-    logic             rogue;
-    logic             tagless;
-    logic             resets;
-    logic [SEQ_W-1:0] lost;
+    logic                   passed;
+    logic                   discarded;
+    logic                   out_of_ord;
+    logic                   rogue;
+    logic                   tagless;
+    logic                   resets;
+    logic [SEQ_W-1:0]       lost;
+    logic [MAX_HISTORY-1:0] lost_bits;
   } rcv_inc_t;
 
   // --------------------------------------------------------------------------

@@ -76,6 +76,12 @@ module rbt_frer_step
   logic       [        SLOT_W:0] first_held;
   logic       [       SEQ_W-1:0] target;
   logic       [       SEQ_W-1:0] limit;
+  logic                          below_flush;
+  logic                          below_reset;
+  logic                          reach_flush;
+  logic                          reach_reset;
+  logic                          held_below;
+  logic                          held_reach;
   logic       [      SLOT_W-1:0] rel_slot;
 
   (* keep *)logic       [       SEQ_W-1:0] seq_next;
@@ -104,13 +110,37 @@ module rbt_frer_step
     return mask;
   endfunction
 
-  function automatic logic [5:0] popcount(input logic [MAX_HISTORY-1:0] bits);
-    logic [5:0] n;
-    n = '0;
-    for (int i = 0; i < MAX_HISTORY; i++) begin
-      n = n + 6'(bits[i]);
-    end
-    return n;
+  // The distance from the release point to a target, split at bit 7: its
+  // low part and whether its high part is zero
+  localparam int unsigned LOW_W = SLOT_W + 1;
+
+  function automatic logic [LOW_W:0] split_distance(input logic [SEQ_W-1:0] goal,
+                                                    input logic [SEQ_W-1:0] rel,
+                                                    input logic [SEQ_W-LOW_W-1:0] rel_up);
+    logic [LOW_W:0] low;
+    logic           high_zero;
+    low = {1'b0, goal[LOW_W-1:0]} - {1'b0, rel[LOW_W-1:0]};
+    high_zero = low[LOW_W] ? (goal[SEQ_W-1:LOW_W] == rel_up)
+                           : (goal[SEQ_W-1:LOW_W] == rel[SEQ_W-1:LOW_W]);
+    return {high_zero, low[LOW_W-1:0]};
+  endfunction
+
+  // first held slot below the goal distance
+  function automatic logic below_limit(input logic [SEQ_W-1:0] goal, input logic [SEQ_W-1:0] rel,
+                                       input logic [SEQ_W-LOW_W-1:0] rel_up,
+                                       input logic [SLOT_W:0] first);
+    logic [LOW_W:0] distance;
+    distance = split_distance(goal, rel, rel_up);
+    return !distance[LOW_W] || (first < distance[LOW_W-1:0]);
+  endfunction
+
+  // release of the first held slot reaches the goal
+  function automatic logic reaches_limit(input logic [SEQ_W-1:0] goal, input logic [SEQ_W-1:0] rel,
+                                         input logic [SEQ_W-LOW_W-1:0] rel_up,
+                                         input logic [SLOT_W:0] first);
+    logic [LOW_W:0] distance;
+    distance = split_distance(goal, rel, rel_up);
+    return distance[LOW_W] && (distance[LOW_W-1:0] == first + 1'b1);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -156,6 +186,16 @@ module rbt_frer_step
     first_held = none_held ? (SLOT_W + 1)'(NUM_SLOTS) : {1'b0, slot_gap};
     target = cur.reset_pending ? recov_next : cur.flush_to;
     limit = cur.flushing ? (target - cur.rel) : '0;
+
+    // The first held slot against the distance to the flush target, for
+    // both targets, and the reset flag picks at the end. The distance is
+    // split at bit 7, so no carry runs through the whole number.
+    below_flush = below_limit(cur.flush_to, cur.rel, rel_high_next, first_held);
+    below_reset = below_limit(recov_next, cur.rel, rel_high_next, first_held);
+    reach_flush = reaches_limit(cur.flush_to, cur.rel, rel_high_next, first_held);
+    reach_reset = reaches_limit(recov_next, cur.rel, rel_high_next, first_held);
+    held_below = cur.flushing && (cur.reset_pending ? below_reset : below_flush);
+    held_reach = cur.reset_pending ? reach_reset : reach_flush;
     reset_elapsed = i_now_us - cur.last_us;
     hold_elapsed = i_now_us - cur.hold_us;
     reset_due     = !cur.take_any && !cur.reset_pending && (cur.reset_to != '0) &&
@@ -234,7 +274,7 @@ module rbt_frer_step
           nxt.hist    = ((cur.hist << delta[4:0]) | MAX_HISTORY'(1)) & hist_mask;
           nxt.recov   = i_seq;
           if (!ordered) begin
-            inc.lost = SEQ_W'(popcount(lost_bits));
+            inc.lost_bits = lost_bits;
           end
         end
 
@@ -298,7 +338,7 @@ module rbt_frer_step
       OP_RELEASE: begin
         if (RELEASE_EN) begin
           if (!cur.take_any) begin
-            if (!slot_moved && (first_held == '0 || (cur.flushing && (SEQ_W'(first_held) < limit)))) begin
+            if (!slot_moved && (first_held == '0 || held_below)) begin
               release_now    = 1'b1;
               win_rd_en      = 1'b1;
               nxt.held       = cur.held & ~slot_bit;
@@ -310,8 +350,7 @@ module rbt_frer_step
               nxt.rel  = target;
             end
             // target reached, from the distance rather than the new number
-            if (!slot_moved && cur.flushing &&
-              (!release_now || (SEQ_W'(first_held) + 1'b1 == limit))) begin
+            if (!slot_moved && cur.flushing && (!release_now || held_reach)) begin
               nxt.flushing = 1'b0;
               if (cur.reset_pending) begin
                 nxt.reset_pending = 1'b0;
