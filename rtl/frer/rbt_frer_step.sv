@@ -156,7 +156,9 @@ module rbt_frer_step
     rel_high_next = cur.rel[SEQ_W-1:SLOT_W+1] + 1'b1;
 
     delta = i_seq - cur.recov;
-    delta_neg = delta[SEQ_W-1];
+    // sign of delta from a compare of the lower bits, so that the branch
+    // choice does not wait for the carry through the difference
+    delta_neg = i_seq[SEQ_W-1] ^ cur.recov[SEQ_W-1] ^ (i_seq[SEQ_W-2:0] < cur.recov[SEQ_W-2:0]);
     delta_mag = delta_neg ? (~delta[4:0] + 1'b1) : delta[4:0];
 
     // Distance at least the history length, from sums taken beside delta
