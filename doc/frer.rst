@@ -382,16 +382,16 @@ entry slot, is covered by test_register_stall.
 6 Known Limits
 ==============
 
-The figures below come from the serial pipeline. A synthesis trial, run by hand, of rbt_frer alone with the ASAP7 RAM views, RVT cells at
-the slow corner and 30% of the period outside on every port gave about
-40,800 cells, 9,800 of them registers. The longest register path is the
-state update, then in stage 3 (from the bypass select to the state register),
-which the estimate of the layout meets with about 50 ps to spare. In the
-side-by-side pipeline the update runs in stage 5 and its bypass select has
-one more AND with the registered pass bit. The only
-failing paths in the netlist are the window enables and addresses, each one
-net to the 64 window macros, which synthesis leaves unbuffered. The layout
-has not been run.
+Synthesis of rbt_frer alone (``make synth-unit UNIT=rbt_frer``, ASAP7 RVT
+cells at the slow corner, 30% of the period outside on every port) misses
+the clock by about 140 ps. The state loop from the stage 6 register back to
+itself holds one update and one pick and no longer starts from the meter
+result, but three groups of paths still miss: the LOST counter update of
+stage 6 (the count of unseen numbers and its add), the update from the
+merged word, and the stage 6 loop. In each of them synthesis builds the
+16-bit differences of the sequence numbers as ripple carry chains of about
+900 ps. The worst path moved between these groups, by up to about 150 ps,
+after small changes of the text. The layout has not been run.
 
 The window takes 64 macros of 256 x 32 bits for 11-bit entries, because the
 one-port wrapper picks its macro by area. A wider macro would save most of

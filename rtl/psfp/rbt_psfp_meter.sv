@@ -28,25 +28,13 @@ module rbt_psfp_meter
     token_t committed_full;
     token_t excess_full;
     token_t length;
+    token_t coupled_full;
+    token_t coupled_length;
     token_t committed_less_len;
     token_t excess_less_len;
-    token_t minus_committed_full;
-    token_t minus_coupled_full;
-    token_t minus_coupled_length;
     logic   green_when_full;
     logic   yellow_when_full;
   } sizes_t;
-
-  // Three operands in one carry-save row and one add. Written as a plain
-  // three-operand sum, the product sums of the threshold stage came out as
-  // long carry chains.
-  function automatic token_t sum3(input token_t a, input token_t b, input token_t c);
-    token_t bits;
-    token_t carries;
-    bits    = a ^ b ^ c;
-    carries = ((a & b) | (a & c) | (b & c)) << 1;
-    return bits + carries;
-  endfunction
 
   // --------------------------------------------------------------------------
   // Free-running cycle counter
@@ -341,16 +329,15 @@ module rbt_psfp_meter
     cf = token_t'({s4_r.cfg.cbs, FRAC_W'(0)});
     ef = token_t'({s4_r.cfg.ebs, FRAC_W'(0)});
     lf = token_t'({s4_r.length, FRAC_W'(0)});
-    sizes_r.committed_full       <= cf;
-    sizes_r.excess_full          <= ef;
-    sizes_r.length               <= lf;
-    sizes_r.committed_less_len   <= cf - lf;
-    sizes_r.excess_less_len      <= ef - lf;
-    sizes_r.minus_committed_full <= -cf;
-    sizes_r.minus_coupled_full   <= -(cf + ef + token_t'(1));
-    sizes_r.minus_coupled_length <= -(cf + lf);
-    sizes_r.green_when_full      <= (lf <= cf);
-    sizes_r.yellow_when_full     <= (lf <= ef);
+    sizes_r.committed_full     <= cf;
+    sizes_r.excess_full        <= ef;
+    sizes_r.length             <= lf;
+    sizes_r.coupled_full       <= cf + ef + token_t'(1);
+    sizes_r.coupled_length     <= cf + lf;
+    sizes_r.committed_less_len <= cf - lf;
+    sizes_r.excess_less_len    <= ef - lf;
+    sizes_r.green_when_full    <= (lf <= cf);
+    sizes_r.yellow_when_full   <= (lf <= ef);
   end
 
   always_ff @(posedge i_clk) begin
@@ -370,9 +357,9 @@ module rbt_psfp_meter
     prep_r.excess_limit        <= sizes_r.excess_full - ae;
     prep_r.yellow_limit        <= sizes_r.length - ae;
     prep_r.yellow_offset       <= ae - sizes_r.length;
-    prep_r.coupled_offset      <= sum3(ac, ae, sizes_r.minus_committed_full);
-    prep_r.coupled_bias        <= sum3(ac, ae, sizes_r.minus_coupled_full);
-    prep_r.coupled_yellow_bias <= sum3(ac, ae, sizes_r.minus_coupled_length);
+    prep_r.coupled_offset      <= ac + ae - sizes_r.committed_full;
+    prep_r.coupled_bias        <= ac + ae - sizes_r.coupled_full;
+    prep_r.coupled_yellow_bias <= ac + ae - sizes_r.coupled_length;
     prep_r.excess_less_len     <= sizes_r.excess_less_len;
     prep_r.yellow_when_full    <= sizes_r.yellow_when_full;
   end
