@@ -330,8 +330,15 @@ Synthesis of rbt_psfp with the RAMs as black boxes, at the slow corner of
 ASAP7 RVT cells and 2,083 ps, gave about 49,000 cells, 12,000 of them
 registers. The trial was run on the serial event pipeline and has not been
 repeated since the stages were rearranged. The worst path of rbt_psfp in the
-full design is given by ``make synth``. The estimate misses the clock by 15 ps in the bucket loop of
-stage 5, whose three-operand 48-bit sums are built as long carry chains, and
-the thresholds of stage 4 and the elapsed count after the stamp RAM are
-within a few picoseconds of it. Carrying the sum of both buckets as a third
-loop value would make every loop sum a two-operand one.
+full design is given by ``make synth``.
+
+In ``make synth-unit UNIT=rbt_psfp`` the bucket loop, which now starts from
+the stage register, misses the clock by 24 ps. The product sums of the
+threshold stage miss by up to 89 ps, the sum of the partial products by
+27 ps and the elapsed count after the stamp RAM by 17 ps. The read of the
+one-bit red flag from the request port misses by 457 ps. That port is
+constrained with 625 ps of outside delay, while in the design it is driven
+straight by the event register of rbt_ingress, so the path there is shorter
+by most of that delay. It has not been timed in the full design.
+Carrying the sum of both buckets as a third loop value would make every
+loop sum a two-operand one.
