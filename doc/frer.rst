@@ -276,8 +276,8 @@ and a hold timeout only once both paths are dry.
    =================  ==========  =======  =========
    Model              States      Time     Result
    =================  ==========  =======  =========
-   frer_messages.m    16,377,891  160 s    no error
-   frer_pipeline.m    2,755,613   129 s    no error
+   frer_messages.m    16,377,891  219 s    no error
+   frer_pipeline.m    2,063,457   74 s     no error
    =================  ==========  =======  =========
 
 4 Counterexamples
