@@ -57,7 +57,7 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # Tests
 # ----------------------------------------------------------------------------
 # The longest tests come first, so that they start before the short ones.
-TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19) uc1_sgate_edges admission_latency overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) \
+TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19) uc1_sgate_edges $(addprefix admission_latency_,0 1 2) overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19) \
              line_rate_mix line_rate_1522 cut_through_rate_1g line_rate_64 line_rate_streams \
              cut_through_contention cut_through_rate_10g \
              frer_radio frer_recovery psfp_gates psfp_meter_change psfp_gate_edges psfp_meter \

@@ -35,7 +35,7 @@ constexpr uint64_t MIN_INTERVAL_NS = 500;
 // The random requests are split over parts that run side by side. The
 // harness make include lists one test per part.
 constexpr int ADMIT_RANDOM_REQUESTS = 10000;
-constexpr int ADMIT_RANDOM_PARTS    = 10;
+constexpr int ADMIT_RANDOM_PARTS    = 20;
 
 GateList random_list(std::mt19937_64& rng, uint32_t cycle, uint64_t base) {
   GateList list;
@@ -818,6 +818,7 @@ constexpr uint32_t LATENCY_CYCLE_NS  = 25000;
 constexpr int      LATENCY_FAST_PORT = 1;
 constexpr int      LATENCY_SLOW_PORT = 4;
 constexpr uint64_t QUIET_LIMIT       = 200000;
+constexpr int      LATENCY_PARTS     = 3;
 
 // Admitted streams of both egress ports, and one class 7 stream whose
 // request is refused, so that its copies are demoted beside the others.
@@ -930,7 +931,17 @@ AdmitRequest latency_request(const TrafficStream& stream, int port, uint32_t acc
 
 }  // namespace
 
+// The three phases run as parts of their own. Each part makes every
+// admission decision up to its phase again and then runs the traffic of its
+// phase alone.
 void test_admission_latency(Env& env) {
+  const std::string& name   = env.options.test;
+  size_t             digits = name.find_last_not_of("0123456789") + 1;
+  if (digits == name.size()) throw Failure(format("testbench: test name %s has no part number", name.c_str()));
+  const int part = std::atoi(name.c_str() + digits);
+  if (part >= LATENCY_PARTS) throw Failure(format("testbench: part %d of %d latency parts", part, LATENCY_PARTS));
+  env.figure(format("latency_part_of_%d", LATENCY_PARTS), part, "");
+
   auto started = std::chrono::steady_clock::now();
   env.reset();
   AdmitBench   bench(env);
@@ -1011,34 +1022,42 @@ void test_admission_latency(Env& env) {
   admit(1, LATENCY_SLOW_PORT);
   admit(2, LATENCY_SLOW_PORT);
   latency.take_bounds();
-  latency.traffic_cycles(3);
-  latency.progress("phase 1");
+  if (part == 0) {
+    latency.traffic_cycles(3);
+    latency.progress("phase 1");
+  }
 
   // phase 2: streams 4 and 5 raise the bounds, stream 6 is refused
-  admit(3, LATENCY_SLOW_PORT);
-  admit(4, LATENCY_FAST_PORT);
-  const TrafficStream& refused = latency.traffic.streams[5];
-  uint64_t extra = uint64_t(refused.fpi) * bench.model.wire(LATENCY_SLOW_PORT, refused.max_frame);
-  uint64_t own   = bench.model.bounds(LATENCY_SLOW_PORT, refused.cls, extra).larger();
-  bench.push(latency_request(refused, LATENCY_SLOW_PORT, ACC_LAT, static_cast<uint32_t>(ACC_LAT + own - 1)));
-  if (bench.pending_results.back().second.reason != RBT_AD_BUDGET)
-    throw Failure("testbench: the model does not refuse stream 6 for its budget");
-  decide();
-  latency.take_bounds();
-  latency.traffic_cycles(3);
-  latency.progress("phase 2");
+  if (part >= 1) {
+    admit(3, LATENCY_SLOW_PORT);
+    admit(4, LATENCY_FAST_PORT);
+    const TrafficStream& refused = latency.traffic.streams[5];
+    uint64_t extra = uint64_t(refused.fpi) * bench.model.wire(LATENCY_SLOW_PORT, refused.max_frame);
+    uint64_t own   = bench.model.bounds(LATENCY_SLOW_PORT, refused.cls, extra).larger();
+    bench.push(latency_request(refused, LATENCY_SLOW_PORT, ACC_LAT, static_cast<uint32_t>(ACC_LAT + own - 1)));
+    if (bench.pending_results.back().second.reason != RBT_AD_BUDGET)
+      throw Failure("testbench: the model does not refuse stream 6 for its budget");
+    decide();
+    latency.take_bounds();
+    if (part == 1) {
+      latency.traffic_cycles(3);
+      latency.progress("phase 2");
+    }
+  }
 
   // phase 3: stream 1 removed, so its copies are demoted and the bound falls
-  AdmitRequest removal;
-  removal.kind       = AdmitKind::remove;
-  removal.handle     = latency.traffic.streams[0].handle;
-  removal.port       = LATENCY_FAST_PORT;
-  removal.params.cls = latency.traffic.streams[0].cls;
-  bench.push(removal);
-  decide();
-  latency.take_bounds();
-  latency.traffic_cycles(2);
-  latency.progress("phase 3");
+  if (part >= 2) {
+    AdmitRequest removal;
+    removal.kind       = AdmitKind::remove;
+    removal.handle     = latency.traffic.streams[0].handle;
+    removal.port       = LATENCY_FAST_PORT;
+    removal.params.cls = latency.traffic.streams[0].cls;
+    bench.push(removal);
+    decide();
+    latency.take_bounds();
+    latency.traffic_cycles(2);
+    latency.progress("phase 3");
+  }
 
   // results
   latency.traffic.be_on = false;
