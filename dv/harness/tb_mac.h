@@ -129,6 +129,7 @@ class TimeUnit {
  public:
   explicit TimeUnit(uint64_t start_ns = 1000000000ull) : units_(start_ns * 3000) {}
   uint64_t ns() const { return units_ / 3000; }
+  uint64_t units() const { return units_; }
   void     advance() { units_ += UNITS_PER_CYCLE; }
   void     step(int64_t delta_ns) { units_ += static_cast<uint64_t>(delta_ns * 3000); }
 

@@ -895,6 +895,7 @@ void test_stats_admission(Env& env);
 void test_uc1_sgate_edges(Env& env);
 void test_psfp_gate_change(Env& env);
 void test_gate_min_interval(Env& env);
+void test_sgate_edges_busy(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -986,6 +987,7 @@ const std::vector<TestInfo>& test_list() {
       {"uc1_sgate_edges", 400000, test_uc1_sgate_edges},
       {"psfp_gate_change", 200000, test_psfp_gate_change},
       {"gate_min_interval", 100000, test_gate_min_interval},
+      {"sgate_edges_busy", 400000, test_sgate_edges_busy},
   };
   return tests;
 }

@@ -652,10 +652,10 @@ constexpr uint64_t EDGE_DRAIN_LIMIT = 100000;
 constexpr int64_t START_WAIT_MAX_10G = 37;
 constexpr int64_t START_WAIT_MAX_1G  = 48;
 
-// The state that the filters read changes in the second or third cycle whose
-// sampled time is at or after the edge, E1 + 1 or E1 + 2.
+// The state that the filters read changes in the cycle after the first one
+// whose sampled time is at or after the edge, E1 + 1.
 constexpr int64_t SGATE_CHANGE_FIRST = 1;
-constexpr int64_t SGATE_CHANGE_LAST  = 2;
+constexpr int64_t SGATE_CHANGE_LAST  = 1;
 
 int64_t start_fixed(bool tagged, int64_t beat1_to_header) {
   return tagged ? std::max<int64_t>(6, 11 - beat1_to_header) : 11;
@@ -743,8 +743,8 @@ void test_uc1_sgate_edges(Env& env) {
   };
 
   // Each port aims the header beat of its frame at a random cycle near the
-  // edge, where the gate read may fall on E1 + 2, or far before it, where the
-  // latest read may fall on E1 + 1. The aim uses the lead of the last frame of
+  // edge, where the earliest gate read may fall on E1 + 1, or far before it,
+  // where the latest read may fall on E1. The aim uses the lead of the last frame of
   // the port, and where the header lands is taken from the receive MAC.
   std::array<int64_t, NUM_PORTS> lead{};
   for (int p = 0; p < NUM_PORTS; p++) lead[p] = fast_port(p) ? 7 : 62;

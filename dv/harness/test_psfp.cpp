@@ -17,7 +17,6 @@ void test_psfp_meter(Env& env);
 void test_psfp_meter_change(Env& env);
 void test_psfp_gates(Env& env);
 void test_psfp_oversize(Env& env);
-void test_psfp_gate_edges(Env& env);
 
 namespace {
 
@@ -407,84 +406,6 @@ void test_psfp_gates(Env& env) {
   }
   env.figure("gated_frames", frames, "frames");
   env.figure("frames_put_off", put_off, "times");
-}
-
-// ----------------------------------------------------------------------------
-// psfp_gate_edges
-// ----------------------------------------------------------------------------
-// All 64 stream gates run one list of two entries of the shortest interval,
-// open with an IPV and closed, so that every gate switches in the same cycle.
-// Both 10 Gb/s ports send 64-byte frames through the gates in turn, starting
-// each edge with the gates checked least recently after an edge.
-void test_psfp_gate_edges(Env& env) {
-  start(env);
-  const uint32_t interval_ns = 1650;  // the edge limit of the Stream Gates section
-  const int      gate_count  = 64;
-  const int      handle_base = 300;
-  const int      list_cycles = 16;
-  for (int g = 0; g < gate_count; g++) {
-    env.write_ok(RBT_SG_CYCLE(g), 2 * interval_ns);
-    env.write_ok(RBT_SG_LEN(g), 2);
-    env.write_ok(RBT_SG_ADMIN(g, 0), RBT_SG_ENTRY(1, 1, g % 8, interval_ns));
-    env.write_ok(RBT_SG_ADMIN(g, 1), RBT_SG_ENTRY(0, 0, 0, interval_ns));
-    setup_stream(env, handle_base + g, g % 2, RBT_FILTER_ENABLE | RBT_FILTER_GATE(g));
-  }
-  stream_flip(env);
-  uint64_t base = env.time.ns() + 40000;
-  for (int g = 0; g < gate_count; g++) {
-    env.write_ok(RBT_SG_BASE_LO(g), static_cast<uint32_t>(base));
-    env.write_ok(RBT_SG_BASE_HI(g), static_cast<uint32_t>(base >> 32));
-  }
-  for (int g = 0; g < gate_count; g++)
-    env.write_ok(RBT_SG_CTRL(g), RBT_SG_CTRL_ENABLE | RBT_SG_CTRL_CHANGE);
-  check(env.time.ns() + 2000 < base, "testbench: the lists were set up after their base time");
-  env.run_until([&] { return env.time.ns() + 200 >= base; }, 100000, "the list base time");
-
-  PacedSender pacer(env);
-  std::array<uint64_t, gate_count> last_checked{};
-  std::array<int, gate_count>      after_edge{};
-  std::array<int, 2>               rotation{};
-  const uint64_t stop_ns    = base + list_cycles * 2 * interval_ns;
-  uint64_t       edge_ns    = base;
-  int            frames     = 0;
-  int            edges      = 0;
-  int            edge_frames = 0;
-  while (env.time.ns() < stop_ns) {
-    uint64_t now = env.time.ns();
-    if (now >= edge_ns + interval_ns) {
-      edge_ns += interval_ns;
-      edges++;
-    }
-    for (int port = 0; port < 2; port++) {
-      if (!pacer.ready(port)) continue;
-      bool near_edge = now < edge_ns + 600;
-      int  gate      = -1;
-      if (near_edge) {
-        for (int g = port; g < gate_count; g += 2)
-          if (gate < 0 || last_checked[g] < last_checked[gate]) gate = g;
-      } else {
-        gate = port + 2 * (rotation[port]++ % (gate_count / 2));
-      }
-      if (!env.model.sgate_settled(gate, now - 200, now + 600)) continue;
-      pacer.send(port, stream_spec(handle_base + gate, port, 64, false));
-      frames++;
-      if (near_edge) {
-        after_edge[gate]++;
-        edge_frames++;
-        last_checked[gate] = env.cycle;
-      }
-    }
-    env.tick();
-  }
-  env.finish();
-
-  int least = *std::min_element(after_edge.begin(), after_edge.end());
-  env.figure("edges", edges, "edges");
-  env.figure("frames", frames, "frames");
-  env.figure("frames_within_600_ns_after_an_edge", edge_frames, "frames");
-  env.figure("least_checks_after_an_edge_per_gate", least, "frames");
-  for (int g = 0; g < gate_count; g++) check_filter(env, handle_base + g);
-  check(least > 0, "a gate was never checked right after an edge");
 }
 
 // ----------------------------------------------------------------------------
