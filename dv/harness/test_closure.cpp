@@ -1,5 +1,5 @@
 // ============================================================================
-// test_closure.cpp : stream gate edge tests
+// test_closure.cpp : gate edge, abort charge, list lead and read wait tests
 // ============================================================================
 #include <algorithm>
 #include <array>
@@ -13,11 +13,21 @@
 #include "tb_env.h"
 #include "tb_paced.h"
 
+#ifndef RBT_BUF_READ_WAIT_MAX
+#define RBT_BUF_READ_WAIT_MAX (RBT_BUFFER_BASE + 0x020Cu)
+#endif
+#ifndef RBT_SCH_CHANGE_MIN_LO
+#define RBT_SCH_CHANGE_MIN_LO(p) (RBT_SCH_PORT(p) + 0x038u)
+#define RBT_SCH_CHANGE_MIN_HI(p) (RBT_SCH_PORT(p) + 0x03Cu)
+#endif
 
 namespace tb {
 
 void test_psfp_gate_edges(Env& env);
 void test_sgate_edges_busy(Env& env);
+void test_cut_through_abort(Env& env);
+void test_gate_change_lead(Env& env);
+void test_read_wait(Env& env);
 
 namespace {
 
@@ -458,6 +468,482 @@ void test_sgate_edges_busy(Env& env) {
   run.both_sides  = true;
   run.software    = true;
   run_sgate_edges(env, run);
+}
+
+// ----------------------------------------------------------------------------
+// cut_through_abort
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr int      ABORT_VID         = 10;
+constexpr int      ABORT_PCP         = 5;
+constexpr int      ABORT_METER       = 9;
+constexpr size_t   ABORT_LENGTH      = 300;
+constexpr uint32_t ABORT_MAX_SDU     = 100;
+constexpr int      ABORT_ROUNDS      = 3;
+constexpr uint64_t ABORT_ROUND_LIMIT = 40000;
+
+// An aborted copy is charged as a stored frame of the bytes before its last
+// beat plus 8, so its wire time is taken at the length rounded up to a whole
+// beat. The transmit MAC paces on the cycle grid, one cycle either way.
+constexpr int64_t ABORT_ROUNDING = 2;
+
+enum class Ending { good, sdu, meter };
+
+const char* ending_name(Ending ending) {
+  switch (ending) {
+    case Ending::good:  return "good";
+    case Ending::sdu:   return "sdu";
+    case Ending::meter: return "meter";
+  }
+  return "?";
+}
+
+// Port pairs: a 10 Gb/s and a 1 Gb/s egress, each fed from a port of its
+// own speed, so that the first frame of every round is cut through.
+struct AbortPair {
+  int         ingress;
+  int         egress;
+  const char* name;
+};
+const AbortPair ABORT_PAIRS[] = {{0, 1, "10g"}, {2, 3, "1g"}};
+
+int abort_handle(int pair, Ending ending) { return 700 + 4 * pair + static_cast<int>(ending); }
+
+struct AbortRound {
+  int      pair      = 0;
+  Ending   ending    = Ending::good;
+  uint32_t first_id  = 0;
+  uint32_t next_id   = 0;
+  uint64_t rx_first  = 0;
+  uint64_t rx_last   = 0;
+  uint64_t tx_first  = 0;
+  uint64_t tx_last   = 0;
+  size_t   tx_bytes  = 0;
+  bool     tx_abort  = false;
+  bool     first_out = false;
+  uint64_t next_out  = 0;
+  bool     next_seen = false;
+};
+
+int64_t wire_cycles(int port, size_t bytes) {
+  uint64_t units = (std::max<size_t>(bytes, MIN_FRAME) + WIRE_OVERHEAD) * byte_units(port);
+  return static_cast<int64_t>((units + UNITS_PER_CYCLE - 1) / UNITS_PER_CYCLE);
+}
+
+}  // namespace
+
+// A cut-through frame that fails its SDU or meter check at its end is
+// followed on the same ingress port by a 64-byte frame to the same egress,
+// which is stored. The stored frame must leave within the wire time of the
+// aborted copy plus the gap seen after a good cut-through frame.
+void test_cut_through_abort(Env& env) {
+  auto started = std::chrono::steady_clock::now();
+  env.reset();
+  env.write_ok(RBT_METER_CIR(ABORT_METER), 0);
+  env.write_ok(RBT_METER_CBS(ABORT_METER), 0);
+  env.write_ok(RBT_METER_EIR(ABORT_METER), 0);
+  env.write_ok(RBT_METER_EBS(ABORT_METER), 0);
+  for (int pair = 0; pair < 2; pair++) {
+    const AbortPair& ports = ABORT_PAIRS[pair];
+    env.write_ok(RBT_IN_PORT_CFG(ports.ingress), RBT_PORT_CFG(1, 0, 1u << ports.egress));
+    for (Ending ending : {Ending::good, Ending::sdu, Ending::meter}) {
+      int handle = abort_handle(pair, ending);
+      stream_insert(env, stream_mac(handle), ABORT_VID, handle, static_cast<uint8_t>(1u << ports.egress));
+      uint32_t cfg = RBT_FILTER_ENABLE;
+      if (ending == Ending::meter) cfg |= RBT_FILTER_METER(ABORT_METER);
+      env.write_ok(RBT_PSFP_FILTER_CFG(handle), cfg);
+      if (ending == Ending::sdu) env.write_ok(RBT_PSFP_MAX_SDU(handle), ABORT_MAX_SDU);
+    }
+  }
+  stream_flip(env);
+
+  std::vector<AbortRound>    rounds;
+  std::map<uint32_t, size_t> first_of;
+  std::map<uint32_t, size_t> next_of;
+  env.on_rx_hook = [&](int, const Frame& frame) {
+    auto found = first_of.find(frame.id);
+    if (found == first_of.end()) return;
+    rounds[found->second].rx_first = frame.first_cycle;
+    rounds[found->second].rx_last  = frame.last_cycle;
+  };
+  env.on_tx_hook = [&](const TxCollected& collected) {
+    uint32_t id = 0;
+    if (!find_id(collected.frame.bytes, id)) return;
+    auto first = first_of.find(id);
+    if (first != first_of.end()) {
+      AbortRound& round = rounds[first->second];
+      round.tx_first    = collected.frame.first_cycle;
+      round.tx_last     = collected.frame.last_cycle;
+      round.tx_bytes    = collected.frame.bytes.size();
+      round.tx_abort    = collected.frame.fcs_error;
+      round.first_out   = true;
+    }
+    auto next = next_of.find(id);
+    if (next != next_of.end()) {
+      rounds[next->second].next_out  = collected.frame.first_cycle;
+      rounds[next->second].next_seen = true;
+    }
+  };
+
+  for (int repeat = 0; repeat < ABORT_ROUNDS; repeat++) {
+    for (int pair = 0; pair < 2; pair++) {
+      for (Ending ending : {Ending::good, Ending::sdu, Ending::meter}) {
+        const AbortPair& ports = ABORT_PAIRS[pair];
+        AbortRound       round;
+        round.pair   = pair;
+        round.ending = ending;
+
+        FrameSpec first;
+        first.da     = stream_mac(abort_handle(pair, ending));
+        first.sa     = 0x020000000000ull | (uint64_t(ports.ingress) << 16) | 0x77;
+        first.vid    = ABORT_VID;
+        first.pcp    = ABORT_PCP;
+        first.length = ABORT_LENGTH + 32 * static_cast<size_t>(repeat);
+        FrameSpec next;
+        next.da      = 0x020000000000ull | (uint64_t(ports.egress) << 16) | 0x88;
+        next.sa      = first.sa;
+        next.length  = 64;
+
+        size_t index       = rounds.size();
+        rounds.push_back(round);
+        first_of[env.send(ports.ingress, first)] = index;
+        next_of[env.send(ports.ingress, next)]   = index;
+        uint64_t start = env.cycle;
+        while (!rounds[index].next_seen) {
+          check(env.cycle - start < ABORT_ROUND_LIMIT,
+                format("round %zu (%s egress, %s end): frames still not sent after %llu cycles", index, ports.name,
+                       ending_name(ending), (unsigned long long)ABORT_ROUND_LIMIT));
+          env.tick();
+        }
+        env.run(1000);
+      }
+    }
+  }
+  env.finish();
+  env.on_rx_hook = nullptr;
+  env.on_tx_hook = nullptr;
+
+  // The gap after a good cut-through frame is the usual one.
+  std::array<int64_t, 2> usual{};
+  for (const AbortRound& round : rounds) {
+    if (round.ending != Ending::good) continue;
+    int     egress = ABORT_PAIRS[round.pair].egress;
+    check(round.first_out && round.tx_first < round.rx_last,
+          format("good frame to port %d was not cut through (first beat out at %llu, last beat in at %llu)", egress,
+                 (unsigned long long)round.tx_first, (unsigned long long)round.rx_last));
+    int64_t extra = static_cast<int64_t>(round.next_out - round.tx_first) - wire_cycles(egress, round.tx_bytes);
+    usual[round.pair] = std::max(usual[round.pair], extra);
+  }
+
+  int         late = 0;
+  std::string first_late;
+  std::array<int64_t, 2> worst{};
+  std::array<int, 2>     aborted{};
+  for (const AbortRound& round : rounds) {
+    if (round.ending == Ending::good) continue;
+    int egress = ABORT_PAIRS[round.pair].egress;
+    check(round.first_out && round.tx_abort,
+          format("%s frame to port %d was not cut through and aborted", ending_name(round.ending), egress));
+    aborted[round.pair]++;
+    size_t  charged = (round.tx_bytes + 7) / 8 * 8;
+    int64_t extra   = static_cast<int64_t>(round.next_out - round.tx_first) - wire_cycles(egress, charged);
+    worst[round.pair] = std::max(worst[round.pair], extra);
+    if (extra <= usual[round.pair] + ABORT_ROUNDING) continue;
+    std::string text = format("port %d: after a copy of %zu bytes aborted at its %s check, the next frame left "
+                              "%lld cycles after the first beat, %lld cycles past the wire time of what was sent, "
+                              "against %lld after a good cut-through frame (Interface Specification, Cut-Through)",
+                              egress, round.tx_bytes, ending_name(round.ending),
+                              (long long)(round.next_out - round.tx_first), (long long)extra,
+                              (long long)usual[round.pair]);
+    if (late++ < 6) std::printf("late: %s\n", text.c_str());
+    if (first_late.empty()) first_late = text;
+  }
+
+  for (int pair = 0; pair < 2; pair++) {
+    const char* name = ABORT_PAIRS[pair].name;
+    env.figure(format("%s_aborted_copies", name), aborted[pair], "copies");
+    env.figure(format("%s_gap_after_good", name), static_cast<double>(usual[pair]), "cycles past wire time");
+    env.figure(format("%s_gap_after_abort_max", name), static_cast<double>(worst[pair]), "cycles past wire time");
+  }
+  env.figure("wall_time", wall_seconds(started), "s");
+  if (late) throw Failure(format("%d frames left late after an aborted cut-through copy, first: %s", late,
+                                 first_late.c_str()));
+}
+
+// ----------------------------------------------------------------------------
+// gate_change_lead
+// ----------------------------------------------------------------------------
+namespace {
+
+constexpr int      LEAD_PORT       = 2;
+constexpr uint32_t LEAD_CYCLE_NS   = 10000;
+constexpr uint32_t LEAD_EXT_NS     = 2000;
+constexpr uint64_t LEAD_OFFSET_NS  = 1000;
+constexpr uint64_t LEAD_EARLIEST   = 256;
+constexpr uint64_t LEAD_SETUP_NS   = 12000;
+constexpr int      LEAD_ATTEMPTS   = 16;
+constexpr uint64_t LEAD_POLL_LIMIT = 20000;
+
+// Entry 0 shows the state of the last entry for its first 600 ns, so that
+// the extension and a cycle started at E look the same until the outcome of
+// the change has been read back.
+const ScheduleEntry LEAD_ENTRIES[] = {{0x0F, 0, 600}, {0xFF, 0, 5400}, {0x0F, 0, 4000}};
+constexpr uint64_t  LEAD_ALIKE_NS   = 600;
+
+void program_lead_list(Env& env, uint64_t base) {
+  env.write_ok(RBT_SCH_ADMIN_BASE_LO(LEAD_PORT), static_cast<uint32_t>(base));
+  env.write_ok(RBT_SCH_ADMIN_BASE_HI(LEAD_PORT), static_cast<uint32_t>(base >> 32));
+  env.write_ok(RBT_SCH_ADMIN_CYCLE(LEAD_PORT), LEAD_CYCLE_NS);
+  env.write_ok(RBT_SCH_ADMIN_CYCLE_EXT(LEAD_PORT), LEAD_EXT_NS);
+  env.write_ok(RBT_SCH_ADMIN_LEN(LEAD_PORT), static_cast<uint32_t>(std::size(LEAD_ENTRIES)));
+  for (size_t i = 0; i < std::size(LEAD_ENTRIES); i++) {
+    env.write_ok(RBT_SCH_ADMIN_ENTRY(LEAD_PORT, i), RBT_SCH_ENTRY_CTRL(LEAD_ENTRIES[i].gates, LEAD_ENTRIES[i].op));
+    env.write_ok(RBT_SCH_ADMIN_ENTRY(LEAD_PORT, i) + 4, LEAD_ENTRIES[i].interval);
+  }
+}
+
+// Every list change leaves a result that admission approved.
+void pop_list_result(Env& env) {
+  uint64_t start  = env.cycle;
+  uint32_t result = 0;
+  do {
+    check(env.cycle - start < LEAD_POLL_LIMIT, "no admission result for the list change");
+    result = env.read_ok(RBT_AD_RES_STATUS);
+  } while (!RBT_AD_RES_VALID(result));
+  check(RBT_AD_RES_KIND(result) == 2 && RBT_AD_RES_ACCEPTED(result) && RBT_AD_RES_ID(result) == uint32_t(LEAD_PORT),
+        format("RES_STATUS 0x%08x after a list change, expected an accepted list change of port %d", result,
+               LEAD_PORT));
+  env.write_ok(RBT_AD_RES_POP, 1);
+}
+
+}  // namespace
+
+// The oper list has OPER_CYCLE_EXT 2,000 ns, and each change falls 1,000 ns
+// after a cycle start E, so the cycle before E must be extended. CONFIG_CHANGE
+// is written so that T + 256 ns lands at E or one cycle past it, from the
+// delay to approval seen in the attempts before. The outcome of every
+// attempt is judged from CHANGE_MIN: extended when E is at or after
+// T + 256 ns, refused otherwise, and the gates are checked every cycle.
+void test_gate_change_lead(Env& env) {
+  auto started = std::chrono::steady_clock::now();
+  env.reset();
+
+  // first list
+  program_lead_list(env, env.time.ns() + 20000);
+  env.write_ok(RBT_SCH_PORT_CTRL(LEAD_PORT), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
+  env.run_until([&] { return (env.read_ok(RBT_SCH_LIST_STATUS(LEAD_PORT)) & RBT_SCH_STATUS_CHANGE_VALID) != 0; },
+                LEAD_POLL_LIMIT, "the change time of the first list");
+  uint64_t first = env.read64(RBT_SCH_CHANGE_LO(LEAD_PORT));
+  env.model.sched.confirm_change(LEAD_PORT, first);
+  pop_list_result(env);
+  env.run_until([&] { return env.time.ns() > first + 100; }, 100000, "the first list");
+
+  int64_t     delay      = 60;
+  bool        limit_seen = false;
+  bool        inside_seen = false;
+  int         attempts   = 0;
+  int         extended   = 0;
+  int         refused    = 0;
+  std::string outcomes;
+  for (; attempts < LEAD_ATTEMPTS && !(limit_seen && inside_seen); attempts++) {
+    // E is a cycle start of the running list, far enough ahead to write the
+    // admin list first.
+    const ScheduleList& oper  = env.model.sched.oper(LEAD_PORT);
+    uint64_t            ahead = env.time.ns() + LEAD_SETUP_NS;
+    uint64_t            e     = oper.base + ((ahead - oper.base) / oper.cycle + 1) * oper.cycle;
+    uint64_t            c     = e + LEAD_OFFSET_NS;
+    program_lead_list(env, c);
+    env.write_ok(RBT_IRQ_STATUS, RBT_IRQ_SWAP);
+
+    // aim T + 256 ns at 1 ns before E (the limit) or 2 ns past it (inside)
+    int64_t  aim   = limit_seen ? 2 : inside_seen ? -1 : (attempts % 2 ? 2 : -1);
+    uint64_t write = e - LEAD_EARLIEST + static_cast<uint64_t>(aim) - static_cast<uint64_t>(delay);
+    check(env.time.ns() + 200 < write, "testbench: the admin list was written too late for its change");
+    while (env.time.ns() < write) env.tick();
+    uint64_t written = env.time.ns();
+    env.write_ok(RBT_SCH_PORT_CTRL(LEAD_PORT), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
+
+    // outcome, read before the extension and a new cycle can differ
+    uint32_t status = 0;
+    uint64_t start  = env.cycle;
+    do {
+      check(env.cycle - start < LEAD_POLL_LIMIT, "the change time was never computed");
+      status = env.read_ok(RBT_SCH_LIST_STATUS(LEAD_PORT));
+    } while (!(status & RBT_SCH_STATUS_CHANGE_VALID) && (status & RBT_SCH_STATUS_PENDING));
+    uint64_t earliest = env.read64(RBT_SCH_CHANGE_MIN_LO(LEAD_PORT));
+    check(earliest >= written + LEAD_EARLIEST && earliest <= env.time.ns() + LEAD_EARLIEST,
+          format("CHANGE_MIN reads %llu ns, outside T + 256 ns for a T between the write at %llu ns and the read "
+                 "at %llu ns (List Change)",
+                 (unsigned long long)earliest, (unsigned long long)written, (unsigned long long)env.time.ns()));
+    while (env.time.ns() < earliest + 20) status = env.read_ok(RBT_SCH_LIST_STATUS(LEAD_PORT));
+    check(env.time.ns() < e + LEAD_ALIKE_NS,
+          "testbench: the outcome of the change was read after the extension and a new cycle differ");
+    delay        = static_cast<int64_t>(earliest - LEAD_EARLIEST - written);
+    int64_t lead = static_cast<int64_t>(e) - static_cast<int64_t>(earliest);
+    bool    extend = lead >= 0;
+
+    if (extend) {
+      check(!(status & RBT_SCH_STATUS_REFUSED) && (status & RBT_SCH_STATUS_PENDING) &&
+                (status & RBT_SCH_STATUS_CHANGE_VALID),
+            format("LIST_STATUS 0x%08x with E %lld ns after T + 256 ns, expected the change pending and the cycle "
+                   "before it extended (List Change)",
+                   status, (long long)lead));
+      uint64_t change = env.read64(RBT_SCH_CHANGE_LO(LEAD_PORT));
+      check(change == c, format("CHANGE reads %llu ns, expected the admin base %llu ns", (unsigned long long)change,
+                                (unsigned long long)c));
+      env.model.sched.confirm_change(LEAD_PORT, c);
+      pop_list_result(env);
+      env.run_until([&] { return env.time.ns() > c + 100; }, 100000, "the change time");
+      status = env.read_ok(RBT_SCH_LIST_STATUS(LEAD_PORT));
+      check(!(status & RBT_SCH_STATUS_PENDING) && (status & RBT_SCH_STATUS_RUNNING),
+            format("LIST_STATUS 0x%08x after the change time", status));
+      extended++;
+    } else {
+      check((status & RBT_SCH_STATUS_REFUSED) && !(status & RBT_SCH_STATUS_PENDING) &&
+                !(status & RBT_SCH_STATUS_CHANGE_VALID),
+            format("LIST_STATUS 0x%08x with E %lld ns before T + 256 ns, expected the change refused (List Change)",
+                   status, (long long)-lead));
+      env.model.sched.refuse_change(LEAD_PORT);
+      pop_list_result(env);
+      env.run_until([&] { return env.time.ns() > e + LEAD_CYCLE_NS / 2; }, 100000, "the cycle after E");
+      refused++;
+    }
+    uint32_t irq = env.read_ok(RBT_IRQ_STATUS);
+    check(irq & RBT_IRQ_SWAP, format("IRQ_STATUS 0x%02x without SWAP after the change %s", irq,
+                                     extend ? "happened" : "was refused"));
+    uint32_t ext = env.read_ok(RBT_SCH_OPER_CYCLE_EXT(LEAD_PORT));
+    check(ext == LEAD_EXT_NS, format("OPER_CYCLE_EXT reads %u, expected %u", ext, LEAD_EXT_NS));
+
+    if (lead >= 0 && lead <= 2) limit_seen = true;
+    if (lead < 0 && lead >= -3) inside_seen = true;
+    outcomes += format(" %+lld%s", (long long)lead, extend ? "x" : "r");
+  }
+  env.finish();
+
+  std::printf("E - (T + 256 ns) of each attempt, x extended, r refused:%s\n", outcomes.c_str());
+  env.figure("attempts", attempts, "changes");
+  env.figure("extended", extended, "changes");
+  env.figure("refused", refused, "changes");
+  env.figure("approval_delay", static_cast<double>(delay), "ns from the write");
+  env.figure("gate_cycles_checked", static_cast<double>(env.gate_checker.checked_cycles), "cycles");
+  env.figure("wall_time", wall_seconds(started), "s");
+  check(limit_seen, "testbench: no change landed with E within one cycle at or after T + 256 ns");
+  check(inside_seen, "testbench: no change landed with E within one cycle before T + 256 ns");
+}
+
+// ----------------------------------------------------------------------------
+// read_wait
+// ----------------------------------------------------------------------------
+namespace {
+
+// Largest wait of a reader at the read slot (Microarchitecture, Buffer)
+constexpr uint32_t READ_WAIT_BOUND = 28;
+
+constexpr std::array<uint8_t, NUM_PORTS> READ_WAIT_MASKS = {0x02, 0x01, 0x08, 0x04, 0x20, 0x10, 0x80, 0x40};
+constexpr uint64_t READ_WAIT_TRAFFIC_NS = 80000;
+constexpr uint64_t READ_WAIT_QUIET      = 100;
+constexpr uint64_t READ_WAIT_SAMPLE     = 8000;
+
+}  // namespace
+
+// Every port sends to its partner at up to line rate, 64-byte and 1,522-byte
+// frames in random runs, so that short and long frames leave side by side on
+// every egress and their line reads meet at the read slot. The 10 Gb/s ports
+// leave a gap before some frames, so that those are cut through. The transmit
+// MACs fail the test on a tvalid gap inside a frame, and READ_WAIT_MAX is
+// read beside the bound.
+void test_read_wait(Env& env) {
+  auto started = std::chrono::steady_clock::now();
+  env.reset();
+  for (int p = 0; p < NUM_PORTS; p++) env.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, READ_WAIT_MASKS[p]));
+  for (int p = 0; p < 2; p++) env.rx[p].frame_gap_percent = 25;
+
+  struct Sent {
+    uint32_t id    = 0;
+    int      port  = 0;
+    uint64_t first = 0;
+  };
+  std::map<uint32_t, uint64_t>    rx_last;
+  std::vector<Sent>               tx_first;
+  std::array<uint64_t, NUM_PORTS> long_frames{};
+  env.on_rx_hook = [&](int, const Frame& frame) { rx_last[frame.id] = frame.last_cycle; };
+  std::array<uint64_t, NUM_PORTS> tx_end{};
+  env.on_tx_hook = [&](const TxCollected& collected) {
+    tx_end[collected.port] = collected.frame.last_cycle;
+    uint32_t id = 0;
+    if (!find_id(collected.frame.bytes, id)) return;
+    tx_first.push_back(Sent{id, collected.port, collected.frame.first_cycle});
+    if (collected.frame.bytes.size() > 1000) long_frames[collected.port]++;
+  };
+
+  env.write_ok(RBT_BUF_READ_WAIT_MAX, 0);
+  uint32_t cleared = env.read_ok(RBT_BUF_READ_WAIT_MAX) & 0xFFu;
+  check(cleared == 0, format("READ_WAIT_MAX reads %u on the idle bridge after a write", cleared));
+
+  // Traffic comes in runs of one length, so that both lengths meet on every
+  // egress. A 10 Gb/s port starts some runs of long frames only once its
+  // partner has sent nothing for a while, so that the first frame of the run
+  // finds the egress idle and is cut through.
+  std::array<int, NUM_PORTS>  run_left{};
+  std::array<bool, NUM_PORTS> run_long{};
+  std::array<bool, NUM_PORTS> run_idle{};
+  uint32_t seen_max = 0;
+  uint64_t stop     = env.time.ns() + READ_WAIT_TRAFFIC_NS;
+  int      index    = 0;
+  while (env.time.ns() < stop) {
+    for (int p = 0; p < NUM_PORTS; p++) {
+      if (env.rx[p].queued() > 1) continue;
+      if (run_left[p] == 0) {
+        run_long[p] = env.rng() % 2;
+        run_left[p] = 1 + static_cast<int>(env.rng() % (run_long[p] ? 3 : 12));
+        run_idle[p] = fast_port(p) && run_long[p] && env.rng() % 2;
+      }
+      if (run_idle[p]) {
+        bool quiet = env.rx[p].idle() && env.tx[p ^ 1].idle() && env.cycle > tx_end[p ^ 1] + READ_WAIT_QUIET;
+        if (!quiet) continue;
+        run_idle[p] = false;
+      }
+      run_left[p]--;
+      FrameSpec spec;
+      spec.da  = 0x020000000000ull | (uint64_t(p ^ 1) << 16) | static_cast<uint64_t>(0x100 + index % 13);
+      spec.sa  = 0x020000000000ull | (uint64_t(p) << 16) | static_cast<uint64_t>(1 + index % 5);
+      spec.vid = 100;
+      spec.pcp = static_cast<int>(env.rng() % 3);
+      spec.length = run_long[p] ? 1522 : 64;
+      env.send(p, spec);
+      index++;
+    }
+    env.tick();
+    if (env.cycle % READ_WAIT_SAMPLE == 0) seen_max = std::max(seen_max, env.read_ok(RBT_BUF_READ_WAIT_MAX) & 0xFFu);
+  }
+  env.finish();
+  seen_max = std::max(seen_max, env.read_ok(RBT_BUF_READ_WAIT_MAX) & 0xFFu);
+  env.on_rx_hook = nullptr;
+  env.on_tx_hook = nullptr;
+
+  // A copy whose first beat left before the last beat of its frame came in
+  // was cut through.
+  std::array<uint64_t, NUM_PORTS> cut{};
+  std::array<uint64_t, NUM_PORTS> copies{};
+  for (const Sent& sent : tx_first) {
+    auto found = rx_last.find(sent.id);
+    check(found != rx_last.end(), format("frame id %u left port %d but never came in", sent.id, sent.port));
+    copies[sent.port]++;
+    cut[sent.port] += sent.first < found->second;
+  }
+  for (int p = 0; p < NUM_PORTS; p++) {
+    env.figure(format("port%d_copies", p), static_cast<double>(copies[p]), "copies");
+    env.figure(format("port%d_long_copies", p), static_cast<double>(long_frames[p]), "copies");
+    env.figure(format("port%d_cut_through_copies", p), static_cast<double>(cut[p]), "copies");
+  }
+  env.figure("read_wait_max", seen_max, "cycles");
+  env.figure("read_wait_bound", READ_WAIT_BOUND, "cycles");
+  env.figure("wall_time", wall_seconds(started), "s");
+  for (int p = 0; p < 2; p++)
+    check(cut[p] > 0, format("testbench: no copy was cut through to 10 Gb/s port %d", p));
+  check(seen_max <= READ_WAIT_BOUND,
+        format("READ_WAIT_MAX reads %u cycles, above the bound of %u cycles", seen_max, READ_WAIT_BOUND));
 }
 
 }  // namespace tb
