@@ -44,7 +44,8 @@ DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_en
                      tb_model.cpp tb_scoreboard.cpp tb_frame.cpp tb_pcap.cpp admit_model.cpp \
                      test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp \
                      tb_sched_model.cpp test_gates.cpp test_live.cpp test_stats.cpp \
-                     test_rules.cpp test_closure.cpp)
+                     test_rules.cpp)
+DV_SOURCES      += $(DV_HARNESS_DIR)/test_closure.cpp
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -70,8 +71,8 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              stats_drops stats_psfp stats_frer stats_admission \
              stats_drops_nofrer stats_psfp_nofrer stats_frer_nofrer \
              stats_drops_nopreempt stats_psfp_nopreempt stats_admission_nopreempt \
-             psfp_gate_change gate_min_interval \
-             sgate_edges_busy cut_through_abort gate_change_lead read_wait
+             psfp_gate_change gate_min_interval
+TOP_TESTS += sgate_edges_busy cut_through_abort gate_change_lead read_wait read_wait_fanout
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

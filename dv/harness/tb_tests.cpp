@@ -899,6 +899,7 @@ void test_sgate_edges_busy(Env& env);
 void test_cut_through_abort(Env& env);
 void test_gate_change_lead(Env& env);
 void test_read_wait(Env& env);
+void test_read_wait_fanout(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -994,6 +995,7 @@ const std::vector<TestInfo>& test_list() {
       {"cut_through_abort", 400000, test_cut_through_abort},
       {"gate_change_lead", 600000, test_gate_change_lead},
       {"read_wait", 400000, test_read_wait},
+      {"read_wait_fanout", 400000, test_read_wait_fanout},
   };
   return tests;
 }

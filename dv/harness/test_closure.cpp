@@ -28,6 +28,7 @@ void test_sgate_edges_busy(Env& env);
 void test_cut_through_abort(Env& env);
 void test_gate_change_lead(Env& env);
 void test_read_wait(Env& env);
+void test_read_wait_fanout(Env& env);
 
 namespace {
 
@@ -837,27 +838,31 @@ void test_gate_change_lead(Env& env) {
 // ----------------------------------------------------------------------------
 namespace {
 
-// Largest wait of a reader at the read slot (Microarchitecture, Buffer)
-constexpr uint32_t READ_WAIT_BOUND = 28;
+// Largest wait of a reader at the read slot (Microarchitecture, Read Slot
+// Wait), and the READ_WAIT_MAX field
+constexpr uint32_t READ_WAIT_BOUND = 341;
+constexpr uint32_t READ_WAIT_MASK  = 0x3FF;
 
 constexpr std::array<uint8_t, NUM_PORTS> READ_WAIT_MASKS = {0x02, 0x01, 0x08, 0x04, 0x20, 0x10, 0x80, 0x40};
 constexpr uint64_t READ_WAIT_TRAFFIC_NS = 80000;
 constexpr uint64_t READ_WAIT_QUIET      = 100;
 constexpr uint64_t READ_WAIT_SAMPLE     = 8000;
 
-}  // namespace
+// Fan-out: 10 Gb/s port 0 to every 1 Gb/s port, 10 Gb/s port 1 to port 0,
+// and every 1 Gb/s port to port 1
+constexpr std::array<uint8_t, NUM_PORTS> FANOUT_MASKS = {0xFC, 0x01, 0x02, 0x02, 0x02, 0x02, 0x02, 0x02};
+constexpr uint64_t FANOUT_TRAFFIC_NS = 120000;
 
-// Every port sends to its partner at up to line rate, 64-byte and 1,522-byte
-// frames in random runs, so that short and long frames leave side by side on
-// every egress and their line reads meet at the read slot. The 10 Gb/s ports
-// leave a gap before some frames, so that those are cut through. The transmit
-// MACs fail the test on a tvalid gap inside a frame, and READ_WAIT_MAX is
-// read beside the bound.
-void test_read_wait(Env& env) {
+// Runs traffic in the pattern of one of the two tests and reads
+// READ_WAIT_MAX beside the bound. The transmit MACs fail the test on a tvalid
+// gap inside a frame.
+void run_read_wait(Env& env, bool fanout) {
   auto started = std::chrono::steady_clock::now();
   env.reset();
-  for (int p = 0; p < NUM_PORTS; p++) env.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, READ_WAIT_MASKS[p]));
-  for (int p = 0; p < 2; p++) env.rx[p].frame_gap_percent = 25;
+  const std::array<uint8_t, NUM_PORTS>& masks = fanout ? FANOUT_MASKS : READ_WAIT_MASKS;
+  for (int p = 0; p < NUM_PORTS; p++) env.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, masks[p]));
+  if (!fanout)
+    for (int p = 0; p < 2; p++) env.rx[p].frame_gap_percent = 25;
 
   struct Sent {
     uint32_t id    = 0;
@@ -867,8 +872,8 @@ void test_read_wait(Env& env) {
   std::map<uint32_t, uint64_t>    rx_last;
   std::vector<Sent>               tx_first;
   std::array<uint64_t, NUM_PORTS> long_frames{};
-  env.on_rx_hook = [&](int, const Frame& frame) { rx_last[frame.id] = frame.last_cycle; };
   std::array<uint64_t, NUM_PORTS> tx_end{};
+  env.on_rx_hook = [&](int, const Frame& frame) { rx_last[frame.id] = frame.last_cycle; };
   env.on_tx_hook = [&](const TxCollected& collected) {
     tx_end[collected.port] = collected.frame.last_cycle;
     uint32_t id = 0;
@@ -876,49 +881,54 @@ void test_read_wait(Env& env) {
     tx_first.push_back(Sent{id, collected.port, collected.frame.first_cycle});
     if (collected.frame.bytes.size() > 1000) long_frames[collected.port]++;
   };
+  auto quiet = [&](uint8_t ports) {
+    for (int q = 0; q < NUM_PORTS; q++)
+      if (((ports >> q) & 1) && !(env.tx[q].idle() && env.cycle > tx_end[q] + READ_WAIT_QUIET)) return false;
+    return true;
+  };
 
   env.write_ok(RBT_BUF_READ_WAIT_MAX, 0);
-  uint32_t cleared = env.read_ok(RBT_BUF_READ_WAIT_MAX) & 0xFFu;
+  uint32_t cleared = env.read_ok(RBT_BUF_READ_WAIT_MAX) & READ_WAIT_MASK;
   check(cleared == 0, format("READ_WAIT_MAX reads %u on the idle bridge after a write", cleared));
 
   // Traffic comes in runs of one length, so that both lengths meet on every
-  // egress. A 10 Gb/s port starts some runs of long frames only once its
-  // partner has sent nothing for a while, so that the first frame of the run
-  // finds the egress idle and is cut through.
+  // egress. A port that should cut through waits for its egress ports to
+  // fall quiet before the first long frame of some runs.
   std::array<int, NUM_PORTS>  run_left{};
   std::array<bool, NUM_PORTS> run_long{};
   std::array<bool, NUM_PORTS> run_idle{};
   uint32_t seen_max = 0;
-  uint64_t stop     = env.time.ns() + READ_WAIT_TRAFFIC_NS;
+  uint64_t stop     = env.time.ns() + (fanout ? FANOUT_TRAFFIC_NS : READ_WAIT_TRAFFIC_NS);
   int      index    = 0;
   while (env.time.ns() < stop) {
     for (int p = 0; p < NUM_PORTS; p++) {
       if (env.rx[p].queued() > 1) continue;
+      bool spreading = fanout && p == 0;
       if (run_left[p] == 0) {
-        run_long[p] = env.rng() % 2;
-        run_left[p] = 1 + static_cast<int>(env.rng() % (run_long[p] ? 3 : 12));
-        run_idle[p] = fast_port(p) && run_long[p] && env.rng() % 2;
+        run_long[p] = spreading || env.rng() % 2;
+        run_left[p] = spreading ? 1 : 1 + static_cast<int>(env.rng() % (run_long[p] ? 3 : 12));
+        run_idle[p] = spreading || (!fanout && fast_port(p) && run_long[p] && env.rng() % 2);
       }
       if (run_idle[p]) {
-        bool quiet = env.rx[p].idle() && env.tx[p ^ 1].idle() && env.cycle > tx_end[p ^ 1] + READ_WAIT_QUIET;
-        if (!quiet) continue;
+        if (!env.rx[p].idle() || !quiet(masks[p])) continue;
         run_idle[p] = false;
       }
       run_left[p]--;
       FrameSpec spec;
-      spec.da  = 0x020000000000ull | (uint64_t(p ^ 1) << 16) | static_cast<uint64_t>(0x100 + index % 13);
-      spec.sa  = 0x020000000000ull | (uint64_t(p) << 16) | static_cast<uint64_t>(1 + index % 5);
-      spec.vid = 100;
-      spec.pcp = static_cast<int>(env.rng() % 3);
+      spec.da     = 0x020000000000ull | (uint64_t(p ^ 1) << 16) | static_cast<uint64_t>(0x100 + index % 13);
+      spec.sa     = 0x020000000000ull | (uint64_t(p) << 16) | static_cast<uint64_t>(1 + index % 5);
+      spec.vid    = 100;
+      spec.pcp    = static_cast<int>(env.rng() % 3);
       spec.length = run_long[p] ? 1522 : 64;
       env.send(p, spec);
       index++;
     }
     env.tick();
-    if (env.cycle % READ_WAIT_SAMPLE == 0) seen_max = std::max(seen_max, env.read_ok(RBT_BUF_READ_WAIT_MAX) & 0xFFu);
+    if (env.cycle % READ_WAIT_SAMPLE == 0)
+      seen_max = std::max(seen_max, env.read_ok(RBT_BUF_READ_WAIT_MAX) & READ_WAIT_MASK);
   }
   env.finish();
-  seen_max = std::max(seen_max, env.read_ok(RBT_BUF_READ_WAIT_MAX) & 0xFFu);
+  seen_max = std::max(seen_max, env.read_ok(RBT_BUF_READ_WAIT_MAX) & READ_WAIT_MASK);
   env.on_rx_hook = nullptr;
   env.on_tx_hook = nullptr;
 
@@ -940,10 +950,22 @@ void test_read_wait(Env& env) {
   env.figure("read_wait_max", seen_max, "cycles");
   env.figure("read_wait_bound", READ_WAIT_BOUND, "cycles");
   env.figure("wall_time", wall_seconds(started), "s");
-  for (int p = 0; p < 2; p++)
-    check(cut[p] > 0, format("testbench: no copy was cut through to 10 Gb/s port %d", p));
+  for (int p = fanout ? 2 : 0; p < (fanout ? NUM_PORTS : 2); p++)
+    check(cut[p] > 0, format("testbench: no copy was cut through to port %d", p));
   check(seen_max <= READ_WAIT_BOUND,
         format("READ_WAIT_MAX reads %u cycles, above the bound of %u cycles", seen_max, READ_WAIT_BOUND));
 }
+
+}  // namespace
+
+// Every port sends to its partner at up to line rate, so that short and long
+// frames leave side by side on every egress and their line reads meet at the
+// read slot, and both 10 Gb/s ports cut some frames through.
+void test_read_wait(Env& env) { run_read_wait(env, false); }
+
+// Port 0 cuts long frames through to all six 1 Gb/s ports whenever they fall
+// quiet, while port 1 sends stored frames at line rate to port 0 and the
+// 1 Gb/s ports send to port 1.
+void test_read_wait_fanout(Env& env) { run_read_wait(env, true); }
 
 }  // namespace tb
