@@ -107,6 +107,7 @@ struct RegisterOp {
   uint32_t address = 0;
   uint32_t data    = 0;
   int      gate    = -1;
+  bool     status  = false;
 };
 
 class RegisterAgent {
@@ -131,7 +132,7 @@ class RegisterAgent {
       int resp = write_ ? env_.axil.write_resp : env_.axil.read_resp;
       check(resp == RESP_OKAY, format("%s of 0x%05x answered %d beside the gate edges", write_ ? "write" : "read",
                                       current_.address, resp));
-      if (!write_ && current_.gate >= 0 && (env_.axil.read_data & 1u)) {
+      if (current_.status && (env_.axil.read_data & 1u)) {
         skipped++;
         while (!ops.empty() && ops.front().gate == current_.gate) ops.pop_front();
       }
@@ -264,14 +265,14 @@ void run_sgate_edges(Env& env, const EdgeRun& run) {
     uint64_t cycle = 2ull * interval;
     uint64_t ahead = base + ((now + 3000 - base) / cycle + 1) * cycle;
     uint64_t again = (agent_gate / SG_GATES) % 2 ? base : ahead;
-    agent.ops.push_back({false, RBT_SG_STATUS(g), 0, g});
+    agent.ops.push_back({false, RBT_SG_STATUS(g), 0, g, true});
     agent.ops.push_back({true, RBT_SG_ADMIN(g, 0), open_entry(g, interval), g});
     agent.ops.push_back({true, RBT_SG_ADMIN(g, 1), closed_entry(interval), g});
     agent.ops.push_back({true, RBT_SG_CYCLE(g), static_cast<uint32_t>(cycle), g});
     agent.ops.push_back({true, RBT_SG_LEN(g), 2, g});
     agent.ops.push_back({true, RBT_SG_BASE_LO(g), static_cast<uint32_t>(again), g});
     agent.ops.push_back({true, RBT_SG_BASE_HI(g), static_cast<uint32_t>(again >> 32), g});
-    agent.ops.push_back({false, RBT_SG_OPER(g, 0), 0, -1});
+    agent.ops.push_back({false, RBT_SG_OPER(g, 0), 0, g});
     agent.ops.push_back({true, RBT_SG_CTRL(g), RBT_SG_CTRL_ENABLE | RBT_SG_CTRL_CHANGE, g});
   };
 
