@@ -72,7 +72,7 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              stats_drops_nofrer stats_psfp_nofrer stats_frer_nofrer \
              stats_drops_nopreempt stats_psfp_nopreempt stats_admission_nopreempt \
              psfp_gate_change gate_min_interval
-TOP_TESTS += sgate_edges_busy cut_through_abort gate_change_lead read_wait read_wait_fanout
+TOP_TESTS += sgate_edges_busy sgate_edges_restart cut_through_abort gate_change_lead read_wait read_wait_fanout
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -896,6 +896,7 @@ void test_uc1_sgate_edges(Env& env);
 void test_psfp_gate_change(Env& env);
 void test_gate_min_interval(Env& env);
 void test_sgate_edges_busy(Env& env);
+void test_sgate_edges_restart(Env& env);
 void test_cut_through_abort(Env& env);
 void test_gate_change_lead(Env& env);
 void test_read_wait(Env& env);
@@ -992,6 +993,7 @@ const std::vector<TestInfo>& test_list() {
       {"psfp_gate_change", 200000, test_psfp_gate_change},
       {"gate_min_interval", 100000, test_gate_min_interval},
       {"sgate_edges_busy", 400000, test_sgate_edges_busy},
+      {"sgate_edges_restart", 400000, test_sgate_edges_restart},
       {"cut_through_abort", 400000, test_cut_through_abort},
       {"gate_change_lead", 600000, test_gate_change_lead},
       {"read_wait", 400000, test_read_wait},

@@ -25,6 +25,7 @@ namespace tb {
 
 void test_psfp_gate_edges(Env& env);
 void test_sgate_edges_busy(Env& env);
+void test_sgate_edges_restart(Env& env);
 void test_cut_through_abort(Env& env);
 void test_gate_change_lead(Env& env);
 void test_read_wait(Env& env);
@@ -71,6 +72,13 @@ constexpr uint64_t SG_QUIET_AFTER_NS  = 200;
 constexpr int64_t SG_PROBE_REACH = 3;
 
 constexpr uint64_t SG_ACCESS_LIMIT = 20000;
+
+// After a time step every running gate restarts, one after another. A gate
+// found out of its restart by SG_STATUS while another gate is still in its
+// own is probed, up to four status reads ahead of each edge.
+constexpr uint32_t SG_STATUS_RESTARTING = 1u << 1;
+constexpr int      SG_STATUS_READS      = 4;
+constexpr int      SG_BESIDE_RESTARTS   = 8;
 
 int64_t start_fixed(bool tagged, int64_t beat1_to_header) {
   return tagged ? std::max<int64_t>(6, 11 - beat1_to_header) : 11;
@@ -165,6 +173,8 @@ struct EdgeRun {
   bool     both_sides  = false;
   bool     plain       = false;
   bool     software    = false;
+  int      step_edge   = 0;
+  int64_t  step_ns     = 0;
 };
 
 void run_sgate_edges(Env& env, const EdgeRun& run) {
@@ -281,7 +291,9 @@ void run_sgate_edges(Env& env, const EdgeRun& run) {
   std::array<uint64_t, SG_GATES> plain_checked{};
   uint64_t                      plain_frames = 0;
 
-  int edge = 0;
+  bool stepped         = false;
+  int  beside_restarts = 0;
+  int  edge            = 0;
   for (edge = 1; edge <= run.edge_limit && !pending.empty(); edge++) {
     const uint64_t edge_ns = base + uint64_t(edge) * interval;
     const uint64_t next_ns = edge_ns + interval;
@@ -293,10 +305,28 @@ void run_sgate_edges(Env& env, const EdgeRun& run) {
       std::fflush(stdout);
     }
 
-    // the probe of this edge, if one is pending for its kind
-    int task_index = -1;
-    for (size_t i = 0; i < pending.size() && task_index < 0; i++)
-      if (pending[i].opening == opening) task_index = static_cast<int>(i);
+    // The probe of this edge, if one is pending for its kind. After a time
+    // step only a gate that has left its restart is probed, and SG_STATUS is
+    // read ahead of the edge to find one.
+    int  task_index = -1;
+    int  reads      = 0;
+    bool others     = false;
+    for (size_t i = 0; i < pending.size() && task_index < 0; i++) {
+      if (pending[i].opening != opening) continue;
+      if (stepped) {
+        if (reads++ == SG_STATUS_READS) break;
+        if (env.read_ok(RBT_SG_STATUS(pending[i].gate)) & SG_STATUS_RESTARTING) {
+          others = true;
+          continue;
+        }
+      }
+      task_index = static_cast<int>(i);
+    }
+    if (stepped && task_index >= 0) {
+      int witness = (pending[static_cast<size_t>(task_index)].gate + SG_GATES / 2) % SG_GATES;
+      if (!others) others = (env.read_ok(RBT_SG_STATUS(witness)) & SG_STATUS_RESTARTING) != 0;
+      beside_restarts += others;
+    }
     ProbeTask task;
     if (task_index >= 0) {
       task = pending[static_cast<size_t>(task_index)];
@@ -357,6 +387,16 @@ void run_sgate_edges(Env& env, const EdgeRun& run) {
         agent.poll();
       }
       env.tick();
+    }
+
+    // time step, then on from the first edge far enough ahead
+    if (run.step_ns && edge == run.step_edge) {
+      env.time.step(run.step_ns);
+      stepped     = true;
+      uint64_t at = env.time.ns() + SG_QUIET_BEFORE_NS + SG_QUIET_AFTER_NS;
+      int      resume = static_cast<int>((at - base) / interval) + 1;
+      while (static_cast<int>(first_sample.size()) < resume) first_sample.push_back(0);
+      edge = resume - 1;
     }
   }
   while (!agent.idle()) {
@@ -430,12 +470,17 @@ void run_sgate_edges(Env& env, const EdgeRun& run) {
     env.figure("list_changes_beside", static_cast<double>(agent.changes), "changes");
     env.figure("gates_skipped_pending", static_cast<double>(agent.skipped), "gates");
   }
+  if (run.step_ns) env.figure("probes_beside_restarts", beside_restarts, "frames");
   env.figure("wrong_verdicts", wrong, "frames");
   env.figure("wall_time", wall_seconds(started), "s");
 
-  check(pending.empty(), format("testbench: %zu probes still unplaced after %d edges", pending.size(), edge - 1));
   if (wrong)
     throw Failure(format("%d probes saw the wrong stream gate state, first: %s", wrong, first_wrong.c_str()));
+  check(pending.empty(), format("testbench: %zu probes still unplaced after %d edges", pending.size(), edge - 1));
+  if (run.step_ns)
+    check(beside_restarts >= SG_BESIDE_RESTARTS,
+          format("testbench: %d probes of a restarted gate while another gate restarted, %d wanted", beside_restarts,
+                 SG_BESIDE_RESTARTS));
 }
 
 }  // namespace
@@ -469,6 +514,22 @@ void test_sgate_edges_busy(Env& env) {
   run.group       = 1;
   run.both_sides  = true;
   run.software    = true;
+  run_sgate_edges(env, run);
+}
+
+// ----------------------------------------------------------------------------
+// sgate_edges_restart
+// ----------------------------------------------------------------------------
+// The gates switch every 500 ns, and after 16 edges the time steps 10 us
+// forward, so that every gate restarts. Probes then go to gates that
+// SG_STATUS shows out of their restart while others are still in theirs.
+void test_sgate_edges_restart(Env& env) {
+  EdgeRun run;
+  run.edge_limit  = 4 * SG_GATES;
+  run.group       = 0;
+  run.both_sides  = true;
+  run.step_edge   = 16;
+  run.step_ns     = 10000;
   run_sgate_edges(env, run);
 }
 
