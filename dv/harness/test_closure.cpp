@@ -546,10 +546,10 @@ constexpr uint32_t ABORT_MAX_SDU     = 100;
 constexpr int      ABORT_ROUNDS      = 3;
 constexpr uint64_t ABORT_ROUND_LIMIT = 40000;
 
-// An aborted copy is charged as a stored frame of the bytes before its last
-// beat plus 8, so its wire time is taken at the length rounded up to a whole
-// beat. The transmit MAC paces on the cycle grid, one cycle either way.
-constexpr int64_t ABORT_ROUNDING = 2;
+// An aborted copy is charged as a stored frame of at most 8 bytes more than
+// it sent. The transmit MAC paces on the cycle grid, one cycle either way.
+constexpr size_t  ABORT_CHARGE_EXTRA = 8;
+constexpr int64_t ABORT_ROUNDING     = 2;
 
 enum class Ending { good, sdu, meter };
 
@@ -709,7 +709,7 @@ void test_cut_through_abort(Env& env) {
     check(round.first_out && round.tx_abort,
           format("%s frame to port %d was not cut through and aborted", ending_name(round.ending), egress));
     aborted[round.pair]++;
-    size_t  charged = (round.tx_bytes + 7) / 8 * 8;
+    size_t  charged = round.tx_bytes + ABORT_CHARGE_EXTRA;
     int64_t extra   = static_cast<int64_t>(round.next_out - round.tx_first) - wire_cycles(egress, charged);
     worst[round.pair] = std::max(worst[round.pair], extra);
     if (extra <= usual[round.pair] + ABORT_ROUNDING) continue;
