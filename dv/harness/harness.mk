@@ -45,6 +45,7 @@ DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_en
                      test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp \
                      tb_sched_model.cpp test_gates.cpp test_live.cpp test_stats.cpp \
                      test_rules.cpp)
+DV_SOURCES      += $(DV_HARNESS_DIR)/test_closure.cpp
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -57,7 +58,7 @@ DV_DEFINES_nopreempt := -DTB_FRER_EN=1 -DTB_PREEMPT_EN=0
 # Tests
 # ----------------------------------------------------------------------------
 # The longest tests come first, so that they start before the short ones.
-TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19) uc1_sgate_edges admission_latency overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9) \
+TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19) uc1_sgate_edges $(addprefix admission_latency_,0 1 2) overload regs_map $(addprefix admission_random_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 18 19) \
              line_rate_mix line_rate_1522 cut_through_rate_1g line_rate_64 line_rate_streams \
              cut_through_contention cut_through_rate_10g \
              frer_radio frer_recovery psfp_gates psfp_meter_change psfp_gate_edges psfp_meter \
@@ -71,6 +72,7 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              stats_drops_nofrer stats_psfp_nofrer stats_frer_nofrer \
              stats_drops_nopreempt stats_psfp_nopreempt stats_admission_nopreempt \
              psfp_gate_change gate_min_interval
+TOP_TESTS += sgate_edges_busy sgate_edges_restart cut_through_abort gate_change_lead read_wait read_wait_fanout
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -895,6 +895,12 @@ void test_stats_admission(Env& env);
 void test_uc1_sgate_edges(Env& env);
 void test_psfp_gate_change(Env& env);
 void test_gate_min_interval(Env& env);
+void test_sgate_edges_busy(Env& env);
+void test_sgate_edges_restart(Env& env);
+void test_cut_through_abort(Env& env);
+void test_gate_change_lead(Env& env);
+void test_read_wait(Env& env);
+void test_read_wait_fanout(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -922,8 +928,20 @@ const std::vector<TestInfo>& test_list() {
       {"admission_random_7", 400000, test_admission_random},
       {"admission_random_8", 400000, test_admission_random},
       {"admission_random_9", 400000, test_admission_random},
+      {"admission_random_10", 400000, test_admission_random},
+      {"admission_random_11", 400000, test_admission_random},
+      {"admission_random_12", 400000, test_admission_random},
+      {"admission_random_13", 400000, test_admission_random},
+      {"admission_random_14", 400000, test_admission_random},
+      {"admission_random_15", 400000, test_admission_random},
+      {"admission_random_16", 400000, test_admission_random},
+      {"admission_random_17", 400000, test_admission_random},
+      {"admission_random_18", 400000, test_admission_random},
+      {"admission_random_19", 400000, test_admission_random},
       {"admission_directed", 1000000, test_admission_directed},
-      {"admission_latency", 1000000, test_admission_latency},
+      {"admission_latency_0", 1000000, test_admission_latency},
+      {"admission_latency_1", 1000000, test_admission_latency},
+      {"admission_latency_2", 1000000, test_admission_latency},
       {"regs_map", 1000000, test_regs_map},
       {"line_rate_64", 400000, test_line_rate_64},
       {"line_rate_1522", 400000, test_line_rate_1522},
@@ -974,6 +992,12 @@ const std::vector<TestInfo>& test_list() {
       {"uc1_sgate_edges", 400000, test_uc1_sgate_edges},
       {"psfp_gate_change", 200000, test_psfp_gate_change},
       {"gate_min_interval", 100000, test_gate_min_interval},
+      {"sgate_edges_busy", 400000, test_sgate_edges_busy},
+      {"sgate_edges_restart", 400000, test_sgate_edges_restart},
+      {"cut_through_abort", 400000, test_cut_through_abort},
+      {"gate_change_lead", 600000, test_gate_change_lead},
+      {"read_wait", 400000, test_read_wait},
+      {"read_wait_fanout", 400000, test_read_wait_fanout},
   };
   return tests;
 }
