@@ -170,6 +170,7 @@
 #define RBT_BUF_CTRL                 (RBT_BUFFER_BASE + 0x0200u)
 #define RBT_BUF_FREE_CELLS           (RBT_BUFFER_BASE + 0x0204u)
 #define RBT_BUF_FREE_NODES           (RBT_BUFFER_BASE + 0x0208u)
+#define RBT_BUF_READ_WAIT_MAX        (RBT_BUFFER_BASE + 0x020Cu)
 #define RBT_BUF_CELLS_USED(c)        (RBT_BUFFER_BASE + 0x0300u + (c) * 0x10u)
 #define RBT_BUF_NODES_USED(c)        (RBT_BUFFER_BASE + 0x0304u + (c) * 0x10u)
 #define RBT_BUF_CLASS_DROPS(c)       (RBT_BUFFER_BASE + 0x0308u + (c) * 0x10u)

@@ -28,12 +28,17 @@ module rbt_buf_regs
     input logic [NUM_CLASSES-1:0][          31:0] i_drops,
     input logic [ NUM_QUEUES-1:0][NODE_CNT_W-1:0] i_depth,
 
+    // read slot requests and grants of the readers
+    input logic [NUM_CHANNELS-1:0] i_rd_req,
+    input logic [NUM_CHANNELS-1:0] i_rd_grant,
+
     // copies lost to a refusal
     input logic [NUM_PORTS-1:0]              i_lost,
     input logic [NUM_PORTS-1:0][CLASS_W-1:0] i_lost_qclass
 );
 
   localparam int unsigned SUM_W = 16;
+  localparam int unsigned WAIT_W = 8;
 
   // --------------------------------------------------------------------------
   // Register map
@@ -43,6 +48,7 @@ module rbt_buf_regs
   localparam logic [CFG_ADDR_W-1:0] A_BUF_CTRL = 16'h0200;
   localparam logic [CFG_ADDR_W-1:0] A_FREE_CELLS = 16'h0204;
   localparam logic [CFG_ADDR_W-1:0] A_FREE_NODES = 16'h0208;
+  localparam logic [CFG_ADDR_W-1:0] A_READ_WAIT_MAX = 16'h020C;
   localparam logic [CFG_ADDR_W-1:0] A_USAGE_BASE = 16'h0300;
   localparam logic [CFG_ADDR_W-1:0] A_DEPTH_BASE = 16'h0400;
   localparam logic [CFG_ADDR_W-1:0] A_QUEUE_DROPS_BASE = 16'h0500;
@@ -115,6 +121,56 @@ module rbt_buf_regs
   end
 
   // --------------------------------------------------------------------------
+  // Largest read slot wait
+  // --------------------------------------------------------------------------
+  // Each wait counter stays at or below the maximum, so the maximum only has
+  // to step when a waiting reader stands level with it. Requests and grants
+  // are registered first, which delays every count by one cycle alike.
+  logic                                wait_clear;
+  logic [NUM_CHANNELS-1:0]             rd_req_r;
+  logic [NUM_CHANNELS-1:0]             rd_grant_r;
+  logic [NUM_CHANNELS-1:0]             waiting;
+  logic [NUM_CHANNELS-1:0][WAIT_W-1:0] wait_r;
+  logic [      WAIT_W-1:0]             wait_max_r;
+  logic                                wait_level;
+
+  assign waiting = rd_req_r & ~rd_grant_r;
+
+  always_comb begin
+    wait_level = 1'b0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      wait_level = wait_level || (waiting[ch] && (wait_r[ch] == wait_max_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_r   <= '0;
+      rd_grant_r <= '0;
+      wait_r     <= '0;
+      wait_max_r <= '0;
+    end else begin
+      rd_req_r   <= i_rd_req;
+      rd_grant_r <= i_rd_grant;
+      if (wait_clear) begin
+        wait_r     <= '0;
+        wait_max_r <= '0;
+      end else begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          if (!waiting[ch]) begin
+            wait_r[ch] <= '0;
+          end else if (wait_r[ch] != '1) begin
+            wait_r[ch] <= wait_r[ch] + 1'b1;
+          end
+        end
+        if (wait_level && (wait_max_r != '1)) begin
+          wait_max_r <= wait_max_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Access
   // --------------------------------------------------------------------------
   state_e                    state_r;
@@ -181,6 +237,8 @@ module rbt_buf_regs
     end else if (addr == A_FREE_NODES) begin
       rdata     = 32'(i_free_nodes);
       read_only = 1'b1;
+    end else if (addr == A_READ_WAIT_MAX) begin
+      rdata = 32'(wait_max_r);
     end else if (in_usage) begin
       read_only = 1'b1;
       case (addr[3:2])
@@ -254,7 +312,9 @@ module rbt_buf_regs
     end
   end
 
-  assign o_cfg_rsp = '{ready: (state_r == ST_RESP) && i_rst_n, err: err_r, rdata: rdata_r};
+  assign wait_clear = (state_r == ST_EXEC) && req_r.write && (addr == A_READ_WAIT_MAX);
+
+  assign o_cfg_rsp  = '{ready: (state_r == ST_RESP) && i_rst_n, err: err_r, rdata: rdata_r};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -270,6 +330,10 @@ module rbt_buf_regs
   int lost_count;
   assign queue_lost_count = $countones(queue_lost);
   assign lost_count       = $countones(i_lost);
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_wait_check
+    a_wait_below_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[ch] <= wait_max_r);
+  end
   a_queue_lost_per_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_lost_count == lost_count);
 `endif

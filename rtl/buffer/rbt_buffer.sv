@@ -216,6 +216,8 @@ module rbt_buffer
       .i_nodes_used      (nodes_used),
       .i_drops           (drops),
       .i_depth           (depth),
+      .i_rd_req          (rd_req),
+      .i_rd_grant        (rd_grant),
       .i_lost            (lost),
       .i_lost_qclass     (lost_qclass)
   );
