@@ -364,9 +364,12 @@ run ahead of its slope.
 
 A reader passes rd_word_t words to rbt_edit, the first with the descriptor
 and the last with the byte count and the abort flag. A store-and-forward
-frame is delivered at least as fast as its egress rate once started. When no
-other reader and no enqueue compete, the first word of a stored frame is
-offered within 13 cycles of its dequeue, or 14 behind a release read,
+frame is delivered at least as fast as its egress rate once started. It is
+offered to the editor once three lines are in the line FIFO of a 1 Gb/s
+channel, or four (the whole FIFO) on a 10 Gb/s channel, or once the whole
+frame is in. When no other reader and no enqueue compete, the first word of
+a stored frame is offered within 13 cycles of its dequeue on a 1 Gb/s
+channel and 15 on a 10 Gb/s channel, one cycle more behind a release read,
 because a reader asks for its descriptor only in the cycle of the dequeue
 and the answer comes two cycles after the grant. A
 cut-through reader never passes the progress published by the writer of its
@@ -409,6 +412,95 @@ The 1 Gb/s copies of one 10 Gb/s frame can otherwise hold tier 2 for about
 each copy then enters tier 2 again, and a round of the last tier among eight
 channels then gives a 10 Gb/s reader a line every 16 cycles, less than the
 one line per 12.3 cycles it sends.
+
+2.4.1 Read Slot Wait
+^^^^^^^^^^^^^^^^^^^^
+
+A transmit frame that runs dry in mid-frame is an underrun at the MAC, so
+the wait of a reader at the read slot is bounded from the rules of the slot,
+and each reader must hold enough lines to cover it. The wait counts
+from the cycle in which a reader asks for a line to the cycle of its grant,
+as READ_WAIT_MAX does. The bound uses the following rules of the design.
+
+1. The read slot comes every second cycle. The write slot, the descriptor
+   RAM and the link RAM are separate, so writes at full ingress and the
+   lookups take no read slot.
+2. The tiers are strict, and a slot is never left empty while a request
+   waits. A waiting reader therefore loses a slot only to a reader of its
+   own tier or a higher one.
+3. A reader asks for a line only while it holds fewer than four lines in
+   flight and in its line FIFO, and the editor takes a line only while its
+   own FIFO has room for two words. Over any interval, a reader is granted at
+   most six lines more than its channel sends on the wire.
+4. A cut-through reader never passes the writer of its frame. A 10 Gb/s
+   writer adds a line every 12.3 cycles, and the reader starts at most three
+   lines behind it.
+5. The two channels of a port share its wire, and the express channel of a
+   port takes a cut-through copy only while it is idle.
+6. A read granted in cycle t returns its line in cycle t + 3, and the editor
+   can take it in cycle t + 4. At a cell boundary the reader first asks for
+   the link of the next cell. That lookup waits at most for the other
+   readers of the same or a higher tier and for one free-list pop in three
+   cycles, 5 cycles in the cases below, and is answered 2 cycles after its
+   grant, so it adds at most 7 cycles.
+
+A line is 32 bytes, which takes 12.3 cycles on a 10 Gb/s wire and 123
+cycles on a 1 Gb/s wire. With n lines taken by other readers ahead of a
+waiting reader and r the lines their channels send per cycle, a wait W
+satisfies (W - 1) / 2 <= n + r x W, since W cycles hold at least (W - 1) / 2
+read slots.
+
+The case that sets the tiers has all eight ports sending at line rate with
+stored frames on all 16 channels, cut-through copies on the express channels
+of both 10 Gb/s ports, and every receive port writing. The table gives the
+bound of each reader in that case.
+
+.. table:: Read slot wait by reader
+
+   ===========================  ====  ==========================  =======  ==========================
+   Reader                       Tier  Lines taken ahead           Bound W  Lead when it asks
+   ===========================  ====  ==========================  =======  ==========================
+   cut-through, 10 Gb/s         1     the other 10 Gb/s           3        2 lines, 24.6 cycles, for
+                                      cut-through reader, once             W + 4
+   stored, 10 Gb/s, fewer than  2     15 lines: the other         37       4 lines, 49.2 cycles, for
+   three lines                        channel of its port, which           W + 4 + 7
+                                      is not sending (6), the
+                                      other port's cut-through
+                                      reader (3) and preemptable
+                                      channel (6), and the other
+                                      port's wire (1 in 12.3)
+   stored, 1 Gb/s               3     98 lines: 6 for each of     341      3 lines, 369 cycles, for
+                                      the 15 other channels, one           W + 4
+                                      per port for rounding, and
+                                      every wire (0.21 per cycle)
+   cut-through, 1 Gb/s, fewer   2     44 lines: 6 for each        150      2 lines, 246 cycles, for
+   than two lines                     channel of both 10 Gb/s              W + 4 + 7
+                                      ports, 4 for each other
+                                      1 Gb/s copy, and their
+                                      wires
+   ===========================  ====  ==========================  =======  ==========================
+
+A tier 1 reader lets the other tier 1 reader pass at most once, because the
+round-robin pointer then stands behind that reader, so it waits at most one
+cycle for the slot phase and one slot. A stored 10 Gb/s reader drops below
+three lines when the editor takes a line, and at that point it holds two
+lines and the editor two, four lines in all. The same holds when its frame
+starts, because it offers the first word only with four lines in hand and
+the editor takes two of them. The lead of a 1 Gb/s stored reader is least
+when its frame starts, with three lines, and five lines later on. Every
+reader's lead covers its bound, with 1 cycle to spare for a stored 10 Gb/s
+reader at a cell boundary.
+
+The wait of a stored 10 Gb/s reader above counts the slots of tier 2 only.
+Its whole wait also holds the time in tier 3 while it still has three lines,
+which rule 3 bounds as for any reader, so no read waits longer than 341
+cycles in any traffic. READ_WAIT_MAX is checked against that figure.
+
+The bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through
+copy is read beside it. Each such copy can take four slots of tier 2 (two
+lines to reach its lead and the two that the editor takes at once), which
+adds 19 cycles to the bound, so a 10 Gb/s frame sent by cut-through to
+several 1 Gb/s ports can run a stored 10 Gb/s frame on another port dry.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
 the MAC.

@@ -43,6 +43,7 @@ module rbt_buf_rd
 
     // writer progress per ingress port and class limits of this port
     input progress_t [  NUM_PORTS-1:0]            i_prog,
+    input logic      [  NUM_PORTS-1:0]            i_prog_line,
     input logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
 
     // copy finished
@@ -62,7 +63,8 @@ module rbt_buf_rd
 );
 
   localparam int unsigned LINE_DEPTH = 4;
-  localparam int unsigned START_LINES = 3;
+  localparam int unsigned URGENT_LINES = 3;
+  localparam int unsigned START_LINES = FAST ? 4 : 3;
   localparam int unsigned CUT_START_LINES = 2;
   localparam int unsigned LCNT_W = 3;
   localparam int unsigned META_W = 1 + 1 + 1 + WBYTES_W + 1;
@@ -103,6 +105,23 @@ module rbt_buf_rd
 
   progress_t                      prog;
   logic       [        LEN_W-1:0] qmax;
+  logic       [        LEN_W-1:0] qmax_r;
+  logic       [FRAME_LINES_W-1:0] avail_r;  // lines written, not yet read
+  logic       [FRAME_LINES_W-1:0] open_lines;
+  logic       [    NUM_PORTS-1:0] port_sel_r;  // desc_r.port, one-hot
+  logic                           desc_load;
+  logic                           done_r;
+  logic                           fits_r;
+  logic                           past_sdu;
+  logic                           end_ok_req;
+  logic                           over_sdu_req;
+  logic       [       LCNT_W-1:0] held_r;  // lines in flight and buffered
+  logic       [       LCNT_W-1:0] held_base;
+  logic       [FRAME_LINES_W-1:0] avail_base;
+  logic                           cut_nxt;
+  logic                           urgent_r;
+  logic                           first_r_tier;
+  logic                           abort_push;
   logic       [        LEN_W-1:0] line_start;
   logic       [        LEN_W-1:0] total_bytes;
   logic       [        LEN_W-1:0] tail_bytes;
@@ -110,8 +129,6 @@ module rbt_buf_rd
   logic                           may_read;
   logic                           over_sdu;
   logic                           credit_ok;
-  logic                           lead_short;
-  logic                           fast_short;
   logic                           open_now;
 
   // in-flight and buffered lines
@@ -134,12 +151,18 @@ module rbt_buf_rd
   edit_desc_t                     edesc_in;
   logic       [      EDESC_W-1:0] edesc_bits;
 
-  assign prog        = i_prog[desc_r.port];
-  assign qmax        = i_qmax_sdu[class_r];
+  always_comb begin
+    prog = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      prog = prog | (port_sel_r[p] ? i_prog[p] : '0);
+    end
+  end
+
+  assign qmax        = qmax_r;
   assign line_start  = {line_r, 5'b0};
   assign total_bytes = desc_r.cut ? prog.bytes : desc_r.length;
   assign tail_bytes  = total_bytes - line_start;
-  assign credit_ok   = (32'(line_count) + 32'(meta_count)) < LINE_DEPTH;
+  assign credit_ok   = 32'(held_r) < LINE_DEPTH;
 
   // A cut-through copy starts two lines behind the writer, which is the lead
   // that keeps the editor fed, and never passes it. Its last line is read
@@ -148,36 +171,52 @@ module rbt_buf_rd
   always_comb begin
     if (desc_r.cut) begin
       is_last = prog.done && ((line_r + 1'b1) == prog.lines);
-      may_read = (line_r < prog.lines)
-              && ((line_r != '0) || prog.done || (prog.lines >= FRAME_LINES_W'(2)));
-      // a line that would pass QMAX_SDU is not sent unless it ends the frame
-      over_sdu = (line_r < prog.lines) && ((line_start + LEN_W'(LINE_BYTES)) > qmax)
-              && !(is_last && (prog.bytes <= qmax));
+      may_read = (line_r != '0) ? (avail_r != '0)
+               : ((avail_r >= FRAME_LINES_W'(2)) || ((avail_r != '0) && done_r));
+      // A line that would pass QMAX_SDU is not sent unless it ends the frame.
+      // Line L ends past byte q exactly when L is at least q / 32, which
+      // avoids an add ahead of the read slot.
+      past_sdu = (line_r >= qmax[LEN_W-1-:FRAME_LINES_W]);
+      over_sdu = (line_r < prog.lines) && past_sdu && !(is_last && (prog.bytes <= qmax));
     end else begin
       is_last  = ((line_r + 1'b1) == lines_r);
       may_read = 1'b1;
+      past_sdu = 1'b0;
       over_sdu = 1'b0;
     end
   end
 
+  // The request works from registers alone, apart from the END verdict. It
+  // counts the lines ahead of the reader instead of comparing with the
+  // writer, and takes the writer's done flag and byte check from the cycle
+  // before, which at worst holds a line back for one cycle. The abort still
+  // uses over_sdu.
+  assign end_ok_req = done_r && fits_r && (avail_r == FRAME_LINES_W'(1));
+  assign over_sdu_req = (avail_r != '0) && past_sdu && !end_ok_req;
+
   assign o_rd_req    = (state_r == ST_READ) && !need_link_r && credit_ok && may_read
-                     && !(desc_r.cut && ((prog.ended && prog.drop) || over_sdu));
+                     && !(desc_r.cut && ((prog.ended && prog.drop) || over_sdu_req));
   // Read slot tiers. A 1 Gb/s cut-through reader stays urgent only until it
   // holds its lead, because the copies of a 10 Gb/s frame flooded to several
   // 1 Gb/s ports would otherwise fill their line FIFOs at the writer's rate
   // and take every slot from a stored 10 Gb/s frame. Stored frames share the
   // last tier, so that a 10 Gb/s reader never starves a 1 Gb/s one. A 10 Gb/s
-  // stored reader still joins the urgent tier below START_LINES lines,
+  // stored reader still joins the urgent tier below URGENT_LINES lines,
   // because a burst of 1 Gb/s copies in that tier and a round of the last
-  // tier can each outlast its line FIFO.
-  assign lead_short = (32'(line_count) + 32'(meta_count)) < CUT_START_LINES;
-  assign fast_short = (32'(line_count) + 32'(meta_count)) < START_LINES;
-  assign o_rd_first = desc_r.cut && FAST;
-  assign o_rd_urgent = desc_r.cut ? (FAST || lead_short) : (FAST && fast_short);
+  // tier can each outlast its line FIFO. The tiers are registered from the
+  // next line count, so that the arbiters start from registers.
+  function automatic logic urgent_at(input logic cut, input logic [LCNT_W-1:0] held);
+    return cut ? (FAST || (32'(held) < CUT_START_LINES)) : (FAST && (32'(held) < URGENT_LINES));
+  endfunction
+
+  assign o_rd_first = first_r_tier;
+  assign o_rd_urgent = urgent_r;
   assign o_rd_addr = {cell_r, line_r[LINE_SEL_W-1:0]};
 
+  // The next cell of a cut-through frame is linked once the writer has
+  // started it.
   assign o_link_req  = (state_r == ST_READ) && need_link_r && !link_wait_r
-                     && (!desc_r.cut || (line_r < prog.lines));
+                     && (!desc_r.cut || (avail_r != '0));
   assign o_link_cell = cell_r;
 
   // The descriptor is asked for in the dequeue cycle itself.
@@ -199,6 +238,44 @@ module rbt_buf_rd
   assign o_done_req = (state_r == ST_DONE);
   assign o_done = '{frame: frame_r, node: node_r, tclass: class_r};
   assign o_busy = (state_r != ST_IDLE);
+
+  // It settles well ahead of its first use in a copy.
+  always_ff @(posedge i_clk) begin
+    qmax_r <= i_qmax_sdu[class_r];
+  end
+
+  assign open_lines = i_prog[open_desc.port].lines;
+
+  assign desc_load  = (state_r == ST_DESC) && i_desc_valid;
+  assign cut_nxt    = desc_load ? i_desc.cut : desc_r.cut;
+  assign held_base  = held_r + LCNT_W'(abort_push) - LCNT_W'(line_pop);
+  assign avail_base = avail_r + FRAME_LINES_W'((port_sel_r & i_prog_line) != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_sel_r   <= NUM_PORTS'(1);
+      done_r       <= 1'b0;
+      fits_r       <= 1'b0;
+      held_r       <= '0;
+      avail_r      <= '0;
+      urgent_r     <= FAST;
+      first_r_tier <= 1'b0;
+    end else begin
+      if (desc_load) begin
+        port_sel_r <= NUM_PORTS'(1) << i_desc.port;
+      end
+      done_r <= prog.done && !desc_load;
+      fits_r <= (prog.bytes <= qmax);
+      held_r <= i_rd_grant ? held_base + 1'b1 : held_base;
+      urgent_r <= i_rd_grant ? urgent_at(cut_nxt, held_base + 1'b1) : urgent_at(cut_nxt, held_base);
+      first_r_tier <= cut_nxt && FAST;
+      if (open_now) begin
+        avail_r <= open_lines + FRAME_LINES_W'(i_prog_line[open_desc.port]);
+      end else begin
+        avail_r <= i_rd_grant ? avail_base - 1'b1 : avail_base;
+      end
+    end
+  end
 
   // metadata of a granted line
   assign meta_in = {
@@ -349,8 +426,10 @@ module rbt_buf_rd
 
   // An abort before any line was read leaves nothing for the editor to end,
   // so the copy is discarded instead of sending a frame of filler bytes.
+  assign abort_push = (state_r == ST_ABORT) && meta_empty && !line_full;
+
   always_comb begin
-    if ((state_r == ST_ABORT) && meta_empty && !line_full) begin
+    if (abort_push) begin
       line_push = 1'b1;
       line_in = '{
           data: '0,
@@ -435,6 +514,8 @@ module rbt_buf_rd
 
   // A stored frame starts toward the editor only with START_LINES lines in
   // hand, or all of it, which covers the longest wait for a read slot. A
+  // 10 Gb/s reader starts with its line FIFO full, so that it already holds
+  // its urgent lead when the editor takes its first two lines. A
   // cut-through frame, which the editor starts at once, waits until its
   // lead of CUT_START_LINES is in hand, so that a late read slot or a late
   // END verdict does not starve the editor. Lines still in flight do not
@@ -518,6 +599,28 @@ module rbt_buf_rd
   a_tail_tracked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      cut_tail && !line_empty |-> (state_r == ST_DRAIN) && desc_r.cut);
+  a_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     32'(held_r) == 32'(line_count) + 32'(meta_count));
+  a_port_sel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     port_sel_r == (NUM_PORTS'(1) << desc_r.port));
+  a_avail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     (state_r == ST_READ) && desc_r.cut |->
+                                     (avail_r == prog.lines - line_r));
+  a_tiers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (urgent_r == urgent_at(
+      desc_r.cut, held_r
+  )) && (first_r_tier == (desc_r.cut && FAST)));
+  a_sdu_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     (state_r == ST_READ) && over_sdu |-> over_sdu_req);
+  a_sdu_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     (state_r == ST_READ) |->
+                                     ((line_r >= qmax[LEN_W-1-:FRAME_LINES_W])
+                                     == ((32'(line_start) + LINE_BYTES) > 32'(qmax))));
   a_frame_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      i_rd_grant |-> (32'(line_r) < MAX_FRAME_LINES));

@@ -290,6 +290,7 @@ module rbt_buffer
   logic                    look_valid_r;
   logic [   CHANNEL_W-1:0] look_chan_r;
   logic [NUM_CHANNELS-1:0] look_onehot;
+  logic [      CELL_W-1:0] look_cell;
 
   rbt_buf_cells u_cells (
       .i_clk         (i_clk),
@@ -306,7 +307,7 @@ module rbt_buffer
       .i_splice_tail (splice_tail),
       .i_splice_cells(splice_cells),
       .i_look_valid  (look_found),
-      .i_look_cell   (look_link_cell[look_index]),
+      .i_look_cell   (look_cell),
       .o_look_grant  (look_grant),
       .o_look_next   (look_next),
       .o_free_cells  (free_cells)
@@ -437,7 +438,7 @@ module rbt_buffer
   logic                    dlook_take;
   logic                    dlook_sent_r;
   logic [   CHANNEL_W-1:0] dlook_sent_chan_r;
-  logic                    dlook_sent_written_r;
+  logic [      CELL_W-1:0] dlook_frame;
   logic                    dlook_valid_r;
   logic [   CHANNEL_W-1:0] dlook_chan_r;
   logic                    dlook_written_r;
@@ -459,8 +460,16 @@ module rbt_buffer
   );
 
   assign look_desc_grant = dlook_take ? dlook_onehot : '0;
-  assign desc_re         = i_rel_rd_valid || (dlook_take && dlook_found);
-  assign desc_raddr      = i_rel_rd_valid ? i_rel_rd_frame : look_desc_frame[dlook_index];
+
+  always_comb begin
+    dlook_frame = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      dlook_frame = dlook_frame | (dlook_onehot[ch] ? look_desc_frame[ch] : '0);
+    end
+  end
+
+  assign desc_re    = i_rel_rd_valid || (dlook_take && dlook_found);
+  assign desc_raddr = i_rel_rd_valid ? i_rel_rd_frame : dlook_frame;
 
   rbt_ram_1r1w #(
       .DEPTH(NUM_CELLS),
@@ -488,12 +497,30 @@ module rbt_buffer
     end
   end
 
-  // The written flag is taken in the grant cycle and travels with the word.
+  // The written flags are taken in the grant cycle and travel with the word.
+  // The row of 32 flags is taken then and its bit picked a cycle later, which
+  // keeps the full 2,048-way select off the grant path.
+  localparam int unsigned WRITTEN_ROW = 32;
+  localparam int unsigned WRITTEN_SEL_W = $clog2(WRITTEN_ROW);
+
+  logic [  WRITTEN_ROW-1:0]                            dlook_sent_row_r;
+  logic [WRITTEN_SEL_W-1:0]                            dlook_sent_sel_r;
+  logic [  WRITTEN_ROW-1:0][NUM_CELLS/WRITTEN_ROW-1:0] written_rows;
+
+  for (genvar b = 0; b < WRITTEN_ROW; b++) begin : g_written_rows
+    for (genvar r = 0; r < NUM_CELLS / WRITTEN_ROW; r++) begin : g_cell
+      assign written_rows[b][r] = written[r*WRITTEN_ROW+b];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    dlook_sent_chan_r    <= dlook_index;
-    dlook_sent_written_r <= written[look_desc_frame[dlook_index]];
-    dlook_chan_r         <= dlook_sent_chan_r;
-    dlook_written_r      <= dlook_sent_written_r;
+    dlook_sent_chan_r <= dlook_index;
+    for (int b = 0; b < WRITTEN_ROW; b++) begin
+      dlook_sent_row_r[b] <= written_rows[b][dlook_frame[CELL_W-1:WRITTEN_SEL_W]];
+    end
+    dlook_sent_sel_r <= dlook_frame[WRITTEN_SEL_W-1:0];
+    dlook_chan_r     <= dlook_sent_chan_r;
+    dlook_written_r  <= dlook_sent_row_r[dlook_sent_sel_r];
   end
 
   // --------------------------------------------------------------------------
@@ -514,6 +541,14 @@ module rbt_buffer
   );
 
   assign look_link_grant = look_grant ? look_onehot : '0;
+
+  // The one-hot grant picks the cell, because the index comes later.
+  always_comb begin
+    look_cell = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      look_cell = look_cell | (look_onehot[ch] ? look_link_cell[ch] : '0);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -644,6 +679,7 @@ module rbt_buffer
         .i_ret_valid    (ret_valid && (ret_chan == CHANNEL_W'(ch))),
         .i_ret_data     (ret_data),
         .i_prog         (prog_r),
+        .i_prog_line    (prog_line),
         .i_qmax_sdu     (i_qmax_sdu[PORT]),
         .o_done_req     (done_req[ch]),
         .o_done         (done[ch]),
