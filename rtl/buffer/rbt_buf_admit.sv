@@ -65,7 +65,7 @@ module rbt_buf_admit
   localparam int unsigned CU_W = CELL_CNT_W + 1;  // class cell usage
   localparam int unsigned NU_W = NODE_CNT_W + 1;  // class node usage
   localparam int unsigned SUM_W = 16;
-  localparam int unsigned HIST = 4;  // cycles before a charge shows in room_r
+  localparam int unsigned HIST = 6;  // cycles before a charge shows in the decision
 
   // --------------------------------------------------------------------------
   // Stage 2: demotion and queue classes
@@ -98,6 +98,7 @@ module rbt_buf_admit
   qclass_t                                 qclass2;
   logic    [NUM_CLASSES-1:0][COPIES_W-1:0] copies2;
   logic    [      SUM_W-1:0]               cells2;
+  logic    [NUM_CLASSES-1:0]               copies_any2;
   logic    [      SUM_W-1:0]               nodes2;
   logic    [  NUM_PORTS-1:0]               cut_ok2;
   logic    [NUM_CLASSES-1:0]               at_or_below2;
@@ -118,16 +119,23 @@ module rbt_buf_admit
     end
 
     // charges of the frame if admitted, taken off the room of later frames
-    cells2 = '0;
-    nodes2 = '0;
+    copies_any2 = '0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       copies2[c] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         copies2[c] = copies2[c] + COPIES_W'(e2_r.mask[p] && (qclass2[p] == CLASS_W'(c)));
+        if (e2_r.mask[p] && (qclass2[p] == CLASS_W'(c))) begin
+          copies_any2[c] = 1'b1;
+        end
       end
-      cells2 = cells2 + ((copies2[c] != '0) ? SUM_W'(MAX_FRAME_CELLS) : '0);
-      nodes2 = nodes2 + SUM_W'(copies2[c]);
     end
+
+    // a whole frame for every class with copies
+    cells2 = SUM_W'(MAX_FRAME_CELLS) * SUM_W'($countones(copies_any2));
+
+    // Every copy lands in exactly one class, so the node total is the copy
+    // count of the mask and need not wait for the queue classes.
+    nodes2 = SUM_W'(count_ports(e2_r.mask));
   end
 
   logic                                    v3_r;
@@ -160,7 +168,7 @@ module rbt_buf_admit
   end
 
   // --------------------------------------------------------------------------
-  // Room per class, three cycles behind the usage counters
+  // Room per class, four cycles behind the usage counters
   // --------------------------------------------------------------------------
   logic [NUM_CLASSES-1:0][ CU_W-1:0] cells_used_r;
   logic [NUM_CLASSES-1:0][ NU_W-1:0] nodes_used_r;
@@ -228,21 +236,34 @@ module rbt_buf_admit
     node_own2_r         <= node_own_r;
   end
 
-  // room = own reserved room + min(limit left, shared pool left)
+  // shared pool left
+  logic [NUM_CLASSES-1:0][CU_W-1:0] cell_own3_r;
+  logic [NUM_CLASSES-1:0][NU_W-1:0] node_own3_r;
+  logic [NUM_CLASSES-1:0][CU_W-1:0] cell_left2_r;
+  logic [NUM_CLASSES-1:0][NU_W-1:0] node_left2_r;
+  logic [      SUM_W-1:0]           cell_free_r;
+  logic [      SUM_W-1:0]           node_free_r;
+
   always_ff @(posedge i_clk) begin
     logic [SUM_W-1:0] cell_pool;
     logic [SUM_W-1:0] node_pool;
-    logic [SUM_W-1:0] cell_free;
-    logic [SUM_W-1:0] node_free;
     cell_pool = (cell_reserved_sum_r < SUM_W'(NUM_CELLS)) ? SUM_W'(NUM_CELLS) - cell_reserved_sum_r : '0;
     node_pool = (node_reserved_sum_r < SUM_W'(NUM_NODES)) ? SUM_W'(NUM_NODES) - node_reserved_sum_r : '0;
-    cell_free = (cell_pool > cell_shared_used_r) ? cell_pool - cell_shared_used_r : '0;
-    node_free = (node_pool > node_shared_used_r) ? node_pool - node_shared_used_r : '0;
+    cell_free_r  <= (cell_pool > cell_shared_used_r) ? cell_pool - cell_shared_used_r : '0;
+    node_free_r  <= (node_pool > node_shared_used_r) ? node_pool - node_shared_used_r : '0;
+    cell_own3_r  <= cell_own2_r;
+    node_own3_r  <= node_own2_r;
+    cell_left2_r <= cell_left_r;
+    node_left2_r <= node_left_r;
+  end
+
+  // room = own reserved room + min(limit left, shared pool left)
+  always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      cell_room_r[c] <= SUM_W'(cell_own2_r[c])
-                      + ((SUM_W'(cell_left_r[c]) < cell_free) ? SUM_W'(cell_left_r[c]) : cell_free);
-      node_room_r[c] <= SUM_W'(node_own2_r[c])
-                      + ((SUM_W'(node_left_r[c]) < node_free) ? SUM_W'(node_left_r[c]) : node_free);
+      cell_room_r[c] <= SUM_W'(cell_own3_r[c])
+                      + ((SUM_W'(cell_left2_r[c]) < cell_free_r) ? SUM_W'(cell_left2_r[c]) : cell_free_r);
+      node_room_r[c] <= SUM_W'(node_own3_r[c])
+                      + ((SUM_W'(node_left2_r[c]) < node_free_r) ? SUM_W'(node_left2_r[c]) : node_free_r);
     end
   end
 
@@ -278,21 +299,63 @@ module rbt_buf_admit
   logic [  NUM_PORTS-1:0][   CELL_W-1:0] rec_frame_r;
   logic [  NUM_PORTS-1:0][NUM_PORTS-1:0] rec_mask_r;
 
+  // Both sums are formed beside the decision, which then only selects one.
+  logic [      SUM_W-1:0]                recent_cells_keep;
+  logic [      SUM_W-1:0]                recent_nodes_keep;
+  logic [      SUM_W-1:0]                recent_cells_take;
+  logic [      SUM_W-1:0]                recent_nodes_take;
+
+  assign recent_cells_keep = recent_cells_r - hist_cells_r[HIST-1];
+  assign recent_nodes_keep = recent_nodes_r - hist_nodes_r[HIST-1];
+  assign recent_cells_take = recent_cells_r + cells3_r - hist_cells_r[HIST-1];
+  assign recent_nodes_take = recent_nodes_r + nodes3_r - hist_nodes_r[HIST-1];
+
+  // The room left after the recent charges is formed a cycle ahead for both
+  // outcomes of the decision before, so that the decision only compares it
+  // with the needs of its own frame. It works from room_r a cycle old, which
+  // HIST counts.
+  logic                            admit_last_r;
+  logic [NUM_CLASSES-1:0][SUM_W:0] cell_left_keep_r;
+  logic [NUM_CLASSES-1:0][SUM_W:0] cell_left_take_r;
+  logic [NUM_CLASSES-1:0][SUM_W:0] node_left_keep_r;
+  logic [NUM_CLASSES-1:0][SUM_W:0] node_left_take_r;
+  logic [NUM_CLASSES-1:0][SUM_W:0] cell_spare;
+  logic [NUM_CLASSES-1:0][SUM_W:0] node_spare;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admit_last_r <= 1'b0;
+    end else begin
+      admit_last_r <= admit3;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cell_left_keep_r[c] <= {1'b0, cell_room_r[c]} - {1'b0, recent_cells_keep};
+      cell_left_take_r[c] <= {1'b0, cell_room_r[c]} - {1'b0, recent_cells_take};
+      node_left_keep_r[c] <= {1'b0, node_room_r[c]} - {1'b0, recent_nodes_keep};
+      node_left_take_r[c] <= {1'b0, node_room_r[c]} - {1'b0, recent_nodes_take};
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      cell_spare[c] = admit_last_r ? cell_left_take_r[c] : cell_left_keep_r[c];
+      node_spare[c] = admit_last_r ? node_left_take_r[c] : node_left_keep_r[c];
+    end
+  end
+
   assign start3 = v3_r && (e3_r.kind == EVT_START);
   assign end3   = v3_r && (e3_r.kind == EVT_END);
 
-  // Each room check is one three-operand difference, and the charges follow
+  // Each room check is one compare, and the charges follow
   // from the classes that fit, so the decision needs no count of the mask.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      logic signed [SUM_W+1:0] cell_margin;
-      logic signed [SUM_W+1:0] node_margin;
-      cell_margin = $signed({2'b0, cell_room_r[c]}) - $signed({2'b0, recent_cells_r}) -
-          $signed((SUM_W + 2)'(MAX_FRAME_CELLS));
-      node_margin = $signed({2'b0, node_room_r[c]}) - $signed({2'b0, recent_nodes_r}) -
-          $signed({{(SUM_W + 2 - COPIES_W) {1'b0}}, copies3_r[c]});
       need3[c] = (copies3_r[c] != '0);
-      fits3[c] = !cell_margin[SUM_W+1] && !node_margin[SUM_W+1];
+      fits3[c] = !cell_spare[c][SUM_W] && (cell_spare[c] >= (SUM_W + 1)'(MAX_FRAME_CELLS))
+              && !node_spare[c][SUM_W] && (node_spare[c] >= (SUM_W + 1)'(copies3_r[c]));
     end
     refused3 = need3 & ~fits3;
 
@@ -381,8 +444,8 @@ module rbt_buf_admit
       end
       hist_cells_r   <= {hist_cells_r[HIST-2:0], total_cells3};
       hist_nodes_r   <= {hist_nodes_r[HIST-2:0], total_nodes3};
-      recent_cells_r <= recent_cells_r + total_cells3 - hist_cells_r[HIST-1];
-      recent_nodes_r <= recent_nodes_r + total_nodes3 - hist_nodes_r[HIST-1];
+      recent_cells_r <= admit3 ? recent_cells_take : recent_cells_keep;
+      recent_nodes_r <= admit3 ? recent_nodes_take : recent_nodes_keep;
     end
   end
 
@@ -492,6 +555,18 @@ module rbt_buf_admit
   end
   a_no_release_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) v3_r |-> (e3_r.kind != EVT_RELEASE));
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] cell_room_old_r;
+  logic [NUM_CLASSES-1:0][SUM_W-1:0] node_room_old_r;
+  always_ff @(posedge i_clk) begin
+    cell_room_old_r <= cell_room_r;
+    node_room_old_r <= node_room_r;
+  end
+  for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_spare
+    a_spare :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        start3 |-> (cell_spare[c] == {1'b0, cell_room_old_r[c]} - {1'b0, recent_cells_r})
+                && (node_spare[c] == {1'b0, node_room_old_r[c]} - {1'b0, recent_nodes_r}));
+  end
   a_cut_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut3 |-> admit3);
   a_lost_iff_counted :
