@@ -778,7 +778,7 @@ answers SLVERR.
    0x0200              BUF_CTRL          RW    0x1      [0] CUT_THROUGH_EN
    0x0204              FREE_CELLS        RO    2048     [11:0] cells free
    0x0208              FREE_NODES        RO    4096     [12:0] nodes free
-   0x020C              READ_WAIT_MAX     RW    0        [7:0] largest read slot wait,
+   0x020C              READ_WAIT_MAX     RW    0        [9:0] largest read slot wait,
                                                         cycles (a write clears it)
    0x0300 + 0x10c      CELLS_USED        RO    0        class c: cells held
    0x0304 + 0x10c      NODES_USED        RO    0        nodes held
@@ -797,8 +797,10 @@ READ_WAIT_MAX holds the longest time that a transmit channel has waited for
 one line of the shared buffer since reset or since it was last written. A
 wait is counted in cycles from the cycle in which the channel asks for a line
 to the cycle in which its read is granted, so a line granted at once counts
-0. The value saturates at 255. A write of any value clears it, and a wait in
-progress is then counted from the cycle after the write.
+0. The value saturates at 1,023. A write of any value clears it, and a wait in
+progress is then counted from the cycle after the write. The buffer
+readers are built so that no read waits longer than 341 cycles, so
+READ_WAIT_MAX never exceeds 341.
 
 CLASS_DROPS and QUEUE_DROPS count the refusals of section 4.5, which are
 decided when the header of a frame completes. CLASS_DROPS of class c counts

@@ -38,7 +38,7 @@ module rbt_buf_regs
 );
 
   localparam int unsigned SUM_W = 16;
-  localparam int unsigned WAIT_W = 8;
+  localparam int unsigned WAIT_W = 10;
 
   // --------------------------------------------------------------------------
   // Register map
@@ -53,9 +53,12 @@ module rbt_buf_regs
   localparam logic [CFG_ADDR_W-1:0] A_DEPTH_BASE = 16'h0400;
   localparam logic [CFG_ADDR_W-1:0] A_QUEUE_DROPS_BASE = 16'h0500;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_EXEC,
+    ST_REST,
+    ST_CHECK,
+    ST_COMMIT,
     ST_RESP,
     ST_GAP
   } state_e;
@@ -180,6 +183,13 @@ module rbt_buf_regs
   // verilator lint_on UNUSEDSIGNAL
   logic                      err_r;
   logic     [          31:0] rdata_r;
+  logic                      write_ok_r;
+  logic                      hit_r;
+  logic                      read_only_r;
+  logic                      sum_check_r;
+  logic     [     SUM_W-1:0] rest_r;
+  logic     [     SUM_W-1:0] sum_sel_r;
+  logic     [     SUM_W-1:0] reserved_sel_r;
 
   logic     [CFG_ADDR_W-1:0] addr;
   logic     [           2:0] index;
@@ -191,10 +201,9 @@ module rbt_buf_regs
   logic                      in_queue_drops;
   logic                      hit;
   logic                      read_only;
-  logic                      refused;
+  logic                      port_locked;
   logic     [          31:0] rdata;
-  logic     [     SUM_W-1:0] cell_sum_new;
-  logic     [     SUM_W-1:0] node_sum_new;
+  logic                      over_reserve;
 
   assign addr = req_r.addr;
   assign index = addr[6:4];
@@ -205,30 +214,25 @@ module rbt_buf_regs
   assign in_depth = (addr[CFG_ADDR_W-1:8] == A_DEPTH_BASE[CFG_ADDR_W-1:8]);
   assign in_queue_drops = (addr[CFG_ADDR_W-1:8] == A_QUEUE_DROPS_BASE[CFG_ADDR_W-1:8]);
 
-  assign cell_sum_new = cell_sum_r - SUM_W'(cell_reserved_r[index]) + SUM_W'(req_r.wdata[11:0]);
-  assign node_sum_new = node_sum_r - SUM_W'(node_reserved_r[index]) + SUM_W'(req_r.wdata[12:0]);
+  assign port_locked = in_port && i_port_reserved[index];
+  assign over_reserve = sum_check_r
+                      && (addr[3] ? (rest_r + SUM_W'(req_r.wdata[NODE_CNT_W-1:0]) > SUM_W'(NUM_NODES))
+                                  : (rest_r + SUM_W'(req_r.wdata[CELL_CNT_W-1:0]) > SUM_W'(NUM_CELLS)));
+
 
   always_comb begin
     hit       = 1'b1;
     read_only = 1'b0;
-    refused   = 1'b0;
     rdata     = '0;
     if (in_class) begin
       case (addr[3:2])
-        2'd0: begin
-          rdata   = 32'(cell_reserved_r[index]);
-          refused = (cell_sum_new > SUM_W'(NUM_CELLS));
-        end
-        2'd1: rdata = 32'(cell_shared_max_r[index]);
-        2'd2: begin
-          rdata   = 32'(node_reserved_r[index]);
-          refused = (node_sum_new > SUM_W'(NUM_NODES));
-        end
+        2'd0:    rdata = 32'(cell_reserved_r[index]);
+        2'd1:    rdata = 32'(cell_shared_max_r[index]);
+        2'd2:    rdata = 32'(node_reserved_r[index]);
         default: rdata = 32'(node_shared_max_r[index]);
       endcase
     end else if (in_port) begin
-      rdata   = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
-      refused = i_port_reserved[index];
+      rdata = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
     end else if (addr == A_BUF_CTRL) begin
       rdata = 32'(cut_en_r);
     end else if (addr == A_FREE_CELLS) begin
@@ -263,6 +267,13 @@ module rbt_buf_regs
       req_r              <= '0;
       err_r              <= 1'b0;
       rdata_r            <= '0;
+      write_ok_r         <= 1'b0;
+      hit_r              <= 1'b0;
+      read_only_r        <= 1'b0;
+      sum_check_r        <= 1'b0;
+      rest_r             <= '0;
+      sum_sel_r          <= '0;
+      reserved_sel_r     <= '0;
       cell_reserved_r    <= '0;
       node_reserved_r    <= '0;
       be_class_r         <= '0;
@@ -281,11 +292,36 @@ module rbt_buf_regs
           end
         end
 
+        // The reserved sum is checked over three cycles, the select, the
+        // other classes and then the new count, one add in each.
         ST_EXEC: begin
-          state_r <= ST_RESP;
+          state_r <= ST_REST;
           rdata_r <= req_r.write ? '0 : rdata;
-          err_r   <= !hit || (req_r.write && (read_only || refused));
-          if (req_r.write && hit && !read_only && !refused) begin
+          hit_r <= hit;
+          read_only_r <= read_only;
+          sum_check_r <= in_class && !addr[2];
+          sum_sel_r <= addr[3] ? node_sum_r : cell_sum_r;
+          reserved_sel_r <= addr[3] ? SUM_W'(node_reserved_r[index]) : SUM_W'(cell_reserved_r[index]);
+        end
+
+        ST_REST: begin
+          state_r <= ST_CHECK;
+          rest_r  <= sum_sel_r - reserved_sel_r;
+        end
+
+        ST_CHECK: begin
+          state_r    <= ST_COMMIT;
+          err_r      <= !hit_r || (req_r.write && (read_only_r || over_reserve));
+          write_ok_r <= req_r.write && hit_r && !read_only_r && !over_reserve;
+        end
+
+        // A port lock is checked in the cycle of the write, so that it cannot
+        // race an admission commit.
+        ST_COMMIT: begin
+          state_r <= ST_RESP;
+          if (write_ok_r && port_locked) begin
+            err_r <= 1'b1;
+          end else if (write_ok_r) begin
             if (in_class) begin
               case (addr[3:2])
                 2'd0:    cell_reserved_r[index]   <= req_r.wdata[CELL_CNT_W-1:0];
@@ -312,7 +348,7 @@ module rbt_buf_regs
     end
   end
 
-  assign wait_clear = (state_r == ST_EXEC) && req_r.write && (addr == A_READ_WAIT_MAX);
+  assign wait_clear = (state_r == ST_COMMIT) && write_ok_r && (addr == A_READ_WAIT_MAX);
 
   assign o_cfg_rsp  = '{ready: (state_r == ST_RESP) && i_rst_n, err: err_r, rdata: rdata_r};
 
