@@ -260,6 +260,7 @@ module rbt_buf_queue
   logic  [NUM_QUEUES-1:0]                 head_valid_r;
   node_t [NUM_QUEUES-1:0]                 head_r;
   logic  [NUM_QUEUES-1:0]                 reload_r;
+  logic  [NUM_QUEUES-1:0]                 busy_r;  // count_r not 0
 
   logic  [NUM_QUEUES-1:0]                 deq_hit;
   logic                                   link_we;
@@ -278,7 +279,8 @@ module rbt_buf_queue
     assign o_deq_node[ch]  = head_node_r[chan_queue(PORT_W'(ch), i_deq_class[ch])];
   end
 
-  assign link_we = copy_go && (count_r[copy_queue] != '0);
+  // A flag per queue keeps the wide count compare off the link write.
+  assign link_we = copy_go && busy_r[copy_queue];
 
   // reload pipeline
   logic                 rl_pick;
@@ -307,6 +309,7 @@ module rbt_buf_queue
       head_node_r  <= '0;
       tail_node_r  <= '0;
       count_r      <= '0;
+      busy_r       <= '0;
       head_valid_r <= '0;
       head_r       <= '0;
       reload_r     <= '0;
@@ -329,9 +332,10 @@ module rbt_buf_queue
         enq  = copy_go && (copy_queue == QUEUE_W'(q));
         left = count_r[q] + NODE_CNT_W'(enq) - NODE_CNT_W'(deq_hit[q]);
         count_r[q] <= left;
+        busy_r[q]  <= (left != '0);
         if (enq) begin
           tail_node_r[q] <= pf_head;
-          if (count_r[q] == '0) begin
+          if (!busy_r[q]) begin
             head_node_r[q]  <= pf_head;
             head_r[q]       <= copy_data;
             head_valid_r[q] <= 1'b1;
@@ -384,7 +388,7 @@ module rbt_buf_queue
             seq_valid: head_r[q].seq_valid,
             cut: head_r[q].cut
         };
-    assign o_queue_empty[q] = (count_r[q] == '0);
+    assign o_queue_empty[q] = !busy_r[q];
     assign o_depth[q] = count_r[q];
   end
 
@@ -425,6 +429,74 @@ module rbt_buf_queue
   a_reload_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          rl_pick |-> !(rl1_r && rl1_queue_r == rl_queue));
+
+  // Queue order. Each node is stamped with its queue and its place in that
+  // queue when it is linked, and a dequeue must take the node whose stamp
+  // comes next, with the frame it was linked with. A node is linked only
+  // while it is free and dequeued only while it is linked.
+  logic [ NUM_NODES-1:0]                 linked_r;
+  logic [ NUM_NODES-1:0]                 taken_r;
+  logic [ NUM_NODES-1:0][NODE_CNT_W-1:0] stamp_r;
+  logic [ NUM_NODES-1:0][   QUEUE_W-1:0] stamp_queue_r;
+  logic [ NUM_NODES-1:0][    CELL_W-1:0] stamp_frame_r;
+  logic [NUM_QUEUES-1:0][NODE_CNT_W-1:0] enq_seen_r;
+  logic [NUM_QUEUES-1:0][NODE_CNT_W-1:0] deq_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      linked_r   <= '0;
+      taken_r    <= '0;
+      enq_seen_r <= '0;
+      deq_seen_r <= '0;
+    end else begin
+      if (copy_go) begin
+        linked_r[pf_head]      <= 1'b1;
+        stamp_r[pf_head]       <= enq_seen_r[copy_queue];
+        stamp_queue_r[pf_head] <= copy_queue;
+        stamp_frame_r[pf_head] <= job.frame;
+        enq_seen_r[copy_queue] <= enq_seen_r[copy_queue] + 1'b1;
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (i_deq_valid[ch]) begin
+          linked_r[o_deq_node[ch]] <= 1'b0;
+          taken_r[o_deq_node[ch]] <= 1'b1;
+          deq_seen_r[chan_queue(
+              PORT_W'(ch), i_deq_class[ch]
+          )] <= deq_seen_r[chan_queue(
+              PORT_W'(ch), i_deq_class[ch]
+          )] + 1'b1;
+        end
+      end
+      if (i_node_free) begin
+        taken_r[i_node] <= 1'b0;
+      end
+    end
+  end
+
+  a_link_free_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         copy_go |-> !linked_r[pf_head] && !taken_r[pf_head]);
+  a_free_taken_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_node_free |-> taken_r[i_node]);
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_order
+    a_queue_order :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         i_deq_valid[ch] |->
+                                         linked_r[o_deq_node[ch]]
+                                         && (stamp_queue_r[o_deq_node[ch]]
+                                             == chan_queue(
+        PORT_W'(ch), i_deq_class[ch]
+    )) && (stamp_r[o_deq_node[ch]] == deq_seen_r[chan_queue(
+        PORT_W'(ch), i_deq_class[ch]
+    )]) && (stamp_frame_r[o_deq_node[ch]] == o_deq_frame[ch]));
+  end
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_count
+    a_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r[q] == (count_r[q] != '0));
+    a_queue_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                         count_r[q] == enq_seen_r[q] - deq_seen_r[q]);
+  end
 `endif
 
 endmodule

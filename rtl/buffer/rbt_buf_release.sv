@@ -397,6 +397,38 @@ module rbt_buf_release
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick |-> written_r[pick_item.frame]);
   a_set_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_set |-> (i_ref.count != '0));
+
+  // Reference counts. A count is mirrored from its set and takes one off at
+  // each write-back, so the stored count must match the mirror, and a frame
+  // reaches zero exactly once between its set and its next set.
+  logic [NUM_CELLS-1:0]               counted_r;
+  logic [NUM_CELLS-1:0][COPIES_W-1:0] mirror_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counted_r <= '0;
+    end else begin
+      if (wb_r) begin
+        mirror_r[wb_frame_r] <= mirror_r[wb_frame_r] - 1'b1;
+        if (zero_push) begin
+          counted_r[wb_frame_r] <= 1'b0;
+        end
+      end
+      if (i_ref_set) begin
+        counted_r[i_ref_frame] <= 1'b1;
+        mirror_r[i_ref_frame]  <= i_ref.count;
+      end
+    end
+  end
+
+  a_set_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ref_set |-> !counted_r[i_ref_frame]);
+  a_count_mirror :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     wb_r |-> counted_r[wb_frame_r] && (ref_rdata.count == mirror_r[wb_frame_r]));
+  a_zero_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     wb_r |-> (zero_push == (mirror_r[wb_frame_r] == COPIES_W'(1))));
 `endif
 
 endmodule
