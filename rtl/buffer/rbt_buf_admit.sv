@@ -332,10 +332,15 @@ module rbt_buf_admit
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      cell_left_keep_r[c] <= {1'b0, cell_room_r[c]} - {1'b0, recent_cells_keep};
-      cell_left_take_r[c] <= {1'b0, cell_room_r[c]} - {1'b0, recent_cells_take};
-      node_left_keep_r[c] <= {1'b0, node_room_r[c]} - {1'b0, recent_nodes_keep};
-      node_left_take_r[c] <= {1'b0, node_room_r[c]} - {1'b0, recent_nodes_take};
+      // one sum of four terms each, with no carry between two adds
+      cell_left_keep_r[c] <= {1'b0, cell_room_r[c]} + {1'b0, hist_cells_r[HIST-1]}
+                           - {1'b0, recent_cells_r};
+      cell_left_take_r[c] <= {1'b0, cell_room_r[c]} + {1'b0, hist_cells_r[HIST-1]}
+                           - {1'b0, recent_cells_r} - {1'b0, cells3_r};
+      node_left_keep_r[c] <= {1'b0, node_room_r[c]} + {1'b0, hist_nodes_r[HIST-1]}
+                           - {1'b0, recent_nodes_r};
+      node_left_take_r[c] <= {1'b0, node_room_r[c]} + {1'b0, hist_nodes_r[HIST-1]}
+                           - {1'b0, recent_nodes_r} - {1'b0, nodes3_r};
     end
   end
 

@@ -118,6 +118,9 @@ module rbt_buf_rd
   logic       [       LCNT_W-1:0] held_r;  // lines in flight and buffered
   logic       [       LCNT_W-1:0] held_base;
   logic       [FRAME_LINES_W-1:0] avail_base;
+  logic       [FRAME_LINES_W-1:0] avail_nxt;
+  logic       [FRAME_LINES_W-1:0] avail_hold;
+  logic                           link_ok_r;  // !desc_r.cut or avail_r not 0
   logic                           cut_nxt;
   logic                           urgent_r;
   logic                           first_r_tier;
@@ -215,8 +218,7 @@ module rbt_buf_rd
 
   // The next cell of a cut-through frame is linked once the writer has
   // started it.
-  assign o_link_req  = (state_r == ST_READ) && need_link_r && !link_wait_r
-                     && (!desc_r.cut || (avail_r != '0));
+  assign o_link_req = (state_r == ST_READ) && need_link_r && !link_wait_r && link_ok_r;
   assign o_link_cell = cell_r;
 
   // The descriptor is asked for in the dequeue cycle itself.
@@ -246,10 +248,13 @@ module rbt_buf_rd
 
   assign open_lines = i_prog[open_desc.port].lines;
 
-  assign desc_load  = (state_r == ST_DESC) && i_desc_valid;
-  assign cut_nxt    = desc_load ? i_desc.cut : desc_r.cut;
-  assign held_base  = held_r + LCNT_W'(abort_push) - LCNT_W'(line_pop);
+  assign desc_load = (state_r == ST_DESC) && i_desc_valid;
+  assign cut_nxt = desc_load ? i_desc.cut : desc_r.cut;
+  assign held_base = held_r + LCNT_W'(abort_push) - LCNT_W'(line_pop);
   assign avail_base = avail_r + FRAME_LINES_W'((port_sel_r & i_prog_line) != '0);
+  // A grant never meets an open, so the grant picks last.
+  assign avail_hold = open_now ? open_lines + FRAME_LINES_W'(i_prog_line[open_desc.port]) : avail_base;
+  assign avail_nxt = i_rd_grant ? avail_base - 1'b1 : avail_hold;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -258,6 +263,7 @@ module rbt_buf_rd
       fits_r       <= 1'b0;
       held_r       <= '0;
       avail_r      <= '0;
+      link_ok_r    <= 1'b1;
       urgent_r     <= FAST;
       first_r_tier <= 1'b0;
     end else begin
@@ -269,11 +275,9 @@ module rbt_buf_rd
       held_r <= i_rd_grant ? held_base + 1'b1 : held_base;
       urgent_r <= i_rd_grant ? urgent_at(cut_nxt, held_base + 1'b1) : urgent_at(cut_nxt, held_base);
       first_r_tier <= cut_nxt && FAST;
-      if (open_now) begin
-        avail_r <= open_lines + FRAME_LINES_W'(i_prog_line[open_desc.port]);
-      end else begin
-        avail_r <= i_rd_grant ? avail_base - 1'b1 : avail_base;
-      end
+      avail_r <= avail_nxt;
+      link_ok_r <= i_rd_grant ? (!cut_nxt || (avail_base != FRAME_LINES_W'(1)))
+                             : (!cut_nxt || (avail_hold != '0));
     end
   end
 
@@ -609,6 +613,11 @@ module rbt_buf_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      (state_r == ST_READ) && desc_r.cut |->
                                      (avail_r == prog.lines - line_r));
+  a_grant_not_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_grant && open_now));
+  a_link_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     link_ok_r == (!desc_r.cut || (avail_r != '0)));
   a_tiers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (urgent_r == urgent_at(
       desc_r.cut, held_r
