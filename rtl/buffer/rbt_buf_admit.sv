@@ -459,8 +459,11 @@ module rbt_buf_admit
   // --------------------------------------------------------------------------
   logic                                    v4_r;
   evt_t                                    e4_r;
-  logic    [NUM_CLASSES-1:0]               charge4_r;
-  logic    [NUM_CLASSES-1:0][COPIES_W-1:0] charge_nodes4_r;
+  logic    [NUM_CLASSES-1:0]               charge4;
+  logic    [NUM_CLASSES-1:0][COPIES_W-1:0] charge_nodes4;
+  logic                                    admit4_r;
+  logic    [NUM_CLASSES-1:0]               fits4_r;
+  logic    [NUM_CLASSES-1:0][COPIES_W-1:0] copies4_r;
   logic    [NUM_CLASSES-1:0]               count_drop4_r;
   logic                                    refusable4_r;
   logic    [  NUM_PORTS-1:0]               refused_copies4_r;
@@ -468,17 +471,19 @@ module rbt_buf_admit
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v4_r            <= 1'b0;
-      charge4_r       <= '0;
-      charge_nodes4_r <= '0;
-      count_drop4_r   <= '0;
-      refusable4_r    <= 1'b0;
+      v4_r          <= 1'b0;
+      admit4_r      <= 1'b0;
+      fits4_r       <= '0;
+      copies4_r     <= '0;
+      count_drop4_r <= '0;
+      refusable4_r  <= 1'b0;
     end else begin
-      v4_r            <= v3_r;
-      charge4_r       <= charge3;
-      charge_nodes4_r <= charge_nodes3;
-      count_drop4_r   <= count_drop3;
-      refusable4_r    <= start3 && (e3_r.drop == DROP_NONE) && (e3_r.mask != '0);
+      v4_r          <= v3_r;
+      admit4_r      <= admit3;
+      fits4_r       <= need3 & fits3;
+      copies4_r     <= copies3_r;
+      count_drop4_r <= count_drop3;
+      refusable4_r  <= start3 && (e3_r.drop == DROP_NONE) && (e3_r.mask != '0);
     end
   end
 
@@ -501,6 +506,15 @@ module rbt_buf_admit
   // --------------------------------------------------------------------------
   // Usage counters
   // --------------------------------------------------------------------------
+  // The charges are rebuilt here from the registered decision, to keep the
+  // last gates of the decision off its registers.
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      charge4[c]       = admit4_r && fits4_r[c];
+      charge_nodes4[c] = charge4[c] ? copies4_r[c] : '0;
+    end
+  end
+
   logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] rel_enq_cells_r;
   logic [NUM_CLASSES-1:0][     COPIES_W-1:0] rel_enq_nodes_r;
   logic [NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] rel_free_cells_r;
@@ -531,9 +545,9 @@ module rbt_buf_admit
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         cells_used_r[c] <= cells_used_r[c]
-                         + (charge4_r[c] ? CU_W'(MAX_FRAME_CELLS) : '0)
+                         + (charge4[c] ? CU_W'(MAX_FRAME_CELLS) : '0)
                          - CU_W'(rel_enq_cells_r[c]) - CU_W'(rel_free_cells_r[c]);
-        nodes_used_r[c] <= nodes_used_r[c] + NU_W'(charge_nodes4_r[c])
+        nodes_used_r[c] <= nodes_used_r[c] + NU_W'(charge_nodes4[c])
                          - NU_W'(rel_enq_nodes_r[c]) - NU_W'(rel_done_r[c]);
         if (count_drop4_r[c]) begin
           drops_r[c] <= drops_r[c] + 1'b1;
@@ -572,6 +586,12 @@ module rbt_buf_admit
         start3 |-> (cell_spare[c] == {1'b0, cell_room_old_r[c]} - {1'b0, recent_cells_r})
                 && (node_spare[c] == {1'b0, node_room_old_r[c]} - {1'b0, recent_nodes_r}));
   end
+  a_charge_rebuilt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (charge4 == $past(
+      charge3
+  )) && (charge_nodes4 == $past(
+      charge_nodes3
+  )));
   a_cut_admitted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cut3 |-> admit3);
   a_lost_iff_counted :
