@@ -44,6 +44,7 @@ module rbt_buf_rd
     // writer progress per ingress port and class limits of this port
     input progress_t [  NUM_PORTS-1:0]            i_prog,
     input logic      [  NUM_PORTS-1:0]            i_prog_line,
+    input logic      [  NUM_PORTS-1:0]            i_drop_nxt,
     input logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
 
     // copy finished
@@ -121,6 +122,8 @@ module rbt_buf_rd
   logic       [FRAME_LINES_W-1:0] avail_nxt;
   logic       [FRAME_LINES_W-1:0] avail_hold;
   logic                           link_ok_r;  // !desc_r.cut or avail_r not 0
+  logic                           drop_r;  // prog.ended and prog.drop
+  logic       [    NUM_PORTS-1:0] port_sel_nxt;
   logic                           cut_nxt;
   logic                           urgent_r;
   logic                           first_r_tier;
@@ -198,7 +201,7 @@ module rbt_buf_rd
   assign over_sdu_req = (avail_r != '0) && past_sdu && !end_ok_req;
 
   assign o_rd_req    = (state_r == ST_READ) && !need_link_r && credit_ok && may_read
-                     && !(desc_r.cut && ((prog.ended && prog.drop) || over_sdu_req));
+                     && !(desc_r.cut && (drop_r || over_sdu_req));
   // Read slot tiers. A 1 Gb/s cut-through reader stays urgent only until it
   // holds its lead, because the copies of a 10 Gb/s frame flooded to several
   // 1 Gb/s ports would otherwise fill their line FIFOs at the writer's rate
@@ -250,6 +253,7 @@ module rbt_buf_rd
 
   assign desc_load = (state_r == ST_DESC) && i_desc_valid;
   assign cut_nxt = desc_load ? i_desc.cut : desc_r.cut;
+  assign port_sel_nxt = desc_load ? (NUM_PORTS'(1) << i_desc.port) : port_sel_r;
   assign held_base = held_r + LCNT_W'(abort_push) - LCNT_W'(line_pop);
   assign avail_base = avail_r + FRAME_LINES_W'((port_sel_r & i_prog_line) != '0);
   // A grant never meets an open, so the grant picks last.
@@ -260,6 +264,7 @@ module rbt_buf_rd
     if (!i_rst_n) begin
       port_sel_r   <= NUM_PORTS'(1);
       done_r       <= 1'b0;
+      drop_r       <= 1'b0;
       fits_r       <= 1'b0;
       held_r       <= '0;
       avail_r      <= '0;
@@ -271,6 +276,7 @@ module rbt_buf_rd
         port_sel_r <= NUM_PORTS'(1) << i_desc.port;
       end
       done_r <= prog.done && !desc_load;
+      drop_r <= (port_sel_nxt & i_drop_nxt) != '0;
       fits_r <= (prog.bytes <= qmax);
       held_r <= i_rd_grant ? held_base + 1'b1 : held_base;
       urgent_r <= i_rd_grant ? urgent_at(cut_nxt, held_base + 1'b1) : urgent_at(cut_nxt, held_base);
@@ -615,6 +621,8 @@ module rbt_buf_rd
                                      (avail_r == prog.lines - line_r));
   a_grant_not_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_rd_grant && open_now));
+  a_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_r == (prog.ended && prog.drop));
   a_link_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      link_ok_r == (!desc_r.cut || (avail_r != '0)));

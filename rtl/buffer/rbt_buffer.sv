@@ -391,6 +391,21 @@ module rbt_buffer
     assign cut_busy[p] = prog_r[p].active;
   end
 
+  // The drop verdict of the next cycle, for the readers to register
+  logic [NUM_PORTS-1:0] drop_nxt;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (cut_start && (cut_port == PORT_W'(p))) begin
+        drop_nxt[p] = 1'b0;
+      end else if (cut_end && (cut_end_port == PORT_W'(p)) && (cut_end_frame == prog_r[p].frame)) begin
+        drop_nxt[p] = cut_end_drop;
+      end else begin
+        drop_nxt[p] = prog_r[p].ended && prog_r[p].drop;
+      end
+    end
+  end
+
   // The readers take the END verdict of a cut-through frame at the enqueue
   // stage, because the meter color and the SDU check only join the event
   // there. No earlier stage carries every drop code.
@@ -680,6 +695,7 @@ module rbt_buffer
         .i_ret_data     (ret_data),
         .i_prog         (prog_r),
         .i_prog_line    (prog_line),
+        .i_drop_nxt     (drop_nxt),
         .i_qmax_sdu     (i_qmax_sdu[PORT]),
         .o_done_req     (done_req[ch]),
         .o_done         (done[ch]),
