@@ -28,12 +28,17 @@ module rbt_buf_regs
     input logic [NUM_CLASSES-1:0][          31:0] i_drops,
     input logic [ NUM_QUEUES-1:0][NODE_CNT_W-1:0] i_depth,
 
+    // read slot requests and grants of the readers
+    input logic [NUM_CHANNELS-1:0] i_rd_req,
+    input logic [NUM_CHANNELS-1:0] i_rd_grant,
+
     // copies lost to a refusal
     input logic [NUM_PORTS-1:0]              i_lost,
     input logic [NUM_PORTS-1:0][CLASS_W-1:0] i_lost_qclass
 );
 
   localparam int unsigned SUM_W = 16;
+  localparam int unsigned WAIT_W = 10;
 
   // --------------------------------------------------------------------------
   // Register map
@@ -43,13 +48,17 @@ module rbt_buf_regs
   localparam logic [CFG_ADDR_W-1:0] A_BUF_CTRL = 16'h0200;
   localparam logic [CFG_ADDR_W-1:0] A_FREE_CELLS = 16'h0204;
   localparam logic [CFG_ADDR_W-1:0] A_FREE_NODES = 16'h0208;
+  localparam logic [CFG_ADDR_W-1:0] A_READ_WAIT_MAX = 16'h020C;
   localparam logic [CFG_ADDR_W-1:0] A_USAGE_BASE = 16'h0300;
   localparam logic [CFG_ADDR_W-1:0] A_DEPTH_BASE = 16'h0400;
   localparam logic [CFG_ADDR_W-1:0] A_QUEUE_DROPS_BASE = 16'h0500;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
     ST_EXEC,
+    ST_REST,
+    ST_CHECK,
+    ST_COMMIT,
     ST_RESP,
     ST_GAP
   } state_e;
@@ -115,6 +124,56 @@ module rbt_buf_regs
   end
 
   // --------------------------------------------------------------------------
+  // Largest read slot wait
+  // --------------------------------------------------------------------------
+  // Each wait counter stays at or below the maximum, so the maximum only has
+  // to step when a waiting reader stands level with it. Requests and grants
+  // are registered first, which delays every count by one cycle alike.
+  logic                                wait_clear;
+  logic [NUM_CHANNELS-1:0]             rd_req_r;
+  logic [NUM_CHANNELS-1:0]             rd_grant_r;
+  logic [NUM_CHANNELS-1:0]             waiting;
+  logic [NUM_CHANNELS-1:0][WAIT_W-1:0] wait_r;
+  logic [      WAIT_W-1:0]             wait_max_r;
+  logic                                wait_level;
+
+  assign waiting = rd_req_r & ~rd_grant_r;
+
+  always_comb begin
+    wait_level = 1'b0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      wait_level = wait_level || (waiting[ch] && (wait_r[ch] == wait_max_r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_r   <= '0;
+      rd_grant_r <= '0;
+      wait_r     <= '0;
+      wait_max_r <= '0;
+    end else begin
+      rd_req_r   <= i_rd_req;
+      rd_grant_r <= i_rd_grant;
+      if (wait_clear) begin
+        wait_r     <= '0;
+        wait_max_r <= '0;
+      end else begin
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          if (!waiting[ch]) begin
+            wait_r[ch] <= '0;
+          end else if (wait_r[ch] != '1) begin
+            wait_r[ch] <= wait_r[ch] + 1'b1;
+          end
+        end
+        if (wait_level && (wait_max_r != '1)) begin
+          wait_max_r <= wait_max_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Access
   // --------------------------------------------------------------------------
   state_e                    state_r;
@@ -124,6 +183,13 @@ module rbt_buf_regs
   // verilator lint_on UNUSEDSIGNAL
   logic                      err_r;
   logic     [          31:0] rdata_r;
+  logic                      write_ok_r;
+  logic                      hit_r;
+  logic                      read_only_r;
+  logic                      sum_check_r;
+  logic     [     SUM_W-1:0] rest_r;
+  logic     [     SUM_W-1:0] sum_sel_r;
+  logic     [     SUM_W-1:0] reserved_sel_r;
 
   logic     [CFG_ADDR_W-1:0] addr;
   logic     [           2:0] index;
@@ -135,10 +201,9 @@ module rbt_buf_regs
   logic                      in_queue_drops;
   logic                      hit;
   logic                      read_only;
-  logic                      refused;
+  logic                      port_locked;
   logic     [          31:0] rdata;
-  logic     [     SUM_W-1:0] cell_sum_new;
-  logic     [     SUM_W-1:0] node_sum_new;
+  logic                      over_reserve;
 
   assign addr = req_r.addr;
   assign index = addr[6:4];
@@ -149,30 +214,25 @@ module rbt_buf_regs
   assign in_depth = (addr[CFG_ADDR_W-1:8] == A_DEPTH_BASE[CFG_ADDR_W-1:8]);
   assign in_queue_drops = (addr[CFG_ADDR_W-1:8] == A_QUEUE_DROPS_BASE[CFG_ADDR_W-1:8]);
 
-  assign cell_sum_new = cell_sum_r - SUM_W'(cell_reserved_r[index]) + SUM_W'(req_r.wdata[11:0]);
-  assign node_sum_new = node_sum_r - SUM_W'(node_reserved_r[index]) + SUM_W'(req_r.wdata[12:0]);
+  assign port_locked = in_port && i_port_reserved[index];
+  assign over_reserve = sum_check_r
+                      && (addr[3] ? (rest_r + SUM_W'(req_r.wdata[NODE_CNT_W-1:0]) > SUM_W'(NUM_NODES))
+                                  : (rest_r + SUM_W'(req_r.wdata[CELL_CNT_W-1:0]) > SUM_W'(NUM_CELLS)));
+
 
   always_comb begin
     hit       = 1'b1;
     read_only = 1'b0;
-    refused   = 1'b0;
     rdata     = '0;
     if (in_class) begin
       case (addr[3:2])
-        2'd0: begin
-          rdata   = 32'(cell_reserved_r[index]);
-          refused = (cell_sum_new > SUM_W'(NUM_CELLS));
-        end
-        2'd1: rdata = 32'(cell_shared_max_r[index]);
-        2'd2: begin
-          rdata   = 32'(node_reserved_r[index]);
-          refused = (node_sum_new > SUM_W'(NUM_NODES));
-        end
+        2'd0:    rdata = 32'(cell_reserved_r[index]);
+        2'd1:    rdata = 32'(cell_shared_max_r[index]);
+        2'd2:    rdata = 32'(node_reserved_r[index]);
         default: rdata = 32'(node_shared_max_r[index]);
       endcase
     end else if (in_port) begin
-      rdata   = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
-      refused = i_port_reserved[index];
+      rdata = addr[2] ? 32'(reserved_classes_r[index]) : 32'(be_class_r[index]);
     end else if (addr == A_BUF_CTRL) begin
       rdata = 32'(cut_en_r);
     end else if (addr == A_FREE_CELLS) begin
@@ -181,6 +241,8 @@ module rbt_buf_regs
     end else if (addr == A_FREE_NODES) begin
       rdata     = 32'(i_free_nodes);
       read_only = 1'b1;
+    end else if (addr == A_READ_WAIT_MAX) begin
+      rdata = 32'(wait_max_r);
     end else if (in_usage) begin
       read_only = 1'b1;
       case (addr[3:2])
@@ -205,6 +267,13 @@ module rbt_buf_regs
       req_r              <= '0;
       err_r              <= 1'b0;
       rdata_r            <= '0;
+      write_ok_r         <= 1'b0;
+      hit_r              <= 1'b0;
+      read_only_r        <= 1'b0;
+      sum_check_r        <= 1'b0;
+      rest_r             <= '0;
+      sum_sel_r          <= '0;
+      reserved_sel_r     <= '0;
       cell_reserved_r    <= '0;
       node_reserved_r    <= '0;
       be_class_r         <= '0;
@@ -223,11 +292,36 @@ module rbt_buf_regs
           end
         end
 
+        // The reserved sum is checked over three cycles, the select, the
+        // other classes and then the new count, one add in each.
         ST_EXEC: begin
-          state_r <= ST_RESP;
+          state_r <= ST_REST;
           rdata_r <= req_r.write ? '0 : rdata;
-          err_r   <= !hit || (req_r.write && (read_only || refused));
-          if (req_r.write && hit && !read_only && !refused) begin
+          hit_r <= hit;
+          read_only_r <= read_only;
+          sum_check_r <= in_class && !addr[2];
+          sum_sel_r <= addr[3] ? node_sum_r : cell_sum_r;
+          reserved_sel_r <= addr[3] ? SUM_W'(node_reserved_r[index]) : SUM_W'(cell_reserved_r[index]);
+        end
+
+        ST_REST: begin
+          state_r <= ST_CHECK;
+          rest_r  <= sum_sel_r - reserved_sel_r;
+        end
+
+        ST_CHECK: begin
+          state_r    <= ST_COMMIT;
+          err_r      <= !hit_r || (req_r.write && (read_only_r || over_reserve));
+          write_ok_r <= req_r.write && hit_r && !read_only_r && !over_reserve;
+        end
+
+        // A port lock is checked in the cycle of the write, so that it cannot
+        // race an admission commit.
+        ST_COMMIT: begin
+          state_r <= ST_RESP;
+          if (write_ok_r && port_locked) begin
+            err_r <= 1'b1;
+          end else if (write_ok_r) begin
             if (in_class) begin
               case (addr[3:2])
                 2'd0:    cell_reserved_r[index]   <= req_r.wdata[CELL_CNT_W-1:0];
@@ -254,7 +348,9 @@ module rbt_buf_regs
     end
   end
 
-  assign o_cfg_rsp = '{ready: (state_r == ST_RESP) && i_rst_n, err: err_r, rdata: rdata_r};
+  assign wait_clear = (state_r == ST_COMMIT) && write_ok_r && (addr == A_READ_WAIT_MAX);
+
+  assign o_cfg_rsp  = '{ready: (state_r == ST_RESP) && i_rst_n, err: err_r, rdata: rdata_r};
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -270,6 +366,10 @@ module rbt_buf_regs
   int lost_count;
   assign queue_lost_count = $countones(queue_lost);
   assign lost_count       = $countones(i_lost);
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_wait_check
+    a_wait_below_max :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) wait_r[ch] <= wait_max_r);
+  end
   a_queue_lost_per_copy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_lost_count == lost_count);
 `endif
