@@ -1173,7 +1173,7 @@ module tb_sched
 
     // The last frame starts at a credit of 0 or more and spends the send
     // slope for each cycle of its wire time, in units of 1/60 ns.
-    wire_units = wire_bytes(0, '{length: 1500, vid: 12'd1, seq: 1'b0, cut: 1'b0, id: 0}, 5) * 48;
+    wire_units = wire_bytes(0, '{length: 1500, vid: 12'd1, seq: 1'b0, cut: 1'b0, id: 0, stored: 0}, 5) * 48;
     deficit    = send_slope * ((wire_units + 124) / 125);
     if (deficit > lo_credit) deficit = lo_credit;
     recover_ps = ((deficit + idle_slope - 1) / idle_slope) * (CYCLE_FS / 1000);
