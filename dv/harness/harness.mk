@@ -36,6 +36,8 @@ DV_VFLAGS       ?= --cc --exe --build -j $(DV_JOBS) --assert -Wno-fatal -Wno-lin
                    --x-assign unique --x-initial unique --top-module rbt_top --output-split 3000 \
                    -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 DV_EXTRA_VFLAGS ?=
+# sources read after the design, such as bound cover points
+DV_EXTRA_SOURCES ?=
 DV_PLUSARGS     ?=
 DV_RUN_FLAGS     = +seed=$(DV_SEED) +verilator+seed+$(DV_SEED) \
                    $(if $(filter 1,$(DV_RAND_RESET)),+verilator+rand+reset+2) $(DV_PLUSARGS)
@@ -45,6 +47,7 @@ DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_en
                      test_admission.cpp test_regs.cpp test_rate.cpp test_psfp.cpp test_frer.cpp \
                      tb_sched_model.cpp test_gates.cpp test_live.cpp test_stats.cpp \
                      test_rules.cpp)
+DV_SOURCES      += $(DV_HARNESS_DIR)/test_corners.cpp
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -71,6 +74,7 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              stats_drops_nofrer stats_psfp_nofrer stats_frer_nofrer \
              stats_drops_nopreempt stats_psfp_nopreempt stats_admission_nopreempt \
              psfp_gate_change gate_min_interval
+TOP_TESTS += corner_sgate_restart
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.
@@ -100,7 +104,7 @@ endef
 
 $(DV_BUILD)/%/Vrbt_top: $(DV_SOURCES) $(DV_HEADERS) $(DV_RTL)
 	@mkdir -p $(DV_BUILD)/$*
-	$(DV_VERILATE) $(DV_VFLAGS) $(DV_EXTRA_VFLAGS) -F $(DV_RTL_DIR)/rbt_$*.f $(DV_SOURCES) --Mdir $(DV_BUILD)/$* \
+	$(DV_VERILATE) $(DV_VFLAGS) $(DV_EXTRA_VFLAGS) -F $(DV_RTL_DIR)/rbt_$*.f $(DV_EXTRA_SOURCES) $(DV_SOURCES) --Mdir $(DV_BUILD)/$* \
 	  -CFLAGS "$(DV_CXXFLAGS) -I$(DV_ROOT)/include -I$(DV_HARNESS_DIR) $(DV_DEFINES_$*)" \
 	  > $(DV_BUILD)/$*/build.log 2>&1 || { tail -n 40 $(DV_BUILD)/$*/build.log; exit 1; }
 

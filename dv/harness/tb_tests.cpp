@@ -877,6 +877,7 @@ void test_psfp_meter_change(Env& env);
 void test_psfp_gates(Env& env);
 void test_psfp_oversize(Env& env);
 void test_psfp_gate_edges(Env& env);
+void test_corner_sgate_restart(Env& env);
 void test_frer_radio(Env& env);
 void test_frer_recovery(Env& env);
 void test_frer_buffer_refusal(Env& env);
@@ -937,6 +938,7 @@ const std::vector<TestInfo>& test_list() {
       {"psfp_gates", 400000, test_psfp_gates},
       {"psfp_oversize", 300000, test_psfp_oversize},
       {"psfp_gate_edges", 400000, test_psfp_gate_edges},
+      {"corner_sgate_restart", 600000, test_corner_sgate_restart},
       {"frer_radio", 800000, test_frer_radio},
       {"frer_recovery", 600000, test_frer_recovery},
       {"frer_buffer_refusal", 400000, test_frer_buffer_refusal},
