@@ -19,12 +19,12 @@ README := $(firstword $(wildcard $(ROOT)/README.rst $(ROOT)/README.md) $(ROOT)/R
 .PHONY: help ci lint elab test formal coverage synth synth-unit mutants mutants-draw model clean
 
 help:
-	@echo "make ci                   lint, elab, test, formal and mutants, as CI runs them"
+	@echo "make ci                   lint, elab, test, coverage, formal and mutants, as CI runs them"
 	@echo "make lint                 Verilator and slang on every build"
 	@echo "make elab                 elaboration check on every build"
 	@echo "make test                 unit and top-level tests"
 	@echo "make formal               SymbiYosys proofs at small sizes"
-	@echo "make coverage             line and branch coverage of the top-level tests"
+	@echo "make coverage             line, branch and cover point coverage of every test"
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make synth-unit UNIT=x    one unit alone, setup only"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
@@ -32,16 +32,40 @@ help:
 	@echo "make model                model-check the Murphi models"
 
 # Every step runs even after a failure, and the test count closes the output.
+# The tests and the coverage runs share the job slots of one make, so the
+# coverage builds compile while the simulator runs the tests. The test step
+# holds that shared run, and the coverage step reads its databases.
+CI_TIMES := $(BUILD)/ci-times.txt
+
 ci:
-	@failed=""; \
-	for step in lint elab test formal mutants; do \
-	  echo "---- $$step"; \
-	  $(MAKE) --no-print-directory $$step || failed="$$failed $$step"; \
+	@mkdir -p $(BUILD); : > $(CI_TIMES); failed=""; \
+	for step in lint elab test coverage formal mutants; do \
+	  echo "---- $$step"; start=$$(date +%s); \
+	  case $$step in \
+	    test)     $(MAKE) --no-print-directory ci-runs; $(MAKE) --no-print-directory test-summary ;; \
+	    coverage) $(MAKE) --no-print-directory coverage-report ;; \
+	    *)        $(MAKE) --no-print-directory $$step ;; \
+	  esac || failed="$$failed $$step"; \
+	  printf '%-10s %6d s\n' $$step $$(( $$(date +%s) - start )) >> $(CI_TIMES); \
 	done; \
-	echo "---- ci"; \
+	echo "---- ci"; cat $(CI_TIMES); \
 	if [ -n "$$failed" ]; then echo "failed steps:$$failed"; else echo "every step passed"; fi; \
 	tail -n 1 $(TEST_DIR)/summary.txt 2>/dev/null || echo "0 passed, 1 failed"; \
 	[ -z "$$failed" ]
+
+# Both result sets in one make, then the time at which each set was done.
+# Every result rule records its failure in its result file, which the test
+# summary and the coverage report read.
+.PHONY: ci-runs
+ci-runs:
+	@rm -rf $(TEST_DIR) $(COVER_DIR); mkdir -p $(TEST_DIR) $(COVER_DIR); touch $(BUILD)/ci-runs.start
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_DIR)/top-build.stamp $(COVER_DIR)/model.stamp \
+	  test-results coverage-results; status=$$?; \
+	for dir in $(TEST_DIR) $(COVER_DIR); do \
+	  last=$$(find $$dir -name '*.result' -printf '%T@\n' | sort -n | tail -n 1); \
+	  echo "$$(basename $$dir) runs done after $$(( $${last%.*} - $$(stat -c %Y $(BUILD)/ci-runs.start) )) s"; \
+	done; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Lint
@@ -117,10 +141,13 @@ TEST_ENV     := SIM_UNIT_CMD='$(SIM_UNIT_CMD)' SIM_BUILD_CMD='$(SIM_BUILD_CMD)' 
 test:
 	@rm -rf $(TEST_DIR)
 	@$(MAKE) --no-print-directory -j$(JOBS) test-results
-	@set -o pipefail; $(PYTHON) $(ROOT)/dv/test_summary.py $(TEST_DIR) $(README) | tee $(TEST_DIR)/summary.txt
+	@$(MAKE) --no-print-directory test-summary
 
-.PHONY: test-results
+.PHONY: test-results test-summary
 test-results: $(UNIT_RESULTS) $(TOP_RESULTS)
+
+test-summary:
+	@set -o pipefail; $(PYTHON) $(ROOT)/dv/test_summary.py $(TEST_DIR) $(README) | tee $(TEST_DIR)/summary.txt
 
 $(TEST_DIR)/unit/%.result:
 	@$(TEST_ENV) $(ROOT)/dv/run_test.sh unit $* $@ $(ROOT)
@@ -177,55 +204,96 @@ formal:
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# The top-level tests run again on a plain Verilator build with line
-# coverage, in a folder of their own. Every run leaves coverage.dat in its
-# run folder, and the report reads the merged database. The model is
-# compiled without -O2, so that the generated code keeps the -O1 and -O0
-# levels of the harness rules. At -O2 one build ran past ten minutes.
-# The three builds compile side by side with one job each.
+# The simulator counts no coverage, so the top-level tests run again on
+# plain Verilator builds of the three models, and every unit testbench is
+# built with Verilator as a binary of its own. Each run leaves coverage.dat
+# in its folder, and the report reads the merged database. The cover points
+# of dv/cover are bound into the top-level models only. Generated code is
+# compiled at -O1 and -O0, because at -O2 one top-level build ran past ten
+# minutes.
 COVER_DIR     := $(BUILD)/coverage
-COVER_JOBS    ?= 4
+COVER_JOBS    ?= 3
 COVER_TIMEOUT ?= 600
 COVER_TARGET  := 90
-COVER_RESULTS := $(foreach t,$(TOP_TESTS),$(COVER_DIR)/top/$(t).result)
+COVER_POINTS  := $(ROOT)/dv/cover/rbt_cover.sv
+COVER_FLAGS   := --coverage-line --coverage-user
+COVER_TOP     := $(foreach t,$(TOP_TESTS),$(COVER_DIR)/top/$(t).result)
+COVER_UNIT    := $(foreach t,$(UNIT_TESTS),$(COVER_DIR)/unit/$(t).result)
+COVER_RESULTS := $(COVER_TOP) $(COVER_UNIT)
 COVER_ENV      = $(TEST_ENV) TEST_TIMEOUT=$(COVER_TIMEOUT) DV_SIM=verilator \
                  DV_BUILD=$(COVER_DIR)/model DV_JOBS=1 DV_CXXFLAGS=-std=c++17 \
-                 DV_EXTRA_VFLAGS=--coverage-line
+                 DV_EXTRA_VFLAGS='$(COVER_FLAGS)' DV_EXTRA_SOURCES=$(COVER_POINTS)
+COVER_UNIT_VFLAGS := --binary --timing --assert $(COVER_FLAGS) -j 1 -Wno-fatal -Wno-lint -Wno-style \
+                     --x-assign unique --x-initial unique --output-split 3000 \
+                     -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+
+.PHONY: coverage-clean coverage-results coverage-report
 
 coverage:
-	@rm -rf $(COVER_DIR)
-	@$(MAKE) --no-print-directory -j$(COVER_JOBS) coverage-results
-	@cd $(COVER_DIR); failed=0; \
-	for test in $(TOP_TESTS); do \
-	  result=$$(cat top/$$test.result); \
-	  [ "$${result%% *}" = pass ] || { echo "$$test : $$result"; failed=$$((failed + 1)); }; \
-	done; \
-	runs=$$(ls -d model/runs/*/* | wc -l); \
-	data=$$(ls model/runs/*/*/coverage.dat 2>/dev/null | wc -l); \
-	echo "$$runs runs, $$data coverage files, $$failed tests failed" > runs.txt; \
-	sort -rn top/seconds.txt | head -n 1 | awk '{print "longest test " $$2 ", " $$1 " s"}' >> runs.txt; \
-	cat runs.txt; \
-	[ $$data -gt 0 ] || exit 1; \
-	verilator_coverage --write merged.dat model/runs/*/*/coverage.dat > merge.log 2>&1 || { cat merge.log; exit 1; }; \
-	verilator_coverage --write-info merged.info merged.dat >> merge.log 2>&1 || { cat merge.log; exit 1; }; \
-	set -o pipefail; $(PYTHON) $(ROOT)/dv/coverage_report.py $(ROOT) merged.dat --target $(COVER_TARGET) \
-	  $(foreach b,$(BUILDS),--list rtl/rbt_$(b).f) | tee summary.txt; status=$$?; \
-	[ $$failed -eq 0 ] && [ $$data -eq $$runs ] || { echo "coverage: a test failed or left no data"; status=1; }; \
-	exit $$status
+	@$(MAKE) --no-print-directory coverage-clean
+	@$(MAKE) --no-print-directory -k -j$(COVER_JOBS) coverage-results; status=$$?; \
+	$(MAKE) --no-print-directory coverage-report && exit $$status
 
-.PHONY: coverage-results
+coverage-clean:
+	@rm -rf $(COVER_DIR)
+
 coverage-results: $(COVER_RESULTS)
 
+# Fails on a build failure, a failed or timed-out run, a run without a
+# coverage file, a folder or the total below target, or a missed cover point.
+coverage-report:
+	@cd $(COVER_DIR) 2>/dev/null || { echo "coverage: no runs in $(COVER_DIR)"; exit 1; }; failed=0; \
+	for result in $(COVER_RESULTS); do \
+	  name=$${result#$(COVER_DIR)/}; name=$${name%.result}; \
+	  words=$$(cat $$result 2>/dev/null || echo "fail no result"); \
+	  [ "$${words%% *}" = pass ] || { echo "$$name : $$words"; failed=$$((failed + 1)); }; \
+	done; \
+	runs=$$(( $$(ls -d model/runs/*/* 2>/dev/null | wc -l) + $(words $(COVER_UNIT)) )); \
+	data=$$(ls model/runs/*/*/coverage.dat $(addsuffix /coverage.dat,$(basename $(COVER_UNIT))) 2>/dev/null | wc -l); \
+	echo "$$runs runs, $$data coverage files, $$failed runs failed" > runs.txt; \
+	cat */seconds.txt 2>/dev/null | sort -rn | head -n 1 | awk '{print "longest run " $$2 ", " $$1 " s"}' >> runs.txt; \
+	cat runs.txt; \
+	[ $$data -gt 0 ] || exit 1; \
+	verilator_coverage --write merged.dat model/runs/*/*/coverage.dat \
+	  $$(ls $(addsuffix /coverage.dat,$(basename $(COVER_UNIT))) 2>/dev/null) > merge.log 2>&1 || { cat merge.log; exit 1; }; \
+	verilator_coverage --write-info merged.info merged.dat >> merge.log 2>&1 || { cat merge.log; exit 1; }; \
+	set -o pipefail; $(PYTHON) $(ROOT)/dv/coverage_report.py $(ROOT) merged.dat --target $(COVER_TARGET) \
+	  --plan dv/README.rst --points $(COVER_POINTS) \
+	  $(foreach b,$(BUILDS),--list rtl/rbt_$(b).f) | tee summary.txt; status=$$?; \
+	[ $$failed -eq 0 ] && [ $$data -eq $$runs ] || { echo "coverage: a run failed or left no data"; status=1; }; \
+	exit $$status
+
+# The three models build under this make, so they share its job slots.
 $(COVER_DIR)/model.stamp:
 	@mkdir -p $(COVER_DIR)/top
-	@$(COVER_ENV) $(MAKE) --no-print-directory -j3 -f $(ROOT)/dv/harness/harness.mk dv-build \
+	@$(COVER_ENV) $(MAKE) --no-print-directory -f $(ROOT)/dv/harness/harness.mk dv-build \
 	  > $(COVER_DIR)/build.log 2>&1 || { tail -n 40 $(COVER_DIR)/build.log; exit 1; }
 	@touch $@
 
 $(COVER_DIR)/top/%.result: $(COVER_DIR)/model.stamp
 	@start=$$(date +%s); $(COVER_ENV) $(ROOT)/dv/run_test.sh top $* $@ $(ROOT); \
 	seconds=$$(($$(date +%s) - start)); echo "$$seconds $*" >> $(COVER_DIR)/top/seconds.txt; \
-	echo "ran $* in $$seconds s : $$(cat $@)"
+	echo "coverage ran $* in $$seconds s : $$(cat $@)"
+
+# A unit testbench builds in its own folder and writes coverage.dat there.
+$(COVER_DIR)/unit/%.result:
+	@mkdir -p $(COVER_DIR)/unit/$*; cd $(ROOT); start=$$(date +%s); \
+	dir=dv/unit/$(*D); top=$(*F); list=$$dir/$$top.f; [ -f $$list ] || list=$$dir/tb.f; \
+	log=$(COVER_DIR)/unit/$*.log; \
+	if ! timeout -k 10 $(COVER_TIMEOUT) verilator $(COVER_UNIT_VFLAGS) -f $$list --top-module $$top \
+	    --Mdir $(COVER_DIR)/unit/$* > $$log 2>&1; then \
+	  echo "build does not compile under Verilator" > $@; \
+	else \
+	  timeout -k 10 $(COVER_TIMEOUT) $(COVER_DIR)/unit/$*/V$$top +verilator+seed+$(TEST_SEED) \
+	    +verilator+rand+reset+2 +verilator+coverage+file+$(COVER_DIR)/unit/$*/coverage.dat >> $$log 2>&1; \
+	  status=$$?; \
+	  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then echo "timeout after $(COVER_TIMEOUT) s" > $@; \
+	  elif [ $$status -ne 0 ] || grep -q '^TEST FAILED' $$log; then echo "fail $$(grep -m 1 '^TEST FAILED' $$log)" > $@; \
+	  elif grep -q '^TEST PASSED' $$log; then echo pass > $@; \
+	  else echo "fail no TEST PASSED line" > $@; fi; \
+	fi; \
+	seconds=$$(($$(date +%s) - start)); echo "$$seconds unit/$*" >> $(COVER_DIR)/unit/seconds.txt; \
+	echo "coverage ran unit/$* in $$seconds s : $$(cat $@)"
 
 # ----------------------------------------------------------------------------
 # Synthesis

@@ -64,6 +64,7 @@ POINT = re.compile(r"^C '(.*)' (\d+)$")
 
 def read_points(path):
     points = defaultdict(int)
+    covers = defaultdict(int)
     with open(path, encoding="utf-8", errors="replace") as database:
         for text in database:
             if not text.startswith("C "):
@@ -72,12 +73,33 @@ def read_points(path):
             if not match:
                 sys.exit(f"coverage: unparsed line in {path}: {text.strip()}")
             fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+            if fields.get("t") == "user":
+                name = (os.path.normpath(fields.get("f", "")), fields.get("o", ""))
+                covers[name] += int(match.group(2))
+                continue
             try:
                 key = (os.path.normpath(fields["f"]), int(fields["l"]), fields.get("n", ""), fields.get("t", ""), fields.get("o", ""))
             except (KeyError, ValueError):
                 sys.exit(f"coverage: point without file or line in {path}")
             points[key] = max(points[key], int(match.group(2)))
-    return points
+    return points, covers
+
+
+# ----------------------------------------------------------------------------
+# Cover points
+# ----------------------------------------------------------------------------
+# The test plan names each cover point in its table as ``c_name``.
+PLAN_POINT = re.compile(r"``(c_\w+)``")
+
+
+def plan_points(path):
+    names = []
+    with open(path, encoding="utf-8") as plan:
+        for text in plan:
+            for name in PLAN_POINT.findall(text):
+                if name not in names:
+                    names.append(name)
+    return names
 
 
 def main():
@@ -87,6 +109,8 @@ def main():
     parser.add_argument("--list", action="append", required=True)
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", type=int, default=10)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--points", required=True)
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -108,7 +132,8 @@ def main():
     kinds = defaultdict(lambda: [0, 0])
     excluded = 0
     missed = defaultdict(list)
-    for (path, line, _, kind, _), count in read_points(args.database).items():
+    points, covers = read_points(args.database)
+    for (path, line, _, kind, _), count in points.items():
         path = os.path.relpath(os.path.join(root, path), root)
         if path not in simulated:
             continue
@@ -139,6 +164,8 @@ def main():
             continue
         percent = 100.0 * hit / count
         flag = "" if percent >= args.target else "  below target"
+        if percent < args.target:
+            status = 1
         print(f"{unit:<12} {hit:>7} {count:>7} {percent:>7.1f}%{flag}")
     print(f"excluded     {excluded:>7} points in simulation-only code")
     print("points by kind: " + ", ".join(f"{kind} {hit}/{count}" for kind, (hit, count) in sorted(kinds.items())))
@@ -164,9 +191,41 @@ def main():
         print(f"  {size:>4}  {path}:{first}-{last}")
 
     total_hit, total_count = totals["total"]
-    if total_count and 100.0 * total_hit / total_count < args.target:
+    if any(count and 100.0 * hit / count < args.target for hit, count in totals.values()):
         print(f"coverage below the {args.target:.0f} % target")
         status = 1
+
+    # ------------------------------------------------------------------------
+    # Cover points of the test plan
+    # ------------------------------------------------------------------------
+    points_file = os.path.relpath(os.path.abspath(args.points), root)
+    counts = {}
+    for (path, name), count in covers.items():
+        if os.path.relpath(os.path.join(root, path), root) == points_file:
+            counts[name] = counts.get(name, 0) + count
+    planned = plan_points(os.path.join(root, args.plan))
+    print(f"cover points ({len(planned)} in the test plan)")
+    if not planned:
+        print("  the test plan names no cover point")
+        status = 1
+    missed_points = 0
+    for name in planned:
+        if name not in counts:
+            print(f"  {name:<24} not in the database")
+            missed_points += 1
+        elif counts[name] == 0:
+            print(f"  {name:<24} missed")
+            missed_points += 1
+        else:
+            print(f"  {name:<24} hit {counts[name]:>10}")
+    for name in sorted(set(counts) - set(planned)):
+        print(f"  {name:<24} not in the test plan")
+        missed_points += 1
+    if missed_points:
+        print(f"{missed_points} cover points missed or unplanned")
+        status = 1
+    else:
+        print(f"every cover point hit")
     return status
 
 
