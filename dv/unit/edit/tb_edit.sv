@@ -286,6 +286,7 @@ module tb_edit;
     logic                tuser;
     bit                  in_frame;
     bit                  last_taken;
+    bit                  reset_clocked;
     longint              last_beat_cycle;
 
     if (ch < NUM_PORTS) begin : g_e
@@ -305,8 +306,11 @@ module tb_edit;
     always @(posedge clk) begin
       if (!rst_n) begin
         tready_tb[ch] <= 1'b0;
-        // a frame taken just before reset still reports its end
-        if (tx_done[ch]) done_seen[ch]++;
+        // A frame taken just before reset still reports its end. The first
+        // reset cycle of the run shows the initial state, which is random
+        // under Verilator, so it is not counted.
+        if (tx_done[ch] && reset_clocked) done_seen[ch]++;
+        reset_clocked = 1'b1;
         in_frame   = 1'b0;
         last_taken = 1'b0;
         if (tvalid) begin
