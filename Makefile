@@ -214,12 +214,13 @@ formal:
 COVER_DIR     := $(BUILD)/coverage
 COVER_JOBS    ?= 3
 COVER_TIMEOUT ?= 600
+COVER_BUILD_TIMEOUT ?= 1800
 COVER_TARGET  := 90
 COVER_POINTS  := $(ROOT)/dv/cover/rbt_cover.sv
 COVER_FLAGS   := --coverage-line --coverage-user
 COVER_TOP     := $(foreach t,$(TOP_TESTS),$(COVER_DIR)/top/$(t).result)
 COVER_UNIT    := $(foreach t,$(UNIT_TESTS),$(COVER_DIR)/unit/$(t).result)
-COVER_RESULTS := $(COVER_TOP) $(COVER_UNIT)
+COVER_RESULTS := $(COVER_UNIT) $(COVER_TOP)
 COVER_ENV      = $(TEST_ENV) TEST_TIMEOUT=$(COVER_TIMEOUT) DV_SIM=verilator \
                  DV_BUILD=$(COVER_DIR)/model DV_JOBS=1 DV_CXXFLAGS=-std=c++17 \
                  DV_EXTRA_VFLAGS='$(COVER_FLAGS)' DV_EXTRA_SOURCES=$(COVER_POINTS)
@@ -276,11 +277,14 @@ $(COVER_DIR)/top/%.result: $(COVER_DIR)/model.stamp
 	echo "coverage ran $* in $$seconds s : $$(cat $@)"
 
 # A unit testbench builds in its own folder and writes coverage.dat there.
-$(COVER_DIR)/unit/%.result:
+# The units wait for the top-level models, because make takes its targets in
+# list order and would otherwise hold the top-level runs back behind every
+# unit build. The long unit builds then start before the short top-level runs.
+$(COVER_DIR)/unit/%.result: | $(COVER_DIR)/model.stamp
 	@mkdir -p $(COVER_DIR)/unit/$*; cd $(ROOT); start=$$(date +%s); \
 	dir=dv/unit/$(*D); top=$(*F); list=$$dir/$$top.f; [ -f $$list ] || list=$$dir/tb.f; \
 	log=$(COVER_DIR)/unit/$*.log; \
-	if ! timeout -k 10 $(COVER_TIMEOUT) verilator $(COVER_UNIT_VFLAGS) -f $$list --top-module $$top \
+	if ! timeout -k 10 $(COVER_BUILD_TIMEOUT) verilator $(COVER_UNIT_VFLAGS) -f $$list --top-module $$top \
 	    --Mdir $(COVER_DIR)/unit/$* > $$log 2>&1; then \
 	  echo "build does not compile under Verilator" > $@; \
 	else \
