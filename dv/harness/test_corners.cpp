@@ -1,7 +1,10 @@
 // ============================================================================
 // test_corners.cpp : corner cases found missing by coverage
 // ============================================================================
+#include <algorithm>
+#include <cmath>
 #include <cstdio>
+#include <map>
 #include <vector>
 
 #include "rbt_regs.h"
@@ -11,6 +14,7 @@
 namespace tb {
 
 void test_corner_sgate_restart(Env& env);
+void test_corner_swap_guard(Env& env);
 
 namespace {
 
@@ -92,6 +96,56 @@ void quiet_step(Env& env, int64_t delta_ns, int gates, int& restarting_seen) {
   }
 }
 
+// ----------------------------------------------------------------------------
+// Port lists
+// ----------------------------------------------------------------------------
+constexpr uint64_t STATUS_LIMIT = 20000;
+
+ScheduleEntry entry(uint8_t gates, uint32_t interval) {
+  ScheduleEntry value;
+  value.gates    = gates;
+  value.op       = RBT_SCH_OP_SET_GATES;
+  value.interval = interval;
+  return value;
+}
+
+void program_port(Env& env, int port, uint64_t base, uint32_t cycle, const std::vector<ScheduleEntry>& entries) {
+  env.write_ok(RBT_SCH_ADMIN_BASE_LO(port), static_cast<uint32_t>(base));
+  env.write_ok(RBT_SCH_ADMIN_BASE_HI(port), static_cast<uint32_t>(base >> 32));
+  env.write_ok(RBT_SCH_ADMIN_CYCLE(port), cycle);
+  env.write_ok(RBT_SCH_ADMIN_CYCLE_EXT(port), 0);
+  env.write_ok(RBT_SCH_ADMIN_LEN(port), static_cast<uint32_t>(entries.size()));
+  for (size_t i = 0; i < entries.size(); i++) {
+    env.write_ok(RBT_SCH_ADMIN_ENTRY(port, i), RBT_SCH_ENTRY_CTRL(entries[i].gates, entries[i].op));
+    env.write_ok(RBT_SCH_ADMIN_ENTRY(port, i) + 4, entries[i].interval);
+  }
+}
+
+// Requests the change, checks its change time against the model and takes
+// the list change result off the admission result FIFO.
+uint64_t change_port(Env& env, int port) {
+  env.write_ok(RBT_SCH_PORT_CTRL(port), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
+  uint64_t start = env.cycle;
+  while (!(env.read_ok(RBT_SCH_LIST_STATUS(port)) & RBT_SCH_STATUS_CHANGE_VALID))
+    check(env.cycle - start < STATUS_LIMIT, format("port %d: change time of a list change never valid", port));
+  uint64_t change = (uint64_t(env.read_ok(RBT_SCH_CHANGE_HI(port))) << 32) | env.read_ok(RBT_SCH_CHANGE_LO(port));
+  uint64_t want   = env.model.sched.change_time(port, env.time.ns());
+  check(change == want, format("port %d: CHANGE reads %llu ns, expected %llu ns", port, (unsigned long long)change,
+                               (unsigned long long)want));
+  env.model.sched.confirm_change(port, change);
+
+  uint32_t result = 0;
+  start           = env.cycle;
+  do {
+    check(env.cycle - start < STATUS_LIMIT, format("port %d: no admission result for the list change", port));
+    result = env.read_ok(RBT_AD_RES_STATUS);
+  } while (!RBT_AD_RES_VALID(result));
+  check(RBT_AD_RES_KIND(result) == 2 && RBT_AD_RES_ACCEPTED(result),
+        format("port %d: RES_STATUS 0x%08x after a list change", port, result));
+  env.write_ok(RBT_AD_RES_POP, 1);
+  return change;
+}
+
 }  // namespace
 
 // ----------------------------------------------------------------------------
@@ -166,6 +220,68 @@ void test_corner_sgate_restart(Env& env) {
   }
   env.figure("frames", frames, "frames");
   env.figure("restarting_reads", restarting_seen, "reads");
+}
+
+// ----------------------------------------------------------------------------
+// corner_swap_guard
+// ----------------------------------------------------------------------------
+// Port 2 (1 Gb/s) opens class 1 for 4 us of every 20 us, too short for its
+// queue of 1,000-byte frames, so the guard band holds them back. A new list
+// that opens class 1 for 12 us takes over 1 us into such a window, while
+// the gate is open and the guard band holds. Every frame must then leave
+// before its gate closes under the new list.
+void test_corner_swap_guard(Env& env) {
+  env.model.trace = env.options.trace;
+  env.reset();
+  for (int p = 0; p < NUM_PORTS; p++)
+    env.write_ok(RBT_IN_PORT_CFG(p), RBT_PORT_CFG(1, 0, static_cast<uint8_t>(1u << (p ^ 1))));
+  env.write_ok(RBT_BUF_CTRL, 0);
+
+  const int      port  = 2;
+  const uint32_t cycle = 20000;
+  std::map<uint32_t, int> class_of;
+  int  on_wire = 0;
+  auto wire_ns = [](size_t bytes) { return static_cast<uint64_t>((std::max(bytes, MIN_FRAME) + WIRE_OVERHEAD) * 8); };
+  env.on_tx_hook = [&](const TxCollected& item) {
+    uint32_t id = 0;
+    if (item.port != port || !find_id(item.frame.bytes, id) || !class_of.count(id)) return;
+    uint64_t start = env.gate_checker.time_at(item.frame.first_cycle);
+    uint64_t end   = start + wire_ns(item.frame.bytes.size());
+    uint64_t close = env.model.sched.next_close(port, class_of[id], start + 3, end);
+    check(close == ~0ull || end <= close + 3,
+          format("frame id %u of class %d on the wire from %llu to %llu ns, but its gate closes at %llu ns", id,
+                 class_of[id], (unsigned long long)start, (unsigned long long)end, (unsigned long long)close));
+    on_wire++;
+  };
+
+  uint64_t base_a = env.time.ns() + 6000;
+  program_port(env, port, base_a, cycle, {entry(0x02, 4000), entry(0x01, 16000)});
+  uint64_t change_a = change_port(env, port);
+  env.run_until([&] { return env.time.ns() > change_a + 50; }, 4000000, "the first change time");
+
+  for (int i = 0; i < 4; i++) {
+    FrameSpec spec;
+    spec.da     = 0x020000000000ull | (uint64_t(port) << 16) | uint64_t(0x100 + i);
+    spec.sa     = 0x020000000000ull | (uint64_t(port ^ 1) << 16) | 0x11;
+    spec.vid    = 10;
+    spec.pcp    = 1;
+    spec.length = 1000;
+    class_of[env.send(port ^ 1, spec)] = 1;
+  }
+  env.run(20000);
+  check(on_wire == 0, format("%d frames of 1,000 bytes left through a 4 us window", on_wire));
+
+  uint64_t window = base_a + ((env.time.ns() + 30000 - base_a) / cycle + 1) * cycle;
+  uint64_t base_b = window + 1000;
+  program_port(env, port, base_b, cycle, {entry(0x02, 12000), entry(0x01, 8000)});
+  uint64_t change_b = change_port(env, port);
+  check(change_b == base_b, format("CHANGE reads %llu ns, expected the base %llu ns", (unsigned long long)change_b,
+                                   (unsigned long long)base_b));
+  env.run_until([&] { return env.time.ns() > change_b + 50; }, 4000000, "the second change time");
+  env.finish();
+  env.on_tx_hook = nullptr;
+  check(on_wire == 4, format("%d of 4 frames left under the new list", on_wire));
+  env.figure("frames_on_wire", on_wire, "frames");
 }
 
 }  // namespace tb
