@@ -26,35 +26,35 @@ module rbt_cover
     input logic i_axil_arvalid,
 
     // unit ports in rbt_top
-    input logic      [TIME_W-1:0] i_time_ns,
-    input logic                   i_time_step,
-    input cfg_req_t  [NUM_UNITS-1:0] i_cfg_req,
-    input cfg_rsp_t  [NUM_UNITS-1:0] i_cfg_rsp,
-    input logic                   i_evt_valid,
-    input evt_t                   i_evt,
-    input logic      [NUM_CHANNELS-1:0] i_rd_valid,
-    input logic      [NUM_CHANNELS-1:0] i_rd_ready,
-    input rd_word_t  [NUM_CHANNELS-1:0] i_rd_word,
-    input head_t     [NUM_QUEUES-1:0] i_head,
-    input logic                   i_flip,
-    input logic                   i_swap_req,
-    input logic      [PORT_W-1:0] i_swap_port,
-    input logic                   i_swap_ack,
-    input logic      [PORT_W-1:0] i_swap_ack_port,
+    input logic     [      TIME_W-1:0] i_time_ns,
+    input logic                        i_time_step,
+    input cfg_req_t [   NUM_UNITS-1:0] i_cfg_req,
+    input cfg_rsp_t [   NUM_UNITS-1:0] i_cfg_rsp,
+    input logic                        i_evt_valid,
+    input evt_t                        i_evt,
+    input logic     [NUM_CHANNELS-1:0] i_rd_valid,
+    input logic     [NUM_CHANNELS-1:0] i_rd_ready,
+    input rd_word_t [NUM_CHANNELS-1:0] i_rd_word,
+    input head_t    [  NUM_QUEUES-1:0] i_head,
+    input logic                        i_flip,
+    input logic                        i_swap_req,
+    input logic     [      PORT_W-1:0] i_swap_port,
+    input logic                        i_swap_ack,
+    input logic     [      PORT_W-1:0] i_swap_ack_port,
 
     // unit internals, named in the bind below
-    input logic [NUM_PORTS-1:0]                  i_list_running,
-    input logic [NUM_PORTS-1:0]                  i_list_swap,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_guard_ok,
+    input logic [  NUM_PORTS-1:0]                  i_list_running,
+    input logic [  NUM_PORTS-1:0]                  i_list_swap,
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] i_guard_ok,
     input logic [NUM_CLASSES-1:0][CELL_USED_W-1:0] i_cells_used,
     input logic [NUM_CLASSES-1:0][CELL_USED_W-1:0] i_cells_over,
     input logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] i_cell_reserved,
     input logic [NUM_CLASSES-1:0][ CELL_CNT_W-1:0] i_cell_shared_max,
-    input logic [3:0]                            i_admit_state,
-    input logic [PORT_W-1:0]                     i_admit_port,
-    input logic                                  i_lookup_valid,
-    input logic                                  i_lookup_command,
-    input logic [1:0][HASH_W-1:0]                i_lookup_hash
+    input logic [            3:0]                  i_admit_state,
+    input logic [     PORT_W-1:0]                  i_admit_port,
+    input logic                                    i_lookup_valid,
+    input logic                                    i_lookup_command,
+    input logic [            1:0][     HASH_W-1:0] i_lookup_hash
 );
 
   // --------------------------------------------------------------------------
@@ -110,15 +110,18 @@ module rbt_cover
       req_port_r     <= '0;
     end else begin
       if (cfg_write[UNIT_SCHED] && !sched_req.addr[15]) begin
-        if ({4'h0, sched_req.addr[11:0]} == SCH_BASE_LO) port_base_r[sched_port][31:0] <= sched_req.wdata;
-        if ({4'h0, sched_req.addr[11:0]} == SCH_BASE_HI) port_base_r[sched_port][63:32] <= sched_req.wdata;
+        if ({4'h0, sched_req.addr[11:0]} == SCH_BASE_LO)
+          port_base_r[sched_port][31:0] <= sched_req.wdata;
+        if ({4'h0, sched_req.addr[11:0]} == SCH_BASE_HI)
+          port_base_r[sched_port][63:32] <= sched_req.wdata;
       end
       if (cfg_write[UNIT_PSFP] && psfp_req.addr[15:14] == 2'b11) begin
         if (psfp_req.addr[7:0] == SG_BASE_LO) sgate_base_r[sgate][31:0] <= psfp_req.wdata;
         if (psfp_req.addr[7:0] == SG_BASE_HI) sgate_base_r[sgate][63:32] <= psfp_req.wdata;
         if (psfp_req.addr[7:0] == SG_CTRL && psfp_req.wdata[1]) sgate_listed_r[sgate] <= 1'b1;
       end
-      if (cfg_write[UNIT_ADMIT] && admit_req.addr == ADM_REQ_CTRL) req_port_r <= admit_req.wdata[PORT_W-1:0];
+      if (cfg_write[UNIT_ADMIT] && admit_req.addr == ADM_REQ_CTRL)
+        req_port_r <= admit_req.wdata[PORT_W-1:0];
     end
   end
 
@@ -233,7 +236,8 @@ module rbt_cover
   always_comb begin
     cut_abort = 1'b0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (i_rd_valid[ch] && i_rd_ready[ch] && i_rd_word[ch].last && i_rd_word[ch].abort) cut_abort = 1'b1;
+      if (i_rd_valid[ch] && i_rd_ready[ch] && i_rd_word[ch].last && i_rd_word[ch].abort)
+        cut_abort = 1'b1;
     end
   end
 
@@ -281,10 +285,10 @@ module rbt_cover
     end
   end
 
-  assign push        = cfg_write[UNIT_ADMIT] && admit_req.addr == ADM_REQ_PUSH;
+  assign push = cfg_write[UNIT_ADMIT] && admit_req.addr == ADM_REQ_PUSH;
   assign push_commit = push && i_admit_state != ADMIT_INIT && i_admit_state != ADMIT_IDLE
                     && i_admit_port == req_port_r;
-  assign push_swap   = push && swap_open_r[req_port_r];
+  assign push_swap = push && swap_open_r[req_port_r];
 
   // --------------------------------------------------------------------------
   // Gate lists and guard band
@@ -312,8 +316,10 @@ module rbt_cover
     at_reserved = 1'b0;
     at_shared   = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_cell_reserved[c] != '0 && i_cells_used[c] == CELL_USED_W'(i_cell_reserved[c])) at_reserved = 1'b1;
-      if (i_cells_over[c] != '0 && i_cells_over[c] >= CELL_USED_W'(i_cell_shared_max[c])) at_shared = 1'b1;
+      if (i_cell_reserved[c] != '0 && i_cells_used[c] == CELL_USED_W'(i_cell_reserved[c]))
+        at_reserved = 1'b1;
+      if (i_cells_over[c] != '0 && i_cells_over[c] >= CELL_USED_W'(i_cell_shared_max[c]))
+        at_shared = 1'b1;
     end
   end
 
@@ -454,37 +460,37 @@ endmodule
 // ----------------------------------------------------------------------------
 // Internal signals are taken only where no unit port carries the event.
 bind rbt_top rbt_cover u_cover (
-    .i_clk            (i_clk),
-    .i_rst_n          (i_rst_n),
-    .i_rx_tvalid      (i_rx_tvalid),
-    .i_rx_tready      (o_rx_tready),
-    .i_rx_tlast       (i_rx_tlast),
-    .i_txe_tvalid     (o_txe_tvalid),
-    .i_txe_tready     (i_txe_tready),
-    .i_txe_tlast      (o_txe_tlast),
-    .i_txp_tvalid     (o_txp_tvalid),
-    .i_txp_tready     (i_txp_tready),
-    .i_txp_tlast      (o_txp_tlast),
-    .i_mm_hold        (o_mm_hold),
-    .i_gate_state     (o_gate_state),
-    .i_axil_awvalid   (i_axil_awvalid),
-    .i_axil_arvalid   (i_axil_arvalid),
-    .i_time_ns        (time_ns),
-    .i_time_step      (time_step),
-    .i_cfg_req        (cfg_req),
-    .i_cfg_rsp        (cfg_rsp),
-    .i_evt_valid      (enq_evt_valid),
-    .i_evt            (enq_evt),
-    .i_rd_valid       (rd_valid),
-    .i_rd_ready       (rd_ready),
-    .i_rd_word        (rd_word),
-    .i_head           (head),
-    .i_flip           (flip),
-    .i_swap_req       (swap_req),
-    .i_swap_port      (swap_port),
-    .i_swap_ack       (swap_ack),
-    .i_swap_ack_port  (swap_ack_port),
-    .i_list_running   ({
+    .i_clk(i_clk),
+    .i_rst_n(i_rst_n),
+    .i_rx_tvalid(i_rx_tvalid),
+    .i_rx_tready(o_rx_tready),
+    .i_rx_tlast(i_rx_tlast),
+    .i_txe_tvalid(o_txe_tvalid),
+    .i_txe_tready(i_txe_tready),
+    .i_txe_tlast(o_txe_tlast),
+    .i_txp_tvalid(o_txp_tvalid),
+    .i_txp_tready(i_txp_tready),
+    .i_txp_tlast(o_txp_tlast),
+    .i_mm_hold(o_mm_hold),
+    .i_gate_state(o_gate_state),
+    .i_axil_awvalid(i_axil_awvalid),
+    .i_axil_arvalid(i_axil_arvalid),
+    .i_time_ns(time_ns),
+    .i_time_step(time_step),
+    .i_cfg_req(cfg_req),
+    .i_cfg_rsp(cfg_rsp),
+    .i_evt_valid(enq_evt_valid),
+    .i_evt(enq_evt),
+    .i_rd_valid(rd_valid),
+    .i_rd_ready(rd_ready),
+    .i_rd_word(rd_word),
+    .i_head(head),
+    .i_flip(flip),
+    .i_swap_req(swap_req),
+    .i_swap_port(swap_port),
+    .i_swap_ack(swap_ack),
+    .i_swap_ack_port(swap_ack_port),
+    .i_list_running({
       u_sched.g_port[7].u_port.o_running,
       u_sched.g_port[6].u_port.o_running,
       u_sched.g_port[5].u_port.o_running,
@@ -494,7 +500,7 @@ bind rbt_top rbt_cover u_cover (
       u_sched.g_port[1].u_port.o_running,
       u_sched.g_port[0].u_port.o_running
     }),
-    .i_list_swap      ({
+    .i_list_swap({
       u_sched.g_port[7].u_port.o_swap,
       u_sched.g_port[6].u_port.o_swap,
       u_sched.g_port[5].u_port.o_swap,
@@ -504,7 +510,7 @@ bind rbt_top rbt_cover u_cover (
       u_sched.g_port[1].u_port.o_swap,
       u_sched.g_port[0].u_port.o_swap
     }),
-    .i_guard_ok       ({
+    .i_guard_ok({
       u_sched.g_port[7].u_port.guard_ok,
       u_sched.g_port[6].u_port.guard_ok,
       u_sched.g_port[5].u_port.guard_ok,
@@ -514,13 +520,13 @@ bind rbt_top rbt_cover u_cover (
       u_sched.g_port[1].u_port.guard_ok,
       u_sched.g_port[0].u_port.guard_ok
     }),
-    .i_cells_used     (u_buffer.u_admit.cells_used_r),
-    .i_cells_over     (u_buffer.u_admit.cell_over_r),
-    .i_cell_reserved  (u_buffer.u_admit.i_cell_reserved),
+    .i_cells_used(u_buffer.u_admit.cells_used_r),
+    .i_cells_over(u_buffer.u_admit.cell_over_r),
+    .i_cell_reserved(u_buffer.u_admit.i_cell_reserved),
     .i_cell_shared_max(u_buffer.u_admit.i_cell_shared_max),
-    .i_admit_state    (u_admit.ctrl_r),
-    .i_admit_port     (u_admit.cur_r.port),
-    .i_lookup_valid   (u_ingress.u_table.s4_valid),
-    .i_lookup_command (u_ingress.u_table.s4_ctl),
-    .i_lookup_hash    ({u_ingress.u_table.s4_hash[1], u_ingress.u_table.s4_hash[0]})
+    .i_admit_state(u_admit.ctrl_r),
+    .i_admit_port(u_admit.cur_r.port),
+    .i_lookup_valid(u_ingress.u_table.s4_valid),
+    .i_lookup_command(u_ingress.u_table.s4_ctl),
+    .i_lookup_hash({u_ingress.u_table.s4_hash[1], u_ingress.u_table.s4_hash[0]})
 );
