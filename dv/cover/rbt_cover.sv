@@ -165,13 +165,19 @@ module rbt_cover
   assign txe_beat = i_txe_tvalid & i_txe_tready;
   assign txp_beat = i_txp_tvalid & i_txp_tready;
 
-  // Open frames are followed through reset, because the reset points ask
-  // whether traffic was running when reset came.
+  // The reset points read these flags in the first cycle of a reset, before
+  // the reset clears them.
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (rx_beat[p]) rx_open_r[p] <= !i_rx_tlast[p];
-      if (txe_beat[p]) txe_open_r[p] <= !i_txe_tlast[p];
-      if (txp_beat[p]) txp_open_r[p] <= !i_txp_tlast[p];
+    if (!i_rst_n) begin
+      rx_open_r  <= '0;
+      txe_open_r <= '0;
+      txp_open_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (rx_beat[p]) rx_open_r[p] <= !i_rx_tlast[p];
+        if (txe_beat[p]) txe_open_r[p] <= !i_txe_tlast[p];
+        if (txp_beat[p]) txp_open_r[p] <= !i_txp_tlast[p];
+      end
     end
   end
 
@@ -201,17 +207,26 @@ module rbt_cover
   // --------------------------------------------------------------------------
   // Reset in mid-traffic
   // --------------------------------------------------------------------------
-  logic rst_n_r;
-  logic reset_busy_r;
+  // Only a reset after the first one counts. The first reset meets the
+  // random initial state, so these flags start from known values, which
+  // only this checking module relies on.
+  logic rst_n_r = 1'b0;
+  logic running_r = 1'b0;
+  logic reset_busy_r = 1'b0;
   logic traffic;
+  logic reset_start;
   logic reset_first;
 
   assign traffic     = (rx_open_r | txe_open_r | txp_open_r | i_rx_tvalid) != '0;
+  assign reset_start = !i_rst_n && rst_n_r && running_r;
   assign reset_first = i_rst_n && !rst_n_r && reset_busy_r;
 
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_n;
-    if (!i_rst_n && rst_n_r) begin
+    if (i_rst_n && rst_n_r) begin
+      running_r <= 1'b1;
+    end
+    if (reset_start) begin
       reset_busy_r <= traffic;
     end else if (i_rst_n && rst_n_r) begin
       reset_busy_r <= 1'b0;
@@ -447,7 +462,7 @@ module rbt_cover
 
   // reset in mid-traffic, then an access and a frame in its first cycle
   c_reset_traffic :
-  cover property (@(posedge i_clk) !i_rst_n && rst_n_r && traffic);
+  cover property (@(posedge i_clk) reset_start && traffic);
   c_reset_first_access :
   cover property (@(posedge i_clk) reset_first && (i_axil_awvalid || i_axil_arvalid));
   c_reset_first_frame :
