@@ -37,10 +37,6 @@ module rbt_cover
     input rd_word_t [NUM_CHANNELS-1:0] i_rd_word,
     input head_t    [  NUM_QUEUES-1:0] i_head,
     input logic                        i_flip,
-    input logic                        i_swap_req,
-    input logic     [      PORT_W-1:0] i_swap_port,
-    input logic                        i_swap_ack,
-    input logic     [      PORT_W-1:0] i_swap_ack_port,
 
     // unit internals, named in the bind below
     input logic [  NUM_PORTS-1:0]                  i_list_running,
@@ -278,10 +274,8 @@ module rbt_cover
   // Admission
   // --------------------------------------------------------------------------
   logic [NUM_REASONS-1:0] reason_seen;
-  logic [NUM_PORTS-1:0] swap_open_r;
   logic push;
   logic push_commit;
-  logic push_swap;
 
   always_comb begin
     reason_seen = '0;
@@ -291,19 +285,9 @@ module rbt_cover
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      swap_open_r <= '0;
-    end else begin
-      if (i_swap_ack) swap_open_r[i_swap_ack_port] <= 1'b0;
-      if (i_swap_req) swap_open_r[i_swap_port] <= 1'b1;
-    end
-  end
-
   assign push = cfg_write[UNIT_ADMIT] && admit_req.addr == ADM_REQ_PUSH;
   assign push_commit = push && i_admit_state != ADMIT_INIT && i_admit_state != ADMIT_IDLE
                     && i_admit_port == req_port_r;
-  assign push_swap = push && swap_open_r[req_port_r];
 
   // --------------------------------------------------------------------------
   // Gate lists and guard band
@@ -403,8 +387,6 @@ module rbt_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) bucket_race);
   c_push_commit :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) push_commit);
-  c_push_swap :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) push_swap);
 
   // replication and preemption
   c_seq_wrap_generate :
@@ -501,10 +483,6 @@ bind rbt_top rbt_cover u_cover (
     .i_rd_word(rd_word),
     .i_head(head),
     .i_flip(flip),
-    .i_swap_req(swap_req),
-    .i_swap_port(swap_port),
-    .i_swap_ack(swap_ack),
-    .i_swap_ack_port(swap_ack_port),
     .i_list_running({
       u_sched.g_port[7].u_port.o_running,
       u_sched.g_port[6].u_port.o_running,
