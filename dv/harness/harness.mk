@@ -74,7 +74,7 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              stats_drops_nofrer stats_psfp_nofrer stats_frer_nofrer \
              stats_drops_nopreempt stats_psfp_nopreempt stats_admission_nopreempt \
              psfp_gate_change gate_min_interval
-TOP_TESTS += corner_sgate_restart corner_swap_guard
+TOP_TESTS += corner_sgate_restart corner_swap_guard corner_table_race
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -879,6 +879,7 @@ void test_psfp_oversize(Env& env);
 void test_psfp_gate_edges(Env& env);
 void test_corner_sgate_restart(Env& env);
 void test_corner_swap_guard(Env& env);
+void test_corner_table_race(Env& env);
 void test_frer_radio(Env& env);
 void test_frer_recovery(Env& env);
 void test_frer_buffer_refusal(Env& env);
@@ -941,6 +942,7 @@ const std::vector<TestInfo>& test_list() {
       {"psfp_gate_edges", 400000, test_psfp_gate_edges},
       {"corner_sgate_restart", 600000, test_corner_sgate_restart},
       {"corner_swap_guard", 600000, test_corner_swap_guard},
+      {"corner_table_race", 400000, test_corner_table_race},
       {"frer_radio", 800000, test_frer_radio},
       {"frer_recovery", 600000, test_frer_recovery},
       {"frer_buffer_refusal", 400000, test_frer_buffer_refusal},

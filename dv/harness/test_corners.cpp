@@ -15,6 +15,7 @@ namespace tb {
 
 void test_corner_sgate_restart(Env& env);
 void test_corner_swap_guard(Env& env);
+void test_corner_table_race(Env& env);
 
 namespace {
 
@@ -278,10 +279,65 @@ void test_corner_swap_guard(Env& env) {
   check(change_b == base_b, format("CHANGE reads %llu ns, expected the base %llu ns", (unsigned long long)change_b,
                                    (unsigned long long)base_b));
   env.run_until([&] { return env.time.ns() > change_b + 50; }, 4000000, "the second change time");
+
+  // one frame leaves per 20 us cycle, which is longer than the quiet time
+  // after which the end of the test stops waiting
+  env.run_until([&] { return on_wire == 4; }, 200000, "every frame on the wire");
   env.finish();
   env.on_tx_hook = nullptr;
   check(on_wire == 4, format("%d of 4 frames left under the new list", on_wire));
   env.figure("frames_on_wire", on_wire, "frames");
+}
+
+// ----------------------------------------------------------------------------
+// corner_table_race
+// ----------------------------------------------------------------------------
+// Both 10 Gb/s ports send 64-byte frames of one stream to each other at line
+// rate while software inserts the same key again and again, with the same
+// entry, and flips the banks. Commands and frame lookups then meet in the
+// same bucket, and every frame must still go where the entry sends it.
+void test_corner_table_race(Env& env) {
+  env.model.trace = env.options.trace;
+  env.reset();
+
+  const int     handle = 600;
+  const uint8_t mask   = 0x03;
+  stream_insert(env, stream_mac(handle), STREAM_VID, handle, mask);
+  stream_flip(env);
+
+  for (int i = 0; i < 300; i++) {
+    for (int port = 0; port < 2; port++) {
+      FrameSpec spec;
+      spec.da     = stream_mac(handle);
+      spec.sa     = 0x020000000000ull | (uint64_t(port) << 16) | uint64_t(i);
+      spec.vid    = STREAM_VID;
+      spec.length = 64;
+      env.send(port, spec);
+    }
+  }
+
+  int inserts = 0;
+  int flips   = 0;
+  while (!env.traffic_idle()) {
+    stream_insert(env, stream_mac(handle), STREAM_VID, handle, mask);
+    inserts++;
+    if (inserts % 4 == 0) {
+      stream_flip(env);
+      flips++;
+    }
+  }
+  env.finish();
+
+  env.write_ok(RBT_ST_KEY_LO, static_cast<uint32_t>(stream_mac(handle)));
+  env.write_ok(RBT_ST_KEY_HI, RBT_ST_KEY_HI_VAL(stream_mac(handle) >> 32, STREAM_VID, RBT_ST_KIND_DA));
+  env.write_ok(RBT_ST_CMD, RBT_ST_CMD_READ_ACTIVE);
+  uint32_t status = env.read_ok(RBT_ST_CMD_STATUS);
+  uint32_t value  = env.read_ok(RBT_ST_ENTRY);
+  check(RBT_ST_RESULT(status) == RBT_ST_OK && value == RBT_ST_ENTRY_VAL(handle, mask),
+        format("READ_ACTIVE gives result %u and ENTRY 0x%08x, expected 0 and 0x%08x", RBT_ST_RESULT(status), value,
+               RBT_ST_ENTRY_VAL(handle, mask)));
+  env.figure("inserts", inserts, "commands");
+  env.figure("flips", flips, "commands");
 }
 
 }  // namespace tb
