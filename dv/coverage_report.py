@@ -132,9 +132,15 @@ def main():
     kinds = defaultdict(lambda: [0, 0])
     excluded = 0
     missed = defaultdict(list)
+    # The top-level builds name the sources by absolute path and the unit
+    # builds by path from the root, so points join once both are relative.
     points, covers = read_points(args.database)
-    for (path, line, _, kind, _), count in points.items():
+    joined = defaultdict(int)
+    for (path, line, column, kind, comment), count in points.items():
         path = os.path.relpath(os.path.join(root, path), root)
+        key = (path, line, column, kind, comment)
+        joined[key] = max(joined[key], count)
+    for (path, line, _, kind, _), count in joined.items():
         if path not in simulated:
             continue
         if line in guards[path]:
