@@ -61,9 +61,10 @@ ci-runs:
 	@rm -rf $(TEST_DIR) $(COVER_DIR); mkdir -p $(TEST_DIR) $(COVER_DIR); touch $(BUILD)/ci-runs.start
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(TEST_DIR)/top-build.stamp $(COVER_DIR)/model.stamp \
 	  test-results coverage-results; status=$$?; \
+	start=$$(stat -c %Y $(BUILD)/ci-runs.start); \
 	for dir in $(TEST_DIR) $(COVER_DIR); do \
-	  last=$$(find $$dir -name '*.result' -printf '%T@\n' | sort -n | tail -n 1); \
-	  echo "$$(basename $$dir) runs done after $$(( $${last%.*} - $$(stat -c %Y $(BUILD)/ci-runs.start) )) s"; \
+	  last=$$(find $$dir -name '*.result' -printf '%T@\n' | sort -n | tail -n 1); last=$${last:-$$start}; \
+	  echo "$$(basename $$dir) runs done after $$(( $${last%.*} - start )) s"; \
 	done; \
 	exit $$status
 
