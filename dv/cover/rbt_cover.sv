@@ -311,13 +311,17 @@ module rbt_cover
   logic at_reserved;
   logic at_shared;
 
+  // A class is at a limit once that pool can no longer take a frame of the
+  // largest size, which is what buffer admission charges at the header.
   always_comb begin
     at_reserved = 1'b0;
     at_shared   = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if (i_cell_reserved[c] != '0 && i_cells_used[c] == CELL_USED_W'(i_cell_reserved[c]))
+      if (i_cell_reserved[c] != '0 && i_cells_used[c] != '0
+          && 32'(i_cells_used[c]) + MAX_FRAME_CELLS > 32'(i_cell_reserved[c]))
         at_reserved = 1'b1;
-      if (i_cells_over[c] != '0 && i_cells_over[c] >= CELL_USED_W'(i_cell_shared_max[c]))
+      if (i_cells_used[c] != '0
+          && 32'(i_cells_over[c]) + MAX_FRAME_CELLS > 32'(i_cell_shared_max[c]))
         at_shared = 1'b1;
     end
   end
