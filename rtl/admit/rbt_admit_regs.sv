@@ -184,7 +184,11 @@ module rbt_admit_regs
         A_LIST_REFUSED: cfg_rdata = list_refused_r;
         default: begin
           if (hit_decisions) begin
-            cfg_rdata = decisions_r[cfg_addr[5:2]];
+            for (int r = 0; r < NUM_REASONS; r++) begin
+              if (cfg_addr[5:2] == 4'(r)) begin
+                cfg_rdata = decisions_r[r];
+              end
+            end
           end else if (hit_residue) begin
             cfg_rdata = 32'(residue_r[addr_port]);
           end else if (hit_ungated) begin
@@ -250,7 +254,11 @@ module rbt_admit_regs
       list_accepted_r <= '0;
       list_refused_r  <= '0;
     end else if (i_result_push) begin
-      decisions_r[i_result_reason] <= decisions_r[i_result_reason] + 1'b1;
+      for (int r = 0; r < NUM_REASONS; r++) begin
+        if (i_result_reason == reason_e'(r)) begin
+          decisions_r[r] <= decisions_r[r] + 1'b1;
+        end
+      end
       if ((i_result_kind == KIND_SWAP) && i_result_accepted) begin
         list_accepted_r <= list_accepted_r + 1'b1;
       end

@@ -52,14 +52,34 @@ module rbt_fifo #(
     end
   end
 
-  // Storage holds data only, so it is not reset.
-  always_ff @(posedge i_clk) begin
-    if (i_push) begin
-      mem_r[wr_ptr_r] <= i_data;
+  // Storage holds data only, so it is not reset. A depth that is not a power
+  // of two selects its entries by compare, so that no pointer value can
+  // address past the array.
+  if (DEPTH == (1 << PTR_W)) begin : g_pow2
+    always_ff @(posedge i_clk) begin
+      if (i_push) begin
+        mem_r[wr_ptr_r] <= i_data;
+      end
+    end
+
+    assign o_data = mem_r[rd_ptr_r];
+  end else begin : g_compare
+    always_ff @(posedge i_clk) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (i_push && (wr_ptr_r == PTR_W'(i))) begin
+          mem_r[i] <= i_data;
+        end
+      end
+    end
+
+    always_comb begin
+      o_data = '0;
+      for (int i = 0; i < DEPTH; i++) begin
+        o_data = o_data | ({WIDTH{rd_ptr_r == PTR_W'(i)}} & mem_r[i]);
+      end
     end
   end
 
-  assign o_data  = mem_r[rd_ptr_r];
   assign o_empty = (count_r == '0);
   assign o_full  = (32'(count_r) == DEPTH);
   assign o_count = count_r;
@@ -68,9 +88,12 @@ module rbt_fifo #(
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  a_no_overflow  : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |-> !i_push || i_pop);
-  a_no_underflow : assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !i_pop);
-  a_count_range  : assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |-> !i_push || i_pop);
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> !i_pop);
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= DEPTH);
   a_flags_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_empty == (count_r == '0)) && (o_full == (32'(count_r) == DEPTH)));
