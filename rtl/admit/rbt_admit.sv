@@ -96,6 +96,15 @@ module rbt_admit
   logic      [   NUM_PORTS-1:0][ INTERVAL_W-1:0]              ungated_cycle;
   logic      [   NUM_PORTS-1:0]                               reserved;
 
+  // settings and tables of the request port
+  logic      [ NUM_CLASSES-1:0][      LEN_W-1:0]              port_qmax_r;
+  logic      [ NUM_CLASSES-1:0]                               port_express_r;
+  logic      [       LEN_W-1:0]                               port_residue_r;
+  logic      [  INTERVAL_W-1:0]                               port_ungated_r;
+  logic      [ NUM_CLASSES-1:0][      SUM_W-1:0]              port_burst_r;
+  logic      [ NUM_CLASSES-1:0][      LAT_W-1:0]              port_headroom_r;
+  logic      [ NUM_CLASSES-1:0]                               port_held_r;
+
   // queues
   logic                                                       cfg_push;
   request_t                                                   cfg_request;
@@ -134,6 +143,7 @@ module rbt_admit
   bound_t    [ NUM_CLASSES-1:0]                               calc_pend;
   bound_t    [ NUM_CLASSES-1:0]                               calc_force;
   bound_t    [ NUM_CLASSES-1:0]                               calc_force_r;
+  bound_t                                                     own_force_r;
 
   // checks
   logic                                                       reserved_at_port;
@@ -146,6 +156,7 @@ module rbt_admit
   logic                                                       breaks;
   logic                                                       breaks_r;
   logic                                                       table_ready;
+  logic      [   NUM_PORTS-1:0]                               bound_wr_r;
   logic                                                       commit_now;
 
   function automatic logic [NUM_CLASSES-1:0] at_or_above(input logic [CLASS_W-1:0] tclass);
@@ -264,6 +275,20 @@ module rbt_admit
   // Controller
   // --------------------------------------------------------------------------
 
+  // The request port is fixed from the pop on, and every table and setting
+  // below is read at least two cycles after a change.
+  always_ff @(posedge i_clk) begin
+    port_qmax_r     <= i_qmax_sdu[cur_r.port];
+    port_express_r  <= i_express_map[cur_r.port];
+    port_residue_r  <= residue[cur_r.port];
+    port_ungated_r  <= ungated_cycle[cur_r.port];
+    port_burst_r    <= burst_sum[cur_r.port];
+    port_headroom_r <= headroom[cur_r.port];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      port_held_r[c] <= count[cur_r.port][c] != '0;
+    end
+  end
+
   assign reserved_at_port = reserved[cur_r.port];
   assign rescan_needed    = (count[cur_r.port][class_r] != COUNT_W'(1))
                           && (headroom[cur_r.port][class_r] == (entry_r.rsv.budget - entry_r.rsv.acc_lat));
@@ -287,11 +312,11 @@ module rbt_admit
   // The decision takes three steps after the bounds: the larger bound of
   // each class, then the budget sum and headroom compares, then the reason.
   always_comb begin
-    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(calc_force_r[class_r].value);
+    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(own_force_r.value);
     breaks = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if ((count[cur_r.port][c] != '0) && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
-        if (calc_force_r[c].infinite || (calc_force_r[c].value > headroom[cur_r.port][c])) begin
+      if (port_held_r[c] && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
+        if (calc_force_r[c].infinite || (calc_force_r[c].value > port_headroom_r[c])) begin
           breaks = 1'b1;
         end
       end
@@ -301,6 +326,7 @@ module rbt_admit
   always_ff @(posedge i_clk) begin
     if (ctrl_r == CT_FORCE) begin
       calc_force_r <= calc_force;
+      own_force_r  <= calc_force[class_r];
     end
     if (ctrl_r == CT_WEIGH) begin
       need_r   <= need;
@@ -311,7 +337,7 @@ module rbt_admit
   always_comb begin
     decide_reason = REASON_OK;
     if (cur_r.kind == KIND_ADD) begin
-      if (calc_force_r[class_r].infinite) begin
+      if (own_force_r.infinite) begin
         decide_reason = REASON_INFINITE;
       end else if (need_r > (LAT_W + 1)'(cur_r.budget)) begin
         decide_reason = REASON_BUDGET;
@@ -530,15 +556,24 @@ module rbt_admit
   end
 
   // --------------------------------------------------------------------------
-  // Bounds of the port, stored at the decision
+  // Bounds of the port, stored after the decision
   // --------------------------------------------------------------------------
+  // The write follows the decision by one cycle, in COMMIT or RESULT, so it
+  // lands with the result push at the latest.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bound_r <= '1;
+      bound_wr_r <= '0;
+      bound_r    <= '1;
     end else begin
+      bound_wr_r <= '0;
       if ((ctrl_r == CT_DECIDE) && accepted_r && (decide_reason == REASON_OK)) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          bound_r[cur_r.port][c] <= calc_force_r[c].value;
+        bound_wr_r[cur_r.port] <= 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bound_wr_r[p]) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            bound_r[p][c] <= calc_force_r[c].value;
+          end
         end
       end
     end
@@ -547,13 +582,12 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Bound calculator
   // --------------------------------------------------------------------------
-  // The port's burst sums and the new burst are registered ahead of the
-  // bound pipeline. Neither changes while it runs, and it reads them first
-  // ten cycles after its start.
+  // The port's burst sums and the new burst pass two registers ahead of
+  // the bound pipeline. Neither changes while it runs, and it reads them
+  // first ten cycles after its start.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      calc_burst_sum[c] = (burst_sum[cur_r.port][c] > SUM_W'(LAT_MAX)) ?
-          LAT_MAX : burst_sum[cur_r.port][c][LAT_W-1:0];
+      calc_burst_sum[c] = (port_burst_r[c] > SUM_W'(LAT_MAX)) ? LAT_MAX : port_burst_r[c][LAT_W-1:0];
     end
     calc_new_burst = (product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0];
   end
@@ -589,10 +623,10 @@ module rbt_admit
       .i_rst_n        (i_rst_n),
       .i_start        (calc_start),
       .i_fast         (is_fast_port(cur_r.port)),
-      .i_qmax_sdu     (i_qmax_sdu[cur_r.port]),
-      .i_express      (i_express_map[cur_r.port]),
-      .i_residue      (residue[cur_r.port]),
-      .i_ungated_cycle(ungated_cycle[cur_r.port]),
+      .i_qmax_sdu     (port_qmax_r),
+      .i_express      (port_express_r),
+      .i_residue      (port_residue_r),
+      .i_ungated_cycle(port_ungated_r),
       .i_burst_sum    (calc_burst_sum_r),
       .i_new_valid    (cur_r.kind == KIND_ADD),
       .i_new_class    (class_r),
@@ -627,8 +661,13 @@ module rbt_admit
   a_flip_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip |-> !i_table_busy);
   a_calc_inputs_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) calc_busy_r && $past(
+      calc_busy_r, 3
+  ) |-> calc_burst_sum_r == calc_burst_sum && calc_new_burst_r == calc_new_burst &&
+      port_burst_r == burst_sum[cur_r.port]);
+  a_port_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      calc_busy_r |-> calc_burst_sum_r == calc_burst_sum && calc_new_burst_r == calc_new_burst);
+      ctrl_r == CT_WEIGH |-> port_headroom_r == headroom[cur_r.port]);
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |-> ctrl_r == CT_IDLE);
 `endif

@@ -75,6 +75,7 @@ module rbt_admit_calc
   list_sum_t                                   admin_sel_r;
   logic      [     WIRE_W-1:0]                 guard_sel_r;
 
+  logic      [NUM_CLASSES-1:0][    WIDE_W-1:0] own_all_r;
   logic      [     WIDE_W-1:0]                 own_r;
   logic      [     WIDE_W-1:0]                 burst_r;
   logic      [     WIDE_W-1:0]                 block_r;
@@ -85,6 +86,8 @@ module rbt_admit_calc
   logic      [     WIDE_W-1:0]                 closed_admin_r;
   logic      [     WIDE_W-1:0]                 open_oper_r;
   logic      [     WIDE_W-1:0]                 open_admin_r;
+  logic      [     WIDE_W-1:0]                 junction_ns_r;
+  logic      [     WIDE_W-1:0]                 junction_sum_r;
   logic      [     WIDE_W-1:0]                 junction_r;
   logic      [     WIDE_W-1:0]                 gate_oper_r;
   logic      [     WIDE_W-1:0]                 gate_admin_r;
@@ -95,6 +98,8 @@ module rbt_admit_calc
   logic      [ NUM_COUNTS-1:0][    WAIT_W-1:0] multiple_r;
   logic      [ NUM_COUNTS-1:0][    WAIT_W-1:0] limit_oper_r;
   logic      [ NUM_COUNTS-1:0][    WAIT_W-1:0] limit_admin_r;
+  logic      [ NUM_COUNTS-1:0][      WAIT_W:0] margin_oper_r;
+  logic      [ NUM_COUNTS-1:0][      WAIT_W:0] margin_admin_r;
   logic      [  NUM_KINDS-1:0][NUM_COUNTS-1:0] fit_r;
   logic      [  NUM_KINDS-1:0][    WIDE_W-1:0] rest_delay_r;
   logic      [  NUM_KINDS-1:0][    WAIT_W-1:0] chosen_r;
@@ -212,130 +217,133 @@ module rbt_admit_calc
       end
     end
     if (state_r == ST_PREFIX) begin
-      for (int i = 0; i < NUM_COUNTS; i++) begin
-        limit_oper_r[i]  <= times(WAIT_W'(cycle_oper_r), i + 1);
-        limit_admin_r[i] <= times(WAIT_W'(cycle_admin_r), i + 1);
-      end
       if (class_r == '0) begin
         block_all_r[0]     <= '0;
         block_express_r[0] <= '0;
-      end else begin
-        block_all_r[class_r] <= (guard_r[class_r-1] > block_all_r[class_r-1]) ?
-            guard_r[class_r-1] : block_all_r[class_r-1];
-        block_express_r[class_r] <=
-            (i_express[class_r-1] && (guard_r[class_r-1] > block_express_r[class_r-1])) ?
-            guard_r[class_r-1] : block_express_r[class_r-1];
       end
+      for (int c = 1; c < NUM_CLASSES; c++) begin
+        if (class_r == CLASS_W'(c)) begin
+          block_all_r[c] <= (guard_r[c-1] > block_all_r[c-1]) ? guard_r[c-1] : block_all_r[c-1];
+          block_express_r[c] <= (i_express[c-1] && (guard_r[c-1] > block_express_r[c-1])) ?
+              guard_r[c-1] : block_express_r[c-1];
+        end
+      end
+    end
+  end
+
+  // Cycle multiples and own bursts follow registers that hold through the
+  // run, so they are formed every cycle.
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < NUM_COUNTS; i++) begin
+      limit_oper_r[i]  <= times(WAIT_W'(cycle_oper_r), i + 1);
+      limit_admin_r[i] <= times(WAIT_W'(cycle_admin_r), i + 1);
+    end
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      own_all_r[c] <= WIDE_W'(i_burst_sum[c])
+                    + ((i_new_valid && (i_new_class == CLASS_W'(c))) ? WIDE_W'(i_new_burst) : '0);
     end
   end
 
   // --------------------------------------------------------------------------
   // Per-class terms, descending classes so Burst accumulates
   // --------------------------------------------------------------------------
+  // Only the accumulator and the selected class are loaded at their step.
+  // Every later term is a pure function of them and of the run's settings,
+  // so it is formed every cycle and has settled by the step that reads it.
   // The steps are decoded from a one-hot copy of the state, which keeps the
-  // decode out of the sums. The case is not unique, because the copy holds
-  // any value until the reset has been applied.
+  // decode out of the sums.
   always_ff @(posedge i_clk) begin
-    case (1'b1)
-      step_r[ST_PREFIX]: begin
-        burst_r <= '0;
+    if (step_r[ST_PREFIX]) begin
+      burst_r <= '0;
+    end
+    if (step_r[ST_BURST]) begin
+      burst_r <= burst_r + own_r;
+      if (i_express[class_r] && any_preemptable) begin
+        block_r <= WIDE_W'(residue_wire_r) + WIDE_W'(block_express_r[class_r]);
+      end else begin
+        block_r <= WIDE_W'(block_all_r[class_r]);
       end
-      step_r[ST_OWN]: begin
-        own_r <= WIDE_W'(i_burst_sum[class_r])
-               + ((i_new_valid && (i_new_class == class_r)) ? WIDE_W'(i_new_burst) : '0);
-      end
-      step_r[ST_BURST]: begin
-        burst_r <= burst_r + own_r;
-        if (i_express[class_r] && any_preemptable) begin
-          block_r <= WIDE_W'(residue_wire_r) + WIDE_W'(block_express_r[class_r]);
-        end else begin
-          block_r <= WIDE_W'(block_all_r[class_r]);
-        end
-        oper_sel_r  <= i_sum_oper[class_r];
-        admin_sel_r <= i_sum_admin[class_r];
-        guard_sel_r <= guard_r[class_r];
-      end
-      step_r[ST_SCALE]: begin
-        closed_oper_r  <= times10(oper_sel_r.closed_max);
-        closed_admin_r <= times10(admin_sel_r.closed_max);
-        open_oper_r    <= times10(oper_sel_r.open_min);
-        open_admin_r   <= times10(admin_sel_r.open_min);
-        junction_r     <= WIDE_W'(oper_sel_r.trail_closed) + WIDE_W'(oper_sel_r.cycle_ext);
-        base_r         <= burst_r + block_r;
-        guard_block_r  <= WIDE_W'(guard_sel_r) + block_r;
-        for (int i = 0; i < NUM_COUNTS; i++) begin
-          multiple_r[i] <= times(WAIT_W'(burst_r), i + 2);
-        end
-      end
-      step_r[ST_GATE]: begin
-        gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper_r + guard_block_r : '0;
-        gate_admin_r <= (admin_sel_r.closed_max != '0) ? closed_admin_r + guard_block_r : '0;
-        junction_r <= junction_r + WIDE_W'(admin_sel_r.lead_closed);
-        guard_blocks_r <= guard_block_r + block_r;
-        open_short_oper_r <= oper_sel_r.gated && (open_oper_r < base_r);
-        open_short_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
-      end
-      step_r[ST_SUM]: begin
-        rest_r[K_OPER] <= block_r + gate_oper_r;
-        rest_r[K_ADMIN] <= block_r + gate_admin_r;
-        junction_r <= times10((|junction_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_r[INTERVAL_W-1:0]);
-      end
-      step_r[ST_REST]: begin
-        rest_r[K_JUNCTION] <= (junction_r != '0) ? junction_r + guard_blocks_r : block_r;
-      end
-      default: ;
-    endcase
+      oper_sel_r  <= i_sum_oper[class_r];
+      admin_sel_r <= i_sum_admin[class_r];
+      guard_sel_r <= guard_r[class_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    own_r          <= own_all_r[class_r];
+
+    // scale, from the class selected at BURST
+    closed_oper_r  <= times10(oper_sel_r.closed_max);
+    closed_admin_r <= times10(admin_sel_r.closed_max);
+    open_oper_r    <= times10(oper_sel_r.open_min);
+    open_admin_r   <= times10(admin_sel_r.open_min);
+    junction_ns_r  <= WIDE_W'(oper_sel_r.trail_closed) + WIDE_W'(oper_sel_r.cycle_ext);
+    base_r         <= burst_r + block_r;
+    guard_block_r  <= WIDE_W'(guard_sel_r) + block_r;
+    for (int i = 0; i < NUM_COUNTS; i++) begin
+      multiple_r[i] <= times(WAIT_W'(burst_r), i + 2);
+    end
+
+    // gate
+    gate_oper_r        <= (oper_sel_r.closed_max != '0) ? closed_oper_r + guard_block_r : '0;
+    gate_admin_r       <= (admin_sel_r.closed_max != '0) ? closed_admin_r + guard_block_r : '0;
+    junction_sum_r     <= junction_ns_r + WIDE_W'(admin_sel_r.lead_closed);
+    guard_blocks_r     <= guard_block_r + block_r;
+    open_short_oper_r  <= oper_sel_r.gated && (open_oper_r < base_r);
+    open_short_admin_r <= admin_sel_r.gated && (open_admin_r < base_r);
+    for (int i = 0; i < NUM_COUNTS; i++) begin
+      margin_oper_r[i]  <= {1'b0, limit_oper_r[i]} - {1'b0, multiple_r[i]};
+      margin_admin_r[i] <= {1'b0, limit_admin_r[i]} - {1'b0, multiple_r[i]};
+    end
+
+    // sum and rest
+    rest_r[K_OPER] <= block_r + gate_oper_r;
+    rest_r[K_ADMIN] <= block_r + gate_admin_r;
+    junction_r <= times10(
+        (|junction_sum_r[WIDE_W-1:INTERVAL_W]) ? '1 : junction_sum_r[INTERVAL_W-1:0]
+    );
+    rest_r[K_JUNCTION] <= (junction_r != '0) ? junction_r + guard_blocks_r : block_r;
   end
 
   // --------------------------------------------------------------------------
   // Bursts within the wait
   // --------------------------------------------------------------------------
   // A wait of n - 1 cycles can meet n bursts of every reservation. Every n
-  // from 2 to 8 is tried side by side: n x B + rest against (n - 1) x T is one
-  // three-input sum, and the smallest n that fits is taken.
+  // from 2 to 8 is tried side by side: (n - 1) x T - n x B is formed at GATE,
+  // compared with the rest at FIT, and the smallest n that fits is taken.
   always_ff @(posedge i_clk) begin
-    case (1'b1)
-      step_r[ST_FIT]: begin
-        for (int k = 0; k < NUM_KINDS; k++) begin
-          for (int i = 0; i < NUM_COUNTS; i++) begin
-            logic [WAIT_W:0] slack;
-            slack = {1'b0, (k == K_ADMIN) ? limit_admin_r[i] : limit_oper_r[i]}
-                  - {1'b0, multiple_r[i]} - (WAIT_W + 1)'(rest_r[k]);
-            fit_r[k][i] <= !slack[WAIT_W];
-          end
-          rest_delay_r[k] <= rest_r[k] + WIDE_W'(BRIDGE_DELAY);
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      for (int i = 0; i < NUM_COUNTS; i++) begin
+        logic [WAIT_W:0] margin;
+        margin = (k == K_ADMIN) ? margin_admin_r[i] : margin_oper_r[i];
+        fit_r[k][i] <= !margin[WAIT_W] && (margin[WAIT_W-1:0] >= WAIT_W'(rest_r[k]));
+      end
+      rest_delay_r[k] <= rest_r[k] + WIDE_W'(BRIDGE_DELAY);
+    end
+
+    for (int k = 0; k < NUM_KINDS; k++) begin
+      chosen_r[k] <= multiple_r[NUM_COUNTS-1];
+      for (int i = NUM_COUNTS - 1; i >= 0; i--) begin
+        if (fit_r[k][i]) begin
+          chosen_r[k] <= multiple_r[i];
         end
       end
-      step_r[ST_SELECT]: begin
-        for (int k = 0; k < NUM_KINDS; k++) begin
-          chosen_r[k] <= multiple_r[NUM_COUNTS-1];
-          for (int i = NUM_COUNTS - 1; i >= 0; i--) begin
-            if (fit_r[k][i]) begin
-              chosen_r[k] <= multiple_r[i];
-            end
-          end
-          finite_r[k] <= |fit_r[k];
-        end
+      finite_r[k] <= |fit_r[k];
+      total_r[k]  <= WAIT_W'(rest_delay_r[k]) + chosen_r[k];
+    end
+
+    if (step_r[ST_STORE]) begin
+      bound_oper_r[class_r] <= saturate(total_r[K_OPER], open_short_oper_r || !finite_r[K_OPER]);
+      if (!admin_sel_r.valid) begin
+        bound_pend_r[class_r] <= '0;
+      end else if (open_short_admin_r || !finite_r[K_ADMIN] || !finite_r[K_JUNCTION]) begin
+        bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b1);
+      end else if (total_r[K_ADMIN] > total_r[K_JUNCTION]) begin
+        bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b0);
+      end else begin
+        bound_pend_r[class_r] <= saturate(total_r[K_JUNCTION], 1'b0);
       end
-      step_r[ST_TOTAL]: begin
-        for (int k = 0; k < NUM_KINDS; k++) begin
-          total_r[k] <= WAIT_W'(rest_delay_r[k]) + chosen_r[k];
-        end
-      end
-      step_r[ST_STORE]: begin
-        bound_oper_r[class_r] <= saturate(total_r[K_OPER], open_short_oper_r || !finite_r[K_OPER]);
-        if (!admin_sel_r.valid) begin
-          bound_pend_r[class_r] <= '0;
-        end else if (open_short_admin_r || !finite_r[K_ADMIN] || !finite_r[K_JUNCTION]) begin
-          bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b1);
-        end else if (total_r[K_ADMIN] > total_r[K_JUNCTION]) begin
-          bound_pend_r[class_r] <= saturate(total_r[K_ADMIN], 1'b0);
-        end else begin
-          bound_pend_r[class_r] <= saturate(total_r[K_JUNCTION], 1'b0);
-        end
-      end
-      default: ;
-    endcase
+    end
   end
 
   assign o_done       = done_r;

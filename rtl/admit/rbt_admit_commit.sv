@@ -56,6 +56,13 @@ module rbt_admit_commit
   logic   [NUM_PORTS-1:0][NUM_CLASSES-1:0][  LAT_W-1:0] headroom_r;
   logic   [NUM_PORTS-1:0]                               reserved_r;
 
+  // next values of the sums of the request
+  logic   [    SUM_W-1:0]                               sum_next_r;
+  logic   [  COUNT_W-1:0]                               count_next_r;
+  logic   [    LAT_W-1:0]                               room_r;
+  logic                                                 room_less_r;
+  logic                                                 count_last_r;
+
   // --------------------------------------------------------------------------
   // Tables
   // --------------------------------------------------------------------------
@@ -111,6 +118,23 @@ module rbt_admit_commit
   // --------------------------------------------------------------------------
   // Port sums and headroom
   // --------------------------------------------------------------------------
+  // The new sum, count and headroom of the request are formed every cycle
+  // from the registered tables, so that the commit only selects them. The
+  // request, its class and product are held from the multiply on, and no
+  // table changes in the cycle before a commit.
+  always_ff @(posedge i_clk) begin
+    room_r       <= i_cur.budget - i_cur.acc_lat;
+    room_less_r  <= (i_cur.budget - i_cur.acc_lat) < headroom_r[i_cur.port][i_class];
+    count_last_r <= count_r[i_cur.port][i_class] == COUNT_W'(1);
+    if (i_cur.kind == KIND_REMOVE) begin
+      sum_next_r   <= burst_sum_r[i_cur.port][i_class] - SUM_W'(i_product);
+      count_next_r <= count_r[i_cur.port][i_class] - 1'b1;
+    end else begin
+      sum_next_r   <= burst_sum_r[i_cur.port][i_class] + SUM_W'(i_product);
+      count_next_r <= count_r[i_cur.port][i_class] + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       burst_sum_r <= '0;
@@ -118,20 +142,18 @@ module rbt_admit_commit
       headroom_r  <= '1;
       reserved_r  <= '0;
     end else begin
+      if (i_commit) begin
+        burst_sum_r[i_cur.port][i_class] <= sum_next_r;
+        count_r[i_cur.port][i_class]     <= count_next_r;
+      end
       if (i_commit && (i_cur.kind == KIND_ADD)) begin
-        burst_sum_r[i_cur.port][i_class] <= burst_sum_r[i_cur.port][i_class] + SUM_W'(i_product);
-        count_r[i_cur.port][i_class]     <= count_r[i_cur.port][i_class] + 1'b1;
-        reserved_r[i_cur.port]           <= 1'b1;
-        if ((i_cur.budget - i_cur.acc_lat) < headroom_r[i_cur.port][i_class]) begin
-          headroom_r[i_cur.port][i_class] <= i_cur.budget - i_cur.acc_lat;
+        reserved_r[i_cur.port] <= 1'b1;
+        if (room_less_r) begin
+          headroom_r[i_cur.port][i_class] <= room_r;
         end
       end
-      if (i_commit && (i_cur.kind == KIND_REMOVE)) begin
-        burst_sum_r[i_cur.port][i_class] <= burst_sum_r[i_cur.port][i_class] - SUM_W'(i_product);
-        count_r[i_cur.port][i_class]     <= count_r[i_cur.port][i_class] - 1'b1;
-        if (count_r[i_cur.port][i_class] == COUNT_W'(1)) begin
-          headroom_r[i_cur.port][i_class] <= LAT_INF;
-        end
+      if (i_commit && (i_cur.kind == KIND_REMOVE) && count_last_r) begin
+        headroom_r[i_cur.port][i_class] <= LAT_INF;
       end
       if (i_rescan_done) begin
         headroom_r[i_cur.port][i_class] <= i_rescan_min;
@@ -156,6 +178,18 @@ module rbt_admit_commit
       i_commit && (i_cur.kind == KIND_REMOVE) |-> count_r[i_cur.port][i_class] != '0);
   a_no_commit_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_init && i_commit));
+  a_next_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> $stable(
+      i_cur
+  ) && $stable(
+      i_class
+  ) && $stable(
+      i_product
+  ) && !$past(
+      i_commit
+  ) && !$past(
+      i_rescan_done
+  ));
   a_reserved_has_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       count_r[i_cur.port] != '0 |-> reserved_r[i_cur.port]);
