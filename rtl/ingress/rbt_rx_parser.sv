@@ -87,53 +87,87 @@ module rbt_rx_parser
   // Input beat buffer
   // --------------------------------------------------------------------------
   // Two entries let tready come from flip-flops alone, so no path runs from
-  // the write FIFO ready back to the receive client.
-  localparam int unsigned IN_DEPTH = 2;
-
+  // the write FIFO ready back to the receive client. The head is a register
+  // of its own, and the keep and type field decode is done as a beat enters,
+  // so the packing below starts from flip-flops.
   typedef struct packed {
     logic [AXIS_W-1:0] data;
-    logic [KEEP_W-1:0] keep;
     logic              last;
     logic              user;
+    logic              keep_ok;
+    logic [NB_W-1:0]   bytes;
+    logic              ctag_at_4;
+    logic              rtag_at_4;
+    logic              rtag_at_0;
   } beat_t;
 
-  beat_t                          in_beat;
-  beat_t                          head_beat;
-  logic                           in_full;
-  logic                           in_empty;
-  logic  [$clog2(IN_DEPTH+1)-1:0] in_count;
-  logic                           beat_valid;
-  logic  [            AXIS_W-1:0] beat_data;
-  logic  [            KEEP_W-1:0] beat_keep;
-  logic                           beat_last;
-  logic                           beat_user;
-  logic                           consume;
-  logic                           take;
+  beat_t              in_beat;
+  beat_t              head_r;
+  beat_t              spare_r;
+  logic               head_valid_r;
+  logic               spare_valid_r;
+  logic               in_full;
+  logic  [  NB_W-1:0] in_lead;
+  logic               beat_valid;
+  logic  [AXIS_W-1:0] beat_data;
+  logic               beat_last;
+  logic               beat_user;
+  logic               consume;
+  logic               take;
 
   assign o_tready = i_enable && !in_full;
   assign take     = i_tvalid && o_tready;
-  assign in_beat  = '{data: i_tdata, keep: i_tkeep, last: i_tlast, user: i_tuser};
 
-  rbt_fifo #(
-      .DEPTH(IN_DEPTH),
-      .WIDTH($bits(beat_t))
-  ) u_in_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (take),
-      .i_data (in_beat),
-      .o_full (in_full),
-      .i_pop  (consume),
-      .o_data (head_beat),
-      .o_empty(in_empty),
-      .o_count(in_count)
-  );
+  always_comb begin
+    in_lead           = lead_ones(i_tkeep);
+    in_beat           = '0;
+    in_beat.data      = i_tdata;
+    in_beat.last      = i_tlast;
+    in_beat.user      = i_tuser;
+    in_beat.rtag_at_0 = (be16(i_tdata, 0) == ETYPE_RTAG);
+    in_beat.ctag_at_4 = (be16(i_tdata, 4) == TPID_CTAG);
+    in_beat.rtag_at_4 = (be16(i_tdata, 4) == ETYPE_RTAG);
+    if (i_tlast) begin
+      in_beat.keep_ok = (in_lead != '0) && (i_tkeep == KEEP_W'((9'h1 << in_lead) - 9'h1));
+      in_beat.bytes   = (in_lead == '0) ? NB_W'(1) : in_lead;
+    end else begin
+      in_beat.keep_ok = (i_tkeep == '1);
+      in_beat.bytes   = NB_W'(BEAT_BYTES);
+    end
+  end
 
-  assign beat_valid = !in_empty;
-  assign beat_data  = head_beat.data;
-  assign beat_keep  = head_beat.keep;
-  assign beat_last  = head_beat.last;
-  assign beat_user  = head_beat.user;
+  // Beats are taken only while the spare entry is free.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r  <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      if (consume) begin
+        head_valid_r  <= spare_valid_r || take;
+        spare_valid_r <= 1'b0;
+      end else if (take) begin
+        head_valid_r  <= 1'b1;
+        spare_valid_r <= head_valid_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (consume) begin
+      head_r <= spare_valid_r ? spare_r : in_beat;
+    end else if (take && !head_valid_r) begin
+      head_r <= in_beat;
+    end
+    if (take && head_valid_r && !consume) begin
+      spare_r <= in_beat;
+    end
+  end
+
+  assign in_full    = spare_valid_r;
+  assign beat_valid = head_valid_r;
+  assign beat_data  = head_r.data;
+  assign beat_last  = head_r.last;
+  assign beat_user  = head_r.user;
 
   // --------------------------------------------------------------------------
   // Frame state
@@ -164,7 +198,6 @@ module rbt_rx_parser
   // --------------------------------------------------------------------------
   // Beat decode
   // --------------------------------------------------------------------------
-  logic     [    NB_W-1:0] keep_lead;
   logic                    keep_ok;
   logic     [    NB_W-1:0] rx_bytes;
   logic                    tag_vlan;
@@ -195,23 +228,14 @@ module rbt_rx_parser
   logic     [   VID_W-1:0] vid_now;
   logic     [   PCP_W-1:0] pcp_now;
 
-  always_comb begin
-    keep_lead = lead_ones(beat_keep);
-    if (beat_last) begin
-      keep_ok  = (keep_lead != '0) && (beat_keep == KEEP_W'((9'h1 << keep_lead) - 9'h1));
-      rx_bytes = (keep_lead == '0) ? NB_W'(1) : keep_lead;
-    end else begin
-      keep_ok  = (beat_keep == '1);
-      rx_bytes = NB_W'(BEAT_BYTES);
-    end
-  end
+  assign keep_ok  = head_r.keep_ok;
+  assign rx_bytes = head_r.bytes;
 
   // Tag recognition counts a type field only when both of its bytes arrived.
   always_comb begin
-    tag_vlan = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(beat_data, 4) == TPID_CTAG);
-    tag_rtag = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && (be16(beat_data, 4) == ETYPE_RTAG);
-    inner_rtag = (beat_r == BEAT_TAG) && vlan_r && (rx_bytes >= NB_W'(2)) &&
-        (be16(beat_data, 0) == ETYPE_RTAG);
+    tag_vlan = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && head_r.ctag_at_4;
+    tag_rtag = (beat_r == BEAT_SA) && (rx_bytes >= NB_W'(6)) && head_r.rtag_at_4;
+    inner_rtag = (beat_r == BEAT_TAG) && vlan_r && (rx_bytes >= NB_W'(2)) && head_r.rtag_at_0;
     skip = '0;
     store_bytes = rx_bytes;
     seq_now = '0;
@@ -476,7 +500,11 @@ module rbt_rx_parser
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
   a_in_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(in_count) <= IN_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> head_valid_r);
+  a_no_take_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !spare_valid_r);
+  a_consume_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) consume |-> head_valid_r);
   a_no_accept_disabled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_enable |-> !o_tready);
   a_wr_hold :
