@@ -51,6 +51,8 @@ module rbt_ingress
   logic          [  NUM_PORTS-1:0][      PCP_W-1:0]              default_pcp;
   logic          [  NUM_PORTS-1:0][  NUM_PORTS-1:0]              default_mask;
   logic          [  NUM_PORTS-1:0][NUM_CLASSES-1:0][CLASS_W-1:0] pcp_map;
+  logic          [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              express_map_r;
+  logic          [NUM_CLASSES-1:0]                               express_any_r;
 
   logic          [  NUM_PORTS-1:0]                               key_valid;
   rx_hdr_t       [  NUM_PORTS-1:0]                               key;
@@ -99,6 +101,23 @@ module rbt_ingress
   logic                                                          table_init_done;
 
   // --------------------------------------------------------------------------
+  // Express classes
+  // --------------------------------------------------------------------------
+  // The map only orders lookups and events, so it is taken a cycle late,
+  // with the classes that are express on some port formed ahead.
+  always_ff @(posedge i_clk) begin
+    express_map_r <= i_express_map;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic any;
+      any = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        any = any || i_express_map[p][c];
+      end
+      express_any_r[c] <= any;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Port parsers and frame contexts
   // --------------------------------------------------------------------------
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -143,7 +162,8 @@ module rbt_ingress
         .i_end_length  (rx_end[p].length),
         .i_end_bad     (rx_end[p].err != RX_OK),
         .i_default_mask(default_mask[p]),
-        .i_express_map (i_express_map),
+        .i_express_map (express_map_r),
+        .i_express_any (express_any_r),
         .o_lk_req      (lk_req[p]),
         .o_lk_express  (lk_express[p]),
         .o_lk_da       (lk_da[p]),

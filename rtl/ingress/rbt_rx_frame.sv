@@ -23,8 +23,9 @@ module rbt_rx_frame
     input  logic                i_end_bad,
 
     // port settings
-    input logic [NUM_PORTS-1:0]                  i_default_mask,
-    input logic [NUM_PORTS-1:0][NUM_CLASSES-1:0] i_express_map,
+    input logic [  NUM_PORTS-1:0]                  i_default_mask,
+    input logic [  NUM_PORTS-1:0][NUM_CLASSES-1:0] i_express_map,
+    input logic [NUM_CLASSES-1:0]                  i_express_any,
 
     // stream table lookup
     output logic                     o_lk_req,
@@ -212,12 +213,7 @@ module rbt_rx_frame
   logic hint_express;
   logic lk_express_r;
 
-  always_comb begin
-    hint_express = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      hint_express = hint_express || i_express_map[p][lk_class];
-    end
-  end
+  assign hint_express = i_express_any[lk_class];
 
   always_ff @(posedge i_clk) begin
     if (lk_new) begin
