@@ -161,7 +161,8 @@ module rbt_edit_chan
   logic   [KEEP_W-1:0]      out_keep_r;
   logic                     out_last_r;
   logic                     out_user_r;
-  logic   [ LEN_W-1:0]      out_bytes_r;
+  logic   [ LEN_W-1:0]      out_sent_r;
+  logic   [KCNT_W-1:0]      out_count_r;
 
   logic                     out_free;
   logic                     start_ok;
@@ -456,7 +457,8 @@ module rbt_edit_chan
     carry_r <= carry_nxt;
     if (out_free && emit) begin
       out_data_r  <= beat;
-      out_bytes_r <= sent_r + LEN_W'(keep_cnt);
+      out_sent_r  <= sent_r;
+      out_count_r <= keep_cnt;
     end
   end
 
@@ -482,7 +484,7 @@ module rbt_edit_chan
     end else begin
       done_r       <= out_valid_r && out_last_r && i_tready;
       done_abort_r <= out_user_r;
-      done_bytes_r <= out_bytes_r;
+      done_bytes_r <= out_sent_r + LEN_W'(out_count_r);
     end
   end
 
