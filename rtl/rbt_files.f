@@ -64,6 +64,7 @@ edit/rbt_edit_counter.sv
 edit/rbt_edit_chan.sv
 edit/rbt_edit.sv
 admit/rbt_admit_pkg.sv
+admit/rbt_admit_adder.sv
 admit/rbt_admit_calc.sv
 admit/rbt_admit_regs.sv
 admit/rbt_admit_queue.sv

@@ -87,6 +87,12 @@ module rbt_admit
   reason_e                                                    reason_r;
   logic      [       LAT_W-1:0]                               scan_min_r;
   logic                                                       scan_valid_r;
+  logic                                                       scan_hit_r;
+  logic      [       LAT_W-1:0]                               scan_budget_r;
+  logic      [       LAT_W-1:0]                               scan_acc_r;
+  logic                                                       scan_room_valid_r;
+  logic      [       LAT_W-1:0]                               scan_room_r;
+  logic                                                       scan_busy;
 
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][  SUM_W-1:0] burst_sum;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] count;
@@ -256,7 +262,7 @@ module rbt_admit
       .i_class      (class_r),
       .i_entry      (entry_r),
       .i_product    (product_r),
-      .i_rescan_done((ctrl_r == CT_RESCAN) && scan_r[HANDLE_W] && !scan_valid_r),
+      .i_rescan_done((ctrl_r == CT_RESCAN) && scan_r[HANDLE_W] && !scan_busy),
       .i_rescan_min (scan_min_r),
       .i_remove_done((ctrl_r == CT_RESULT) && (cur_r.kind == KIND_REMOVE)),
       .i_entry_rd   (entry_rd_en),
@@ -433,7 +439,7 @@ module rbt_admit
         end
       end
       CT_RESCAN: begin
-        if (scan_r[HANDLE_W] && !scan_valid_r) begin
+        if (scan_r[HANDLE_W] && !scan_busy) begin
           ctrl_nxt = CT_CALC;
         end
       end
@@ -528,13 +534,21 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Rescan of the least headroom after a removal
   // --------------------------------------------------------------------------
+  // Each entry read passes three stages: match, headroom, least so far.
+  assign scan_busy = scan_valid_r || scan_hit_r || scan_room_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_r       <= '0;
-      scan_valid_r <= 1'b0;
-      scan_min_r   <= LAT_INF;
+      scan_r            <= '0;
+      scan_valid_r      <= 1'b0;
+      scan_hit_r        <= 1'b0;
+      scan_room_valid_r <= 1'b0;
+      scan_min_r        <= LAT_INF;
     end else begin
       scan_valid_r <= (ctrl_r == CT_RESCAN) && !scan_r[HANDLE_W];
+      scan_hit_r <= scan_valid_r && entry_rd_data.mask[cur_r.port]
+                 && (entry_rd_data.rsv.tclass == class_r);
+      scan_room_valid_r <= scan_hit_r;
       if (ctrl_r != CT_RESCAN) begin
         scan_r     <= '0;
         scan_min_r <= LAT_INF;
@@ -542,12 +556,17 @@ module rbt_admit
         if (!scan_r[HANDLE_W]) begin
           scan_r <= scan_r + 1'b1;
         end
-        if (scan_valid_r && entry_rd_data.mask[cur_r.port] && (entry_rd_data.rsv.tclass == class_r)
-            && ((entry_rd_data.rsv.budget - entry_rd_data.rsv.acc_lat) < scan_min_r)) begin
-          scan_min_r <= entry_rd_data.rsv.budget - entry_rd_data.rsv.acc_lat;
+        if (scan_room_valid_r && (scan_room_r < scan_min_r)) begin
+          scan_min_r <= scan_room_r;
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_budget_r <= entry_rd_data.rsv.budget;
+    scan_acc_r    <= entry_rd_data.rsv.acc_lat;
+    scan_room_r   <= scan_budget_r - scan_acc_r;
   end
 
   always_comb begin

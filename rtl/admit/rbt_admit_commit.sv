@@ -57,7 +57,8 @@ module rbt_admit_commit
   logic   [NUM_PORTS-1:0]                               reserved_r;
 
   // next values of the sums of the request
-  logic   [    SUM_W-1:0]                               sum_next_r;
+  logic   [    SUM_W-1:0]                               sum_now_r;
+  logic   [    SUM_W-1:0]                               sum_next;
   logic   [  COUNT_W-1:0]                               count_next_r;
   logic   [    LAT_W-1:0]                               room_r;
   logic                                                 room_less_r;
@@ -120,20 +121,31 @@ module rbt_admit_commit
   // --------------------------------------------------------------------------
   // The new sum, count and headroom of the request are formed every cycle
   // from the registered tables, so that the commit only selects them. The
-  // request, its class and product are held from the multiply on, and no
-  // table changes in the cycle before a commit.
+  // sum takes two cycles after the product is final, which is the shortest
+  // time from the multiply to a commit (a removal). The request and its
+  // class are held from the pop on, and no table changes in the two cycles
+  // before a commit.
   always_ff @(posedge i_clk) begin
+    sum_now_r    <= burst_sum_r[i_cur.port][i_class];
     room_r       <= i_cur.budget - i_cur.acc_lat;
-    room_less_r  <= (i_cur.budget - i_cur.acc_lat) < headroom_r[i_cur.port][i_class];
+    room_less_r  <= room_r < headroom_r[i_cur.port][i_class];
     count_last_r <= count_r[i_cur.port][i_class] == COUNT_W'(1);
     if (i_cur.kind == KIND_REMOVE) begin
-      sum_next_r   <= burst_sum_r[i_cur.port][i_class] - SUM_W'(i_product);
       count_next_r <= count_r[i_cur.port][i_class] - 1'b1;
     end else begin
-      sum_next_r   <= burst_sum_r[i_cur.port][i_class] + SUM_W'(i_product);
       count_next_r <= count_r[i_cur.port][i_class] + 1'b1;
     end
   end
+
+  rbt_admit_adder #(
+      .WIDTH(SUM_W)
+  ) u_sum (
+      .i_clk  (i_clk),
+      .i_a    (sum_now_r),
+      .i_b    ((i_cur.kind == KIND_REMOVE) ? ~SUM_W'(i_product) : SUM_W'(i_product)),
+      .i_carry(i_cur.kind == KIND_REMOVE),
+      .o_sum  (sum_next)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -143,7 +155,7 @@ module rbt_admit_commit
       reserved_r  <= '0;
     end else begin
       if (i_commit) begin
-        burst_sum_r[i_cur.port][i_class] <= sum_next_r;
+        burst_sum_r[i_cur.port][i_class] <= sum_next;
         count_r[i_cur.port][i_class]     <= count_next_r;
       end
       if (i_commit && (i_cur.kind == KIND_ADD)) begin
@@ -185,10 +197,20 @@ module rbt_admit_commit
       i_class
   ) && $stable(
       i_product
+  ) && $past(
+      $stable(i_product)
   ) && !$past(
       i_commit
   ) && !$past(
+      i_commit, 2
+  ) && !$past(
+      i_commit, 3
+  ) && !$past(
       i_rescan_done
+  ) && !$past(
+      i_rescan_done, 2
+  ) && !$past(
+      i_rescan_done, 3
   ));
   a_reserved_has_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
