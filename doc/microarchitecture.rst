@@ -722,6 +722,13 @@ taken from the read data of another RAM. The paths that still miss the
 clock lie in control logic and are listed by unit with the measured results
 in the README.
 
+The admission controller is not bound by the frame rate, so its arithmetic
+is spread over as many registers as it needs. The settings and tables of the
+request port are registered ahead of the bound pipeline, the new sums of a
+commit are formed in the cycles before it, and every sum wider than about 30
+bits is split over two register stages (rbt_admit_adder). The bounds of one
+port take 105 cycles, 12 per class after a prefix of 9.
+
 Hold at the fast corner is timed before clock tree synthesis and hold
 repair. A staged register drives its macro pins through no logic, so these
 paths show negative hold slack against the macro hold time of 50 ps and the
