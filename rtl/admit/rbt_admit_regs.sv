@@ -74,48 +74,44 @@ module rbt_admit_regs
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  rsp_e                                      rsp_r;
-  rsp_e                                      rsp_nxt;
-  logic                                      cfg_busy_r;
-  logic                                      cfg_rd_wait_r;
-  logic                                      cfg_done;
-  logic                                      cfg_err;
-  logic    [           31:0]                 cfg_rdata;
-  logic                                      cfg_write;
-  logic                                      cfg_read;
-  logic    [ CFG_ADDR_W-1:0]                 cfg_addr;
+  rsp_e                                   rsp_r;
+  rsp_e                                   rsp_nxt;
+  logic                                   cfg_busy_r;
+  logic                                   cfg_rd_wait_r;
+  logic                                   cfg_done;
+  logic                                   cfg_err;
+  logic [           31:0]                 cfg_rdata;
+  logic                                   cfg_write;
+  logic                                   cfg_read;
+  logic [ CFG_ADDR_W-1:0]                 cfg_addr;
 
-  logic                                      hit_residue;
-  logic                                      hit_ungated;
-  logic                                      hit_bound;
-  logic                                      hit_headroom;
-  logic                                      hit_admitted;
-  logic                                      hit_decisions;
-  logic    [     PORT_W-1:0]                 addr_port;
-  logic    [    QUEUE_W-1:0]                 addr_queue;
-  logic    [           31:0]                 res_status;
+  logic                                   hit_residue;
+  logic                                   hit_ungated;
+  logic                                   hit_bound;
+  logic                                   hit_headroom;
+  logic                                   hit_admitted;
+  logic                                   hit_decisions;
+  logic [     PORT_W-1:0]                 addr_port;
+  logic [    QUEUE_W-1:0]                 addr_queue;
+  logic [           31:0]                 res_status;
 
   // request registers
-  logic    [   HANDLE_W-1:0]                 req_handle_r;
-  logic    [     PORT_W-1:0]                 req_port_r;
-  logic    [    CLASS_W-1:0]                 req_class_r;
-  logic                                      req_remove_r;
-  logic                                      req_flip_r;
-  logic    [      LEN_W-1:0]                 req_max_frame_r;
-  logic    [      FPI_W-1:0]                 req_fpi_r;
-  logic    [      LAT_W-1:0]                 req_acc_lat_r;
-  logic    [      LAT_W-1:0]                 req_budget_r;
-  logic    [  NUM_PORTS-1:0][     LEN_W-1:0] residue_r;
-  logic    [  NUM_PORTS-1:0][INTERVAL_W-1:0] ungated_cycle_r;
+  logic [   HANDLE_W-1:0]                 req_handle_r;
+  logic [     PORT_W-1:0]                 req_port_r;
+  logic [    CLASS_W-1:0]                 req_class_r;
+  logic                                   req_remove_r;
+  logic                                   req_flip_r;
+  logic [      LEN_W-1:0]                 req_max_frame_r;
+  logic [      FPI_W-1:0]                 req_fpi_r;
+  logic [      LAT_W-1:0]                 req_acc_lat_r;
+  logic [      LAT_W-1:0]                 req_budget_r;
+  logic [  NUM_PORTS-1:0][     LEN_W-1:0] residue_r;
+  logic [  NUM_PORTS-1:0][INTERVAL_W-1:0] ungated_cycle_r;
 
   // decision counters, indexed by reason
-  logic    [NUM_REASONS-1:0][    STAT_W-1:0] decisions_r;
-  logic    [     STAT_W-1:0]                 list_accepted_r;
-  logic    [     STAT_W-1:0]                 list_refused_r;
-  logic                                      count_r;
-  kind_e                                     count_kind_r;
-  logic                                      count_accepted_r;
-  reason_e                                   count_reason_r;
+  logic [NUM_REASONS-1:0][    STAT_W-1:0] decisions_r;
+  logic [     STAT_W-1:0]                 list_accepted_r;
+  logic [     STAT_W-1:0]                 list_refused_r;
 
   // --------------------------------------------------------------------------
   // Decode
@@ -250,34 +246,23 @@ module rbt_admit_regs
   // --------------------------------------------------------------------------
   // Decision counters
   // --------------------------------------------------------------------------
-  // Counted one cycle after the result enters the result FIFO. A read of
-  // RES_STATUS takes longer than that, so a result seen there is counted.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r <= 1'b0;
-    end else begin
-      count_r <= i_result_push;
-    end
-    count_kind_r     <= i_result_kind;
-    count_accepted_r <= i_result_accepted;
-    count_reason_r   <= i_result_reason;
-  end
-
+  // Counted as the result enters the result FIFO, so a result seen in
+  // RES_STATUS is already counted.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       decisions_r     <= '0;
       list_accepted_r <= '0;
       list_refused_r  <= '0;
-    end else if (count_r) begin
+    end else if (i_result_push) begin
       for (int r = 0; r < NUM_REASONS; r++) begin
-        if (count_reason_r == reason_e'(r)) begin
+        if (i_result_reason == reason_e'(r)) begin
           decisions_r[r] <= decisions_r[r] + 1'b1;
         end
       end
-      if ((count_kind_r == KIND_SWAP) && count_accepted_r) begin
+      if ((i_result_kind == KIND_SWAP) && i_result_accepted) begin
         list_accepted_r <= list_accepted_r + 1'b1;
       end
-      if ((count_kind_r == KIND_SWAP) && !count_accepted_r) begin
+      if ((i_result_kind == KIND_SWAP) && !i_result_accepted) begin
         list_refused_r <= list_refused_r + 1'b1;
       end
     end
@@ -361,7 +346,7 @@ module rbt_admit_regs
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       results_written_r <= '0;
-    end else if (count_r) begin
+    end else if (i_result_push) begin
       results_written_r <= results_written_r + 1'b1;
     end
   end
