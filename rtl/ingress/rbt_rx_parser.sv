@@ -185,6 +185,8 @@ module rbt_rx_parser
   logic                    keep_err_r;
   logic     [  WORD_W-1:0] acc_r;
   logic     [  FILL_W-1:0] fill_r;
+  logic     [ TOTAL_W-1:0] room_r;
+  logic                    word_full;
   logic                    flush_r;
   logic                    wr_valid_r;
   wr_word_t                wr_word_r;
@@ -268,6 +270,10 @@ module rbt_rx_parser
     total  = TOTAL_W'(fill_r) + TOTAL_W'(store_bytes);
   end
 
+  // The word fills when the stored bytes reach the room left in it, which
+  // keeps the fill sum off the word select.
+  assign word_full = (TOTAL_W'(store_bytes) >= room_r);
+
   // Header completes on the SA beat of an untagged frame, on the tag beat, or at tlast.
   always_comb begin
     hdr_now = !hdr_sent_r && (beat_last || (beat_r == BEAT_TAG) ||
@@ -349,6 +355,7 @@ module rbt_rx_parser
       keep_err_r <= 1'b0;
       acc_r      <= '0;
       fill_r     <= '0;
+      room_r     <= TOTAL_W'(WORD_BYTES);
       flush_r    <= 1'b0;
     end else if (consume) begin
       if (beat_last) begin
@@ -365,24 +372,29 @@ module rbt_rx_parser
         keep_err_r <= keep_bad;
       end
 
-      if (total >= TOTAL_W'(WORD_BYTES)) begin
+      if (word_full) begin
         acc_r   <= WORD_W'(window[WIN_W-1:WORD_W]);
         fill_r  <= FILL_W'(total - TOTAL_W'(WORD_BYTES));
+        room_r  <= TOTAL_W'(2 * WORD_BYTES) - total;
         flush_r <= beat_last && (total > TOTAL_W'(WORD_BYTES));
         if (beat_last && (total == TOTAL_W'(WORD_BYTES))) begin
           acc_r  <= '0;
           fill_r <= '0;
+          room_r <= TOTAL_W'(WORD_BYTES);
         end
       end else if (beat_last) begin
         acc_r  <= '0;
         fill_r <= '0;
+        room_r <= TOTAL_W'(WORD_BYTES);
       end else begin
         acc_r  <= window[WORD_W-1:0];
         fill_r <= FILL_W'(total);
+        room_r <= TOTAL_W'(WORD_BYTES) - total;
       end
     end else if (flush_r && out_free) begin
       acc_r   <= '0;
       fill_r  <= '0;
+      room_r  <= TOTAL_W'(WORD_BYTES);
       flush_r <= 1'b0;
     end
   end
@@ -413,7 +425,7 @@ module rbt_rx_parser
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
-    end else if (consume && ((total >= TOTAL_W'(WORD_BYTES)) || beat_last)) begin
+    end else if (consume && (word_full || beat_last)) begin
       wr_valid_r <= 1'b1;
     end else if (flush_r && out_free) begin
       wr_valid_r <= 1'b1;
@@ -422,15 +434,19 @@ module rbt_rx_parser
     end
   end
 
+  // The word is loaded whenever the output is free, because it only counts
+  // where wr_valid_r is set with it. The load then waits for no beat decode.
   always_ff @(posedge i_clk) begin
-    if (consume && ((total >= TOTAL_W'(WORD_BYTES)) || beat_last)) begin
-      wr_word_r.data <= window[WORD_W-1:0];
-      wr_word_r.last <= beat_last && (total <= TOTAL_W'(WORD_BYTES));
-      wr_word_r.bytes <= (total >= TOTAL_W'(WORD_BYTES)) ? WBYTES_W'(WORD_BYTES) : WBYTES_W'(total);
-    end else if (flush_r && out_free) begin
-      wr_word_r.data  <= acc_r;
-      wr_word_r.last  <= 1'b1;
-      wr_word_r.bytes <= WBYTES_W'(fill_r);
+    if (out_free) begin
+      if (flush_r) begin
+        wr_word_r.data  <= acc_r;
+        wr_word_r.last  <= 1'b1;
+        wr_word_r.bytes <= WBYTES_W'(fill_r);
+      end else begin
+        wr_word_r.data  <= window[WORD_W-1:0];
+        wr_word_r.last  <= beat_last && (total <= TOTAL_W'(WORD_BYTES));
+        wr_word_r.bytes <= word_full ? WBYTES_W'(WORD_BYTES) : WBYTES_W'(total);
+      end
     end
   end
 
@@ -524,6 +540,8 @@ module rbt_rx_parser
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |-> i_hdr_ready);
   a_flush_only_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_r |-> fill_r != '0);
+  a_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(room_r) + 32'(fill_r) == WORD_BYTES);
 `endif
 
 endmodule
