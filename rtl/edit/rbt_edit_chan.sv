@@ -263,14 +263,12 @@ module rbt_edit_chan
     data_abort    = abort_r;
 
     unique case (state_r)
+      // The beat is taken from the FIFO state alone, because it only counts
+      // when emitted.
       ST_HEAD0: begin
-        if (!fifo_empty && start_ok) begin
+        beat = fifo_empty ? in_word.data[7:0] : head.data[7:0];
+        if ((!fifo_empty && start_ok) || start_now) begin
           emit      = 1'b1;
-          beat      = head.data[7:0];
-          state_nxt = ST_HEAD1;
-        end else if (start_now) begin
-          emit      = 1'b1;
-          beat      = in_word.data[7:0];
           state_nxt = ST_HEAD1;
         end
       end
@@ -392,8 +390,12 @@ module rbt_edit_chan
         state_nxt = ST_HEAD0;
       end
     end
+    // A start changes only the state, so the rest of the frame state never
+    // waits for the word that the reader presents.
     if (!(emit && out_free)) begin
-      state_nxt     = state_r;
+      state_nxt = state_r;
+    end
+    if (!(emit && out_free && (state_r != ST_HEAD0))) begin
       half_nxt      = half_r;
       shift_nxt     = shift_r;
       carry_nxt     = carry_r;
@@ -441,7 +443,7 @@ module rbt_edit_chan
       abort_r     <= abort_nxt;
       sent_r      <= sent_nxt;
       lasts_r     <= lasts_nxt;
-      if (out_free && emit) begin
+      if (out_free) begin
         out_keep_r <= keep_mask(keep_cnt);
       end
       if (out_free) begin
@@ -455,7 +457,9 @@ module rbt_edit_chan
   // Datapath registers carry no control meaning, so they are not reset.
   always_ff @(posedge i_clk) begin
     carry_r <= carry_nxt;
-    if (out_free && emit) begin
+    // The beat registers load whenever the output is free, because they only
+    // count where out_valid_r is set with them.
+    if (out_free) begin
       out_data_r  <= beat;
       out_sent_r  <= sent_r;
       out_count_r <= keep_cnt;
