@@ -82,9 +82,12 @@ module rbt_ingress
   logic          [  NUM_PORTS-1:0]                               evt_express;
   logic                                                          evt_pick_valid;
   logic          [  NUM_PORTS-1:0]                               evt_pick;
-  logic          [     PORT_W-1:0]                               evt_pick_port;
   logic                                                          evt_valid_r;
   evt_t                                                          evt_r;
+  evt_t                                                          evt_pick_head;
+  logic          [      MAC_W-1:0]                               pick_da;
+  logic          [      MAC_W-1:0]                               pick_sa;
+  logic          [      VID_W-1:0]                               pick_vid;
 
   logic                                                          cmd_valid;
   logic                                                          cmd_ready;
@@ -197,6 +200,19 @@ module rbt_ingress
       .o_index (lk_pick_port)
   );
 
+  // The key is selected by the one-hot grant, which spares the index
+  // decode on the way into the table.
+  always_comb begin
+    pick_da  = '0;
+    pick_sa  = '0;
+    pick_vid = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pick_da  = pick_da | ({MAC_W{lk_pick[p]}} & lk_da[p]);
+      pick_sa  = pick_sa | ({MAC_W{lk_pick[p]}} & lk_sa[p]);
+      pick_vid = pick_vid | ({VID_W{lk_pick[p]}} & lk_vid[p]);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stream table
   // --------------------------------------------------------------------------
@@ -207,9 +223,9 @@ module rbt_ingress
       .i_lk_valid    (lk_pick_valid),
       .o_lk_ready    (lk_ready),
       .i_lk_port     (lk_pick_port),
-      .i_lk_da       (lk_da[lk_pick_port]),
-      .i_lk_sa       (lk_sa[lk_pick_port]),
-      .i_lk_vid      (lk_vid[lk_pick_port]),
+      .i_lk_da       (pick_da),
+      .i_lk_sa       (pick_sa),
+      .i_lk_vid      (pick_vid),
       .o_res_valid   (res_valid),
       .o_res_port    (res_port),
       .o_res_hit     (res_hit),
@@ -253,6 +269,8 @@ module rbt_ingress
     end
   end
 
+  // The index is left open, because the grant selects the event.
+  // verilator lint_off PINCONNECTEMPTY
   rbt_rr_arbiter #(
       .N(NUM_PORTS)
   ) u_event_arb (
@@ -263,8 +281,9 @@ module rbt_ingress
       .i_accept(1'b1),
       .o_valid (evt_pick_valid),
       .o_grant (evt_pick),
-      .o_index (evt_pick_port)
+      .o_index ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -274,10 +293,17 @@ module rbt_ingress
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (evt_pick_valid) begin
-      evt_r <= evt_head[evt_pick_port].evt;
+  // The event is taken by the one-hot grant and loaded every cycle, because
+  // it only counts where evt_valid_r is set with it.
+  always_comb begin
+    evt_pick_head = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      evt_pick_head = evt_pick_head | ({$bits(evt_t) {evt_pick[p]}} & evt_head[p].evt);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt_r <= evt_pick_head;
   end
 
   assign o_evt_valid = evt_valid_r;
