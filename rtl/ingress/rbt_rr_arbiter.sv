@@ -18,43 +18,54 @@ module rbt_rr_arbiter #(
 
   logic [IDX_W-1:0] next_urgent_r;
   logic [IDX_W-1:0] next_plain_r;
-  logic [IDX_W-1:0] next;
   logic [    N-1:0] urgent;
-  logic [    N-1:0] pool;
   logic             tier_urgent;
+  logic [    N-1:0] grant_urgent;
+  logic [    N-1:0] grant_plain;
   logic             found;
   logic [IDX_W-1:0] pick;
-  logic [IDX_W-1:0] candidate;
+
+  // First request at or after the start, as a one-hot vector
+  function automatic logic [N-1:0] first_from(input logic [N-1:0] request,
+                                              input logic [IDX_W-1:0] start);
+    logic [N-1:0] upper;
+    logic [N-1:0] upper_first;
+    logic [N-1:0] any_first;
+    logic         upper_seen;
+    logic         any_seen;
+    upper_seen = 1'b0;
+    any_seen   = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      upper[i]       = request[i] && (i >= int'(start));
+      upper_first[i] = upper[i] && !upper_seen;
+      any_first[i]   = request[i] && !any_seen;
+      upper_seen     = upper_seen || upper[i];
+      any_seen       = any_seen || request[i];
+    end
+    return upper_seen ? upper_first : any_first;
+  endfunction
 
   // Each tier keeps its own pointer, so that urgent grants never move a
-  // waiting plain request back in its round.
-  assign urgent      = i_req & i_prio;
-  assign tier_urgent = urgent != '0;
-  assign pool        = tier_urgent ? urgent : i_req;
-  assign next        = tier_urgent ? next_urgent_r : next_plain_r;
+  // waiting plain request back in its round. Both tiers are searched at once
+  // and the tier is chosen on the one-hot result, which keeps the priority
+  // inputs off the front of the search.
+  assign urgent       = i_req & i_prio;
+  assign tier_urgent  = urgent != '0;
+  assign grant_urgent = first_from(urgent, next_urgent_r);
+  assign grant_plain  = first_from(i_req, next_plain_r);
+  assign o_grant      = tier_urgent ? grant_urgent : grant_plain;
 
-  // First request at or after the pointer
+  // Index of the grant
   always_comb begin
-    found = 1'b0;
-    pick  = '0;
-    for (int offset = 0; offset < N; offset++) begin
-      candidate = IDX_W'(32'(next) + offset);
-      if (!found && pool[candidate]) begin
-        found = 1'b1;
-        pick  = candidate;
-      end
+    pick = '0;
+    for (int i = 0; i < N; i++) begin
+      pick = pick | ({IDX_W{o_grant[i]}} & IDX_W'(i));
     end
   end
 
+  assign found   = i_req != '0;
   assign o_valid = found;
   assign o_index = pick;
-
-  always_comb begin
-    o_grant = '0;
-    if (found) begin
-      o_grant[pick] = 1'b1;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -82,7 +82,6 @@ module rbt_rx_frame
   logic      [    MAC_W-1:0] lk_da;
   logic      [    MAC_W-1:0] lk_sa;
   logic      [    VID_W-1:0] lk_vid;
-  logic      [  CLASS_W-1:0] lk_class;
   logic                      res_apply;
   logic                      res_now;
   logic                      res_hit;
@@ -203,7 +202,6 @@ module rbt_rx_frame
   assign lk_da       = i_key_valid ? i_key.da : i_hdr.da;
   assign lk_sa       = i_key_valid ? i_key.sa : i_hdr.sa;
   assign lk_vid      = i_key_valid ? i_key.vid : i_hdr.vid;
-  assign lk_class    = i_key_valid ? i_key.tclass : i_hdr.tclass;
   assign o_lk_req    = lk_req_r || lk_new;
   assign o_lk_da     = lk_new ? lk_da : hdr_r.da;
   assign o_lk_sa     = lk_new ? lk_sa : hdr_r.sa;
@@ -213,7 +211,9 @@ module rbt_rx_frame
   logic hint_express;
   logic lk_express_r;
 
-  assign hint_express = i_express_any[lk_class];
+  // Each source looks up its own class, so the key valid selects one bit
+  // instead of the class ahead of the table.
+  assign hint_express = i_key_valid ? i_express_any[i_key.tclass] : i_express_any[i_hdr.tclass];
 
   always_ff @(posedge i_clk) begin
     if (lk_new) begin
