@@ -24,7 +24,29 @@ module rbt_stream_hash
     return state;
   endfunction
 
-  assign o_hash0 = crc(i_key, HASH0_POLY);
-  assign o_hash1 = crc(i_key, HASH1_POLY);
+  // The CRC is linear with a zero start, so each hash bit is the parity of
+  // the key bits whose own CRC sets it. Written as one reduction per bit, the
+  // trees are balanced and do not follow the serial order of the loop.
+  function automatic logic [BUCKET_W-1:0][KEY_W-1:0] crc_matrix(input logic [BUCKET_W-1:0] poly);
+    logic [BUCKET_W-1:0][KEY_W-1:0] matrix;
+    logic [BUCKET_W-1:0]            column;
+    for (int i = 0; i < KEY_W; i++) begin
+      column = crc(KEY_W'(1) << i, poly);
+      for (int b = 0; b < BUCKET_W; b++) begin
+        matrix[b][i] = column[b];
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam logic [BUCKET_W-1:0][KEY_W-1:0] MATRIX0 = crc_matrix(HASH0_POLY);
+  localparam logic [BUCKET_W-1:0][KEY_W-1:0] MATRIX1 = crc_matrix(HASH1_POLY);
+
+  always_comb begin
+    for (int b = 0; b < BUCKET_W; b++) begin
+      o_hash0[b] = ^(KEY_W'(i_key) & MATRIX0[b]);
+      o_hash1[b] = ^(KEY_W'(i_key) & MATRIX1[b]);
+    end
+  end
 
 endmodule

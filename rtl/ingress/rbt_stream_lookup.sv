@@ -37,6 +37,7 @@ module rbt_stream_lookup
     // bucket reads, given one cycle ahead of the read
     output logic                    o_read_nxt,
     output logic [TABLE_ADDR_W-1:0] o_read_addr_nxt[NUM_SUBTABLES],
+    input  logic [TABLE_ADDR_W-1:0] i_idle_addr_nxt,
     output logic                    o_read,
     input  logic [     ENTRY_W-1:0] i_read_data    [NUM_SUBTABLES][NUM_WAYS],
 
@@ -168,9 +169,17 @@ module rbt_stream_lookup
   assign bank_nxt   = !fr_valid_r ? i_cmd_bank : (fr_phase_r ? i_active : i_active_nxt);
   assign o_read_nxt = i_rst_n && (fr_valid_r || i_ctl_take);
 
+  // The frame hashes are the deepest input of the RAM address, so the frame
+  // choice is made last, ahead of the command and the idle address.
   always_comb begin
     for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
-      o_read_addr_nxt[sub] = {bank_nxt, hash[sub]};
+      if (fr_valid_r && i_rst_n) begin
+        o_read_addr_nxt[sub] = fr_phase_r ? {i_active, sa_hash[sub]} : {i_active_nxt, da_hash[sub]};
+      end else if (o_read_nxt) begin
+        o_read_addr_nxt[sub] = {i_cmd_bank, cmd_hash[sub]};
+      end else begin
+        o_read_addr_nxt[sub] = i_idle_addr_nxt;
+      end
     end
   end
 

@@ -149,6 +149,7 @@ module rbt_stream_table
       .i_stash_valid      (stash_valid_r),
       .o_read_nxt         (lookup_read_nxt),
       .o_read_addr_nxt    (lookup_addr_nxt),
+      .i_idle_addr_nxt    ({active_nxt, copy_rd_idx_nxt[BUCKET_W-1:0]}),
       .o_read             (lookup_read),
       .i_read_data        (rd_data),
       .o_match_valid      (s4_valid),
@@ -183,8 +184,7 @@ module rbt_stream_table
 
   always_comb begin
     for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
-      rd_addr_nxt[sub] = lookup_read_nxt ? lookup_addr_nxt[sub]
-                                         : {active_nxt, copy_rd_idx_nxt[BUCKET_W-1:0]};
+      rd_addr_nxt[sub] = lookup_addr_nxt[sub];
     end
   end
 
