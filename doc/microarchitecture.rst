@@ -729,6 +729,15 @@ commit are formed in the cycles before it, and every sum wider than about 30
 bits is split over two register stages (rbt_admit_adder). The bounds of one
 port take 105 cycles, 12 per class after a prefix of 9.
 
+The stream lookup of rbt_ingress starts in the cycle of the key or header
+pulse, so its request path is kept short instead of deepened. The lookup
+arbiter searches the urgent and plain tiers side by side and chooses the tier
+on the one-hot grant, and each frame context looks up the express hint for
+its key and for its header separately. The bucket hashes are built as one
+parity tree per hash bit, and the RAM read address takes the frame hash in
+its last select, after the command and idle addresses. No cycle count of
+the lookup changes.
+
 Hold at the fast corner is timed before clock tree synthesis and hold
 repair. A staged register drives its macro pins through no logic, so these
 paths show negative hold slack against the macro hold time of 50 ps and the
