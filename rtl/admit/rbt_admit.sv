@@ -87,6 +87,12 @@ module rbt_admit
   reason_e                                                    reason_r;
   logic      [       LAT_W-1:0]                               scan_min_r;
   logic                                                       scan_valid_r;
+  logic                                                       scan_hit_r;
+  logic      [       LAT_W-1:0]                               scan_budget_r;
+  logic      [       LAT_W-1:0]                               scan_acc_r;
+  logic                                                       scan_room_valid_r;
+  logic      [       LAT_W-1:0]                               scan_room_r;
+  logic                                                       scan_busy;
 
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][  SUM_W-1:0] burst_sum;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][COUNT_W-1:0] count;
@@ -95,6 +101,15 @@ module rbt_admit
   logic      [   NUM_PORTS-1:0][      LEN_W-1:0]              residue;
   logic      [   NUM_PORTS-1:0][ INTERVAL_W-1:0]              ungated_cycle;
   logic      [   NUM_PORTS-1:0]                               reserved;
+
+  // settings and tables of the request port
+  logic      [ NUM_CLASSES-1:0][      LEN_W-1:0]              port_qmax_r;
+  logic      [ NUM_CLASSES-1:0]                               port_express_r;
+  logic      [       LEN_W-1:0]                               port_residue_r;
+  logic      [  INTERVAL_W-1:0]                               port_ungated_r;
+  logic      [ NUM_CLASSES-1:0][      SUM_W-1:0]              port_burst_r;
+  logic      [ NUM_CLASSES-1:0][      LAT_W-1:0]              port_headroom_r;
+  logic      [ NUM_CLASSES-1:0]                               port_held_r;
 
   // queues
   logic                                                       cfg_push;
@@ -134,6 +149,7 @@ module rbt_admit
   bound_t    [ NUM_CLASSES-1:0]                               calc_pend;
   bound_t    [ NUM_CLASSES-1:0]                               calc_force;
   bound_t    [ NUM_CLASSES-1:0]                               calc_force_r;
+  bound_t                                                     own_force_r;
 
   // checks
   logic                                                       reserved_at_port;
@@ -146,6 +162,7 @@ module rbt_admit
   logic                                                       breaks;
   logic                                                       breaks_r;
   logic                                                       table_ready;
+  logic      [   NUM_PORTS-1:0]                               bound_wr_r;
   logic                                                       commit_now;
 
   function automatic logic [NUM_CLASSES-1:0] at_or_above(input logic [CLASS_W-1:0] tclass);
@@ -245,7 +262,7 @@ module rbt_admit
       .i_class      (class_r),
       .i_entry      (entry_r),
       .i_product    (product_r),
-      .i_rescan_done((ctrl_r == CT_RESCAN) && scan_r[HANDLE_W] && !scan_valid_r),
+      .i_rescan_done((ctrl_r == CT_RESCAN) && scan_r[HANDLE_W] && !scan_busy),
       .i_rescan_min (scan_min_r),
       .i_remove_done((ctrl_r == CT_RESULT) && (cur_r.kind == KIND_REMOVE)),
       .i_entry_rd   (entry_rd_en),
@@ -263,6 +280,20 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Controller
   // --------------------------------------------------------------------------
+
+  // The request port is fixed from the pop on, and every table and setting
+  // below is read at least two cycles after a change.
+  always_ff @(posedge i_clk) begin
+    port_qmax_r     <= i_qmax_sdu[cur_r.port];
+    port_express_r  <= i_express_map[cur_r.port];
+    port_residue_r  <= residue[cur_r.port];
+    port_ungated_r  <= ungated_cycle[cur_r.port];
+    port_burst_r    <= burst_sum[cur_r.port];
+    port_headroom_r <= headroom[cur_r.port];
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      port_held_r[c] <= count[cur_r.port][c] != '0;
+    end
+  end
 
   assign reserved_at_port = reserved[cur_r.port];
   assign rescan_needed    = (count[cur_r.port][class_r] != COUNT_W'(1))
@@ -287,11 +318,11 @@ module rbt_admit
   // The decision takes three steps after the bounds: the larger bound of
   // each class, then the budget sum and headroom compares, then the reason.
   always_comb begin
-    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(calc_force_r[class_r].value);
+    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(own_force_r.value);
     breaks = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      if ((count[cur_r.port][c] != '0) && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
-        if (calc_force_r[c].infinite || (calc_force_r[c].value > headroom[cur_r.port][c])) begin
+      if (port_held_r[c] && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
+        if (calc_force_r[c].infinite || (calc_force_r[c].value > port_headroom_r[c])) begin
           breaks = 1'b1;
         end
       end
@@ -301,6 +332,7 @@ module rbt_admit
   always_ff @(posedge i_clk) begin
     if (ctrl_r == CT_FORCE) begin
       calc_force_r <= calc_force;
+      own_force_r  <= calc_force[class_r];
     end
     if (ctrl_r == CT_WEIGH) begin
       need_r   <= need;
@@ -311,7 +343,7 @@ module rbt_admit
   always_comb begin
     decide_reason = REASON_OK;
     if (cur_r.kind == KIND_ADD) begin
-      if (calc_force_r[class_r].infinite) begin
+      if (own_force_r.infinite) begin
         decide_reason = REASON_INFINITE;
       end else if (need_r > (LAT_W + 1)'(cur_r.budget)) begin
         decide_reason = REASON_BUDGET;
@@ -407,7 +439,7 @@ module rbt_admit
         end
       end
       CT_RESCAN: begin
-        if (scan_r[HANDLE_W] && !scan_valid_r) begin
+        if (scan_r[HANDLE_W] && !scan_busy) begin
           ctrl_nxt = CT_CALC;
         end
       end
@@ -502,13 +534,21 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Rescan of the least headroom after a removal
   // --------------------------------------------------------------------------
+  // Each entry read passes three stages: match, headroom, least so far.
+  assign scan_busy = scan_valid_r || scan_hit_r || scan_room_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      scan_r       <= '0;
-      scan_valid_r <= 1'b0;
-      scan_min_r   <= LAT_INF;
+      scan_r            <= '0;
+      scan_valid_r      <= 1'b0;
+      scan_hit_r        <= 1'b0;
+      scan_room_valid_r <= 1'b0;
+      scan_min_r        <= LAT_INF;
     end else begin
       scan_valid_r <= (ctrl_r == CT_RESCAN) && !scan_r[HANDLE_W];
+      scan_hit_r <= scan_valid_r && entry_rd_data.mask[cur_r.port]
+                 && (entry_rd_data.rsv.tclass == class_r);
+      scan_room_valid_r <= scan_hit_r;
       if (ctrl_r != CT_RESCAN) begin
         scan_r     <= '0;
         scan_min_r <= LAT_INF;
@@ -516,12 +556,17 @@ module rbt_admit
         if (!scan_r[HANDLE_W]) begin
           scan_r <= scan_r + 1'b1;
         end
-        if (scan_valid_r && entry_rd_data.mask[cur_r.port] && (entry_rd_data.rsv.tclass == class_r)
-            && ((entry_rd_data.rsv.budget - entry_rd_data.rsv.acc_lat) < scan_min_r)) begin
-          scan_min_r <= entry_rd_data.rsv.budget - entry_rd_data.rsv.acc_lat;
+        if (scan_room_valid_r && (scan_room_r < scan_min_r)) begin
+          scan_min_r <= scan_room_r;
         end
       end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    scan_budget_r <= entry_rd_data.rsv.budget;
+    scan_acc_r    <= entry_rd_data.rsv.acc_lat;
+    scan_room_r   <= scan_budget_r - scan_acc_r;
   end
 
   always_comb begin
@@ -530,15 +575,24 @@ module rbt_admit
   end
 
   // --------------------------------------------------------------------------
-  // Bounds of the port, stored at the decision
+  // Bounds of the port, stored after the decision
   // --------------------------------------------------------------------------
+  // The write follows the decision by one cycle, in COMMIT or RESULT, so it
+  // lands with the result push at the latest.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bound_r <= '1;
+      bound_wr_r <= '0;
+      bound_r    <= '1;
     end else begin
+      bound_wr_r <= '0;
       if ((ctrl_r == CT_DECIDE) && accepted_r && (decide_reason == REASON_OK)) begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          bound_r[cur_r.port][c] <= calc_force_r[c].value;
+        bound_wr_r[cur_r.port] <= 1'b1;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bound_wr_r[p]) begin
+          for (int c = 0; c < NUM_CLASSES; c++) begin
+            bound_r[p][c] <= calc_force_r[c].value;
+          end
         end
       end
     end
@@ -547,13 +601,12 @@ module rbt_admit
   // --------------------------------------------------------------------------
   // Bound calculator
   // --------------------------------------------------------------------------
-  // The port's burst sums and the new burst are registered ahead of the
-  // bound pipeline. Neither changes while it runs, and it reads them first
-  // ten cycles after its start.
+  // The port's burst sums and the new burst pass two registers ahead of
+  // the bound pipeline. Neither changes while it runs, and it reads them
+  // first ten cycles after its start.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      calc_burst_sum[c] = (burst_sum[cur_r.port][c] > SUM_W'(LAT_MAX)) ?
-          LAT_MAX : burst_sum[cur_r.port][c][LAT_W-1:0];
+      calc_burst_sum[c] = (port_burst_r[c] > SUM_W'(LAT_MAX)) ? LAT_MAX : port_burst_r[c][LAT_W-1:0];
     end
     calc_new_burst = (product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0];
   end
@@ -589,10 +642,10 @@ module rbt_admit
       .i_rst_n        (i_rst_n),
       .i_start        (calc_start),
       .i_fast         (is_fast_port(cur_r.port)),
-      .i_qmax_sdu     (i_qmax_sdu[cur_r.port]),
-      .i_express      (i_express_map[cur_r.port]),
-      .i_residue      (residue[cur_r.port]),
-      .i_ungated_cycle(ungated_cycle[cur_r.port]),
+      .i_qmax_sdu     (port_qmax_r),
+      .i_express      (port_express_r),
+      .i_residue      (port_residue_r),
+      .i_ungated_cycle(port_ungated_r),
       .i_burst_sum    (calc_burst_sum_r),
       .i_new_valid    (cur_r.kind == KIND_ADD),
       .i_new_class    (class_r),
@@ -627,8 +680,13 @@ module rbt_admit
   a_flip_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flip |-> !i_table_busy);
   a_calc_inputs_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) calc_busy_r && $past(
+      calc_busy_r, 3
+  ) |-> calc_burst_sum_r == calc_burst_sum && calc_new_burst_r == calc_new_burst &&
+      port_burst_r == burst_sum[cur_r.port]);
+  a_port_settled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      calc_busy_r |-> calc_burst_sum_r == calc_burst_sum && calc_new_burst_r == calc_new_burst);
+      ctrl_r == CT_WEIGH |-> port_headroom_r == headroom[cur_r.port]);
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |-> ctrl_r == CT_IDLE);
 `endif

@@ -51,6 +51,8 @@ module rbt_ingress
   logic          [  NUM_PORTS-1:0][      PCP_W-1:0]              default_pcp;
   logic          [  NUM_PORTS-1:0][  NUM_PORTS-1:0]              default_mask;
   logic          [  NUM_PORTS-1:0][NUM_CLASSES-1:0][CLASS_W-1:0] pcp_map;
+  logic          [  NUM_PORTS-1:0][NUM_CLASSES-1:0]              express_map_r;
+  logic          [NUM_CLASSES-1:0]                               express_any_r;
 
   logic          [  NUM_PORTS-1:0]                               key_valid;
   rx_hdr_t       [  NUM_PORTS-1:0]                               key;
@@ -80,9 +82,12 @@ module rbt_ingress
   logic          [  NUM_PORTS-1:0]                               evt_express;
   logic                                                          evt_pick_valid;
   logic          [  NUM_PORTS-1:0]                               evt_pick;
-  logic          [     PORT_W-1:0]                               evt_pick_port;
   logic                                                          evt_valid_r;
   evt_t                                                          evt_r;
+  evt_t                                                          evt_pick_head;
+  logic          [      MAC_W-1:0]                               pick_da;
+  logic          [      MAC_W-1:0]                               pick_sa;
+  logic          [      VID_W-1:0]                               pick_vid;
 
   logic                                                          cmd_valid;
   logic                                                          cmd_ready;
@@ -97,6 +102,23 @@ module rbt_ingress
   logic          [KEY_COUNT_W-1:0]                               count_active;
   logic          [KEY_COUNT_W-1:0]                               count_shadow;
   logic                                                          table_init_done;
+
+  // --------------------------------------------------------------------------
+  // Express classes
+  // --------------------------------------------------------------------------
+  // The map only orders lookups and events, so it is taken a cycle late,
+  // with the classes that are express on some port formed ahead.
+  always_ff @(posedge i_clk) begin
+    express_map_r <= i_express_map;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      logic any;
+      any = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        any = any || i_express_map[p][c];
+      end
+      express_any_r[c] <= any;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Port parsers and frame contexts
@@ -143,7 +165,8 @@ module rbt_ingress
         .i_end_length  (rx_end[p].length),
         .i_end_bad     (rx_end[p].err != RX_OK),
         .i_default_mask(default_mask[p]),
-        .i_express_map (i_express_map),
+        .i_express_map (express_map_r),
+        .i_express_any (express_any_r),
         .o_lk_req      (lk_req[p]),
         .o_lk_express  (lk_express[p]),
         .o_lk_da       (lk_da[p]),
@@ -177,6 +200,19 @@ module rbt_ingress
       .o_index (lk_pick_port)
   );
 
+  // The key is selected by the one-hot grant, which spares the index
+  // decode on the way into the table.
+  always_comb begin
+    pick_da  = '0;
+    pick_sa  = '0;
+    pick_vid = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pick_da  = pick_da | ({MAC_W{lk_pick[p]}} & lk_da[p]);
+      pick_sa  = pick_sa | ({MAC_W{lk_pick[p]}} & lk_sa[p]);
+      pick_vid = pick_vid | ({VID_W{lk_pick[p]}} & lk_vid[p]);
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Stream table
   // --------------------------------------------------------------------------
@@ -187,9 +223,9 @@ module rbt_ingress
       .i_lk_valid    (lk_pick_valid),
       .o_lk_ready    (lk_ready),
       .i_lk_port     (lk_pick_port),
-      .i_lk_da       (lk_da[lk_pick_port]),
-      .i_lk_sa       (lk_sa[lk_pick_port]),
-      .i_lk_vid      (lk_vid[lk_pick_port]),
+      .i_lk_da       (pick_da),
+      .i_lk_sa       (pick_sa),
+      .i_lk_vid      (pick_vid),
       .o_res_valid   (res_valid),
       .o_res_port    (res_port),
       .o_res_hit     (res_hit),
@@ -233,6 +269,8 @@ module rbt_ingress
     end
   end
 
+  // The index is left open, because the grant selects the event.
+  // verilator lint_off PINCONNECTEMPTY
   rbt_rr_arbiter #(
       .N(NUM_PORTS)
   ) u_event_arb (
@@ -243,8 +281,9 @@ module rbt_ingress
       .i_accept(1'b1),
       .o_valid (evt_pick_valid),
       .o_grant (evt_pick),
-      .o_index (evt_pick_port)
+      .o_index ()
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -254,10 +293,17 @@ module rbt_ingress
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (evt_pick_valid) begin
-      evt_r <= evt_head[evt_pick_port].evt;
+  // The event is taken by the one-hot grant and loaded every cycle, because
+  // it only counts where evt_valid_r is set with it.
+  always_comb begin
+    evt_pick_head = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      evt_pick_head = evt_pick_head | ({$bits(evt_t) {evt_pick[p]}} & evt_head[p].evt);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt_r <= evt_pick_head;
   end
 
   assign o_evt_valid = evt_valid_r;
