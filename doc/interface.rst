@@ -484,16 +484,31 @@ admission. While a change is pending, SG_CTRL accepts writes that leave
 CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
-The state that frames see changes in the second or third cycle whose sampled
-time is at or after the edge, one cycle later than for a port gate. A frame
-takes that state in the cycle given in section 4.3, 6 to 59 cycles after its
-header beat, so a frame whose header beat is accepted shortly before an edge
-can already see the new state. This holds for every edge of every gate, also
-when all 64 gates switch in the same cycle, as long as the edges of each
-gate keep the spacing of section 9 and neither a register access to the
-stream gates nor a stream gate restart (section 5.5) is in progress within
-that spacing before the edge. Closer edges are accepted, and an edge may
-then be applied late.
+Every entry interval of a stream gate list and its cycle time are at least
+500 ns. This is a limit of this specification. A CONFIG_CHANGE whose
+SG_CYCLE, or the interval of one of the first SG_LEN entries, lies below it
+answers SLVERR and leaves no change pending, as a list of length 0 does.
+
+Let E1 be the first cycle whose sampled time is at or after an edge of a
+stream gate. The state that frames see changes in cycle E1 + 1, as for a
+port gate, and a frame takes that state in the cycle given in section 4.3,
+6 to 59 cycles after its header beat. A frame whose header beat is accepted
+shortly before an edge can therefore already see the new state. This holds
+for every edge that lies at least 500 ns after the edge before it on the
+same gate, for all 64 gates switching in the same cycle, and whatever
+register accesses to the stream gates, list changes and restarts of other
+gates are in progress.
+
+Two edges of one gate can lie closer than 500 ns when the cycle end cuts the
+last entry short, or when a list change cuts a cycle short or extends it.
+The later edge then changes the state in cycle E1 + 1, or at the latest 140
+cycles after the cycle E1 of the edge before it. Such an edge never delays
+the edges of other gates.
+
+When the sample of the cycle before E1 lies more than 64 ns before the edge,
+because the time jumped, the edge is applied from the sample of cycle E1 + 1
+and the state changes in cycle E1 + 2. If the jump is a time step, the gate
+restarts instead (section 5.5).
 
 5.4 List Analysis
 -----------------
@@ -522,16 +537,20 @@ later cycle than the one the restart began in. A pending change keeps its
 change time. The restart of a port list ends at most 1,000 cycles after the
 step.
 
-A restarting stream gate keeps the state that frames saw in the cycle
-after the step. It leaves the restart once its list has found the entry that holds
-the current time and its next edge lies ahead of that time, and it then
-shows that entry. A time that lies in the extension of a cycle before a
-pending change (section 5.2) belongs to the extended cycle. A stream gate
-whose list has not started yet, and that a step takes past its change time,
-swaps in the cycle of the step and restarts in the same way. SG_STATUS bit 1
-(restarting) is set from the cycle after the step until the gate shows its
-list again. The stream gates restart one after another, so the restarts of
-all 64 gates take about 20 us.
+Let S be the cycle of the first sample after a step, so that the step is
+declared in cycle S + 1. A running stream gate restarts and keeps the state
+that frames saw in cycle S, which the sample of cycle S does not change. It
+leaves the restart once its list has found the entry that holds the current
+time and its next edge lies ahead of that time, and it then shows that
+entry. A time that lies in the extension of a cycle before a pending change
+(section 5.2) belongs to the extended cycle. A stream gate whose list has not
+started yet, and that a step takes past its change time, swaps in cycle
+S + 1 and restarts in the same way. SG_STATUS bit 1 (restarting) is set from
+cycle S + 2 until the gate shows its list again. The stream gates restart
+one after another, so the restarts of all 64 gates take about 20 us.
+
+With TIME_STEP_THRESH set below 64 ns, a forward step of at most 64 ns can
+apply one edge in cycle S, and the gate then keeps the state of that edge.
 
 6 Registers
 ===========
@@ -1148,10 +1167,10 @@ The numbers below are limits of this specification.
    buffer cells, queue nodes           2,048, 4,096
    port list entries, stream gate      128, 16
    entries
-   spacing of the edges of one stream  1,650 ns
-   gate, for edges on time
    port list entry interval and cycle  at least 16 ns
    time
+   stream gate entry interval and      at least 500 ns
+   cycle time
    recovery history                    2 to 32
    admission requests queued           4
    admission results held              8
