@@ -539,8 +539,10 @@ step.
 
 Let S be the cycle of the first sample after a step, so that the step is
 declared in cycle S + 1. A running stream gate restarts and keeps the state
-that frames saw in cycle S, which the sample of cycle S does not change. It
-leaves the restart once its list has found the entry that holds the current
+that frames saw in cycle S + 1. The sample of cycle S applies no edge that
+lies more than 64 ns after the sample before it, so this is the state of the
+old time, with at most an edge that the sample of cycle S - 1 had already
+reached. It leaves the restart once its list has found the entry that holds the current
 time and its next edge lies ahead of that time, and it then shows that
 entry. A time that lies in the extension of a cycle before a pending change
 (section 5.2) belongs to the extended cycle. A stream gate whose list has not
