@@ -12,6 +12,7 @@ module fv_sgate_init
 (
     input logic                  i_clk,
     input logic                  i_rst_n,
+    input logic     [TIME_W-1:0] i_time_raw,
     input logic     [TIME_W-1:0] i_time_ns,
     input logic                  i_time_step,
     input ctl_req_t              i_ctl_req
@@ -25,6 +26,7 @@ module fv_sgate_init
   rbt_psfp_gates u_dut (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_time_raw  (i_time_raw),
       .i_time_ns   (i_time_ns),
       .i_time_step (i_time_step),
       .o_gate_state(gate_state),

@@ -8,7 +8,9 @@ module rbt_psfp
     input logic i_clk,
     input logic i_rst_n,
 
-    // sampled time and step from the scheduler time base
+    // time as sampled, and as registered with its step flag by the
+    // scheduler time base one cycle later
+    input logic [TIME_W-1:0] i_time_raw,
     input logic [TIME_W-1:0] i_time_ns,
     input logic              i_time_step,
 
@@ -117,6 +119,7 @@ module rbt_psfp
   rbt_psfp_gates u_gates (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_time_raw  (i_time_raw),
       .i_time_ns   (i_time_ns),
       .i_time_step (i_time_step),
       .o_gate_state(gate_state),

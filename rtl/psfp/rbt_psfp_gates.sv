@@ -7,6 +7,7 @@ module rbt_psfp_gates
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
+    input  logic        [    TIME_W-1:0] i_time_raw,
     input  logic        [    TIME_W-1:0] i_time_ns,
     input  logic                         i_time_step,
     output gate_state_t [NUM_SGATES-1:0] o_gate_state,
@@ -70,6 +71,7 @@ module rbt_psfp_gates
   rbt_psfp_sgate u_lists (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_time_raw  (i_time_raw),
       .i_time_ns   (i_time_ns),
       .i_time_step (i_time_step),
       .i_enable    (enable_r),

@@ -9,6 +9,7 @@ module rbt_psfp_sgate
     input logic i_clk,
     input logic i_rst_n,
 
+    input logic [TIME_W-1:0] i_time_raw,
     input logic [TIME_W-1:0] i_time_ns,
     input logic              i_time_step,
 
@@ -128,7 +129,7 @@ module rbt_psfp_sgate
   rbt_psfp_sgate_edge u_edge (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_time_ns      (i_time_ns),
+      .i_time_raw     (i_time_raw),
       .i_time_step    (i_time_step),
       .i_enable       (i_enable),
       .i_idle_state   (i_idle_state),

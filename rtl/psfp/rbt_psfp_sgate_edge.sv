@@ -8,7 +8,7 @@ module rbt_psfp_sgate_edge
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [TIME_W-1:0] i_time_ns,
+    input logic [TIME_W-1:0] i_time_raw,
     input logic              i_time_step,
 
     input logic        [NUM_SGATES-1:0] i_enable,
@@ -44,8 +44,8 @@ module rbt_psfp_sgate_edge
     output logic                         o_swap
 );
 
-  localparam int unsigned HALF_W = TIME_W / 2;
   localparam gate_state_t OPEN = '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
+  localparam logic [TIME_W-1:0] NEAR_NS = TIME_W'(64);
 
   sg_mode_e    [NUM_SGATES-1:0]             mode_r;
   logic        [NUM_SGATES-1:0]             bank_r;
@@ -65,6 +65,10 @@ module rbt_psfp_sgate_edge
   sg_slot_t    [NUM_SGATES-1:0]             nxt_slot_r;
   sg_edge_e    [NUM_SGATES-1:0]             nxt_kind_r;
   logic        [NUM_SGATES-1:0]             due;
+  logic        [NUM_SGATES-1:0]             near;
+  logic        [NUM_SGATES-1:0]             near_r;
+  logic        [    TIME_W-1:0]             raw_ahead;
+  logic                                     near_next;
   logic        [NUM_SGATES-1:0]             apply;
   logic        [NUM_SGATES-1:0]             step_swap;
   logic        [NUM_SGATES-1:0]             swap_now;
@@ -74,21 +78,52 @@ module rbt_psfp_sgate_edge
   // --------------------------------------------------------------------------
   // Edge compare per gate
   // --------------------------------------------------------------------------
-  // The sampled time meets the edge registers directly, with the halves
-  // compared side by side, so that the state the filters read changes in
-  // the cycle after the first sample at or past the edge. A register stage
-  // here would make every edge a cycle late.
+  // a >= b as a balanced tree of greater and equal terms. Written out, because
+  // the time comes straight from the chip input and a carry chain here missed
+  // the clock.
+  function automatic logic time_ge(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] gt;
+    logic [TIME_W-1:0] eq;
+    for (int i = 0; i < TIME_W; i++) begin
+      gt[i] = a[i] & ~b[i];
+      eq[i] = ~(a[i] ^ b[i]);
+    end
+    for (int span = 1; span < TIME_W; span *= 2) begin
+      for (int i = 0; i < TIME_W; i += 2 * span) begin
+        gt[i] = gt[i+span] | (eq[i+span] & gt[i]);
+        eq[i] = eq[i+span] & eq[i];
+      end
+    end
+    return gt[0] | eq[0];
+  endfunction
+
+  // The raw sample meets the edge registers directly, so that the state the
+  // filters read changes in the cycle after the first sample at or past the
+  // edge. A sample that jumps onto an edge from more than NEAR_NS before it
+  // applies nothing, because it may be a time step that the scheduler flags
+  // only in the next cycle.
+  assign raw_ahead = i_time_raw + NEAR_NS;
+  assign near_next = time_ge(raw_ahead, i_next_edge);
+
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
-      due[g] = nxt_valid_r[g]
-             && (i_time_ns[TIME_W-1:HALF_W] > nxt_edge_r[g][TIME_W-1:HALF_W]
-                 || (i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W]
-                     && i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0]));
+      due[g] = nxt_valid_r[g] && near_r[g] && time_ge(i_time_raw, nxt_edge_r[g]);
+      near[g] = (i_set_next && i_gate == SGATE_W'(g)) ? near_next :
+          time_ge(raw_ahead, nxt_edge_r[g]);
       apply[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && !i_time_step;
       step_swap[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && i_time_step
                    && (mode_r[g] == SG_IDLE);
       swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
-      aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] && !due[g] && !i_time_step;
+      aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] &&
+          !time_ge(i_time_raw, nxt_edge_r[g]) && !i_time_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      near_r <= '0;
+    end else begin
+      near_r <= near;
     end
   end
 

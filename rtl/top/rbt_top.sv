@@ -183,6 +183,7 @@ module rbt_top
   rbt_psfp u_psfp (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_time_raw (i_time_ns),
       .i_time_ns  (time_ns),
       .i_time_step(time_step),
       .i_evt_valid(ingress_evt_valid),

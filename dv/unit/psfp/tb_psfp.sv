@@ -53,6 +53,16 @@ module tb_psfp;
     time_jump = 0;
   end
 
+  // The scheduler time base registers the sample and flags a step one cycle
+  // after the sample that the unit compares.
+  logic [TIME_W-1:0] time_sched;
+  logic              step_sched;
+
+  always @(posedge clk) begin
+    time_sched <= time_ns;
+    step_sched <= time_step;
+  end
+
   always @(posedge clk) begin
     run_cycles <= run_cycles + 1;
     if (run_cycles > WATCHDOG) begin
@@ -75,8 +85,9 @@ module tb_psfp;
   rbt_psfp u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_time_ns  (time_ns),
-      .i_time_step(time_step),
+      .i_time_raw (time_ns),
+      .i_time_ns  (time_sched),
+      .i_time_step(step_sched),
       .i_evt_valid(evt_valid),
       .i_evt      (evt),
       .o_evt_valid(out_valid),

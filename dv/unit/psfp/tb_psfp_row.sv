@@ -29,6 +29,16 @@ module tb_psfp_row;
     if (cycle > WATCHDOG) $fatal(1, "TEST FAILED: watchdog at cycle %0d", cycle);
   end
 
+  // The scheduler time base registers the sample and flags a step one cycle
+  // after the sample that the unit compares.
+  logic [TIME_W-1:0] time_sched;
+  logic              step_sched;
+
+  always @(posedge clk) begin
+    time_sched <= time_ns;
+    step_sched <= 1'b0;
+  end
+
   logic     evt_valid = 1'b0;
   evt_t     evt = '0;
   logic     out_valid;
@@ -41,8 +51,9 @@ module tb_psfp_row;
   rbt_psfp u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_time_ns  (time_ns),
-      .i_time_step(1'b0),
+      .i_time_raw (time_ns),
+      .i_time_ns  (time_sched),
+      .i_time_step(step_sched),
       .i_evt_valid(evt_valid),
       .i_evt      (evt),
       .o_evt_valid(out_valid),

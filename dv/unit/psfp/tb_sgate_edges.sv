@@ -38,6 +38,16 @@ module tb_sgate_edges;
     time_ns   <= time_ns + ((time_frac == 11) ? 3 : 2);
   end
 
+  // The scheduler time base registers the sample and flags a step one cycle
+  // after the sample that the unit compares.
+  logic [TIME_W-1:0] time_sched;
+  logic              step_sched;
+
+  always @(posedge clk) begin
+    time_sched <= time_ns;
+    step_sched <= 1'b0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) cyc <= 0;
     else cyc <= cyc + 1;
@@ -57,8 +67,9 @@ module tb_sgate_edges;
   rbt_psfp u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_time_ns  (time_ns),
-      .i_time_step(1'b0),
+      .i_time_raw (time_ns),
+      .i_time_ns  (time_sched),
+      .i_time_step(step_sched),
       .i_evt_valid(1'b0),
       .i_evt      ('0),
       .o_evt_valid(out_valid),
@@ -121,18 +132,16 @@ module tb_sgate_edges;
     last_time <= longint'(time_ns);
   end
 
-  // An edge may show in the first or the second cycle whose sampled time is
-  // at or after it, so the state in this cycle must be the reference at the
-  // sampled time of this cycle or of the one before.
+  // An edge shows in the cycle after the first sample at or past it, so the
+  // state in this cycle must be the reference at the sample of the cycle
+  // before.
   always @(negedge clk) begin
-    bit now_open;
     bit last_open_ref;
     if (rst_n && checking) begin
       for (int g = 0; g < NUM_SGATES; g++) begin
-        now_open      = model_open(g, longint'(time_ns));
         last_open_ref = model_open(g, last_time);
         checked++;
-        if (seen[g].open !== now_open && seen[g].open !== last_open_ref) begin
+        if (seen[g].open !== last_open_ref) begin
           errors++;
           if (errors <= 20) begin
             $error("gate %0d at time %0d: open %0d, expected %0d", g, longint'(time_ns),

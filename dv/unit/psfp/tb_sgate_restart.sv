@@ -53,6 +53,16 @@ module tb_sgate_restart;
     time_jump = 0;
   end
 
+  // The scheduler time base registers the sample and flags a step one cycle
+  // after the sample that the unit compares.
+  logic [TIME_W-1:0] time_sched;
+  logic              step_sched;
+
+  always @(posedge clk) begin
+    time_sched <= time_ns;
+    step_sched <= time_step;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) cyc <= 0;
     else cyc <= cyc + 1;
@@ -72,8 +82,9 @@ module tb_sgate_restart;
   rbt_psfp u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_time_ns  (time_ns),
-      .i_time_step(time_step),
+      .i_time_raw (time_ns),
+      .i_time_ns  (time_sched),
+      .i_time_step(step_sched),
       .i_evt_valid(1'b0),
       .i_evt      ('0),
       .o_evt_valid(out_valid),
@@ -187,8 +198,9 @@ module tb_sgate_restart;
 
   // Outside a restart an edge may show in the first or the second cycle
   // whose sampled time is at or after it. A restarting gate shows the state
-  // it had in the cycle of the step, and it leaves the restart with the
-  // entry that holds the time.
+  // it had in the cycle in which the step is flagged, one cycle after the
+  // first sample of the new time, and it leaves the restart with the entry
+  // that holds the time.
   always @(negedge clk) begin
     gate_state_t now_state;
     gate_state_t last_state;
@@ -204,13 +216,13 @@ module tb_sgate_restart;
           exits++;
           if (cyc - step_cycle > restart_longest) restart_longest = cyc - step_cycle;
         end
-        if (longint'(time_ns) < quiet_until) continue;
+        if (longint'(time_ns) < quiet_until || step_sched) continue;
         now_state  = model_state(g, longint'(time_ns));
         last_state = model_state(g, last_time);
         checked++;
         if (seen[g] !== now_state && seen[g] !== last_state) fail(g, "running", last_state);
       end
-      if (time_step) begin
+      if (step_sched) begin
         step_cycle = cyc;
         held       = seen;
         in_restart = '1;
