@@ -27,6 +27,7 @@ psfp/rbt_psfp_sgate_pkg.sv
 psfp/rbt_psfp_sgate_edge.sv
 psfp/rbt_psfp_sgate_time.sv
 psfp/rbt_psfp_sgate_pick.sv
+psfp/rbt_psfp_sgate_next.sv
 psfp/rbt_psfp_sgate.sv
 psfp/rbt_psfp_gates.sv
 psfp/rbt_psfp_regs.sv

@@ -17,6 +17,8 @@ module rbt_psfp_gates
     output cfg_rsp_t                     o_ctl_rsp
 );
 
+  localparam logic [31:0] MIN_INTERVAL = 32'd500;
+
   typedef enum logic [2:0] {
     CTL_SWEEP,
     CTL_IDLE,
@@ -30,40 +32,42 @@ module rbt_psfp_gates
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  ctl_state_e                   ctl_state_r;
-  ctl_state_e                   ctl_state_nxt;
-  logic        [   SGATE_W-1:0] sweep_index_r;
-  logic                         sweep_done_r;
-  cfg_rsp_t                     rsp_r;
-  cfg_rsp_t                     rsp_nxt;
-  logic        [NUM_SGATES-1:0] enable_r;
-  gate_state_t [NUM_SGATES-1:0] idle_r;
+  ctl_state_e                                           ctl_state_r;
+  ctl_state_e                                           ctl_state_nxt;
+  logic        [       SGATE_W-1:0]                     sweep_index_r;
+  logic                                                 sweep_done_r;
+  cfg_rsp_t                                             rsp_r;
+  cfg_rsp_t                                             rsp_nxt;
+  logic        [    NUM_SGATES-1:0]                     enable_r;
+  gate_state_t [    NUM_SGATES-1:0]                     idle_r;
 
-  logic                         admin_en;
-  logic                         admin_we;
-  logic        [   SGATE_W-1:0] admin_addr;
-  sg_admin_t                    admin_wdata;
-  sg_admin_t                    admin_rdata;
-  sg_admin_t                    admin_merged;
+  logic                                                 admin_en;
+  logic                                                 admin_we;
+  logic        [       SGATE_W-1:0]                     admin_addr;
+  sg_admin_t                                            admin_wdata;
+  sg_admin_t                                            admin_rdata;
+  sg_admin_t                                            admin_merged;
 
-  logic        [   SGATE_W-1:0] gate;
-  logic                         frozen;
-  logic                         bad_list;
-  logic                         bad_list_r;
-  logic                         job_valid;
-  sg_job_e                      job_kind;
-  sg_entry_t                    job_entry;
-  logic                         job_done;
-  sg_entry_t                    job_rentry;
-  logic        [INTERVAL_W-1:0] job_cycle;
-  logic        [    TIME_W-1:0] job_change;
+  logic        [       SGATE_W-1:0]                     gate;
+  logic                                                 frozen;
+  logic                                                 bad_list;
+  logic                                                 bad_list_r;
+  logic        [    NUM_SGATES-1:0][SGATE_LIST_LEN-1:0] short_r;
+  logic        [SGATE_LIST_LEN-1:0]                     used;
+  logic                                                 job_valid;
+  sg_job_e                                              job_kind;
+  sg_entry_t                                            job_entry;
+  logic                                                 job_done;
+  sg_entry_t                                            job_rentry;
+  logic        [    INTERVAL_W-1:0]                     job_cycle;
+  logic        [        TIME_W-1:0]                     job_change;
 
-  gate_state_t [NUM_SGATES-1:0] list_state;
-  logic        [NUM_SGATES-1:0] list_restarting;
-  logic        [NUM_SGATES-1:0] list_pending;
-  sg_slot_t    [NUM_SGATES-1:0] list_entry;
-  logic                         list_swap;
-  logic                         list_init_done;
+  gate_state_t [    NUM_SGATES-1:0]                     list_state;
+  logic        [    NUM_SGATES-1:0]                     list_restarting;
+  logic        [    NUM_SGATES-1:0]                     list_pending;
+  sg_slot_t    [    NUM_SGATES-1:0]                     list_entry;
+  logic                                                 list_swap;
+  logic                                                 list_init_done;
 
   // --------------------------------------------------------------------------
   // Lists
@@ -137,10 +141,18 @@ module rbt_psfp_gates
   // --------------------------------------------------------------------------
   // Register access and initialization sweep
   // --------------------------------------------------------------------------
-  assign gate = i_ctl_req.index[SGATE_W-1:0];
+  assign gate   = i_ctl_req.index[SGATE_W-1:0];
   assign frozen = list_pending[gate];
-  assign bad_list  = (admin_rdata.cycle == '0) || (admin_rdata.len == '0)
-                  || (32'(admin_rdata.len) > SGATE_LIST_LEN);
+  // A list is refused when its cycle or one of its entries is shorter than
+  // the stream gate limit. Short entries are flagged as they are written.
+  always_comb begin
+    for (int i = 0; i < SGATE_LIST_LEN; i++) begin
+      used[i] = (SG_LEN_W'(i) < admin_rdata.len);
+    end
+  end
+
+  assign bad_list  = (admin_rdata.cycle < MIN_INTERVAL) || (admin_rdata.len == '0)
+                  || (32'(admin_rdata.len) > SGATE_LIST_LEN) || ((short_r[gate] & used) != '0);
   assign job_entry = '{
           state: '{
               open: i_ctl_req.wdata[0],
@@ -316,6 +328,16 @@ module rbt_psfp_gates
   // The list check is registered to keep the admin RAM out of the job pick.
   always_ff @(posedge i_clk) begin
     bad_list_r <= bad_list;
+  end
+
+  // Entries read 0 after reset, so every entry starts short.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      short_r <= '1;
+    end else if (ctl_state_r == CTL_JOB && job_done && i_ctl_req.write
+                 && i_ctl_req.sel >= SEL_SG_ADMIN && i_ctl_req.sel < SEL_SG_OPER) begin
+      short_r[gate][i_ctl_req.sel[SG_SLOT_W-1:0]] <= (32'(job_entry.gap) < MIN_INTERVAL);
+    end
   end
 
   // SG_CTRL fields change on every accepted write to it.

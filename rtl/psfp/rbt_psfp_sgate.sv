@@ -51,10 +51,11 @@ module rbt_psfp_sgate
   logic        [  NUM_SGATES-1:0] gate_restart;
   logic        [  NUM_SGATES-1:0] gate_copy;
   logic        [  NUM_SGATES-1:0] gate_promote;
+  logic        [  NUM_SGATES-1:0] gate_hold;
 
   logic        [      TIME_W-1:0] time_r;
 
-  // sequencer
+  // control sequencer
   seq_e                           seq_r;
   seq_e                           seq_nxt;
   job_e                           job_r;
@@ -63,12 +64,13 @@ module rbt_psfp_sgate
   logic        [     SGATE_W-1:0] gate_nxt;
   sg_edge_e                       kind_r;
   sg_edge_e                       kind_nxt;
-  logic                           locked;
   logic        [   SG_SLOT_W-1:0] slot_r;
   logic        [   SG_SLOT_W-1:0] slot_nxt;
   logic        [     SGATE_W-1:0] sweep_r;
   logic                           init_done_r;
   logic                           gate_swap;
+  logic                           holding;
+  logic                           stall;
 
   // edge times
   logic                           entry_first;
@@ -87,7 +89,6 @@ module rbt_psfp_sgate
   sg_slot_t                       set_slot;
   logic                           set_cur;
   logic                           set_pending;
-  logic                           clear_need;
   logic                           clear_restart;
   logic                           clear_copy;
   logic                           clear_promote;
@@ -96,22 +97,52 @@ module rbt_psfp_sgate
   logic                           pick_found;
   logic        [     SGATE_W-1:0] pick_gate;
   job_e                           pick_job;
-  logic        [     SGATE_W-1:0] list_gate;
+
+  // edge pipeline
+  logic                           next_issue;
+  logic        [     SGATE_W-1:0] next_issue_gate;
+  logic        [  NUM_SGATES-1:0] next_busy;
+  logic                           next_ctx_rd;
+  logic        [     SGATE_W-1:0] next_ctx_rd_addr;
+  logic                           next_ctx_wr;
+  logic        [     SGATE_W-1:0] next_ctx_wr_addr;
+  sg_ctx_t                        next_ctx_wdata;
+  logic        [             1:0] next_ent_rd;
+  logic        [ENTRY_ADDR_W-1:0] next_ent_rd_addr;
+  logic                           next_set;
+  logic        [     SGATE_W-1:0] next_set_gate;
+  logic        [      TIME_W-1:0] next_edge;
+  sg_edge_e                       next_kind;
+  sg_slot_t                       next_slot;
+  gate_state_t                    next_state;
 
   // tables
-  logic                           ctx_en;
-  logic                           ctx_we;
-  logic        [     SGATE_W-1:0] ctx_addr;
+  logic                           ctx_rd;
+  logic        [     SGATE_W-1:0] ctx_rd_addr;
+  logic                           ctx_wr;
+  logic        [     SGATE_W-1:0] ctx_wr_addr;
   sg_ctx_t                        ctx_wdata;
   sg_ctx_t                        ctx_rdata;
-  logic        [             1:0] ent_en;
-  logic        [             1:0] ent_we;
-  logic        [ENTRY_ADDR_W-1:0] ent_addr      [2];
-  sg_entry_t                      ent_wdata     [2];
-  sg_entry_t                      ent_rdata     [2];
+  logic        [             1:0] ent_rd;
+  logic        [ENTRY_ADDR_W-1:0] ent_rd_addr      [2];
+  logic        [             1:0] ent_wr;
+  logic        [ENTRY_ADDR_W-1:0] ent_wr_addr;
+  sg_entry_t                      ent_wdata;
+  sg_entry_t                      ent_rdata        [2];
+  logic        [             1:0] ram_ent_rd;
+  logic        [ENTRY_ADDR_W-1:0] ram_ent_rd_addr  [2];
+  logic                           ram_ctx_rd;
+  logic        [     SGATE_W-1:0] ram_ctx_rd_addr;
+  logic                           ram_ctx_wr;
+  logic        [     SGATE_W-1:0] ram_ctx_wr_addr;
+  sg_ctx_t                        ram_ctx_wdata;
   logic                           rd_bank_r;
   logic                           rd_bank_nxt;
+  logic                           ent_fresh_r;
+  sg_entry_t                      ent_hold_r;
   sg_entry_t                      entry;
+  logic                           ctx_free;
+  logic                           ctx_wr_free;
 
   // --------------------------------------------------------------------------
   // Sampled time
@@ -126,6 +157,9 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   // Gate edges and states
   // --------------------------------------------------------------------------
+  // Pipeline and control sequencer results never meet: the control sequencer
+  // sets an edge only with its context write, in a cycle that the pipeline
+  // leaves free.
   rbt_psfp_sgate_edge u_edge (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -133,18 +167,19 @@ module rbt_psfp_sgate
       .i_time_step    (i_time_step),
       .i_enable       (i_enable),
       .i_idle_state   (i_idle_state),
-      .i_locked       (locked),
-      .i_gate         (gate_r),
-      .i_set_next     (set_nxt),
-      .i_next_edge    (edge_at),
-      .i_next_kind    (set_kind),
-      .i_next_slot    (set_slot),
-      .i_next_state   (entry.state),
+      .i_issue        (next_issue),
+      .i_issue_gate   (next_issue_gate),
+      .i_gate         (next_set ? next_set_gate : gate_r),
+      .i_ctl_gate     (gate_r),
+      .i_set_next     (next_set || set_nxt),
+      .i_next_edge    (next_set ? next_edge : edge_at),
+      .i_next_kind    (next_set ? next_kind : set_kind),
+      .i_next_slot    (next_set ? next_slot : set_slot),
+      .i_next_state   (next_set ? next_state : entry.state),
       .i_set_current  (set_cur),
       .i_current_state(walk_state),
       .i_current_slot (slot_r),
       .i_set_pending  (set_pending),
-      .i_clear_need   (clear_need),
       .i_clear_restart(clear_restart),
       .i_clear_copy   (clear_copy),
       .i_clear_promote(clear_promote),
@@ -162,50 +197,113 @@ module rbt_psfp_sgate
   );
 
   // --------------------------------------------------------------------------
+  // Next-edge pipeline
+  // --------------------------------------------------------------------------
+  rbt_psfp_sgate_next u_next (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_time_step  (i_time_step),
+      .i_need       (gate_need),
+      .i_restart    (gate_restart),
+      .i_hold       (gate_hold),
+      .i_applied    (gate_applied),
+      .i_slot       (gate_slot),
+      .i_pending    (gate_pending),
+      .i_promote    (gate_promote),
+      .i_bank       (gate_bank),
+      .o_issue      (next_issue),
+      .o_issue_gate (next_issue_gate),
+      .o_busy       (next_busy),
+      .o_ctx_rd     (next_ctx_rd),
+      .o_ctx_rd_addr(next_ctx_rd_addr),
+      .i_ctx_rdata  (ctx_rdata),
+      .o_ctx_wr     (next_ctx_wr),
+      .o_ctx_wr_addr(next_ctx_wr_addr),
+      .o_ctx_wdata  (next_ctx_wdata),
+      .o_ent_rd     (next_ent_rd),
+      .o_ent_rd_addr(next_ent_rd_addr),
+      .i_ent_rdata  (ent_rdata),
+      .o_set        (next_set),
+      .o_set_gate   (next_set_gate),
+      .o_edge       (next_edge),
+      .o_kind       (next_kind),
+      .o_slot       (next_slot),
+      .o_state      (next_state)
+  );
+
+  // --------------------------------------------------------------------------
   // Job pick
   // --------------------------------------------------------------------------
   rbt_psfp_sgate_pick u_pick (
+      .i_job_kind (i_job_kind),
       .i_need     (gate_need),
+      .i_busy     (next_busy),
       .i_restart  (gate_restart),
       .i_copy     (gate_copy),
       .i_job_valid(i_job_valid),
       .i_job_gate (i_job_gate),
       .o_found    (pick_found),
       .o_gate     (pick_gate),
-      .o_job      (pick_job),
-      .o_list_gate(list_gate)
+      .o_job      (pick_job)
   );
 
   // --------------------------------------------------------------------------
   // Tables
   // --------------------------------------------------------------------------
-  rbt_ram_1p #(
+  // The pipeline owns its ports in the cycles it uses them. The control
+  // sequencer takes a port only when it is free and otherwise waits in its
+  // state.
+  assign ctx_free    = !next_ctx_rd;
+  assign ctx_wr_free = !next_ctx_wr;
+
+  always_comb begin
+    ram_ctx_rd      = next_ctx_rd || (ctx_rd && ctx_free);
+    ram_ctx_rd_addr = next_ctx_rd ? next_ctx_rd_addr : ctx_rd_addr;
+    ram_ctx_wr      = next_ctx_wr || (ctx_wr && ctx_wr_free);
+    ram_ctx_wr_addr = next_ctx_wr ? next_ctx_wr_addr : ctx_wr_addr;
+    ram_ctx_wdata   = next_ctx_wr ? next_ctx_wdata : ctx_wdata;
+    for (int b = 0; b < 2; b++) begin
+      ram_ent_rd[b]      = next_ent_rd[b] || ent_rd[b];
+      ram_ent_rd_addr[b] = next_ent_rd[b] ? next_ent_rd_addr : ent_rd_addr[b];
+    end
+  end
+
+  rbt_ram_1r1w #(
       .DEPTH(NUM_SGATES),
       .WIDTH($bits(sg_ctx_t))
   ) u_ctx_ram (
-      .i_clk  (i_clk),
-      .i_en   (ctx_en),
-      .i_we   (ctx_we),
-      .i_addr (ctx_addr),
-      .i_wdata(ctx_wdata),
-      .o_rdata(ctx_rdata)
+      .i_clk    (i_clk),
+      .i_wr_en  (ram_ctx_wr),
+      .i_wr_addr(ram_ctx_wr_addr),
+      .i_wr_data(ram_ctx_wdata),
+      .i_rd_en  (ram_ctx_rd),
+      .i_rd_addr(ram_ctx_rd_addr),
+      .o_rd_data(ctx_rdata)
   );
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    rbt_ram_1p #(
+    rbt_ram_1r1w #(
         .DEPTH(NUM_SGATES * SGATE_LIST_LEN),
         .WIDTH($bits(sg_entry_t))
     ) u_entry_ram (
-        .i_clk  (i_clk),
-        .i_en   (ent_en[b]),
-        .i_we   (ent_we[b]),
-        .i_addr (ent_addr[b]),
-        .i_wdata(ent_wdata[b]),
-        .o_rdata(ent_rdata[b])
+        .i_clk    (i_clk),
+        .i_wr_en  (ent_wr[b]),
+        .i_wr_addr(ent_wr_addr),
+        .i_wr_data(ent_wdata),
+        .i_rd_en  (ram_ent_rd[b]),
+        .i_rd_addr(ram_ent_rd_addr[b]),
+        .o_rd_data(ent_rdata[b])
     );
   end
 
-  assign entry = ent_rdata[rd_bank_r];
+  // A read of the control sequencer is held, because a pipeline read can
+  // replace the RAM output while the sequencer waits for a write port.
+  always_ff @(posedge i_clk) begin
+    ent_fresh_r <= (ent_rd != '0);
+    ent_hold_r  <= entry;
+  end
+
+  assign entry = ent_fresh_r ? ent_rdata[rd_bank_r] : ent_hold_r;
 
   // --------------------------------------------------------------------------
   // Edge times
@@ -215,6 +313,7 @@ module rbt_psfp_sgate
       .i_rst_n      (i_rst_n),
       .i_time_ns    (time_r),
       .i_seq        (seq_r),
+      .i_seq_nxt    (seq_nxt),
       .i_job        (job_r),
       .i_kind       (kind_r),
       .i_slot       (slot_r),
@@ -222,7 +321,6 @@ module rbt_psfp_sgate
       .i_promote    (gate_promote[gate_r]),
       .i_need       (gate_need[gate_r]),
       .i_mode       (gate_mode[gate_r]),
-      .i_job_kind   (i_job_kind),
       .i_job_admin  (i_job_admin),
       .i_ctx        (ctx_rdata),
       .o_ctx        (ctx_wdata),
@@ -238,10 +336,11 @@ module rbt_psfp_sgate
   );
 
   // --------------------------------------------------------------------------
-  // Sequencer
+  // Control sequencer
   // --------------------------------------------------------------------------
-  // Entry reads address a physical bank: the oper bank is gate_bank, the admin
-  // bank its complement.
+  // Restarts, list changes, list copies and register accesses. Entry reads
+  // address a physical bank: the oper bank is gate_bank, the admin bank its
+  // complement.
   function automatic logic [ENTRY_ADDR_W-1:0] slot_addr(input logic [SGATE_W-1:0] gate,
                                                         input logic [SG_SLOT_W-1:0] slot);
     return {gate, slot};
@@ -250,49 +349,44 @@ module rbt_psfp_sgate
   always_comb begin
     logic oper_bank;
 
-    seq_nxt       = seq_r;
-    job_nxt       = job_r;
-    gate_nxt      = gate_r;
-    kind_nxt      = kind_r;
-    slot_nxt      = slot_r;
-    rd_bank_nxt   = rd_bank_r;
+    seq_nxt        = seq_r;
+    job_nxt        = job_r;
+    gate_nxt       = gate_r;
+    kind_nxt       = kind_r;
+    slot_nxt       = slot_r;
+    rd_bank_nxt    = rd_bank_r;
 
-    ctx_en        = 1'b0;
-    ctx_we        = 1'b0;
-    ctx_addr      = gate_r;
-    ent_en        = '0;
-    ent_we        = '0;
-    ent_addr[0]   = slot_addr(gate_r, slot_r);
-    ent_addr[1]   = slot_addr(gate_r, slot_r);
-    ent_wdata[0]  = i_job_entry;
-    ent_wdata[1]  = i_job_entry;
+    ctx_rd         = 1'b0;
+    ctx_rd_addr    = gate_r;
+    ctx_wr         = 1'b0;
+    ctx_wr_addr    = gate_r;
+    ent_rd         = '0;
+    ent_rd_addr[0] = slot_addr(gate_r, slot_r);
+    ent_rd_addr[1] = slot_addr(gate_r, slot_r);
+    ent_wr         = '0;
+    ent_wr_addr    = slot_addr(gate_r, slot_r);
+    ent_wdata      = i_job_entry;
 
-    done          = 1'b0;
-    set_nxt       = 1'b0;
-    set_kind      = SG_EDGE_CYCLE;
-    set_slot      = '0;
-    set_cur       = 1'b0;
-    set_pending   = 1'b0;
-    clear_need    = 1'b0;
-    clear_restart = 1'b0;
-    clear_copy    = 1'b0;
-    clear_promote = 1'b0;
-    locked        = 1'b0;
+    done           = 1'b0;
+    set_nxt        = 1'b0;
+    set_kind       = SG_EDGE_CYCLE;
+    set_slot       = '0;
+    set_cur        = 1'b0;
+    set_pending    = 1'b0;
+    clear_restart  = 1'b0;
+    clear_copy     = 1'b0;
+    clear_promote  = 1'b0;
 
-    oper_bank     = gate_bank[gate_r];
+    oper_bank      = gate_bank[gate_r];
 
     case (seq_r)
       SQ_SWEEP: begin
-        ctx_en       = 1'b1;
-        ctx_we       = 1'b1;
-        ctx_addr     = sweep_r;
-        ent_en       = '1;
-        ent_we       = '1;
-        ent_addr[0]  = {sweep_r, slot_r};
-        ent_addr[1]  = {sweep_r, slot_r};
-        ent_wdata[0] = '0;
-        ent_wdata[1] = '0;
-        slot_nxt     = slot_r + 1'b1;
+        ctx_wr      = 1'b1;
+        ctx_wr_addr = sweep_r;
+        ent_wr      = '1;
+        ent_wr_addr = {sweep_r, slot_r};
+        ent_wdata   = '0;
+        slot_nxt    = slot_r + 1'b1;
         if (slot_r == '1 && sweep_r == '1) begin
           seq_nxt = SQ_IDLE;
         end
@@ -302,189 +396,138 @@ module rbt_psfp_sgate
         if (pick_found) begin
           job_nxt  = pick_job;
           gate_nxt = pick_gate;
-          kind_nxt = gate_applied[list_gate];
           seq_nxt  = SQ_START;
+          slot_nxt = '0;
+          if (pick_job == JOB_REG && i_job_kind == SG_JOB_COMMIT) begin
+            seq_nxt = SQ_CM_LO;
+          end
         end
       end
 
       SQ_START: begin
-        ctx_en   = 1'b1;
-        seq_nxt  = SQ_CTX;
-        slot_nxt = '0;
-        if (job_r == JOB_REG) begin
-          slot_nxt = i_job_slot;
-          case (i_job_kind)
-            SG_JOB_READ_OPER: begin
-              ent_en[oper_bank] = 1'b1;
-              ent_addr[oper_bank] = slot_addr(gate_r, i_job_slot);
-              rd_bank_nxt = oper_bank;
-              seq_nxt = SQ_REG_DATA;
-            end
-            SG_JOB_READ_ADMIN: begin
-              ent_en[!oper_bank] = 1'b1;
-              ent_addr[!oper_bank] = slot_addr(gate_r, i_job_slot);
-              rd_bank_nxt = !oper_bank;
-              seq_nxt = SQ_REG_DATA;
-            end
-            SG_JOB_WRITE_ADMIN: begin
-              ent_en[!oper_bank] = 1'b1;
-              ent_we[!oper_bank] = 1'b1;
-              ent_addr[!oper_bank] = slot_addr(gate_r, i_job_slot);
-              done = 1'b1;
-              seq_nxt = SQ_IDLE;
-            end
-            default: ;
-          endcase
-        end
-        if (job_r == JOB_COPY) begin
-          seq_nxt = SQ_COPY;
-          ent_en[oper_bank] = 1'b1;
-          ent_addr[oper_bank] = slot_addr(gate_r, '0);
-        end
+        seq_nxt = SQ_CTX;
+        case (job_r)
+          JOB_REG: begin
+            slot_nxt = i_job_slot;
+            case (i_job_kind)
+              SG_JOB_READ_OPER: begin
+                ent_rd[oper_bank] = 1'b1;
+                ent_rd_addr[oper_bank] = slot_addr(gate_r, i_job_slot);
+                rd_bank_nxt = oper_bank;
+                seq_nxt = SQ_REG_DATA;
+              end
+              SG_JOB_READ_ADMIN: begin
+                ent_rd[!oper_bank] = 1'b1;
+                ent_rd_addr[!oper_bank] = slot_addr(gate_r, i_job_slot);
+                rd_bank_nxt = !oper_bank;
+                seq_nxt = SQ_REG_DATA;
+              end
+              SG_JOB_WRITE_ADMIN: begin
+                ent_wr[!oper_bank] = 1'b1;
+                ent_wr_addr = slot_addr(gate_r, i_job_slot);
+                done = 1'b1;
+                seq_nxt = SQ_IDLE;
+              end
+              default: ctx_rd = 1'b1;
+            endcase
+          end
+          JOB_COPY: seq_nxt = SQ_COPY_RD;
+          default:  ctx_rd = 1'b1;
+        endcase
       end
 
       // ---- context loaded ---------------------------------------------------
       SQ_CTX: begin
-        case (job_r)
-          JOB_NEXT: begin
-            locked = 1'b1;
-            slot_nxt = gate_slot[gate_r];
-            ent_en[oper_bank] = 1'b1;
-            ent_addr[oper_bank] = slot_addr(gate_r, gate_slot[gate_r]);
-            rd_bank_nxt = oper_bank;
-            seq_nxt = SQ_GAP;
-          end
-          JOB_RESTART: begin
-            locked  = 1'b1;
-            seq_nxt = SQ_RS_LO;
-          end
-          default: begin
-            if (i_job_kind == SG_JOB_COMMIT) begin
-              seq_nxt = SQ_CM_LO;
-            end else begin
-              done    = 1'b1;
-              seq_nxt = SQ_IDLE;
-            end
-          end
-        endcase
-      end
-
-      // ---- next edge after an applied one ----------------------------------
-      SQ_GAP: begin
-        locked  = 1'b1;
-        seq_nxt = SQ_END;
-      end
-      SQ_END: begin
-        locked = 1'b1;
-        if (kind_r == SG_EDGE_ENTRY && !gate_pending[gate_r]) begin
-          seq_nxt = SQ_EE_LO;
+        if (job_r == JOB_RESTART) begin
+          seq_nxt = SQ_RS_LO;
         end else begin
-          seq_nxt = SQ_CE_LO;
+          done    = 1'b1;
+          seq_nxt = SQ_IDLE;
         end
       end
+
+      // cycle end from the cycle start, and the change against it
       SQ_CE_LO: begin
-        locked  = 1'b1;
         seq_nxt = SQ_CE_HI;
       end
       SQ_CE_HI: begin
-        locked  = 1'b1;
         seq_nxt = gate_pending[gate_r] ? SQ_CH_DECIDE : SQ_EE_LO;
       end
       SQ_CH_DECIDE: begin
-        locked  = 1'b1;
         seq_nxt = SQ_EE_LO;
       end
       SQ_EE_LO: begin
-        locked  = 1'b1;
         seq_nxt = SQ_EE_HI;
       end
       SQ_EE_HI: begin
-        locked  = 1'b1;
         seq_nxt = SQ_PICK;
       end
 
       // the earlier of the entry end and the cycle end
       SQ_PICK: begin
-        locked = 1'b1;
         if (entry_first) begin
           kind_nxt = SG_EDGE_ENTRY;
-          ent_en[oper_bank] = 1'b1;
-          ent_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
+          ent_rd[oper_bank] = 1'b1;
+          ent_rd_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
           rd_bank_nxt = oper_bank;
         end else begin
           kind_nxt = cycle_swap ? SG_EDGE_SWAP : SG_EDGE_CYCLE;
-          ent_en[oper_bank^cycle_swap] = 1'b1;
-          ent_addr[oper_bank^cycle_swap] = slot_addr(gate_r, '0);
+          ent_rd[oper_bank^cycle_swap] = 1'b1;
+          ent_rd_addr[oper_bank^cycle_swap] = slot_addr(gate_r, '0);
           rd_bank_nxt = oper_bank ^ cycle_swap;
         end
         seq_nxt = SQ_PAY;
       end
       SQ_PAY: begin
-        locked        = 1'b1;
         set_nxt       = 1'b1;
         set_kind      = kind_r;
         set_slot      = (kind_r == SG_EDGE_ENTRY) ? slot_r + 1'b1 : '0;
-        ctx_en        = 1'b1;
-        ctx_we        = 1'b1;
-        clear_need    = (job_r == JOB_NEXT);
+        ctx_wr        = 1'b1;
         clear_restart = (job_r == JOB_RESTART);
-        clear_promote = 1'b1;
         seq_nxt       = SQ_IDLE;
       end
 
       // ---- restart: position in the cycle from the time --------------------
       SQ_RS_LO: begin
-        locked  = 1'b1;
         seq_nxt = SQ_RS_HI;
       end
       SQ_RS_HI: begin
-        locked  = 1'b1;
         seq_nxt = SQ_RS_DIV;
       end
       SQ_RS_DIV: begin
-        locked = 1'b1;
         if (div_done) begin
           seq_nxt = SQ_RS_POS;
         end
       end
       SQ_RS_POS: begin
-        locked  = 1'b1;
         seq_nxt = SQ_RS_CS_LO;
       end
       SQ_RS_CS_LO: begin
-        locked  = 1'b1;
         seq_nxt = SQ_RS_CS_HI;
       end
       SQ_RS_CS_HI: begin
-        locked   = 1'b1;
         slot_nxt = '0;
         seq_nxt  = SQ_RS_EX_LO;
       end
       SQ_RS_EX_LO: begin
-        locked  = 1'b1;
         seq_nxt = SQ_RS_EX_HI;
       end
       SQ_RS_EX_HI: begin
-        locked  = 1'b1;
         seq_nxt = SQ_RS_EX_SET;
       end
       SQ_RS_EX_SET: begin
-        locked  = 1'b1;
         seq_nxt = SQ_WALK_RD;
       end
       SQ_WALK_RD: begin
-        locked = 1'b1;
-        ent_en[oper_bank] = 1'b1;
-        ent_addr[oper_bank] = slot_addr(gate_r, slot_r);
+        ent_rd[oper_bank] = 1'b1;
+        ent_rd_addr[oper_bank] = slot_addr(gate_r, slot_r);
         rd_bank_nxt = oper_bank;
         seq_nxt = SQ_WALK_ADD;
       end
       SQ_WALK_ADD: begin
-        locked  = 1'b1;
         seq_nxt = SQ_WALK_CMP;
       end
       SQ_WALK_CMP: begin
-        locked = 1'b1;
         if (walk_stop) begin
           set_cur = 1'b1;
           seq_nxt = SQ_CE_LO;
@@ -503,7 +546,7 @@ module rbt_psfp_sgate
       end
       SQ_CM_DIV: begin
         if (change_now) begin
-          seq_nxt = SQ_CM_PLACE;
+          seq_nxt = SQ_CM_READ;
         end else if (div_done) begin
           seq_nxt = SQ_CM_BACK_LO;
         end
@@ -512,47 +555,65 @@ module rbt_psfp_sgate
         seq_nxt = SQ_CM_BACK_HI;
       end
       SQ_CM_BACK_HI: begin
-        seq_nxt = pos_zero ? SQ_CM_PLACE : SQ_CM_FWD;
+        seq_nxt = pos_zero ? SQ_CM_READ : SQ_CM_FWD;
       end
       SQ_CM_FWD: begin
+        seq_nxt = SQ_CM_READ;
+      end
+
+      // The context is read once the gate has no job in the pipeline, and
+      // the gate is held from here to the end.
+      SQ_CM_READ: begin
+        if (!next_busy[gate_r]) begin
+          ctx_rd  = 1'b1;
+          seq_nxt = SQ_CM_LOAD;
+        end
+      end
+      SQ_CM_LOAD: begin
         seq_nxt = SQ_CM_PLACE;
       end
       SQ_CM_PLACE: begin
         // The register write completes here. A running list then places the
         // change against its current cycle, unless an edge of the gate was
         // applied meanwhile and its own next-edge job will.
-        done        = 1'b1;
-        set_pending = 1'b1;
-        ctx_en      = 1'b1;
-        ctx_we      = 1'b1;
+        done          = 1'b1;
+        set_pending   = 1'b1;
+        clear_promote = 1'b1;
+        ctx_wr        = 1'b1;
+        seq_nxt       = SQ_IDLE;
         if (gate_mode[gate_r] == SG_IDLE) begin
-          locked  = 1'b1;
-          job_nxt = JOB_NEXT;
+          job_nxt = JOB_PLACE;
           seq_nxt = SQ_PICK;
         end else if ((gate_mode[gate_r] == SG_RUN || gate_mode[gate_r] == SG_ALIGN)
                      && !gate_need[gate_r]) begin
-          locked   = 1'b1;
+          job_nxt  = JOB_PLACE;
           slot_nxt = gate_slot[gate_r];
-          job_nxt  = JOB_NEXT;
           seq_nxt  = SQ_CE_LO;
-        end else begin
-          seq_nxt = SQ_IDLE;
         end
       end
 
       // ---- copy of the new oper list into the admin bank -------------------
-      SQ_COPY: begin
-        ent_en[!oper_bank] = 1'b1;
-        ent_we[!oper_bank] = 1'b1;
-        ent_addr[!oper_bank] = slot_addr(gate_r, slot_r);
-        ent_wdata[!oper_bank] = ent_rdata[oper_bank];
+      SQ_COPY_RD: begin
+        ent_rd[oper_bank] = 1'b1;
+        ent_rd_addr[oper_bank] = slot_addr(gate_r, slot_r);
+        rd_bank_nxt = oper_bank;
+        seq_nxt = SQ_COPY_WR;
+      end
+      // The next entry is read along with the write whenever the pipeline
+      // leaves the bank free.
+      SQ_COPY_WR: begin
+        ent_wr[!oper_bank] = 1'b1;
+        ent_wdata = entry;
+        slot_nxt = slot_r + 1'b1;
+        seq_nxt = SQ_COPY_RD;
         if (slot_r == '1) begin
           clear_copy = 1'b1;
           seq_nxt    = SQ_IDLE;
-        end else begin
-          ent_en[oper_bank] = 1'b1;
-          ent_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
-          slot_nxt = slot_r + 1'b1;
+        end else if (!next_ent_rd[oper_bank]) begin
+          ent_rd[oper_bank] = 1'b1;
+          ent_rd_addr[oper_bank] = slot_addr(gate_r, slot_r + 1'b1);
+          rd_bank_nxt = oper_bank;
+          seq_nxt = SQ_COPY_WR;
         end
       end
 
@@ -564,21 +625,58 @@ module rbt_psfp_sgate
       default: seq_nxt = SQ_IDLE;
     endcase
 
+    // A port that the pipeline takes in this cycle stalls the sequencer in
+    // its state, with no effect.
+    stall = (ctx_rd && !ctx_free) || (ctx_wr && !ctx_wr_free) || ((ent_rd & next_ent_rd) != '0);
+
+    // The change of a running list gives way to an edge that its gate
+    // applies meanwhile. That edge's own job then places the change.
+    if (job_r == JOB_PLACE && gate_need[gate_r]) begin
+      stall = 1'b0;
+      seq_nxt = SQ_IDLE;
+      set_nxt = 1'b0;
+      ctx_wr = 1'b0;
+      ent_rd = '0;
+      clear_promote = 1'b0;
+    end
+
     // A time step abandons the job under way. Register jobs are still held
     // and start again, list work is redone by the restarts.
-    if (i_time_step && seq_r != SQ_SWEEP && seq_r != SQ_IDLE) begin
-      seq_nxt       = SQ_IDLE;
+    if ((stall || i_time_step) && seq_r != SQ_SWEEP) begin
+      if (i_time_step && seq_r != SQ_IDLE) begin
+        seq_nxt = SQ_IDLE;
+      end else begin
+        seq_nxt = seq_r;
+        job_nxt = job_r;
+        gate_nxt = gate_r;
+        kind_nxt = kind_r;
+        slot_nxt = slot_r;
+        rd_bank_nxt = rd_bank_r;
+      end
       done          = 1'b0;
       set_nxt       = 1'b0;
       set_cur       = 1'b0;
       set_pending   = 1'b0;
-      clear_need    = 1'b0;
       clear_restart = 1'b0;
       clear_copy    = 1'b0;
       clear_promote = 1'b0;
-      ctx_we        = 1'b0;
-      ent_we        = '0;
+      ctx_rd        = 1'b0;
+      ctx_wr        = 1'b0;
+      ent_rd        = '0;
+      ent_wr        = '0;
     end
+  end
+
+  // The pipeline leaves a gate alone while the control sequencer works on
+  // its context.
+  assign holding = (seq_r inside {SQ_CM_READ, SQ_CM_LOAD, SQ_CM_PLACE})
+                 || ((job_r == JOB_PLACE || job_r == JOB_RESTART)
+                     && (seq_r inside {SQ_START, SQ_CTX, SQ_CE_LO, SQ_CE_HI, SQ_CH_DECIDE,
+                                       SQ_EE_LO, SQ_EE_HI, SQ_PICK, SQ_PAY}));
+
+  always_comb begin
+    gate_hold = '0;
+    gate_hold[gate_r] = holding;
   end
 
   // --------------------------------------------------------------------------
@@ -638,10 +736,14 @@ module rbt_psfp_sgate
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
       |-> i_job_valid);
-  a_one_job_result :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {set_nxt, clear_copy, seq_r == SQ_REG_DATA}
-  ));
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_nxt && next_set));
+  a_hold_not_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      next_issue |-> !gate_hold[next_issue_gate]);
+  a_place_gate_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      seq_r == SQ_CM_LOAD |-> !next_busy[gate_r]);
 `endif
 
 endmodule

@@ -14,9 +14,13 @@ module rbt_psfp_sgate_edge
     input logic        [NUM_SGATES-1:0] i_enable,
     input gate_state_t [NUM_SGATES-1:0] i_idle_state,
 
-    // results of the sequencer job for gate i_gate
-    input logic                      i_locked,
+    // next-edge job issued
+    input logic               i_issue,
+    input logic [SGATE_W-1:0] i_issue_gate,
+
+    // next edge of gate i_gate, and control results for gate i_ctl_gate
     input logic        [SGATE_W-1:0] i_gate,
+    input logic        [SGATE_W-1:0] i_ctl_gate,
     input logic                      i_set_next,
     input logic        [ TIME_W-1:0] i_next_edge,
     input sg_edge_e                  i_next_kind,
@@ -26,7 +30,6 @@ module rbt_psfp_sgate_edge
     input gate_state_t               i_current_state,
     input sg_slot_t                  i_current_slot,
     input logic                      i_set_pending,
-    input logic                      i_clear_need,
     input logic                      i_clear_restart,
     input logic                      i_clear_copy,
     input logic                      i_clear_promote,
@@ -66,9 +69,7 @@ module rbt_psfp_sgate_edge
   sg_edge_e    [NUM_SGATES-1:0]             nxt_kind_r;
   logic        [NUM_SGATES-1:0]             due;
   logic        [NUM_SGATES-1:0]             near;
-  logic        [NUM_SGATES-1:0]             near_r;
-  logic        [    TIME_W-1:0]             raw_ahead;
-  logic                                     near_next;
+  logic        [    TIME_W-1:0]             ahead_r;
   logic        [NUM_SGATES-1:0]             apply;
   logic        [NUM_SGATES-1:0]             step_swap;
   logic        [NUM_SGATES-1:0]             swap_now;
@@ -102,29 +103,22 @@ module rbt_psfp_sgate_edge
   // edge. A sample that jumps onto an edge from more than NEAR_NS before it
   // applies nothing, because it may be a time step that the scheduler flags
   // only in the next cycle.
-  assign raw_ahead = i_time_raw + NEAR_NS;
-  assign near_next = time_ge(raw_ahead, i_next_edge);
 
   always_comb begin
     for (int g = 0; g < NUM_SGATES; g++) begin
-      due[g] = nxt_valid_r[g] && near_r[g] && time_ge(i_time_raw, nxt_edge_r[g]);
-      near[g] = (i_set_next && i_gate == SGATE_W'(g)) ? near_next :
-          time_ge(raw_ahead, nxt_edge_r[g]);
-      apply[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && !i_time_step;
-      step_swap[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && i_time_step
-                   && (mode_r[g] == SG_IDLE);
+      near[g] = time_ge(ahead_r, nxt_edge_r[g]);
+      due[g] = nxt_valid_r[g] && near[g] && time_ge(i_time_raw, nxt_edge_r[g]);
+      apply[g] = due[g] && !i_time_step;
+      step_swap[g] = due[g] && i_time_step && (mode_r[g] == SG_IDLE);
       swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
       aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] &&
           !time_ge(i_time_raw, nxt_edge_r[g]) && !i_time_step;
     end
   end
 
+  // the sample before, moved ahead by NEAR_NS
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      near_r <= '0;
-    end else begin
-      near_r <= near;
-    end
+    ahead_r <= i_time_raw + NEAR_NS;
   end
 
   // Job results of a step cycle are dropped, because the sequencer abandons
@@ -192,23 +186,29 @@ module rbt_psfp_sgate_edge
         end
       end
 
-      // job results
+      // Job results. An edge applied in the cycle of a result for its gate
+      // wins, and the gate asks for a new job.
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        if (i_set_next && take && i_gate == SGATE_W'(g) && !apply[g]) begin
+          nxt_valid_r[g] <= 1'b1;
+        end
+      end
       if (i_set_next && take) begin
-        nxt_valid_r[i_gate] <= 1'b1;
         nxt_kind_r[i_gate]  <= i_next_kind;
         nxt_slot_r[i_gate]  <= i_next_slot;
         nxt_state_r[i_gate] <= i_next_state;
       end
       if (i_set_current && take) begin
-        cur_state_r[i_gate] <= i_current_state;
-        cur_slot_r[i_gate]  <= i_current_slot;
-        mode_r[i_gate]      <= SG_ALIGN;
+        cur_state_r[i_ctl_gate] <= i_current_state;
+        cur_slot_r[i_ctl_gate]  <= i_current_slot;
+        mode_r[i_ctl_gate]      <= SG_ALIGN;
       end
-      if (i_set_pending && take) pending_r[i_gate] <= 1'b1;
-      if (i_clear_need && take) need_r[i_gate] <= 1'b0;
-      if (i_clear_restart && take) restart_r[i_gate] <= 1'b0;
-      if (i_clear_copy && take) copy_r[i_gate] <= 1'b0;
-      if (i_clear_promote && take) promote_r[i_gate] <= 1'b0;
+      if (i_set_pending && take) pending_r[i_ctl_gate] <= 1'b1;
+      if (i_issue && take) need_r[i_issue_gate] <= 1'b0;
+      if (i_clear_restart && take) restart_r[i_ctl_gate] <= 1'b0;
+      if (i_clear_copy && take) copy_r[i_ctl_gate] <= 1'b0;
+      if (i_clear_promote && take) promote_r[i_ctl_gate] <= 1'b0;
+      if (i_set_next && take) promote_r[i_gate] <= 1'b0;
     end
   end
 
@@ -274,10 +274,8 @@ module rbt_psfp_sgate_edge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (swap_due & ~pending_r) == '0);
   a_idle_edge_is_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_edge & ~pending_r) == '0);
-  a_apply_not_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_locked |-> !apply[i_gate]);
-  a_next_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_next |-> i_locked);
+  a_issue_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> need_r[i_issue_gate]);
 
   for (genvar g = 0; g < NUM_SGATES; g++) begin : g_hold
     a_restart_holds :

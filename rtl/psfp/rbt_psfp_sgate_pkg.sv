@@ -7,10 +7,11 @@ package rbt_psfp_sgate_pkg;
 
   localparam int unsigned SQ_HALF_W = TIME_W / 2;
   localparam int unsigned SQ_OFF_W = INTERVAL_W + 1;
+  localparam int unsigned SQ_COUNT = 35;
 
   typedef enum logic [2:0] {
     JOB_NONE,
-    JOB_NEXT,
+    JOB_PLACE,
     JOB_RESTART,
     JOB_COPY,
     JOB_REG
@@ -21,8 +22,6 @@ package rbt_psfp_sgate_pkg;
     SQ_IDLE,
     SQ_START,
     SQ_CTX,
-    SQ_GAP,
-    SQ_END,
     SQ_CE_LO,
     SQ_CE_HI,
     SQ_CH_DECIDE,
@@ -48,8 +47,11 @@ package rbt_psfp_sgate_pkg;
     SQ_CM_BACK_LO,
     SQ_CM_BACK_HI,
     SQ_CM_FWD,
+    SQ_CM_READ,
+    SQ_CM_LOAD,
     SQ_CM_PLACE,
-    SQ_COPY,
+    SQ_COPY_RD,
+    SQ_COPY_WR,
     SQ_REG_DATA
   } seq_e;
 

@@ -13,6 +13,7 @@ module rbt_psfp_sgate_time
 
     // sequencer state and the gate under way
     input seq_e      i_seq,
+    input seq_e      i_seq_nxt,
     input job_e      i_job,
     input sg_edge_e  i_kind,
     input sg_slot_t  i_slot,
@@ -20,7 +21,6 @@ module rbt_psfp_sgate_time
     input logic      i_promote,
     input logic      i_need,
     input sg_mode_e  i_mode,
-    input sg_job_e   i_job_kind,
     input sg_admin_t i_job_admin,
 
     // table data
@@ -67,6 +67,8 @@ module rbt_psfp_sgate_time
   logic        [      HALF_W:0] alt_nxt;
   logic        [      HALF_W:0] ch_lo_r;
   logic        [      HALF_W:0] ch_lo_nxt;
+  logic        [    TIME_W-1:0] change_r;
+  logic        [    TIME_W-1:0] change_nxt;
   logic        [    TIME_W-1:0] snap_r;
   logic        [    TIME_W-1:0] snap_nxt;
   logic        [    TIME_W-1:0] diff_r;
@@ -87,6 +89,9 @@ module rbt_psfp_sgate_time
   logic        [    TIME_W-1:0] edge_at_nxt;
   gate_state_t                  walk_state_r;
   gate_state_t                  walk_state_nxt;
+
+  // sequencer state, one flag per state
+  logic        [  SQ_COUNT-1:0] at_r;
 
   // divider
   logic                         div_start;
@@ -118,6 +123,16 @@ module rbt_psfp_sgate_time
   // --------------------------------------------------------------------------
   // Edge arithmetic by sequencer state
   // --------------------------------------------------------------------------
+  // The state is kept again as one flag per state, registered from the next
+  // state of the sequencer, so that no state decode lies before the adders.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_r <= SQ_COUNT'(1) << SQ_SWEEP;
+    end else begin
+      at_r <= SQ_COUNT'(1) << i_seq_nxt;
+    end
+  end
+
   always_comb begin
     logic    [HALF_W-1:0] hi_diff;
     logic    [  HALF_W:0] ext_hi;
@@ -134,6 +149,7 @@ module rbt_psfp_sgate_time
     lo_nxt         = lo_r;
     alt_nxt        = alt_r;
     ch_lo_nxt      = ch_lo_r;
+    change_nxt     = change_r;
     snap_nxt       = snap_r;
     diff_nxt       = diff_r;
     neg_nxt        = neg_r;
@@ -155,52 +171,26 @@ module rbt_psfp_sgate_time
     hi_diff        = '0;
     ext_hi         = '0;
 
-    case (i_seq)
-      SQ_SWEEP: begin
+    unique case (1'b1)
+      at_r[SQ_SWEEP]: begin
         o_ctx = '0;
       end
 
       // ---- context loaded ---------------------------------------------------
-      SQ_CTX: begin
-        if (i_promote && (i_job == JOB_NEXT || i_job == JOB_RESTART)) begin
+      at_r[SQ_CTX]: begin
+        if (i_promote && i_job == JOB_RESTART) begin
           loaded.oper = loaded.pend;
         end
         ctx_nxt = loaded;
-        case (i_job)
-          JOB_NEXT: begin
-            start_nxt = (i_kind == SG_EDGE_ENTRY) ? loaded.start : loaded.cycle_end;
-          end
-          JOB_RESTART: ;
-          default: begin
-            if (i_job_kind == SG_JOB_COMMIT) begin
-              ctx_nxt.pend = i_job_admin;
-            end
-          end
-        endcase
-      end
-
-      // ---- next edge after an applied one ----------------------------------
-      SQ_GAP: begin
-        sum_nxt = ((i_kind == SG_EDGE_ENTRY) ? ctx_r.fin : '0) + OFF_W'(i_entry.gap);
-      end
-      // The entry end is kept whole: a cycle that ends with the change runs
-      // its entries past the nominal cycle end, and the cycle end is picked
-      // before any entry end at or after it.
-      SQ_END: begin
-        fin_nxt = sum_r;
-        if (i_kind == SG_EDGE_ENTRY && !i_pending) begin
-          cend_nxt  = ctx_r.cycle_end;
-          cswap_nxt = ctx_r.cycle_swap;
-        end
       end
 
       // cycle end from the cycle start, and the change against it
-      SQ_CE_LO: begin
+      at_r[SQ_CE_LO]: begin
         lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
         reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
         ch_lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
       end
-      SQ_CE_HI: begin
+      at_r[SQ_CE_HI]: begin
         cend_nxt = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         cswap_nxt = 1'b0;
         {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
@@ -208,7 +198,7 @@ module rbt_psfp_sgate_time
             - (HALF_W + 1)'(ch_lo_r[HALF_W]);
         diff_nxt[HALF_W-1:0] = ch_lo_r[HALF_W-1:0];
       end
-      SQ_CH_DECIDE: begin
+      at_r[SQ_CH_DECIDE]: begin
         // The change cuts this cycle short, or extends it when the next
         // cycle would start less than the extension before the change. A
         // change at the cycle end swaps there without starting a new cycle.
@@ -221,12 +211,12 @@ module rbt_psfp_sgate_time
       end
 
       // entry end as an absolute time
-      SQ_EE_LO: begin
+      at_r[SQ_EE_LO]: begin
         has_next_nxt = ({1'b0, i_slot} + 1'b1 < ctx_r.oper.len)
                      && (cswap_r || fin_r < OFF_W'(ctx_r.oper.cycle));
         lo_nxt = {1'b0, start_r[HALF_W-1:0]} + {1'b0, fin_r[HALF_W-1:0]};
       end
-      SQ_EE_HI: begin
+      at_r[SQ_EE_HI]: begin
         edge_at_nxt = {
           start_r[TIME_W-1:HALF_W] + HALF_W'(fin_r[OFF_W-1:HALF_W]) + HALF_W'(lo_r[HALF_W]),
           lo_r[HALF_W-1:0]
@@ -234,12 +224,12 @@ module rbt_psfp_sgate_time
       end
 
       // the earlier of the entry end and the cycle end
-      SQ_PICK: begin
+      at_r[SQ_PICK]: begin
         if (!o_entry_first) begin
           edge_at_nxt = cend_r;
         end
       end
-      SQ_PAY: begin
+      at_r[SQ_PAY]: begin
         o_edge           = edge_at_r;
         o_ctx.start      = start_r;
         o_ctx.fin        = fin_r;
@@ -248,12 +238,12 @@ module rbt_psfp_sgate_time
       end
 
       // ---- restart: position in the cycle from the time --------------------
-      SQ_RS_LO: begin
+      at_r[SQ_RS_LO]: begin
         snap_nxt = i_time_ns;
         lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
         alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
       end
-      SQ_RS_HI: begin
+      at_r[SQ_RS_HI]: begin
         {neg_nxt, hi_diff} =
             {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.oper.base[TIME_W-1:HALF_W]}
             - (HALF_W + 1)'(lo_r[HALF_W]);
@@ -265,30 +255,30 @@ module rbt_psfp_sgate_time
           };
         end
       end
-      SQ_RS_DIV: begin
+      at_r[SQ_RS_DIV]: begin
         if (!div_busy && !div_done) begin
           div_start = 1'b1;
         end
       end
-      SQ_RS_POS: begin
+      at_r[SQ_RS_POS]: begin
         pos_nxt = OFF_W'((neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder
                                                         : div_remainder);
       end
-      SQ_RS_CS_LO: begin
+      at_r[SQ_RS_CS_LO]: begin
         lo_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r[HALF_W-1:0]};
       end
-      SQ_RS_CS_HI: begin
+      at_r[SQ_RS_CS_HI]: begin
         start_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         acc_nxt   = '0;
       end
 
       // A time that lies less than the extension before a pending change
       // belongs to the previous cycle, which runs on to the change.
-      SQ_RS_EX_LO: begin
+      at_r[SQ_RS_EX_LO]: begin
         ch_lo_nxt   = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
         prev_lo_nxt = {1'b0, start_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.cycle};
       end
-      SQ_RS_EX_HI: begin
+      at_r[SQ_RS_EX_HI]: begin
         ext_hi = {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
                - (HALF_W + 1)'(ch_lo_r[HALF_W]);
         in_ext_nxt = (ext_hi == '0) && (ch_lo_r[HALF_W-1:0] != '0)
@@ -297,17 +287,17 @@ module rbt_psfp_sgate_time
           start_r[TIME_W-1:HALF_W] - HALF_W'(prev_lo_r[HALF_W]), prev_lo_r[HALF_W-1:0]
         };
       end
-      SQ_RS_EX_SET: begin
+      at_r[SQ_RS_EX_SET]: begin
         if (i_pending && in_ext_r) begin
           start_nxt = prev_start_r;
           pos_nxt   = pos_r + OFF_W'(ctx_r.oper.cycle);
         end
       end
-      SQ_WALK_ADD: begin
+      at_r[SQ_WALK_ADD]: begin
         sum_nxt        = acc_r + OFF_W'(i_entry.gap);
         walk_state_nxt = i_entry.state;
       end
-      SQ_WALK_CMP: begin
+      at_r[SQ_WALK_CMP]: begin
         if (o_walk_stop) begin
           fin_nxt = sum_r;
         end else begin
@@ -316,36 +306,46 @@ module rbt_psfp_sgate_time
       end
 
       // ---- change time: base if ahead, else the next cycle boundary --------
-      SQ_CM_LO: begin
+      // The change time comes from the admin parameters alone, so that the
+      // context is read only once it is known.
+      at_r[SQ_CM_LO]: begin
         snap_nxt = i_time_ns;
-        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.pend.base[HALF_W-1:0]};
+        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, i_job_admin.base[HALF_W-1:0]};
       end
-      SQ_CM_HI: begin
+      at_r[SQ_CM_HI]: begin
         {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.pend.base[TIME_W-1:HALF_W]}
+            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, i_job_admin.base[TIME_W-1:HALF_W]}
             - (HALF_W + 1)'(lo_r[HALF_W]);
         diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
       end
-      SQ_CM_DIV: begin
-        div_divisor = ctx_r.pend.cycle;
+      at_r[SQ_CM_DIV]: begin
+        div_divisor = i_job_admin.cycle;
         if (o_change_now) begin
-          ctx_nxt.change = ctx_r.pend.base;
+          change_nxt = i_job_admin.base;
         end else if (!div_busy && !div_done) begin
           div_start = 1'b1;
         end
       end
-      SQ_CM_BACK_LO: begin
+      at_r[SQ_CM_BACK_LO]: begin
         lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
         pos_nxt = OFF_W'(div_remainder);
       end
-      SQ_CM_BACK_HI: begin
-        ctx_nxt.change = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
-        lo_nxt = {1'b0, lo_r[HALF_W-1:0]} + {1'b0, ctx_r.pend.cycle};
+      at_r[SQ_CM_BACK_HI]: begin
+        change_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        lo_nxt = {1'b0, lo_r[HALF_W-1:0]} + {1'b0, i_job_admin.cycle};
       end
-      SQ_CM_FWD: begin
-        ctx_nxt.change = {ctx_r.change[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+      at_r[SQ_CM_FWD]: begin
+        change_nxt = {change_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
       end
-      SQ_CM_PLACE: begin
+      at_r[SQ_CM_LOAD]: begin
+        if (i_promote) begin
+          loaded.oper = loaded.pend;
+        end
+        loaded.pend   = i_job_admin;
+        loaded.change = change_r;
+        ctx_nxt       = loaded;
+      end
+      at_r[SQ_CM_PLACE]: begin
         // An idle list swaps at the change. A running list places the change
         // against its current cycle from the stored cycle start.
         if (i_mode == SG_IDLE) begin
@@ -382,6 +382,7 @@ module rbt_psfp_sgate_time
     lo_r         <= lo_nxt;
     alt_r        <= alt_nxt;
     ch_lo_r      <= ch_lo_nxt;
+    change_r     <= change_nxt;
     snap_r       <= snap_nxt;
     diff_r       <= diff_nxt;
     neg_r        <= neg_nxt;
@@ -411,6 +412,8 @@ module rbt_psfp_sgate_time
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_state_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) at_r == SQ_COUNT'(1) << i_seq);
   a_div_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
   a_entry_before_cycle_end :

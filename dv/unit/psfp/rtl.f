@@ -13,6 +13,7 @@ rtl/psfp/rbt_psfp_sgate_pkg.sv
 rtl/psfp/rbt_psfp_sgate_edge.sv
 rtl/psfp/rbt_psfp_sgate_time.sv
 rtl/psfp/rbt_psfp_sgate_pick.sv
+rtl/psfp/rbt_psfp_sgate_next.sv
 rtl/psfp/rbt_psfp_sgate.sv
 rtl/psfp/rbt_psfp_gates.sv
 rtl/psfp/rbt_psfp_regs.sv

@@ -10,8 +10,8 @@ module tb_sgate_edges;
   // --------------------------------------------------------------------------
   // Constants
   // --------------------------------------------------------------------------
-  // Shortest edge interval of the specification
-  localparam longint INTERVAL = 1650;
+  // Shortest stream gate interval of the specification
+  localparam longint INTERVAL = 500;
 
   localparam longint LONG_ENTRY = 40_000;
   localparam int LONG_INDEX = 2;
@@ -19,6 +19,10 @@ module tb_sgate_edges;
   localparam int L2_LEN = 16;
   localparam int L2_CYCLES = 3;
   localparam longint WATCHDOG = 400_000;
+
+  // An admin entry read waits for the list copy of its gate, and after 63
+  // gates swap together the last copy ends about 2,500 cycles later.
+  localparam int READ_LIMIT = 10_000;
   localparam logic [15:0] A_GATE = 16'hC000;
 
   // --------------------------------------------------------------------------
@@ -85,37 +89,40 @@ module tb_sgate_edges;
   assign seen = u_dut.gate_state;
 
   // --------------------------------------------------------------------------
-  // Reference lists, the same for every gate
+  // Reference lists
   // --------------------------------------------------------------------------
   longint base1;
+  longint cycle0;
   longint cycle1;
   longint change;
   longint cycle2;
   bit     lists_set;
 
-  // Entry 2 of the first list is long, for the register writes.
-  function automatic longint l1_gap(int i);
-    return (i == LONG_INDEX) ? LONG_ENTRY : INTERVAL;
+  // Gate 0 runs a list with one long entry. The other gates run entries of
+  // the interval only, so that their edges keep falling together while the
+  // second lists are written.
+  function automatic longint l1_gap(int g, int i);
+    return (g == 0 && i == LONG_INDEX) ? LONG_ENTRY : INTERVAL;
   endfunction
 
-  // Entry i is open when i is even, so that every edge changes the state.
-  // Gate 0 keeps the first list, which it takes again at the end of the
-  // first cycle, and the other gates change to the second.
+  // In the first lists entry i is open when i is even, in the second lists
+  // when i is odd, so that every edge and the change change the state. Gate 0
+  // keeps the first list, which it takes again at the end of its first cycle.
   function automatic bit model_open(int g, longint t);
     longint offset;
     longint start;
     if (!lists_set || t < base1) return 1'b0;
     if (g == 0 || t < change) begin
-      offset = (t - base1) % cycle1;
+      offset = (t - base1) % ((g == 0) ? cycle0 : cycle1);
       start  = 0;
       for (int i = 0; i < L1_LEN; i++) begin
-        if (offset < start + l1_gap(i)) return (i % 2 == 0);
-        start += l1_gap(i);
+        if (offset < start + l1_gap(g, i)) return (i % 2 == 0);
+        start += l1_gap(g, i);
       end
       return 1'b0;
     end
     offset = (t - change) % cycle2;
-    return ((offset / INTERVAL) % 2 == 0);
+    return ((offset / INTERVAL) % 2 == 1);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -125,6 +132,7 @@ module tb_sgate_edges;
   int                      errors = 0;
   longint                  checked = 0;
   longint                  switches = 0;
+  longint                  reads = 0;
   bit                      checking = 0;
   logic   [NUM_SGATES-1:0] last_open;
 
@@ -182,8 +190,8 @@ module tb_sgate_edges;
     longint        gap;
     at = A_GATE + 16'(g * 256);
     for (int i = 0; i < len; i++) begin
-      gap = first ? l1_gap(i) : INTERVAL;
-      wr(at + 16'h40 + 16'(4 * i), {gap[23:0], 7'h0, 1'(i % 2 == 0)});
+      gap = first ? l1_gap(g, i) : INTERVAL;
+      wr(at + 16'h40 + 16'(4 * i), {gap[23:0], 7'h0, 1'((i % 2 == 0) == first)});
     end
     wr(at + 16'h04, base[31:0]);
     wr(at + 16'h08, base[63:32]);
@@ -193,8 +201,42 @@ module tb_sgate_edges;
     wr(at, 32'h3);
   endtask
 
+  task automatic rd(input logic [15:0] addr);
+    int wait_cycles = 0;
+    cfg_req.valid = 1'b1;
+    cfg_req.write = 1'b0;
+    cfg_req.addr  = addr;
+    cfg_req.wdata = '0;
+    do begin
+      @(posedge clk);
+      wait_cycles++;
+      if (wait_cycles > READ_LIMIT) $fatal(1, "register read of %h never answered", addr);
+    end while (!cfg_rsp.ready);
+    if (cfg_rsp.err) begin
+      $error("read %h answered with an error", addr);
+      errors++;
+    end
+    reads++;
+    #0.2;
+    cfg_req = '0;
+  endtask
+
+  // The wait is filled with reads of list entries, cycle times and change
+  // times of random gates, which take the list tables between edge jobs.
   task automatic wait_time(input longint t);
-    while (longint'(time_ns) < t) @(posedge clk);
+    logic [15:0] at;
+    while (longint'(time_ns) < t) begin
+      at = A_GATE + 16'($urandom_range(0, NUM_SGATES - 1) * 256);
+      case ($urandom_range(
+          0, 4
+      ))
+        0: rd(at + 16'h40 + 16'(4 * $urandom_range(0, 15)));
+        1: rd(at + 16'h80 + 16'(4 * $urandom_range(0, 15)));
+        2: rd(at + 16'h1C);
+        3: rd(at + 16'h20);
+        default: rd(at + 16'h18);
+      endcase
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -216,36 +258,38 @@ module tb_sgate_edges;
     for (int g = 0; g < NUM_SGATES; g++) wr(A_GATE + 16'(g * 256), 32'h1);
     checking  = 1;
 
-    // First list: entries of the interval and one long entry. Every gate
-    // starts it at the same base, well after the last write.
+    // First lists, from the same base for every gate, well after the last
+    // write.
     t0        = longint'(time_ns);
-    cycle1    = LONG_ENTRY + (L1_LEN - 1) * INTERVAL;
-    base1     = t0 + 200_000;
-    change    = base1 + 2 * cycle1;
+    cycle0    = LONG_ENTRY + (L1_LEN - 1) * INTERVAL;
+    cycle1    = L1_LEN * INTERVAL;
     cycle2    = L2_LEN * INTERVAL;
+    base1     = t0 + 200_000;
+    change    = base1 + 10 * cycle1;
     lists_set = 1;
     $display("first lists from %0d ns", base1);
-    for (int g = 0; g < NUM_SGATES; g++) write_list(g, L1_LEN, base1, cycle1, 1);
+    for (int g = 0; g < NUM_SGATES; g++) begin
+      write_list(g, L1_LEN, base1, (g == 0) ? cycle0 : cycle1, 1);
+    end
     if (longint'(time_ns) > base1 - 10_000) $fatal(1, "first lists written too late");
 
-    // The second lists are written in the long entry of the first cycle, so
-    // that the second cycle runs with a change pending on gates 1 to 63.
-    // Gate 0 takes its first list again from the end of the first cycle, so
-    // that its list copy runs when the second edge of the cycle comes, with
-    // the edge jobs of the other gates at their longest.
-    wait_time(base1 + LONG_INDEX * INTERVAL + 5_000);
+    // The second lists are written while gates 1 to 63 switch together at
+    // the interval, and the cycles after run with their changes pending.
+    // Gate 0 takes its first list again from the end of its first cycle, so
+    // that its list copy runs while the other gates switch.
+    wait_time(base1 + 2 * INTERVAL + 1_000);
     $display("second lists, change at %0d ns", change);
-    write_list(0, L1_LEN, base1, cycle1, 1);
+    write_list(0, L1_LEN, base1, cycle0, 1);
     for (int g = 1; g < NUM_SGATES; g++) write_list(g, L2_LEN, change, cycle2, 0);
-    if (longint'(time_ns) > base1 + (LONG_INDEX - 1) * INTERVAL + LONG_ENTRY) begin
-      $fatal(1, "second lists written too late");
-    end
+    if (longint'(time_ns) > change - 5_000) $fatal(1, "second lists written too late");
+    if (longint'(time_ns) > base1 + cycle0) $fatal(1, "gate 0 list written too late");
 
     wait_time(change + L2_CYCLES * cycle2 + 100);
     checking = 0;
 
-    $display("%0d gate samples checked, %0d switches", checked, switches);
-    if (switches < (NUM_SGATES - 1) * (2 * L1_LEN + L2_CYCLES * L2_LEN)) begin
+    $display("%0d gate samples checked, %0d switches, %0d register reads", checked, switches,
+             reads);
+    if (switches < (NUM_SGATES - 1) * (10 * L1_LEN + L2_CYCLES * L2_LEN)) begin
       $error("only %0d switches seen", switches);
       errors++;
     end
