@@ -88,66 +88,88 @@ START, SDU_DROP, RED_DROP and PASSING at END.
 1.3 Stream Gates
 ----------------
 
-The 64 stream gates share one list sequencer. Per gate, flip-flops hold the
-current state and entry, the mode (idle, running, restarting, aligning), the
-next edge with the state it brings, and the state that the filters read.
-Each gate compares its next edge with the sampled time in the cycle the time
-arrives, as two 32-bit compares side by side, so every gate switches in
-parallel. The state that the filters read is registered from that compare,
-with the enable and the admin state applied, and changes in the second cycle
-whose sampled time at the unit input is at or after the edge. A register
-between the time and the compare would make every edge one cycle late, so
-the path from the time input is a 32-bit compare and a few gates.
+The 64 stream gates share one list context RAM and two entry RAM banks, all
+one-read one-write. Per gate, flip-flops hold the current state and entry,
+the mode (idle, running, restarting, aligning), the next edge with the state
+it brings, and the state that the filters read. Each gate compares its next
+edge with the raw time sample (i_time_raw, the chip input that the port
+gates also compare) as a balanced tree of greater and equal terms, so every
+gate switches in parallel. The state that the filters read is registered
+from that compare, with the enable and the admin state applied, and changes
+in the cycle after the first sample at or past the edge. The scheduler's
+registered time and its step flag, one cycle later, serve only the step
+handling and the time snapshots of the sequencer.
 
-The unit takes the time from the register of the scheduler time base, one
-cycle after i_time_ns is sampled, because the step flag of a sample is only
-known in that cycle. Counted at i_time_ns, the state therefore changes in the
-third cycle whose sampled time reaches the edge, as the Interface
-Specification allows (section 5.3). The filters read the registered state,
-not its input, to keep the time compare out of the filter stage that already
-follows the filter RAM.
+A sample applies an edge only when the sample before it, plus 64 ns, also
+reaches the edge. The step flag of a sample comes a cycle after the sample,
+and this rule keeps a step from applying an edge before the gate restarts.
+The sum of the previous sample and 64 is registered once for all gates, so
+its compare runs beside the raw compare.
 
-After a switch, the sequencer computes the following edge of that gate from
-the list context in RAM (cycle start, entry end, cycle end or change time).
-It runs one job at a time, next edges first, then restarts, list copies and
-register accesses, each in gate order. A job is never interrupted, except by
-a time step. The job lengths are listed below.
+The next edge after an applied one is computed in a pipeline of its own
+(rbt_psfp_sgate_next). A gate that applies an edge requests a job, and the
+requests are served round robin. A gate has at most one request or job at a
+time. One job is issued every second cycle, always on even cycles, and the
+job runs through the stages below. The context RAM is read at the issue and
+written 7 cycles later, the entry RAM 1 and 6 cycles after the issue, so
+jobs never meet on a port.
 
-.. table:: Sequencer jobs
+.. table:: Next-edge pipeline
+
+   ========  ==============================================================
+   Cycle     Work
+   ========  ==============================================================
+   0         round-robin pick of the cycle before, context read
+   1         context loaded (the pending list becomes the oper list after
+             a swap), start of the cycle or entry, entry read
+   2         entry end within the cycle, low halves of the cycle end and
+             of the distance to a pending change
+   3         high halves, low half of the entry end as a time
+   4         cycle end: the stored one, start plus cycle, or the change when
+             it lies in the cycle or in the extension before it
+   5         next entry exists and ends before the cycle end
+   6         entry read of the state that the next edge brings
+   7         next edge set, context write
+   ========  ==============================================================
+
+With at most 63 other requests ahead, the job of an edge applied in cycle
+E1 issues by E1 + 128 and its result is valid from E1 + 136, so the next
+edge of that gate is applied on time when it lies at least 137 cycles (289
+ns with the time resolution) after the edge before it. The interface limit
+of 500 ns leaves room for the two cycles that a list change of the same gate
+can hold its request.
+
+A control sequencer runs the restarts, list changes, list copies and
+register accesses, one at a time: restarts first, then register jobs, then
+copies. It takes a RAM port only in a cycle that the pipeline leaves free
+and otherwise waits in its state. Entry data that it has read is held in a
+register, because a pipeline read can replace the RAM output while the
+sequencer waits for a port. A register job for a gate starts only when that
+gate has no request and no job in the pipeline, and one that takes the
+admin bank also waits for the copy of its gate. The job lengths without
+waits are listed below.
+
+.. table:: Control sequencer jobs
 
    ===============================================  ===========
    Job                                              Cycles
    ===============================================  ===========
-   next edge after an entry end                     9
-   next edge after a cycle end or a change          11
-   next edge of a gate with a change pending        12
-   copy of the new oper list after a change         18
    register access to a list entry                  3
+   copy of the new oper list after a change         17 to 33
    CONFIG_CHANGE                                    about 80
    restart after a time step                        about 135
    ===============================================  ===========
 
-A job for a gate with a change pending computes the cycle end and the
-distance to the change in the same two cycles and then decides which one
-ends the cycle. The cycle ends with the change when the change lies in it,
-or when the next cycle would begin less than OPER_CYCLE_EXT before the
-change. Entry ends are then not clipped at the nominal cycle end, so the
-entries past it take their turn and the cycle end (the change) is picked
-before any entry end at or after it.
-
-A gate switches on time when the job for its following edge ends before the
-first cycle whose sampled time reaches that edge. The longest wait comes
-when all 64 gates switch in the same cycle just after a list copy has
-started. The copy holds the sequencer for 17 more cycles, and then 63 gates
-with a change pending and the gate that was copied follow, so the last job
-ends 17 + 63 x 12 + 11 = 784 cycles after the first cycle whose sampled time
-reached the edge, which is 1,633 ns at 2.083 ns a cycle. With up to 2 ns
-more for the resolution of the time, rounded up, every edge of every gate is
-on time when the edges of each gate are at least 1,650 ns apart and no
-register access or restart is in progress in the 1,650 ns before an edge.
-The interface specification states this as a limit. Closer edges, or an
-access or restart in that time, can make the gates of higher numbers switch
-late by up to the backlog of the sequencer.
+A CONFIG_CHANGE computes the change time with the shared divider from the
+admin parameters and the time, without the context. It then reads the
+context once the gate has no job in the pipeline, stores the pending list
+and the change time in the next cycle, and answers the register write. From
+the context read to the end of the job the pipeline leaves the gate alone.
+An idle gate then sets the change as its next edge. A running gate places
+the change against its current cycle, as a next-edge job would, and gives
+way as soon as the gate applies an edge meanwhile: its result is dropped,
+and the job of that edge reads the context with the change. An edge applied
+in the cycle of the result wins over it, per gate.
 
 After a time step every running gate holds the state that the filters read
 and waits for its restart job. The job takes the time, finds the position in
@@ -156,25 +178,23 @@ cycle when the position lies in the extension before a pending change, walks
 the entries to the one that holds the position and computes its next edge.
 The gate is then aligning. Its list takes the edges that passed during the
 job through normal next-edge jobs, while the filters still read the held
-state. The first cycle in which its next edge lies ahead of the sampled time
+state. The first cycle in which its next edge lies ahead of the raw sample
 ends the restart, and the state of the current entry is registered for the
 filters. With 64 running gates the restarts take about 18 us.
 
 A gate without a running list whose change a step passes swaps in the cycle
 of the step and restarts like a running gate. The oper parameters of a
 swapped list move from the pending slot of the context to the oper slot in
-the next job of the gate, next edge or restart, which a promote flag per
-gate marks. A restart that follows a swap before its next-edge job ended
-therefore still takes the new parameters.
+the next job of the gate (next edge, restart or list change), which a
+promote flag per gate marks.
 
-A CONFIG_CHANGE computes the change time with the shared divider and then
-places the change against the running cycle. Its register write answers
-once the change time is known, after about 80 cycles.
+The arithmetic of the control sequencer decodes its state from one flag per
+state, registered from the next state, so that no state decode lies in
+front of its adders.
 
 The common gate list engine was not used. It keeps its state in registers
 with no way to save and restore it, so it cannot be time-shared, and 64
-copies of it at 16 entries synthesize to about 620,000 cells, against about
-34,000 for the whole stream gate block with the shared sequencer.
+copies of it at 16 entries synthesize to about 620,000 cells.
 
 2 Behavior Decided Here
 =======================
@@ -272,15 +292,16 @@ watchdog.
    =====================  =================================================
 
 A second testbench, dv/unit/psfp/tb_sgate_edges.sv, checks the edge timing
-at the edge limit. All 64 gates run the same lists from the same base, with
-entries of 1,650 ns and one long entry for the register writes. The second
-cycle runs with a change pending on 63 gates, while gate 0 takes its list
-again at the start of that cycle, so that its list copy runs as the next
-edge of every gate comes. After the change the 63 gates run a list of 16
-entries of 1,650 ns. In every cycle the state of every gate must equal a
-list model at the sampled time of that cycle or of the cycle before, so an
-edge shown before the first or after the second cycle whose sampled time
-reaches it fails.
+at the interval limit. All 64 gates start lists of 500 ns entries from the
+same base, gate 0 with one long entry. While gates 1 to 63 switch together
+every 500 ns, their second lists are written and committed, and gate 0
+takes its list again so that its copy runs among their edges. Ten cycles
+later the 63 gates change to lists of 16 entries of 500 ns with the states
+inverted and switch together again at each entry, and the 63 copies after
+that change run among their edges. Every wait of the testbench is filled
+with register reads of list entries, cycle times and change times of random
+gates. In every cycle the state of every gate must equal a list model at the
+sample of the cycle before, so an edge shown in any other cycle fails.
 
 A third testbench, dv/unit/psfp/tb_sgate_restart.sv, takes all 64 gates
 through five time steps: forward, back, into the extension of a cycle before
@@ -288,7 +309,8 @@ a pending change, back before the list base, and a short one forward. Gates
 0 to 3 run lists with two entries past the nominal cycle end and take a
 second list at a change that extends the cycle before it, and the other
 gates run random lists whose edges are at least 1,650 ns apart. In every
-cycle a restarting gate must show the state it had in the cycle of the step,
+cycle a restarting gate must show the state it had in the cycle in which the
+step is flagged,
 a gate that has left its restart must follow the list model as in
 tb_sgate_edges, and every gate must leave its restart within 30,000 cycles.
 Gates 4 to 7 start their lists after the time that the first step jumps
