@@ -631,7 +631,8 @@ module rbt_psfp_sgate
 
     // The change of a running list gives way to an edge that its gate
     // applies meanwhile. That edge's own job then places the change.
-    if (job_r == JOB_PLACE && gate_need[gate_r]) begin
+    if (job_r == JOB_PLACE && gate_need[gate_r]
+        && (seq_r inside {SQ_CE_LO, SQ_CE_HI, SQ_CH_DECIDE, SQ_EE_LO, SQ_EE_HI, SQ_PICK, SQ_PAY})) begin
       stall = 1'b0;
       seq_nxt = SQ_IDLE;
       set_nxt = 1'b0;

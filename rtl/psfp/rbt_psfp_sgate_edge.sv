@@ -4,6 +4,7 @@
 module rbt_psfp_sgate_edge
   import rbt_pkg::*;
   import rbt_psfp_pkg::*;
+  import rbt_psfp_sgate_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -69,7 +70,8 @@ module rbt_psfp_sgate_edge
   sg_edge_e    [NUM_SGATES-1:0]             nxt_kind_r;
   logic        [NUM_SGATES-1:0]             due;
   logic        [NUM_SGATES-1:0]             near;
-  logic        [    TIME_W-1:0]             ahead_r;
+  logic        [    TIME_W-1:0]             raw_r;
+  logic        [    TIME_W-1:0]             ahead;
   logic        [NUM_SGATES-1:0]             apply;
   logic        [NUM_SGATES-1:0]             step_swap;
   logic        [NUM_SGATES-1:0]             swap_now;
@@ -79,47 +81,29 @@ module rbt_psfp_sgate_edge
   // --------------------------------------------------------------------------
   // Edge compare per gate
   // --------------------------------------------------------------------------
-  // a >= b as a balanced tree of greater and equal terms. Written out, because
-  // the time comes straight from the chip input and a carry chain here missed
-  // the clock.
-  function automatic logic time_ge(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
-    logic [TIME_W-1:0] gt;
-    logic [TIME_W-1:0] eq;
-    for (int i = 0; i < TIME_W; i++) begin
-      gt[i] = a[i] & ~b[i];
-      eq[i] = ~(a[i] ^ b[i]);
-    end
-    for (int span = 1; span < TIME_W; span *= 2) begin
-      for (int i = 0; i < TIME_W; i += 2 * span) begin
-        gt[i] = gt[i+span] | (eq[i+span] & gt[i]);
-        eq[i] = eq[i+span] & eq[i];
-      end
-    end
-    return gt[0] | eq[0];
-  endfunction
-
   // The raw sample meets the edge registers directly, so that the state the
   // filters read changes in the cycle after the first sample at or past the
   // edge. A sample that jumps onto an edge from more than NEAR_NS before it
   // applies nothing, because it may be a time step that the scheduler flags
   // only in the next cycle.
+  for (genvar g = 0; g < NUM_SGATES; g++) begin : g_compare
+    logic reached;
 
-  always_comb begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      near[g] = time_ge(ahead_r, nxt_edge_r[g]);
-      due[g] = nxt_valid_r[g] && near[g] && time_ge(i_time_raw, nxt_edge_r[g]);
-      apply[g] = due[g] && !i_time_step;
-      step_swap[g] = due[g] && i_time_step && (mode_r[g] == SG_IDLE);
-      swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
-      aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] &&
-          !time_ge(i_time_raw, nxt_edge_r[g]) && !i_time_step;
-    end
+    assign reached = time_ge(i_time_raw, nxt_edge_r[g]);
+    assign near[g] = time_ge(ahead, nxt_edge_r[g]);
+    assign due[g] = nxt_valid_r[g] && near[g] && reached;
+    assign apply[g] = due[g] && !i_time_step;
+    assign step_swap[g] = due[g] && i_time_step && (mode_r[g] == SG_IDLE);
+    assign swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
+    assign aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] && !reached && !i_time_step;
   end
 
   // the sample before, moved ahead by NEAR_NS
   always_ff @(posedge i_clk) begin
-    ahead_r <= i_time_raw + NEAR_NS;
+    raw_r <= i_time_raw;
   end
+
+  assign ahead = raw_r + NEAR_NS;
 
   // Job results of a step cycle are dropped, because the sequencer abandons
   // its job in that cycle too. A list that a step takes past its change time
@@ -128,7 +112,7 @@ module rbt_psfp_sgate_edge
   // The oper parameters of a swapped list move from the pending slot of the
   // context by the next job of the gate, next edge or restart, which clears
   // the promote flag.
-  assign take = !i_time_step;
+  assign take  = !i_time_step;
 
   // --------------------------------------------------------------------------
   // Per-gate state

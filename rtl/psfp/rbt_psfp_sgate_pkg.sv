@@ -66,4 +66,23 @@ package rbt_psfp_sgate_pkg;
     logic                cycle_swap;  // the current cycle ends with the change
   } sg_ctx_t;
 
+  // a >= b on times, as a balanced tree of greater and equal terms. Written
+  // out, because the stream gates compare the time straight from the chip
+  // input, where a carry chain missed the clock.
+  function automatic logic time_ge(input logic [TIME_W-1:0] a, input logic [TIME_W-1:0] b);
+    logic [TIME_W-1:0] gt;
+    logic [TIME_W-1:0] eq;
+    for (int i = 0; i < TIME_W; i++) begin
+      gt[i] = a[i] & ~b[i];
+      eq[i] = ~(a[i] ^ b[i]);
+    end
+    for (int span = 1; span < TIME_W; span *= 2) begin
+      for (int i = 0; i < TIME_W; i += 2 * span) begin
+        gt[i] = gt[i+span] | (eq[i+span] & gt[i]);
+        eq[i] = eq[i+span] & eq[i];
+      end
+    end
+    return gt[0] | eq[0];
+  endfunction
+
 endpackage

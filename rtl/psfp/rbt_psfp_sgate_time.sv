@@ -171,7 +171,7 @@ module rbt_psfp_sgate_time
     hi_diff        = '0;
     ext_hi         = '0;
 
-    unique case (1'b1)
+    case (1'b1)
       at_r[SQ_SWEEP]: begin
         o_ctx = '0;
       end
@@ -186,6 +186,7 @@ module rbt_psfp_sgate_time
 
       // cycle end from the cycle start, and the change against it
       at_r[SQ_CE_LO]: begin
+        neg_nxt   = !time_ge(ctx_r.change, start_r);
         lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
         reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
         ch_lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
@@ -193,10 +194,10 @@ module rbt_psfp_sgate_time
       at_r[SQ_CE_HI]: begin
         cend_nxt = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         cswap_nxt = 1'b0;
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(ch_lo_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = ch_lo_r[HALF_W-1:0];
+        diff_nxt = {
+          ctx_r.change[TIME_W-1:HALF_W] - start_r[TIME_W-1:HALF_W] - HALF_W'(ch_lo_r[HALF_W]),
+          ch_lo_r[HALF_W-1:0]
+        };
       end
       at_r[SQ_CH_DECIDE]: begin
         // The change cuts this cycle short, or extends it when the next
@@ -238,17 +239,19 @@ module rbt_psfp_sgate_time
       end
 
       // ---- restart: position in the cycle from the time --------------------
+      // The sign of the distance is compared whole a cycle ahead, to keep it
+      // out of the select of the high half.
       at_r[SQ_RS_LO]: begin
         snap_nxt = i_time_ns;
+        neg_nxt  = !time_ge(i_time_ns, ctx_r.oper.base);
         lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
         alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
       end
       at_r[SQ_RS_HI]: begin
-        {neg_nxt, hi_diff} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, ctx_r.oper.base[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_r[HALF_W]);
+        hi_diff = snap_r[TIME_W-1:HALF_W] - ctx_r.oper.base[TIME_W-1:HALF_W]
+                - HALF_W'(lo_r[HALF_W]);
         diff_nxt = {hi_diff, lo_r[HALF_W-1:0]};
-        if (neg_nxt) begin
+        if (neg_r) begin
           diff_nxt = {
             ctx_r.oper.base[TIME_W-1:HALF_W] - snap_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]),
             alt_r[HALF_W-1:0]
@@ -310,13 +313,14 @@ module rbt_psfp_sgate_time
       // context is read only once it is known.
       at_r[SQ_CM_LO]: begin
         snap_nxt = i_time_ns;
+        neg_nxt  = !time_ge(i_time_ns, i_job_admin.base);
         lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, i_job_admin.base[HALF_W-1:0]};
       end
       at_r[SQ_CM_HI]: begin
-        {neg_nxt, diff_nxt[TIME_W-1:HALF_W]} =
-            {1'b0, snap_r[TIME_W-1:HALF_W]} - {1'b0, i_job_admin.base[TIME_W-1:HALF_W]}
-            - (HALF_W + 1)'(lo_r[HALF_W]);
-        diff_nxt[HALF_W-1:0] = lo_r[HALF_W-1:0];
+        diff_nxt = {
+          snap_r[TIME_W-1:HALF_W] - i_job_admin.base[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]),
+          lo_r[HALF_W-1:0]
+        };
       end
       at_r[SQ_CM_DIV]: begin
         div_divisor = i_job_admin.cycle;
