@@ -501,7 +501,7 @@ gates are in progress.
 
 Two edges of one gate can lie closer than 500 ns when the cycle end cuts the
 last entry short, or when a list change cuts a cycle short or extends it.
-The later edge then changes the state in cycle E1 + 1, or at the latest 140
+The later edge then changes the state in cycle E1 + 1, or at the latest 150
 cycles after the cycle E1 of the edge before it. Such an edge never delays
 the edges of other gates.
 

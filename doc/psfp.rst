@@ -132,16 +132,18 @@ jobs never meet on a port.
    7         next edge set, context write
    ========  ==============================================================
 
-With at most 63 other requests ahead, the job of an edge applied in cycle
-E1 issues by E1 + 128 and its result is valid from E1 + 136, so the next
-edge of that gate is applied on time when it lies at least 137 cycles (289
-ns with the time resolution) after the edge before it. The interface limit
-of 500 ns leaves room for the two cycles that a list change of the same gate
-can hold its request.
+The request of an edge applied in cycle E1 is seen in E1 + 1, picked in an
+odd cycle and, with at most 63 other requests ahead, issued by E1 + 129. Its
+result is then valid from E1 + 137, so the next edge of that gate is applied
+on time when it lies at least 138 cycles (290 ns with the time resolution)
+after the edge before it. A list change of the same gate can hold the
+request for up to three more issue slots while it stores the change, which
+gives 144 cycles. The interface limit of 500 ns and the bound of 150 cycles
+for closer edges cover both.
 
 A control sequencer runs the restarts, list changes, list copies and
 register accesses, one at a time: restarts first, then register jobs, then
-copies. It takes a RAM port only in a cycle that the pipeline leaves free
+copies. It takes a register job from a register, a cycle after the request. It takes a RAM port only in a cycle that the pipeline leaves free
 and otherwise waits in its state. Entry data that it has read is held in a
 register, because a pipeline read can replace the RAM output while the
 sequencer waits for a port. A register job for a gate starts only when that
@@ -154,7 +156,7 @@ waits are listed below.
    ===============================================  ===========
    Job                                              Cycles
    ===============================================  ===========
-   register access to a list entry                  3
+   register access to a list entry                  4
    copy of the new oper list after a change         17 to 33
    CONFIG_CHANGE                                    about 80
    restart after a time step                        about 135

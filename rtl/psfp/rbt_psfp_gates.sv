@@ -52,6 +52,7 @@ module rbt_psfp_gates
   logic                                                 frozen;
   logic                                                 bad_list;
   logic                                                 bad_list_r;
+  logic                                                 ctrl_accept;
   logic        [    NUM_SGATES-1:0][SGATE_LIST_LEN-1:0] short_r;
   logic        [SGATE_LIST_LEN-1:0]                     used;
   logic                                                 job_valid;
@@ -334,13 +335,19 @@ module rbt_psfp_gates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       short_r <= '1;
-    end else if (ctl_state_r == CTL_JOB && job_done && i_ctl_req.write
+    end else if (ctl_state_r == CTL_JOB && i_ctl_req.write
                  && i_ctl_req.sel >= SEL_SG_ADMIN && i_ctl_req.sel < SEL_SG_OPER) begin
       short_r[gate][i_ctl_req.sel[SG_SLOT_W-1:0]] <= (32'(job_entry.gap) < MIN_INTERVAL);
     end
   end
 
-  // SG_CTRL fields change on every accepted write to it.
+  // SG_CTRL fields change on every accepted write to it: at once without
+  // CONFIG_CHANGE, with the answer of an approved change otherwise. The
+  // condition is written out apart from the answer to keep it short.
+  assign ctrl_accept = i_ctl_req.write && i_ctl_req.sel == SEL_SG_CTRL
+                    && ((ctl_state_r == CTL_IDLE && i_ctl_req.valid && !i_ctl_req.wdata[1])
+                        || (ctl_state_r == CTL_COMMIT && !bad_list_r && job_done));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ctl_state_r   <= CTL_SWEEP;
@@ -356,7 +363,7 @@ module rbt_psfp_gates
       sweep_index_r <= sweep_index_r + SGATE_W'(ctl_state_r == CTL_SWEEP);
       sweep_done_r  <= sweep_done_r || (ctl_state_r == CTL_SWEEP && ctl_state_nxt == CTL_IDLE);
       rsp_r         <= rsp_nxt;
-      if (rsp_nxt.ready && !rsp_nxt.err && i_ctl_req.write && i_ctl_req.sel == SEL_SG_CTRL) begin
+      if (ctrl_accept) begin
         enable_r[gate] <= i_ctl_req.wdata[0];
         idle_r[gate] <= '{
             open: i_ctl_req.wdata[2],
@@ -374,6 +381,10 @@ module rbt_psfp_gates
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_ctrl_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctrl_accept == (rsp_nxt.ready && !rsp_nxt.err && i_ctl_req.write
+                      && i_ctl_req.sel == SEL_SG_CTRL));
   a_job_only_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_done |-> ctl_state_r == CTL_JOB || ctl_state_r == CTL_COMMIT);

@@ -54,6 +54,17 @@ module rbt_psfp_sgate
   logic        [  NUM_SGATES-1:0] gate_hold;
 
   logic        [      TIME_W-1:0] time_r;
+  logic                           job_valid_r;
+  logic                           result_valid_r;
+  logic        [     SGATE_W-1:0] result_gate_r;
+  logic        [      TIME_W-1:0] result_edge_r;
+  sg_edge_e                       result_kind_r;
+  sg_slot_t                       result_slot_r;
+  gate_state_t                    result_state_r;
+  sg_job_e                        job_kind_r;
+  logic        [     SGATE_W-1:0] job_gate_r;
+  sg_slot_t                       job_slot_r;
+  sg_entry_t                      job_entry_r;
 
   // control sequencer
   seq_e                           seq_r;
@@ -145,6 +156,27 @@ module rbt_psfp_sgate
   logic                           ctx_wr_free;
 
   // --------------------------------------------------------------------------
+  // Register job
+  // --------------------------------------------------------------------------
+  // The register job is taken from a register, a cycle after it is asked,
+  // to keep the register decode out of the job pick. It is held until done,
+  // so the copy drops it in the cycle after done.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid_r <= 1'b0;
+    end else begin
+      job_valid_r <= i_job_valid && !done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    job_kind_r  <= i_job_kind;
+    job_gate_r  <= i_job_gate;
+    job_slot_r  <= i_job_slot;
+    job_entry_r <= i_job_entry;
+  end
+
+  // --------------------------------------------------------------------------
   // Sampled time
   // --------------------------------------------------------------------------
   // The sequencer takes its snapshots of the time a cycle late, which only
@@ -159,7 +191,24 @@ module rbt_psfp_sgate
   // --------------------------------------------------------------------------
   // Pipeline and control sequencer results never meet: the control sequencer
   // sets an edge only with its context write, in a cycle that the pipeline
-  // leaves free.
+  // leaves free. The result is registered before it reaches the 64 gates,
+  // which spreads its write enables over a cycle of its own.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      result_valid_r <= 1'b0;
+    end else begin
+      result_valid_r <= (next_set || set_nxt) && !i_time_step;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_gate_r  <= next_set ? next_set_gate : gate_r;
+    result_edge_r  <= next_set ? next_edge : edge_at;
+    result_kind_r  <= next_set ? next_kind : set_kind;
+    result_slot_r  <= next_set ? next_slot : set_slot;
+    result_state_r <= next_set ? next_state : entry.state;
+  end
+
   rbt_psfp_sgate_edge u_edge (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -169,13 +218,13 @@ module rbt_psfp_sgate
       .i_idle_state   (i_idle_state),
       .i_issue        (next_issue),
       .i_issue_gate   (next_issue_gate),
-      .i_gate         (next_set ? next_set_gate : gate_r),
+      .i_gate         (result_gate_r),
       .i_ctl_gate     (gate_r),
-      .i_set_next     (next_set || set_nxt),
-      .i_next_edge    (next_set ? next_edge : edge_at),
-      .i_next_kind    (next_set ? next_kind : set_kind),
-      .i_next_slot    (next_set ? next_slot : set_slot),
-      .i_next_state   (next_set ? next_state : entry.state),
+      .i_set_next     (result_valid_r),
+      .i_next_edge    (result_edge_r),
+      .i_next_kind    (result_kind_r),
+      .i_next_slot    (result_slot_r),
+      .i_next_state   (result_state_r),
       .i_set_current  (set_cur),
       .i_current_state(walk_state),
       .i_current_slot (slot_r),
@@ -235,13 +284,13 @@ module rbt_psfp_sgate
   // Job pick
   // --------------------------------------------------------------------------
   rbt_psfp_sgate_pick u_pick (
-      .i_job_kind (i_job_kind),
+      .i_job_kind (job_kind_r),
       .i_need     (gate_need),
       .i_busy     (next_busy),
       .i_restart  (gate_restart),
       .i_copy     (gate_copy),
-      .i_job_valid(i_job_valid),
-      .i_job_gate (i_job_gate),
+      .i_job_valid(job_valid_r),
+      .i_job_gate (job_gate_r),
       .o_found    (pick_found),
       .o_gate     (pick_gate),
       .o_job      (pick_job)
@@ -365,7 +414,7 @@ module rbt_psfp_sgate
     ent_rd_addr[1] = slot_addr(gate_r, slot_r);
     ent_wr         = '0;
     ent_wr_addr    = slot_addr(gate_r, slot_r);
-    ent_wdata      = i_job_entry;
+    ent_wdata      = job_entry_r;
 
     done           = 1'b0;
     set_nxt        = 1'b0;
@@ -398,7 +447,7 @@ module rbt_psfp_sgate
           gate_nxt = pick_gate;
           seq_nxt  = SQ_START;
           slot_nxt = '0;
-          if (pick_job == JOB_REG && i_job_kind == SG_JOB_COMMIT) begin
+          if (pick_job == JOB_REG && job_kind_r == SG_JOB_COMMIT) begin
             seq_nxt = SQ_CM_LO;
           end
         end
@@ -408,23 +457,23 @@ module rbt_psfp_sgate
         seq_nxt = SQ_CTX;
         case (job_r)
           JOB_REG: begin
-            slot_nxt = i_job_slot;
-            case (i_job_kind)
+            slot_nxt = job_slot_r;
+            case (job_kind_r)
               SG_JOB_READ_OPER: begin
                 ent_rd[oper_bank] = 1'b1;
-                ent_rd_addr[oper_bank] = slot_addr(gate_r, i_job_slot);
+                ent_rd_addr[oper_bank] = slot_addr(gate_r, job_slot_r);
                 rd_bank_nxt = oper_bank;
                 seq_nxt = SQ_REG_DATA;
               end
               SG_JOB_READ_ADMIN: begin
                 ent_rd[!oper_bank] = 1'b1;
-                ent_rd_addr[!oper_bank] = slot_addr(gate_r, i_job_slot);
+                ent_rd_addr[!oper_bank] = slot_addr(gate_r, job_slot_r);
                 rd_bank_nxt = !oper_bank;
                 seq_nxt = SQ_REG_DATA;
               end
               SG_JOB_WRITE_ADMIN: begin
                 ent_wr[!oper_bank] = 1'b1;
-                ent_wr_addr = slot_addr(gate_r, i_job_slot);
+                ent_wr_addr = slot_addr(gate_r, job_slot_r);
                 done = 1'b1;
                 seq_nxt = SQ_IDLE;
               end
@@ -736,9 +785,12 @@ module rbt_psfp_sgate
   a_job_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       job_r == JOB_REG && seq_r != SQ_IDLE && seq_r != SQ_SWEEP && !i_time_step
-      |-> i_job_valid);
+      |-> job_valid_r);
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(set_nxt && next_set));
+  a_result_job_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      result_valid_r |-> !next_busy[result_gate_r]);
   a_hold_not_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       next_issue |-> !gate_hold[next_issue_gate]);

@@ -170,10 +170,11 @@ module rbt_psfp_sgate_edge
         end
       end
 
-      // Job results. An edge applied in the cycle of a result for its gate
-      // wins, and the gate asks for a new job.
+      // Job results. An edge that the gate applied in the cycle of a result
+      // for it, or since the job took its state, wins, and the gate asks for
+      // a new job.
       for (int g = 0; g < NUM_SGATES; g++) begin
-        if (i_set_next && take && i_gate == SGATE_W'(g) && !apply[g]) begin
+        if (i_set_next && take && i_gate == SGATE_W'(g) && !apply[g] && !need_r[g]) begin
           nxt_valid_r[g] <= 1'b1;
         end
       end

@@ -85,4 +85,27 @@ package rbt_psfp_sgate_pkg;
     return gt[0] | eq[0];
   endfunction
 
+  // Sums and differences of half times with their carry or borrow out, as two
+  // 16-bit halves with the upper half selected by the lower carry. Synthesis
+  // builds plain adders as ripple chains, which missed the clock at 32 bits.
+  function automatic logic [SQ_HALF_W:0] add_cs(input logic [SQ_HALF_W-1:0] a,
+                                                input logic [SQ_HALF_W-1:0] b, input logic cin);
+    localparam int unsigned Q = SQ_HALF_W / 2;
+    logic [Q:0] low;
+    logic [Q:0] high0;
+    logic [Q:0] high1;
+    low   = {1'b0, a[Q-1:0]} + {1'b0, b[Q-1:0]} + (Q + 1)'(cin);
+    high0 = {1'b0, a[SQ_HALF_W-1:Q]} + {1'b0, b[SQ_HALF_W-1:Q]};
+    high1 = {1'b0, a[SQ_HALF_W-1:Q]} + {1'b0, b[SQ_HALF_W-1:Q]} + (Q + 1)'(1);
+    return low[Q] ? {high1, low[Q-1:0]} : {high0, low[Q-1:0]};
+  endfunction
+
+  // a - b - bin, with the borrow out on top
+  function automatic logic [SQ_HALF_W:0] sub_cs(input logic [SQ_HALF_W-1:0] a,
+                                                input logic [SQ_HALF_W-1:0] b, input logic bin);
+    logic [SQ_HALF_W:0] sum;
+    sum = add_cs(a, ~b, !bin);
+    return {!sum[SQ_HALF_W], sum[SQ_HALF_W-1:0]};
+  endfunction
+
 endpackage

@@ -134,9 +134,12 @@ module rbt_psfp_sgate_time
   end
 
   always_comb begin
-    logic    [HALF_W-1:0] hi_diff;
-    logic    [  HALF_W:0] ext_hi;
-    sg_ctx_t              loaded;
+    // The carry out of a high half is not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic    [HALF_W:0] hi_diff;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic    [HALF_W:0] ext_hi;
+    sg_ctx_t            loaded;
 
     ctx_nxt        = ctx_r;
     fin_nxt        = fin_r;
@@ -187,17 +190,15 @@ module rbt_psfp_sgate_time
       // cycle end from the cycle start, and the change against it
       at_r[SQ_CE_LO]: begin
         neg_nxt   = !time_ge(ctx_r.change, start_r);
-        lo_nxt    = {1'b0, start_r[HALF_W-1:0]} + {1'b0, ctx_r.oper.cycle};
-        reach_nxt = {1'b0, ctx_r.oper.cycle} + {1'b0, ctx_r.oper.ext};
-        ch_lo_nxt = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
+        lo_nxt    = add_cs(start_r[HALF_W-1:0], ctx_r.oper.cycle, 1'b0);
+        reach_nxt = add_cs(ctx_r.oper.cycle, ctx_r.oper.ext, 1'b0);
+        ch_lo_nxt = sub_cs(ctx_r.change[HALF_W-1:0], start_r[HALF_W-1:0], 1'b0);
       end
       at_r[SQ_CE_HI]: begin
         cend_nxt = {start_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
         cswap_nxt = 1'b0;
-        diff_nxt = {
-          ctx_r.change[TIME_W-1:HALF_W] - start_r[TIME_W-1:HALF_W] - HALF_W'(ch_lo_r[HALF_W]),
-          ch_lo_r[HALF_W-1:0]
-        };
+        hi_diff = sub_cs(ctx_r.change[TIME_W-1:HALF_W], start_r[TIME_W-1:HALF_W], ch_lo_r[HALF_W]);
+        diff_nxt = {hi_diff[HALF_W-1:0], ch_lo_r[HALF_W-1:0]};
       end
       at_r[SQ_CH_DECIDE]: begin
         // The change cuts this cycle short, or extends it when the next
@@ -244,18 +245,16 @@ module rbt_psfp_sgate_time
       at_r[SQ_RS_LO]: begin
         snap_nxt = i_time_ns;
         neg_nxt  = !time_ge(i_time_ns, ctx_r.oper.base);
-        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, ctx_r.oper.base[HALF_W-1:0]};
-        alt_nxt  = {1'b0, ctx_r.oper.base[HALF_W-1:0]} - {1'b0, i_time_ns[HALF_W-1:0]};
+        lo_nxt   = sub_cs(i_time_ns[HALF_W-1:0], ctx_r.oper.base[HALF_W-1:0], 1'b0);
+        alt_nxt  = sub_cs(ctx_r.oper.base[HALF_W-1:0], i_time_ns[HALF_W-1:0], 1'b0);
       end
       at_r[SQ_RS_HI]: begin
-        hi_diff = snap_r[TIME_W-1:HALF_W] - ctx_r.oper.base[TIME_W-1:HALF_W]
-                - HALF_W'(lo_r[HALF_W]);
-        diff_nxt = {hi_diff, lo_r[HALF_W-1:0]};
+        hi_diff  = sub_cs(snap_r[TIME_W-1:HALF_W], ctx_r.oper.base[TIME_W-1:HALF_W], lo_r[HALF_W]);
+        diff_nxt = {hi_diff[HALF_W-1:0], lo_r[HALF_W-1:0]};
         if (neg_r) begin
-          diff_nxt = {
-            ctx_r.oper.base[TIME_W-1:HALF_W] - snap_r[TIME_W-1:HALF_W] - HALF_W'(alt_r[HALF_W]),
-            alt_r[HALF_W-1:0]
-          };
+          hi_diff =
+              sub_cs(ctx_r.oper.base[TIME_W-1:HALF_W], snap_r[TIME_W-1:HALF_W], alt_r[HALF_W]);
+          diff_nxt = {hi_diff[HALF_W-1:0], alt_r[HALF_W-1:0]};
         end
       end
       at_r[SQ_RS_DIV]: begin
@@ -264,40 +263,41 @@ module rbt_psfp_sgate_time
         end
       end
       at_r[SQ_RS_POS]: begin
-        pos_nxt = OFF_W'((neg_r && div_remainder != '0) ? ctx_r.oper.cycle - div_remainder
-                                                        : div_remainder);
+        ext_hi  = sub_cs(ctx_r.oper.cycle, div_remainder, 1'b0);
+        pos_nxt = OFF_W'((neg_r && div_remainder != '0) ? ext_hi[HALF_W-1:0] : div_remainder);
       end
       at_r[SQ_RS_CS_LO]: begin
-        lo_nxt = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r[HALF_W-1:0]};
+        lo_nxt = sub_cs(snap_r[HALF_W-1:0], pos_r[HALF_W-1:0], 1'b0);
       end
       at_r[SQ_RS_CS_HI]: begin
-        start_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        hi_diff   = sub_cs(snap_r[TIME_W-1:HALF_W], '0, lo_r[HALF_W]);
+        start_nxt = {hi_diff[HALF_W-1:0], lo_r[HALF_W-1:0]};
         acc_nxt   = '0;
       end
 
       // A time that lies less than the extension before a pending change
       // belongs to the previous cycle, which runs on to the change.
       at_r[SQ_RS_EX_LO]: begin
-        ch_lo_nxt   = {1'b0, ctx_r.change[HALF_W-1:0]} - {1'b0, start_r[HALF_W-1:0]};
-        prev_lo_nxt = {1'b0, start_r[HALF_W-1:0]} - {1'b0, ctx_r.oper.cycle};
+        ch_lo_nxt   = sub_cs(ctx_r.change[HALF_W-1:0], start_r[HALF_W-1:0], 1'b0);
+        prev_lo_nxt = sub_cs(start_r[HALF_W-1:0], ctx_r.oper.cycle, 1'b0);
       end
       at_r[SQ_RS_EX_HI]: begin
-        ext_hi = {1'b0, ctx_r.change[TIME_W-1:HALF_W]} - {1'b0, start_r[TIME_W-1:HALF_W]}
-               - (HALF_W + 1)'(ch_lo_r[HALF_W]);
+        ext_hi = sub_cs(ctx_r.change[TIME_W-1:HALF_W], start_r[TIME_W-1:HALF_W], ch_lo_r[HALF_W]);
         in_ext_nxt = (ext_hi == '0) && (ch_lo_r[HALF_W-1:0] != '0)
                    && (ch_lo_r[HALF_W-1:0] < ctx_r.oper.ext);
-        prev_start_nxt = {
-          start_r[TIME_W-1:HALF_W] - HALF_W'(prev_lo_r[HALF_W]), prev_lo_r[HALF_W-1:0]
-        };
+        hi_diff = sub_cs(start_r[TIME_W-1:HALF_W], '0, prev_lo_r[HALF_W]);
+        prev_start_nxt = {hi_diff[HALF_W-1:0], prev_lo_r[HALF_W-1:0]};
       end
       at_r[SQ_RS_EX_SET]: begin
         if (i_pending && in_ext_r) begin
           start_nxt = prev_start_r;
-          pos_nxt   = pos_r + OFF_W'(ctx_r.oper.cycle);
+          ext_hi    = add_cs(pos_r[HALF_W-1:0], ctx_r.oper.cycle, 1'b0);
+          pos_nxt   = {pos_r[HALF_W] ^ ext_hi[HALF_W], ext_hi[HALF_W-1:0]};
         end
       end
       at_r[SQ_WALK_ADD]: begin
-        sum_nxt        = acc_r + OFF_W'(i_entry.gap);
+        ext_hi         = add_cs(acc_r[HALF_W-1:0], HALF_W'(i_entry.gap), 1'b0);
+        sum_nxt        = {acc_r[HALF_W] ^ ext_hi[HALF_W], ext_hi[HALF_W-1:0]};
         walk_state_nxt = i_entry.state;
       end
       at_r[SQ_WALK_CMP]: begin
@@ -314,13 +314,11 @@ module rbt_psfp_sgate_time
       at_r[SQ_CM_LO]: begin
         snap_nxt = i_time_ns;
         neg_nxt  = !time_ge(i_time_ns, i_job_admin.base);
-        lo_nxt   = {1'b0, i_time_ns[HALF_W-1:0]} - {1'b0, i_job_admin.base[HALF_W-1:0]};
+        lo_nxt   = sub_cs(i_time_ns[HALF_W-1:0], i_job_admin.base[HALF_W-1:0], 1'b0);
       end
       at_r[SQ_CM_HI]: begin
-        diff_nxt = {
-          snap_r[TIME_W-1:HALF_W] - i_job_admin.base[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]),
-          lo_r[HALF_W-1:0]
-        };
+        hi_diff  = sub_cs(snap_r[TIME_W-1:HALF_W], i_job_admin.base[TIME_W-1:HALF_W], lo_r[HALF_W]);
+        diff_nxt = {hi_diff[HALF_W-1:0], lo_r[HALF_W-1:0]};
       end
       at_r[SQ_CM_DIV]: begin
         div_divisor = i_job_admin.cycle;
@@ -331,15 +329,17 @@ module rbt_psfp_sgate_time
         end
       end
       at_r[SQ_CM_BACK_LO]: begin
-        lo_nxt  = {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
+        lo_nxt  = sub_cs(snap_r[HALF_W-1:0], div_remainder, 1'b0);
         pos_nxt = OFF_W'(div_remainder);
       end
       at_r[SQ_CM_BACK_HI]: begin
-        change_nxt = {snap_r[TIME_W-1:HALF_W] - HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
-        lo_nxt = {1'b0, lo_r[HALF_W-1:0]} + {1'b0, i_job_admin.cycle};
+        hi_diff    = sub_cs(snap_r[TIME_W-1:HALF_W], '0, lo_r[HALF_W]);
+        change_nxt = {hi_diff[HALF_W-1:0], lo_r[HALF_W-1:0]};
+        lo_nxt     = add_cs(lo_r[HALF_W-1:0], i_job_admin.cycle, 1'b0);
       end
       at_r[SQ_CM_FWD]: begin
-        change_nxt = {change_r[TIME_W-1:HALF_W] + HALF_W'(lo_r[HALF_W]), lo_r[HALF_W-1:0]};
+        hi_diff    = add_cs(change_r[TIME_W-1:HALF_W], '0, lo_r[HALF_W]);
+        change_nxt = {hi_diff[HALF_W-1:0], lo_r[HALF_W-1:0]};
       end
       at_r[SQ_CM_LOAD]: begin
         if (i_promote) begin
