@@ -322,8 +322,10 @@ A fourth testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
 FILTER_CFG between the START and the END of a frame and expects the END to
 be checked against the row of its START (decision 1 and 11).
 
-The results of the side-by-side event pipeline on the simulator are listed
-below, each run by make test on one seed (TEST_SEED).
+The results on the simulator are listed below. The stream gate rows were
+run on the next-edge pipeline, each on seed 1 by its own make target, and
+the tb_psfp and tb_psfp_row rows of seed 1 also. The other seeds were run by
+make test on the side-by-side event pipeline before the next-edge pipeline.
 
 .. table:: Results
 
@@ -332,11 +334,11 @@ below, each run by make test on one seed (TEST_SEED).
    ===========================================  ===========================
    tb_psfp, seeds 1 to 3                        pass
    tb_psfp_row, seeds 1 to 3                    pass
-   tb_sgate_edges, seed 1                       pass, 5,154 switches
-                                                checked
-   tb_sgate_restart, seeds 1 to 3               pass, 320 restarts each,
-                                                the longest 8,665 cycles
-                                                from the step
+   tb_sgate_edges, seed 1                       pass, 13,139 switches and
+                                                20,648 register reads
+   tb_sgate_restart, seed 1                     pass, 320 restarts, the
+                                                longest 6,350 cycles from
+                                                the step
    ===========================================  ===========================
 
 On the serial pipeline the testbench had also passed seeds 1 to 10, a random

@@ -150,11 +150,18 @@ module rbt_psfp_sgate_next
     job_t                 job;
     sg_ctx_t              loaded;
     logic    [HALF_W-1:0] hi_diff;
+    logic    [ OFF_W-1:0] base_fin;
+    // The carry out of a high half is not used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic    [  HALF_W:0] sum;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     for (int s = 0; s < STAGES; s++) begin
       stage_nxt[s] = '0;
     end
     hi_diff        = '0;
+    base_fin       = '0;
+    sum            = '0;
 
     // 0: context read, gate state taken
     job            = '0;
@@ -179,19 +186,22 @@ module rbt_psfp_sgate_next
 
     // 2: entry end in the cycle, cycle end and change distance low halves
     job = stage_r[1];
-    job.fin = ((job.kind == SG_EDGE_ENTRY) ? job.ctx.fin : '0) + OFF_W'(i_ent_rdata[job.bank].gap);
-    job.cend_lo = {1'b0, job.start[HALF_W-1:0]} + {1'b0, job.ctx.oper.cycle};
-    job.reach = {1'b0, job.ctx.oper.cycle} + {1'b0, job.ctx.oper.ext};
-    job.ch_lo = {1'b0, job.ctx.change[HALF_W-1:0]} - {1'b0, job.start[HALF_W-1:0]};
+    base_fin = (job.kind == SG_EDGE_ENTRY) ? job.ctx.fin : '0;
+    sum = add_cs(base_fin[HALF_W-1:0], HALF_W'(i_ent_rdata[job.bank].gap), 1'b0);
+    job.fin = {base_fin[HALF_W] ^ sum[HALF_W], sum[HALF_W-1:0]};
+    job.cend_lo = add_cs(job.start[HALF_W-1:0], job.ctx.oper.cycle, 1'b0);
+    job.reach = add_cs(job.ctx.oper.cycle, job.ctx.oper.ext, 1'b0);
+    job.ch_lo = sub_cs(job.ctx.change[HALF_W-1:0], job.start[HALF_W-1:0], 1'b0);
     stage_nxt[2] = job;
 
     // 3: high halves, entry end low half
     job = stage_r[2];
-    job.cend = {job.start[TIME_W-1:HALF_W] + HALF_W'(job.cend_lo[HALF_W]), job.cend_lo[HALF_W-1:0]};
-    {job.neg, hi_diff} = {1'b0, job.ctx.change[TIME_W-1:HALF_W]}
-                       - {1'b0, job.start[TIME_W-1:HALF_W]} - (HALF_W + 1)'(job.ch_lo[HALF_W]);
+    sum = add_cs(job.start[TIME_W-1:HALF_W], '0, job.cend_lo[HALF_W]);
+    job.cend = {sum[HALF_W-1:0], job.cend_lo[HALF_W-1:0]};
+    {job.neg, hi_diff} =
+        sub_cs(job.ctx.change[TIME_W-1:HALF_W], job.start[TIME_W-1:HALF_W], job.ch_lo[HALF_W]);
     job.diff = {hi_diff, job.ch_lo[HALF_W-1:0]};
-    job.fin_lo = {1'b0, job.start[HALF_W-1:0]} + {1'b0, job.fin[HALF_W-1:0]};
+    job.fin_lo = add_cs(job.start[HALF_W-1:0], job.fin[HALF_W-1:0], 1'b0);
     stage_nxt[3] = job;
 
     // 4: cycle end decided, entry end as a time
