@@ -478,16 +478,23 @@ new oper list is also kept in the admin bank.
 ----------------
 
 The 64 stream gates follow the same rules with 16 entries per list,
-extended cycles included. An entry holds the gate state (open or closed), an
-optional IPV and an interval. Stream gate changes do not pass through
-admission. While a change is pending, SG_CTRL accepts writes that leave
+extended cycles included, except for the change time. An entry holds the
+gate state (open or closed), an optional IPV and an interval. Stream gate
+changes do not pass through admission. The change time of a stream gate is
+the first of ADMIN_BASE_TIME + n x ADMIN_CYCLE_TIME, for n = 0, 1, 2 and so
+on, that is at or after a time T sampled between the SG_CTRL write with
+CONFIG_CHANGE and its answer. A change time that lies less than 500 ns after
+T can change the state late, at the latest 230 cycles after T. While a change is pending, SG_CTRL accepts writes that leave
 CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
 Every entry interval of a stream gate list and its cycle time are at least
-500 ns. This is a limit of this specification. A CONFIG_CHANGE whose
-SG_CYCLE, or the interval of one of the first SG_LEN entries, lies below it
-answers SLVERR and leaves no change pending, as a list of length 0 does.
+500 ns, and no entry starts less than 500 ns before the cycle end. These are
+limits of this specification. A CONFIG_CHANGE whose SG_CYCLE, or the
+interval of one of the first SG_LEN entries, lies below 500 ns answers
+SLVERR and leaves no change pending, as a list of length 0 does. A list
+whose cycle end cuts an entry to less than 500 ns is accepted, but its edges
+and those of other gates can then be late without bound.
 
 Let E1 be the first cycle whose sampled time is at or after an edge of a
 stream gate. The state that frames see changes in cycle E1 + 1, as for a
@@ -499,16 +506,17 @@ same gate, for all 64 gates switching in the same cycle, and whatever
 register accesses to the stream gates, list changes and restarts of other
 gates are in progress.
 
-Two edges of one gate can lie closer than 500 ns when the cycle end cuts the
-last entry short, or when a list change cuts a cycle short or extends it.
-The later edge then changes the state in cycle E1 + 1, or at the latest 150
-cycles after the cycle E1 of the edge before it. Such an edge never delays
-the edges of other gates.
+Two edges of one gate can lie closer than 500 ns when a list change cuts a
+cycle short or extends it. The later edge then changes the state in cycle
+E1 + 1, or at the latest 150 cycles after the cycle E1 of the edge before
+it.
 
-When the sample of the cycle before E1 lies more than 64 ns before the edge,
-because the time jumped, the edge is applied from the sample of cycle E1 + 1
-and the state changes in cycle E1 + 2. If the jump is a time step, the gate
-restarts instead (section 5.5).
+An edge is applied from a sample only when the sample before it lies at
+most 64 ns before the edge. When the time jumps by more than that without a
+step (section 3.4), the first edge that the jump passes changes the state in
+cycle E1 + 2, and the n-th edge that the same jump passes at the latest
+137 x n cycles after E1. If the jump is a time step, the gate restarts
+instead (section 5.5).
 
 5.4 List Analysis
 -----------------
@@ -539,20 +547,17 @@ step.
 
 Let S be the cycle of the first sample after a step, so that the step is
 declared in cycle S + 1. A running stream gate restarts and keeps the state
-that frames saw in cycle S + 1. The sample of cycle S applies no edge that
-lies more than 64 ns after the sample before it, so this is the state of the
-old time, with at most an edge that the sample of cycle S - 1 had already
-reached. It leaves the restart once its list has found the entry that holds the current
+that frames saw in cycle S + 1. This is the state of its list at the sample
+of cycle S - 1, moved on by the next edge when that edge lies at most 64 ns
+after that sample and a forward step reaches it. It leaves the restart once its list has found the entry that holds the current
 time and its next edge lies ahead of that time, and it then shows that
 entry. A time that lies in the extension of a cycle before a pending change
 (section 5.2) belongs to the extended cycle. A stream gate whose list has not
 started yet, and that a step takes past its change time, swaps in cycle
-S + 1 and restarts in the same way. SG_STATUS bit 1 (restarting) is set from
+S + 1, or in cycle S when the change time lies at most 64 ns after the
+sample of cycle S - 1, and restarts in the same way. SG_STATUS bit 1 (restarting) is set from
 cycle S + 2 until the gate shows its list again. The stream gates restart
 one after another, so the restarts of all 64 gates take about 20 us.
-
-With TIME_STEP_THRESH set below 64 ns, a forward step of at most 64 ns can
-apply one edge in cycle S, and the gate then keeps the state of that edge.
 
 6 Registers
 ===========
