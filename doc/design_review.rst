@@ -17,8 +17,9 @@ change that registers the inputs of the recovery window and the descriptor
 RAM. Each finding below was worked through as a concrete case and accepted.
 The first column numbers the findings of the first review R, of the second
 review S and of the two event pipeline reviews E. Rows T come from failures
-that tests found after the reviews, and rows G from the change that shows
-stream gate edges in one cycle with a next-edge pipeline. The last column names the test that covers the
+that tests found after the reviews. Rows G come from the review of the
+change that shows stream gate edges in one cycle with a next-edge pipeline,
+and rows GT from the failures that its tests found. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -144,19 +145,38 @@ in dv/README.rst and to the unit documents.
    T3    A shaped class pays QMAX_SDU for a 60-byte  medium    The shaper takes the charge less the   ``tb_sched`` (test_cbs_cut,
          cut-through frame and its next frame                  true wire time off the send time that  10 and 1 Gb/s, length during
          waits for credit 17 times too long.                   is left, as the occupancy does.        start latency and transmission)
-   G1    A forward step whose first sample lies      medium    A sample applies an edge only if the   ``tb_psfp`` (gates, many gates),
+   GT1   A forward step whose first sample lies      medium    A sample applies an edge only if the   ``tb_psfp`` (gates, many gates),
          past the next edge of a gate applies that             sample before it plus 64 ns also       ``tb_sgate_restart`` (five steps)
          edge a cycle before the step flag, and the            reaches the edge (Interface
          restart then holds the wrong state.                   Specification 5.3 and 5.5).
-   G2    The control sequencer marked a restart as   high      Control results name their gate on a   ``tb_sgate_restart``
+   GT2   The control sequencer marked a restart as   high      Control results name their gate on a   ``tb_sgate_restart``
          aligned on the gate whose edge the                    port of their own, apart from the
          pipeline set in the same cycle, and that              pipeline result.
          gate never left its restart.
-   G3    After 63 gates swap together, a register    low       Register jobs go ahead of copies,      ``tb_sgate_edges`` (reads
+   GT3   After 63 gates swap together, a register    low       Register jobs go ahead of copies,      ``tb_sgate_edges`` (reads
          read of any gate waits for all 63 list                only admin bank jobs wait for the      throughout)
          copies, over 2,000 cycles.                            copy of their gate, and a copy reads
                                                                the next entry with each write.
-   G4    A unit test list held a 200 ns entry,       low       The entry is 500 ns, and the gate      ``tb_psfp`` (gate registers)
+   GT4   A unit test list held a 200 ns entry,       low       The entry is 500 ns, and the gate      ``tb_psfp`` (gate registers)
          which the 500 ns stream gate limit now                register test refuses a 499 ns entry
          refuses.                                              and a 499 ns cycle.
+   G1    A last entry cut to 1 ns by a cycle of 501  high      None in this change. The               none (known issue)
+         ns on all 64 gates loads the pipeline with            specification gives the limit that no
+         128 jobs per 240 cycles, edges fall behind            entry starts less than 500 ns before
+         without bound, and register jobs and                  the cycle end and says what happens
+         restarts never start.                                 beyond it. The refusal at
+                                                               CONFIG_CHANGE is a known issue.
+   G2    A 900 ns jump without a step passes two     high      The specification states the n-th      none (specification)
+         edges; the second is shown only after the             edge passed by one jump, at the
+         job of the first.                                     latest 137 x n cycles after E1.
+   G3    A step whose old sample lies within 64 ns   high      The specification gives the held       ``tb_sgate_restart`` (steps
+         before the next edge applies that edge in             state as the design makes it, with     away from edges only)
+         cycle S, which the specification denied.              the swap of an idle gate in cycle S.
+   G4    The specification gave stream gates the     high      Section 5.3 defines T for stream       ``tb_psfp`` (gates, base in
+         256 ns lead and a T of the admission path,            gates, keeps the first boundary at or  the past)
+         which they do not have.                               after T, and bounds a change under
+                                                               500 ns after T to 230 cycles.
+   G5    The request and the filtering document      low       The filtering document gives the hold  none (documents)
+         gave different holds of a gate during its             and the wait of the recompute.
+         own list change.
    ====  ==========================================  ========  =====================================  ==============================

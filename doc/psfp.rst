@@ -167,10 +167,15 @@ admin parameters and the time, without the context. It then reads the
 context once the gate has no job in the pipeline, stores the pending list
 and the change time in the next cycle, and answers the register write. From
 the context read to the end of the job the pipeline leaves the gate alone.
+The read and the write each wait at most one cycle for their port, so a
+request of the gate waits at most three issue slots in that part.
 An idle gate then sets the change as its next edge. A running gate places
 the change against its current cycle, as a next-edge job would, and gives
 way as soon as the gate applies an edge meanwhile: its result is dropped,
-and the job of that edge reads the context with the change. An edge applied
+the hold ends in the cycle in which the gate asks for its next job, and the
+job of that edge reads the context with the change. The recompute itself
+can wait up to about 126 cycles for an entry read while the pipeline is
+full, which only delays the change. An edge applied
 in the cycle of the result wins over it, per gate.
 
 After a time step every running gate holds the state that the filters read
