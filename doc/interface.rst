@@ -1176,8 +1176,9 @@ The numbers below are limits of this specification.
    entries
    port list entry interval and cycle  at least 16 ns
    time
-   stream gate entry interval and      at least 500 ns
-   cycle time
+   stream gate entry interval, cycle   at least 500 ns
+   time and entry cut by the cycle
+   end
    recovery history                    2 to 32
    admission requests queued           4
    admission results held              8
