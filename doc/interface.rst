@@ -478,22 +478,45 @@ new oper list is also kept in the admin bank.
 ----------------
 
 The 64 stream gates follow the same rules with 16 entries per list,
-extended cycles included. An entry holds the gate state (open or closed), an
-optional IPV and an interval. Stream gate changes do not pass through
-admission. While a change is pending, SG_CTRL accepts writes that leave
+extended cycles included, except for the change time. An entry holds the
+gate state (open or closed), an optional IPV and an interval. Stream gate
+changes do not pass through admission. The change time of a stream gate is
+the first of ADMIN_BASE_TIME + n x ADMIN_CYCLE_TIME, for n = 0, 1, 2 and so
+on, that is at or after a time T sampled between the SG_CTRL write with
+CONFIG_CHANGE and its answer. A change time that lies less than 500 ns after
+T can change the state late, at the latest 230 cycles after T. While a change is pending, SG_CTRL accepts writes that leave
 CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
-The state that frames see changes in the second or third cycle whose sampled
-time is at or after the edge, one cycle later than for a port gate. A frame
-takes that state in the cycle given in section 4.3, 6 to 59 cycles after its
-header beat, so a frame whose header beat is accepted shortly before an edge
-can already see the new state. This holds for every edge of every gate, also
-when all 64 gates switch in the same cycle, as long as the edges of each
-gate keep the spacing of section 9 and neither a register access to the
-stream gates nor a stream gate restart (section 5.5) is in progress within
-that spacing before the edge. Closer edges are accepted, and an edge may
-then be applied late.
+Every entry interval of a stream gate list and its cycle time are at least
+500 ns, and no entry starts less than 500 ns before the cycle end. These are
+limits of this specification. A CONFIG_CHANGE whose SG_CYCLE, or the
+interval of one of the first SG_LEN entries, lies below 500 ns answers
+SLVERR and leaves no change pending, as a list of length 0 does. A list
+whose cycle end cuts an entry to less than 500 ns is accepted, but its edges
+and those of other gates can then be late without bound.
+
+Let E1 be the first cycle whose sampled time is at or after an edge of a
+stream gate. The state that frames see changes in cycle E1 + 1, as for a
+port gate, and a frame takes that state in the cycle given in section 4.3,
+6 to 59 cycles after its header beat. A frame whose header beat is accepted
+shortly before an edge can therefore already see the new state. This holds
+for every edge that lies at least 500 ns after the edge before it on the
+same gate, for all 64 gates switching in the same cycle, and whatever
+register accesses to the stream gates, list changes and restarts of other
+gates are in progress.
+
+Two edges of one gate can lie closer than 500 ns when a list change cuts a
+cycle short or extends it. The later edge then changes the state in cycle
+E1 + 1, or at the latest 150 cycles after the cycle E1 of the edge before
+it.
+
+An edge is applied from a sample only when the sample before it lies at
+most 64 ns before the edge. When the time jumps by more than that without a
+step (section 3.4), the first edge that the jump passes changes the state in
+cycle E1 + 2, and the n-th edge that the same jump passes at the latest
+137 x n cycles after E1. If the jump is a time step, the gate restarts
+instead (section 5.5).
 
 5.4 List Analysis
 -----------------
@@ -522,16 +545,19 @@ later cycle than the one the restart began in. A pending change keeps its
 change time. The restart of a port list ends at most 1,000 cycles after the
 step.
 
-A restarting stream gate keeps the state that frames saw in the cycle
-after the step. It leaves the restart once its list has found the entry that holds
-the current time and its next edge lies ahead of that time, and it then
-shows that entry. A time that lies in the extension of a cycle before a
-pending change (section 5.2) belongs to the extended cycle. A stream gate
-whose list has not started yet, and that a step takes past its change time,
-swaps in the cycle of the step and restarts in the same way. SG_STATUS bit 1
-(restarting) is set from the cycle after the step until the gate shows its
-list again. The stream gates restart one after another, so the restarts of
-all 64 gates take about 20 us.
+Let S be the cycle of the first sample after a step, so that the step is
+declared in cycle S + 1. A running stream gate restarts and keeps the state
+that frames saw in cycle S + 1. This is the state of its list at the sample
+of cycle S - 1, moved on by the next edge when that edge lies at most 64 ns
+after that sample and a forward step reaches it. It leaves the restart once its list has found the entry that holds the current
+time and its next edge lies ahead of that time, and it then shows that
+entry. A time that lies in the extension of a cycle before a pending change
+(section 5.2) belongs to the extended cycle. A stream gate whose list has not
+started yet, and that a step takes past its change time, swaps in cycle
+S + 1, or in cycle S when the change time lies at most 64 ns after the
+sample of cycle S - 1, and restarts in the same way. SG_STATUS bit 1 (restarting) is set from
+cycle S + 2 until the gate shows its list again. The stream gates restart
+one after another, so the restarts of all 64 gates take about 20 us.
 
 6 Registers
 ===========
@@ -1159,10 +1185,11 @@ The numbers below are limits of this specification.
    buffer cells, queue nodes           2,048, 4,096
    port list entries, stream gate      128, 16
    entries
-   spacing of the edges of one stream  1,650 ns
-   gate, for edges on time
    port list entry interval and cycle  at least 16 ns
    time
+   stream gate entry interval, cycle   at least 500 ns
+   time and entry cut by the cycle
+   end
    recovery history                    2 to 32
    admission requests queued           4
    admission results held              8

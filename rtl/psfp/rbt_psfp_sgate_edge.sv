@@ -4,19 +4,24 @@
 module rbt_psfp_sgate_edge
   import rbt_pkg::*;
   import rbt_psfp_pkg::*;
+  import rbt_psfp_sgate_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic [TIME_W-1:0] i_time_ns,
+    input logic [TIME_W-1:0] i_time_raw,
     input logic              i_time_step,
 
     input logic        [NUM_SGATES-1:0] i_enable,
     input gate_state_t [NUM_SGATES-1:0] i_idle_state,
 
-    // results of the sequencer job for gate i_gate
-    input logic                      i_locked,
+    // next-edge job issued
+    input logic               i_issue,
+    input logic [SGATE_W-1:0] i_issue_gate,
+
+    // next edge of gate i_gate, and control results for gate i_ctl_gate
     input logic        [SGATE_W-1:0] i_gate,
+    input logic        [SGATE_W-1:0] i_ctl_gate,
     input logic                      i_set_next,
     input logic        [ TIME_W-1:0] i_next_edge,
     input sg_edge_e                  i_next_kind,
@@ -26,7 +31,6 @@ module rbt_psfp_sgate_edge
     input gate_state_t               i_current_state,
     input sg_slot_t                  i_current_slot,
     input logic                      i_set_pending,
-    input logic                      i_clear_need,
     input logic                      i_clear_restart,
     input logic                      i_clear_copy,
     input logic                      i_clear_promote,
@@ -44,8 +48,8 @@ module rbt_psfp_sgate_edge
     output logic                         o_swap
 );
 
-  localparam int unsigned HALF_W = TIME_W / 2;
   localparam gate_state_t OPEN = '{open: 1'b1, ipv_valid: 1'b0, ipv: '0};
+  localparam logic [TIME_W-1:0] NEAR_NS = TIME_W'(64);
 
   sg_mode_e    [NUM_SGATES-1:0]             mode_r;
   logic        [NUM_SGATES-1:0]             bank_r;
@@ -65,6 +69,9 @@ module rbt_psfp_sgate_edge
   sg_slot_t    [NUM_SGATES-1:0]             nxt_slot_r;
   sg_edge_e    [NUM_SGATES-1:0]             nxt_kind_r;
   logic        [NUM_SGATES-1:0]             due;
+  logic        [NUM_SGATES-1:0]             near;
+  logic        [    TIME_W-1:0]             raw_r;
+  logic        [    TIME_W-1:0]             ahead;
   logic        [NUM_SGATES-1:0]             apply;
   logic        [NUM_SGATES-1:0]             step_swap;
   logic        [NUM_SGATES-1:0]             swap_now;
@@ -74,23 +81,29 @@ module rbt_psfp_sgate_edge
   // --------------------------------------------------------------------------
   // Edge compare per gate
   // --------------------------------------------------------------------------
-  // The sampled time meets the edge registers directly, with the halves
-  // compared side by side, so that the state the filters read changes in
-  // the cycle after the first sample at or past the edge. A register stage
-  // here would make every edge a cycle late.
-  always_comb begin
-    for (int g = 0; g < NUM_SGATES; g++) begin
-      due[g] = nxt_valid_r[g]
-             && (i_time_ns[TIME_W-1:HALF_W] > nxt_edge_r[g][TIME_W-1:HALF_W]
-                 || (i_time_ns[TIME_W-1:HALF_W] == nxt_edge_r[g][TIME_W-1:HALF_W]
-                     && i_time_ns[HALF_W-1:0] >= nxt_edge_r[g][HALF_W-1:0]));
-      apply[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && !i_time_step;
-      step_swap[g] = due[g] && !(i_locked && i_gate == SGATE_W'(g)) && i_time_step
-                   && (mode_r[g] == SG_IDLE);
-      swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
-      aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] && !due[g] && !i_time_step;
-    end
+  // The raw sample meets the edge registers directly, so that the state the
+  // filters read changes in the cycle after the first sample at or past the
+  // edge. A sample that jumps onto an edge from more than NEAR_NS before it
+  // applies nothing, because it may be a time step that the scheduler flags
+  // only in the next cycle.
+  for (genvar g = 0; g < NUM_SGATES; g++) begin : g_compare
+    logic reached;
+
+    assign reached = time_ge(i_time_raw, nxt_edge_r[g]);
+    assign near[g] = time_ge(ahead, nxt_edge_r[g]);
+    assign due[g] = nxt_valid_r[g] && near[g] && reached;
+    assign apply[g] = due[g] && !i_time_step;
+    assign step_swap[g] = due[g] && i_time_step && (mode_r[g] == SG_IDLE);
+    assign swap_now[g] = (apply[g] || step_swap[g]) && (nxt_kind_r[g] == SG_EDGE_SWAP);
+    assign aligned[g] = (mode_r[g] == SG_ALIGN) && nxt_valid_r[g] && !reached && !i_time_step;
   end
+
+  // the sample before, moved ahead by NEAR_NS
+  always_ff @(posedge i_clk) begin
+    raw_r <= i_time_raw;
+  end
+
+  assign ahead = raw_r + NEAR_NS;
 
   // Job results of a step cycle are dropped, because the sequencer abandons
   // its job in that cycle too. A list that a step takes past its change time
@@ -99,7 +112,7 @@ module rbt_psfp_sgate_edge
   // The oper parameters of a swapped list move from the pending slot of the
   // context by the next job of the gate, next edge or restart, which clears
   // the promote flag.
-  assign take = !i_time_step;
+  assign take  = !i_time_step;
 
   // --------------------------------------------------------------------------
   // Per-gate state
@@ -157,23 +170,30 @@ module rbt_psfp_sgate_edge
         end
       end
 
-      // job results
+      // Job results. An edge that the gate applied in the cycle of a result
+      // for it, or since the job took its state, wins, and the gate asks for
+      // a new job.
+      for (int g = 0; g < NUM_SGATES; g++) begin
+        if (i_set_next && take && i_gate == SGATE_W'(g) && !apply[g] && !need_r[g]) begin
+          nxt_valid_r[g] <= 1'b1;
+        end
+      end
       if (i_set_next && take) begin
-        nxt_valid_r[i_gate] <= 1'b1;
         nxt_kind_r[i_gate]  <= i_next_kind;
         nxt_slot_r[i_gate]  <= i_next_slot;
         nxt_state_r[i_gate] <= i_next_state;
       end
       if (i_set_current && take) begin
-        cur_state_r[i_gate] <= i_current_state;
-        cur_slot_r[i_gate]  <= i_current_slot;
-        mode_r[i_gate]      <= SG_ALIGN;
+        cur_state_r[i_ctl_gate] <= i_current_state;
+        cur_slot_r[i_ctl_gate]  <= i_current_slot;
+        mode_r[i_ctl_gate]      <= SG_ALIGN;
       end
-      if (i_set_pending && take) pending_r[i_gate] <= 1'b1;
-      if (i_clear_need && take) need_r[i_gate] <= 1'b0;
-      if (i_clear_restart && take) restart_r[i_gate] <= 1'b0;
-      if (i_clear_copy && take) copy_r[i_gate] <= 1'b0;
-      if (i_clear_promote && take) promote_r[i_gate] <= 1'b0;
+      if (i_set_pending && take) pending_r[i_ctl_gate] <= 1'b1;
+      if (i_issue && take) need_r[i_issue_gate] <= 1'b0;
+      if (i_clear_restart && take) restart_r[i_ctl_gate] <= 1'b0;
+      if (i_clear_copy && take) copy_r[i_ctl_gate] <= 1'b0;
+      if (i_clear_promote && take) promote_r[i_ctl_gate] <= 1'b0;
+      if (i_set_next && take) promote_r[i_gate] <= 1'b0;
     end
   end
 
@@ -239,10 +259,8 @@ module rbt_psfp_sgate_edge
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (swap_due & ~pending_r) == '0);
   a_idle_edge_is_swap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (idle_edge & ~pending_r) == '0);
-  a_apply_not_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_locked |-> !apply[i_gate]);
-  a_next_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_next |-> i_locked);
+  a_issue_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> need_r[i_issue_gate]);
 
   for (genvar g = 0; g < NUM_SGATES; g++) begin : g_hold
     a_restart_holds :

@@ -53,6 +53,16 @@ module tb_psfp;
     time_jump = 0;
   end
 
+  // The scheduler time base registers the sample and flags a step one cycle
+  // after the sample that the unit compares.
+  logic [TIME_W-1:0] time_sched;
+  logic              step_sched;
+
+  always @(posedge clk) begin
+    time_sched <= time_ns;
+    step_sched <= time_step;
+  end
+
   always @(posedge clk) begin
     run_cycles <= run_cycles + 1;
     if (run_cycles > WATCHDOG) begin
@@ -75,8 +85,9 @@ module tb_psfp;
   rbt_psfp u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
-      .i_time_ns  (time_ns),
-      .i_time_step(time_step),
+      .i_time_raw (time_ns),
+      .i_time_ns  (time_sched),
+      .i_time_step(step_sched),
       .i_evt_valid(evt_valid),
       .i_evt      (evt),
       .o_evt_valid(out_valid),
@@ -1171,6 +1182,14 @@ module tb_psfp;
     wr(A_GATE + 16'd10 * 256 + 16'h0C, 32'd1000);
     wr(A_GATE + 16'd10 * 256 + 16'h14, 32'h0);
     wr(A_GATE + 16'd10 * 256, 32'h6, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h14, 32'h2);
+    wr(A_GATE + 16'd10 * 256 + 16'h40, {24'd600, 8'h01});
+    wr(A_GATE + 16'd10 * 256 + 16'h44, {24'd499, 8'h00});
+    wr(A_GATE + 16'd10 * 256, 32'h6, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h44, {24'd500, 8'h00});
+    wr(A_GATE + 16'd10 * 256 + 16'h0C, 32'd499);
+    wr(A_GATE + 16'd10 * 256, 32'h6, 1);
+    wr(A_GATE + 16'd10 * 256 + 16'h0C, 32'd1000);
     wr(A_GATE + 16'd10 * 256 + 16'h14, 32'd17);
     wr(A_GATE + 16'd10 * 256, 32'h6, 1);
     rd_check(A_GATE + 16'd10 * 256 + 16'h14, 32'd17, "SG_LEN");
@@ -1204,7 +1223,7 @@ module tb_psfp;
         '{0, 0, 3'd0, 1000},
         '{1, 1, 3'd6, 4000},
         '{0, 0, 3'd0, 500},
-        '{1, 0, 3'd0, 200}
+        '{1, 0, 3'd0, 500}
     };
 
     handles.delete();
