@@ -384,14 +384,19 @@ The length of a cut-through frame is not known when it is released, so the
 guard band checks it at QMAX_SDU of its class with both the VLAN tag and the
 R-TAG counted, whether or not the copy carries them. Once the frame has ended
 good, its own wire time replaces that charge, and the next frame of the
-channel is released as if the cut-through frame had been stored. A copy that
-ends with tuser keeps the charge.
+channel is released as if the cut-through frame had been stored.
+
+A copy that ends with tuser is charged for what it sent. Its charge is
+replaced, before its last beat leaves, by the wire time of a stored frame
+whose length is the bytes of the copy before its last beat plus 8, padded to
+60. The next frame of the channel is then released as if that stored frame
+had been sent. A copy discarded without a beat is charged as a 60-byte
+frame.
 
 A credit-based shaper charges a cut-through frame of its class the same way.
 The class counts as transmitting for the QMAX_SDU charge until the frame has
-ended good, and then for its own wire time, so the credit left after the
-frame equals that of a stored frame of the same length. A copy that ends
-with tuser keeps the charge in the credit as well.
+ended, and then for the wire time that replaces the charge, so the credit
+left after the frame equals that of a stored frame of that length.
 
 4.8 Editing
 -----------
@@ -460,9 +465,9 @@ when the change happens or is refused. While it is set the admin registers
 and entries are frozen, including the time the request waits in the
 admission queue, and a write to them answers SLVERR. LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
-is computed, and it is cleared when the change happens. CHANGE_LO and
-CHANGE_HI hold the change time while bit 3 is set and are undefined
-otherwise. Bit 3 is set at most 74 cycles (154 ns) after T, so software
+is computed, and it is cleared when the change happens or is refused.
+CHANGE_LO and CHANGE_HI hold the change time while bit 3 is set and are
+undefined otherwise. Bit 3 is set at most 74 cycles (154 ns) after T, so software
 that reads the change time polls bit 3. Seen from the register accesses, T
 lies between the CONFIG_CHANGE write and the read that finds bit 3 set.
 
@@ -473,6 +478,29 @@ change time. In an extended cycle entry i still starts at the sum of the
 intervals before it, so entries that begin after the nominal cycle end take
 their turn and the last entry holds until the change time. After a change the
 new oper list is also kept in the admin bank.
+
+An extension needs the nominal end of the cycle that it extends to lie at or
+after T + 256 ns, the earliest change time. The table below gives the outcome
+of a change with change time C, where E is the start of the oper cycle that
+contains C (the last cycle start at or before C).
+
+.. table:: Change near its approval
+
+   ======================================================  ==========================
+   Condition                                               Outcome
+   ======================================================  ==========================
+   no oper list runs, OPER_CYCLE_EXT is 0, or C equals E   change at C
+   C - E at least OPER_CYCLE_EXT                           cycle cut short at C
+   C - E below OPER_CYCLE_EXT, E at or after T + 256 ns    cycle before C extended
+   C - E below OPER_CYCLE_EXT, E before T + 256 ns         change refused
+   ======================================================  ==========================
+
+A refused change leaves the oper list running as if no change had been
+requested. LIST_STATUS bits 0 and 3 are cleared, bit 2 is set and
+IRQ_STATUS.SWAP is set, as for a change refused by admission (section 7.5). The refusal is made before T + 256 ns. Admission approved the change
+before T, so it is counted in LIST_ACCEPTED. CHANGE_MIN_LO and CHANGE_MIN_HI
+hold T + 256 ns from the time the change time is computed until the next
+CONFIG_CHANGE write.
 
 5.3 Stream Gates
 ----------------
@@ -841,6 +869,9 @@ Port p registers start at 0x0000 + p x 0x1000.
    0x030   CHANGE_LO        RO    0           change time, bits 31:0, valid
                                               with LIST_STATUS[3]
    0x034   CHANGE_HI        RO    0           bits 63:32
+   0x038   CHANGE_MIN_LO    RO    0           T + 256 ns of the last change time
+                                              computed, bits 31:0
+   0x03C   CHANGE_MIN_HI    RO    0           bits 63:32
    0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
    0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes
    0x080   CBS0_CFG         RW    0           [2:0] class, [8] enable
