@@ -17,6 +17,9 @@ module rbt_divider #(
     output logic [ DIVISOR_W-1:0] o_remainder
 );
 
+  localparam int unsigned LOW_W = DIVISOR_W / 2;
+  localparam int unsigned HIGH_W = DIVISOR_W + 1 - LOW_W;
+
   logic                  busy_r;
   logic                  busy_nxt;
   logic                  done_r;
@@ -31,21 +34,32 @@ module rbt_divider #(
   logic [ DIVISOR_W-1:0] divisor_nxt;
   logic [   DIVISOR_W:0] shifted;
   logic [   DIVISOR_W:0] trial;
+  logic [       LOW_W:0] trial_lo;
+  logic [    HIGH_W-1:0] trial_hi_borrow;
+  logic [    HIGH_W-1:0] trial_hi_clear;
 
   // --------------------------------------------------------------------------
   // One quotient bit per cycle
   // --------------------------------------------------------------------------
-  // A start while busy abandons the division under way. The quotient register shifts the dividend out at the top while quotient
-  // bits enter at the bottom, so one register holds both.
+  // A start while busy abandons the division under way. The quotient
+  // register shifts the dividend out at the top while quotient bits enter at
+  // the bottom, so one register holds both.
+  //
+  // The trial difference is a carry select over two halves, so the loop
+  // through the remainder holds half a subtraction and a choice. Synthesis
+  // had built the whole subtraction as one ripple chain.
   always_comb begin
-    shifted     = {rem_r, quot_r[DIVIDEND_W-1]};
-    trial       = shifted - {1'b0, divisor_r};
-    busy_nxt    = busy_r;
-    done_nxt    = 1'b0;
-    count_nxt   = count_r;
-    quot_nxt    = quot_r;
-    rem_nxt     = rem_r;
-    divisor_nxt = divisor_r;
+    shifted         = {rem_r, quot_r[DIVIDEND_W-1]};
+    trial_lo        = {1'b0, shifted[LOW_W-1:0]} - {1'b0, divisor_r[LOW_W-1:0]};
+    trial_hi_clear  = shifted[DIVISOR_W:LOW_W] - HIGH_W'(divisor_r[DIVISOR_W-1:LOW_W]);
+    trial_hi_borrow = shifted[DIVISOR_W:LOW_W] - HIGH_W'(divisor_r[DIVISOR_W-1:LOW_W]) - 1'b1;
+    trial           = {trial_lo[LOW_W] ? trial_hi_borrow : trial_hi_clear, trial_lo[LOW_W-1:0]};
+    busy_nxt        = busy_r;
+    done_nxt        = 1'b0;
+    count_nxt       = count_r;
+    quot_nxt        = quot_r;
+    rem_nxt         = rem_r;
+    divisor_nxt     = divisor_r;
 
     if (i_start) begin
       busy_nxt    = 1'b1;

@@ -44,4 +44,42 @@ package rbt_gcl_pkg;
     return generate_bits[HALF_W-1] | (propagate_bits[HALF_W-1] & cin);
   endfunction
 
+  // Sum of a + b + cin over SUM_W bits, with the carry out on top, as a
+  // carry select over blocks of BLOCK_W bits. Each block is summed for both
+  // carries in, and only the choice of block results waits for the carries.
+  // Narrower operands are zero-extended and the unused blocks fall away in
+  // synthesis, which had built whole sums in these loops as ripple chains.
+  localparam int unsigned SUM_W = TIME_W;
+  localparam int unsigned BLOCK_W = 16;
+  localparam int unsigned BLOCKS = SUM_W / BLOCK_W;
+
+  function automatic logic [SUM_W:0] fast_sum(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b,
+                                              input logic cin);
+    logic [BLOCK_W:0] with_zero;
+    logic [BLOCK_W:0] with_one;
+    logic             carry;
+    logic [  SUM_W:0] result;
+    carry = cin;
+    for (int k = 0; k < BLOCKS; k++) begin
+      with_zero = {1'b0, a[k*BLOCK_W+:BLOCK_W]} + {1'b0, b[k*BLOCK_W+:BLOCK_W]};
+      with_one = {1'b0, a[k*BLOCK_W+:BLOCK_W]} + {1'b0, b[k*BLOCK_W+:BLOCK_W]} + 1'b1;
+      result[k*BLOCK_W+:BLOCK_W] = carry ? with_one[BLOCK_W-1:0] : with_zero[BLOCK_W-1:0];
+      carry = carry ? with_one[BLOCK_W] : with_zero[BLOCK_W];
+    end
+    result[SUM_W] = carry;
+    return result;
+  endfunction
+
+  // a - b, and a < b as the borrow, for unsigned operands of up to SUM_W bits
+  function automatic logic [SUM_W-1:0] fast_diff(input logic [SUM_W-1:0] a,
+                                                 input logic [SUM_W-1:0] b);
+    return SUM_W'(fast_sum(a, ~b, 1'b1));
+  endfunction
+
+  function automatic logic fast_less(input logic [SUM_W-1:0] a, input logic [SUM_W-1:0] b);
+    logic [SUM_W:0] sum;
+    sum = fast_sum(a, ~b, 1'b1);
+    return !sum[SUM_W];
+  endfunction
+
 endpackage

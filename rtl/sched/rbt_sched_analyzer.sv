@@ -51,6 +51,7 @@ module rbt_sched_analyzer
     ST_IDLE,
     ST_READ,
     ST_SUM,
+    ST_ADD,
     ST_CLIP,
     ST_DUR,
     ST_RUN,
@@ -65,14 +66,16 @@ module rbt_sched_analyzer
   state_e                                   state_r;
   logic   [      IDX_W-1:0]                 idx_r;
   logic   [      OFF_W-1:0]                 cum_r;
-  logic   [      OFF_W-1:0]                 sum_r;
+  logic   [ INTERVAL_W-1:0]                 interval_r;
+  logic   [      OFF_W-1:0]                 room_r;
+  logic   [      OFF_W-1:0]                 end_sum_r;
+  logic                                     over_r;
   logic   [      OFF_W-1:0]                 end_r;
   logic   [ INTERVAL_W-1:0]                 dur_r;
   logic                                     dur_valid_r;
   logic   [NUM_CLASSES-1:0]                 continues_r;
   logic   [NUM_CLASSES-1:0]                 shorter_r;
   logic   [NUM_CLASSES-1:0]                 longer_r;
-  logic   [ INTERVAL_W-1:0]                 dur_value;
   logic   [NUM_CLASSES-1:0]                 gates_r;
   logic                                     last_r;
   logic                                     first_r;
@@ -80,6 +83,7 @@ module rbt_sched_analyzer
   logic   [NUM_CLASSES-1:0]                 first_state_r;
   logic   [NUM_CLASSES-1:0]                 cur_state_r;
   logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] cur_len_r;
+  logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] cur_plus_r;
   logic   [NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_len_r;
   logic   [NUM_CLASSES-1:0][  INTERVAL_W:0] merged_r;
   logic   [NUM_CLASSES-1:0][      HALF_W:0] merged_low_r;
@@ -113,8 +117,8 @@ module rbt_sched_analyzer
   // --------------------------------------------------------------------------
   // Per-entry gate states and durations for the backward pass
   // --------------------------------------------------------------------------
-  assign scratch_we = (state_r == ST_DUR);
-  assign dur_value  = (end_r > cum_r) ? end_r[INTERVAL_W-1:0] - cum_r[INTERVAL_W-1:0] : '0;
+  // The scratch row is written in ST_RUN from the registered duration.
+  assign scratch_we = (state_r == ST_RUN);
 
   rbt_ram_1r1w #(
       .DEPTH(LIST_LEN),
@@ -123,7 +127,7 @@ module rbt_sched_analyzer
       .i_clk    (i_clk),
       .i_wr_en  (scratch_we),
       .i_wr_addr(idx_r),
-      .i_wr_data({gates_r, sat_len(dur_value)}),
+      .i_wr_data({gates_r, sat_len(dur_r)}),
       .i_rd_en  (state_r == ST_BACK_READ),
       .i_rd_addr(idx_r),
       .o_rd_data(scratch_rdata)
@@ -147,7 +151,8 @@ module rbt_sched_analyzer
           end
         end
         ST_READ:      state_r <= ST_SUM;
-        ST_SUM:       state_r <= ST_CLIP;
+        ST_SUM:       state_r <= ST_ADD;
+        ST_ADD:       state_r <= ST_CLIP;
         ST_CLIP:      state_r <= ST_DUR;
         ST_DUR:       state_r <= ST_RUN;
         ST_RUN: begin
@@ -180,6 +185,40 @@ module rbt_sched_analyzer
   end
 
   // --------------------------------------------------------------------------
+  // Free-running arithmetic
+  // --------------------------------------------------------------------------
+  // Every sum and compare of the forward pass is formed each cycle from
+  // registers, and the sequencer takes it in the state after its inputs
+  // settled: the end sum and its clip in ST_CLIP, the duration, the run sums
+  // and the run compares in ST_RUN. No adder sits behind a state decode, so
+  // synthesis cannot share one adder between states through a choice of its
+  // inputs.
+  always_ff @(posedge i_clk) begin
+    room_r      <= (cum_r >= OFF_W'(i_cycle)) ? '0 : OFF_W'(i_cycle) - cum_r;
+    end_sum_r   <= cum_r + OFF_W'(interval_r);
+    over_r      <= OFF_W'(interval_r) >= room_r;
+    dur_valid_r <= (end_r > cum_r);
+    dur_r       <= (end_r > cum_r) ? end_r[INTERVAL_W-1:0] - cum_r[INTERVAL_W-1:0] : '0;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      continues_r[c] <= (gates_r[c] == cur_state_r[c]);
+      shorter_r[c] <= (cur_len_r[c] < a_open_min_r[c]);
+      longer_r[c] <= (cur_len_r[c] > a_closed_max_r[c]);
+      cur_plus_r[c]  <= (end_r > cum_r) ? cur_len_r[c] + end_r[INTERVAL_W-1:0]
+                                          - cum_r[INTERVAL_W-1:0] : cur_len_r[c];
+    end
+
+    // The wrapped run is summed in halves, ready in ST_FIN.
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      merged_low_r[c] <= {1'b0, lead_len_r[c][HALF_W-1:0]} + {1'b0, cur_len_r[c][HALF_W-1:0]};
+      merged_r[c] <= {
+        {1'b0, lead_len_r[c][INTERVAL_W-1:HALF_W]} + {1'b0, cur_len_r[c][INTERVAL_W-1:HALF_W]}
+            + (HALF_W + 1)'(merged_low_r[c][HALF_W]),
+        merged_low_r[c][HALF_W-1:0]
+      };
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Forward pass: durations clipped to the cycle, runs per class
   // --------------------------------------------------------------------------
   // The last entry holds to the cycle end, and entries past the end are empty.
@@ -198,30 +237,19 @@ module rbt_sched_analyzer
         end
       end
       ST_SUM: begin
-        sum_r   <= cum_r + OFF_W'(i_scan_interval);
-        gates_r <= i_scan_gates;
-        last_r  <= (NUM_W'(idx_r) + 1'b1) >= i_len;
+        interval_r <= i_scan_interval;
+        gates_r    <= i_scan_gates;
+        last_r     <= (NUM_W'(idx_r) + 1'b1) >= i_len;
       end
       ST_CLIP: begin
-        if (last_r || sum_r >= OFF_W'(i_cycle)) begin
-          end_r <= OFF_W'(i_cycle);
-        end else begin
-          end_r <= sum_r;
-        end
+        end_r <= (last_r || over_r) ? OFF_W'(i_cycle) : end_sum_r;
       end
-      ST_DUR: begin
-        dur_r       <= dur_value;
-        dur_valid_r <= (end_r > cum_r);
-        cum_r       <= (end_r > cum_r) ? end_r : cum_r;
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          continues_r[c] <= (gates_r[c] == cur_state_r[c]);
-          shorter_r[c]   <= (cur_len_r[c] < a_open_min_r[c]);
-          longer_r[c]    <= (cur_len_r[c] > a_closed_max_r[c]);
-        end
-      end
-      // The run decisions are taken in ST_DUR, which leaves their inputs
+      // The run decisions were formed in ST_DUR, which leaves their inputs
       // as they are.
       ST_RUN: begin
+        if (dur_valid_r) begin
+          cum_r <= end_r;
+        end
         if (dur_valid_r) begin
           first_r <= 1'b0;
           for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -230,7 +258,7 @@ module rbt_sched_analyzer
               first_state_r[c] <= gates_r[c];
               cur_len_r[c]     <= dur_r;
             end else if (continues_r[c]) begin
-              cur_len_r[c] <= cur_len_r[c] + dur_r;
+              cur_len_r[c] <= cur_plus_r[c];
             end else begin
               if (in_first_r[c]) begin
                 lead_len_r[c] <= cur_len_r[c];
@@ -244,22 +272,6 @@ module rbt_sched_analyzer
               cur_len_r[c]   <= dur_r;
             end
           end
-        end
-      end
-      // The wrapped run is summed in halves over two cycles, so that its
-      // carry chain fits the clock beside the run sum of ST_RUN.
-      ST_FIN_SUM: begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          merged_low_r[c] <= {1'b0, lead_len_r[c][HALF_W-1:0]} + {1'b0, cur_len_r[c][HALF_W-1:0]};
-        end
-      end
-      ST_FIN_CARRY: begin
-        for (int c = 0; c < NUM_CLASSES; c++) begin
-          merged_r[c] <= {
-            {1'b0, lead_len_r[c][INTERVAL_W-1:HALF_W]} + {1'b0, cur_len_r[c][INTERVAL_W-1:HALF_W]}
-                + (HALF_W + 1)'(merged_low_r[c][HALF_W]),
-            merged_low_r[c][HALF_W-1:0]
-          };
         end
       end
       ST_FIN: begin
@@ -366,6 +378,9 @@ module rbt_sched_analyzer
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_RUN && dur_valid_r && !first_r && gates_r[c] == cur_state_r[c]
         |-> ({1'b0, cur_len_r[c]} + {1'b0, dur_r}) <= {1'b0, RUN_MAX});
+    a_run_sum :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r == ST_RUN && !first_r |-> cur_plus_r[c] == cur_len_r[c] + dur_r);
     a_merged_sum :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         state_r == ST_FIN && !in_first_r[c]

@@ -3,6 +3,7 @@
 // ============================================================================
 module rbt_sched_cbs
   import rbt_pkg::*;
+  import rbt_gcl_pkg::*;
 #(
     parameter int unsigned OCC_W = 24
 ) (
@@ -32,6 +33,10 @@ module rbt_sched_cbs
 
   logic signed [CREDIT_W-1:0] credit_r;
   logic signed [CREDIT_W-1:0] credit_nxt;
+  logic        [        31:0] idle_in_r;
+  logic        [        31:0] send_in_r;
+  logic        [        31:0] hi_in_r;
+  logic        [        31:0] lo_in_r;
   logic signed [CREDIT_W-1:0] idle_r;
   logic signed [CREDIT_W-1:0] send_slope_r;
   logic signed [CREDIT_W-1:0] hi_r;
@@ -41,12 +46,23 @@ module rbt_sched_cbs
   logic signed [CREDIT_W-1:0] zero_limit_r;
   logic signed [CREDIT_W-1:0] up;
   logic signed [CREDIT_W-1:0] down;
+  logic                       above_up;
+  logic                       below_down;
+  logic                       above_zero;
   logic        [   OCC_W-1:0] send_r;
   logic        [   OCC_W-1:0] send_nxt;
   logic        [   OCC_W-1:0] wait_r;
   logic        [   OCC_W-1:0] wait_nxt;
   logic                       sending_r;
   logic                       waiting_r;
+  logic                       wait_done_nxt;
+  logic        [   OCC_W-1:0] wait_less;
+  logic        [   OCC_W-1:0] send_less;
+  logic        [   OCC_W-1:0] send_fix;
+  logic        [   OCC_W-1:0] send_fix_step;
+  logic                       over_fix;
+  logic                       over_fix_step;
+  logic                       send_left_nxt;
   logic                       cut_open_r;
   logic        [   OCC_W-1:0] charge_r;
   logic        [   OCC_W-1:0] charge_step_r;
@@ -57,11 +73,16 @@ module rbt_sched_cbs
   // --------------------------------------------------------------------------
   // Slopes and clamp limits
   // --------------------------------------------------------------------------
-  // The settings are registered with the limits that the clamps compare the
-  // credit against, so each clamp decides beside its sum rather than after
-  // it. A setting takes effect one cycle after it is written.
+  // The settings are registered once and then again with the limits that the
+  // clamps compare the credit against, so each clamp decides beside its sum
+  // rather than after it, and slopes and limits change in the same cycle. A
+  // setting takes effect two cycles after it is written.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      idle_in_r    <= '0;
+      send_in_r    <= '0;
+      hi_in_r      <= '0;
+      lo_in_r      <= '0;
       idle_r       <= '0;
       send_slope_r <= '0;
       hi_r         <= '0;
@@ -70,13 +91,17 @@ module rbt_sched_cbs
       down_limit_r <= '0;
       zero_limit_r <= '0;
     end else begin
-      idle_r       <= CREDIT_W'(i_idle_slope);
-      send_slope_r <= CREDIT_W'(i_send_slope);
-      hi_r         <= CREDIT_W'(signed'(i_hi_credit));
-      lo_r         <= CREDIT_W'(signed'(i_lo_credit));
-      up_limit_r   <= CREDIT_W'(signed'(i_hi_credit)) - CREDIT_W'(i_idle_slope);
-      down_limit_r <= CREDIT_W'(signed'(i_lo_credit)) + CREDIT_W'(i_send_slope);
-      zero_limit_r <= -CREDIT_W'(i_idle_slope);
+      idle_in_r    <= i_idle_slope;
+      send_in_r    <= i_send_slope;
+      hi_in_r      <= i_hi_credit;
+      lo_in_r      <= i_lo_credit;
+      idle_r       <= CREDIT_W'(idle_in_r);
+      send_slope_r <= CREDIT_W'(send_in_r);
+      hi_r         <= CREDIT_W'(signed'(hi_in_r));
+      lo_r         <= CREDIT_W'(signed'(lo_in_r));
+      up_limit_r   <= CREDIT_W'(fast_diff(SUM_W'(signed'(hi_in_r)), SUM_W'(idle_in_r)));
+      down_limit_r <= CREDIT_W'(fast_sum(SUM_W'(signed'(lo_in_r)), SUM_W'(send_in_r), 1'b0));
+      zero_limit_r <= CREDIT_W'(fast_diff('0, SUM_W'(idle_in_r)));
     end
   end
 
@@ -118,26 +143,56 @@ module rbt_sched_cbs
   // A dequeued frame waits for the wire that the frames before it hold, then
   // counts as transmitting for its own wire time. The class takes no further
   // frame until then, so the credit sees one frame at a time.
-  always_comb begin
-    up = credit_r + idle_r;
-    down = credit_r - send_slope_r;
+  // Signed compares are made unsigned by flipping the sign bits.
+  localparam logic [CREDIT_W-1:0] SIGN = {1'b1, {(CREDIT_W - 1) {1'b0}}};
 
+  function automatic logic credit_less(input logic [CREDIT_W-1:0] a, input logic [CREDIT_W-1:0] b);
+    return fast_less(SUM_W'(a ^ SIGN), SUM_W'(b ^ SIGN));
+  endfunction
+
+  assign up            = CREDIT_W'(fast_sum(SUM_W'(credit_r), SUM_W'(idle_r), 1'b0));
+  assign down          = CREDIT_W'(fast_diff(SUM_W'(credit_r), SUM_W'(send_slope_r)));
+  assign above_up      = credit_less(up_limit_r, credit_r);
+  assign below_down    = credit_less(credit_r, down_limit_r);
+  assign above_zero    = credit_less(zero_limit_r, credit_r);
+
+  // send time and wait left after one cycle, a correction or both
+  assign wait_less     = OCC_W'(fast_diff(SUM_W'(wait_r), SUM_W'(CYCLE_UNITS)));
+  assign send_less     = OCC_W'(fast_diff(SUM_W'(send_r), SUM_W'(CYCLE_UNITS)));
+  assign send_fix      = OCC_W'(fast_diff(SUM_W'(send_r), SUM_W'(fix_units_r)));
+  assign send_fix_step = OCC_W'(fast_diff(SUM_W'(send_r), SUM_W'(fix_step_r)));
+  assign over_fix      = fast_less(SUM_W'(fix_units_r), SUM_W'(send_r));
+  assign over_fix_step = fast_less(SUM_W'(fix_step_r), SUM_W'(send_r));
+
+  always_comb begin
     send_nxt = send_r;
     wait_nxt = wait_r;
     if (i_deq) begin
       wait_nxt = i_deq_wait;
       send_nxt = i_deq_units;
     end else if (wait_r != '0) begin
-      wait_nxt = (wait_r > CYCLE_UNITS) ? wait_r - CYCLE_UNITS : '0;
+      wait_nxt = (wait_r > CYCLE_UNITS) ? wait_less : '0;
       if (fix_r) begin
-        send_nxt = (send_r > fix_units_r) ? send_r - fix_units_r : '0;
+        send_nxt = over_fix ? send_fix : '0;
       end
     end else if (fix_r) begin
-      send_nxt = (send_r > fix_step_r) ? send_r - fix_step_r : '0;
+      send_nxt = over_fix_step ? send_fix_step : '0;
     end else if (send_r > CYCLE_UNITS) begin
-      send_nxt = send_r - CYCLE_UNITS;
+      send_nxt = send_less;
     end else begin
       send_nxt = '0;
+    end
+
+    // phase flags of the next cycle, from compares beside the subtractions
+    if (i_deq) begin
+      wait_done_nxt = (i_deq_wait == '0);
+      send_left_nxt = (i_deq_units != '0);
+    end else if (wait_r != '0) begin
+      wait_done_nxt = (wait_r <= CYCLE_UNITS);
+      send_left_nxt = fix_r ? over_fix : (send_r != '0);
+    end else begin
+      wait_done_nxt = 1'b1;
+      send_left_nxt = fix_r ? over_fix_step : (send_r > CYCLE_UNITS);
     end
 
     credit_nxt = credit_r;
@@ -146,13 +201,13 @@ module rbt_sched_cbs
     end else if (!i_gate_open) begin
       credit_nxt = credit_r;
     end else if (sending_r) begin
-      credit_nxt = (credit_r < down_limit_r) ? lo_r : down;
+      credit_nxt = below_down ? lo_r : down;
     end else if (i_waiting || waiting_r) begin
-      credit_nxt = (credit_r > up_limit_r) ? hi_r : up;
+      credit_nxt = above_up ? hi_r : up;
     end else if (credit_r > 0) begin
       credit_nxt = '0;
     end else if (credit_r < 0) begin
-      credit_nxt = (credit_r > zero_limit_r) ? '0 : up;
+      credit_nxt = above_zero ? '0 : up;
     end
   end
 
@@ -167,8 +222,8 @@ module rbt_sched_cbs
       credit_r  <= credit_nxt;
       send_r    <= send_nxt;
       wait_r    <= wait_nxt;
-      sending_r <= (wait_nxt == '0) && (send_nxt != '0);
-      waiting_r <= (wait_nxt != '0);
+      sending_r <= wait_done_nxt && send_left_nxt;
+      waiting_r <= !wait_done_nxt;
     end
   end
 
@@ -180,8 +235,7 @@ module rbt_sched_cbs
       sending_r == ((wait_r == '0) && (send_r != '0)) && waiting_r == (wait_r != '0));
   a_clamps_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (credit_r > up_limit_r) == (up > hi_r) && (credit_r < down_limit_r) == (down < lo_r)
-      && (credit_r > zero_limit_r) == (up > 0));
+      above_up == (up > hi_r) && below_down == (down < lo_r) && above_zero == (up > 0));
   a_one_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_enable && i_deq |-> send_r == '0);
   a_own_deq_on_channel :

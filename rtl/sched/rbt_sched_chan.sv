@@ -3,6 +3,7 @@
 // ============================================================================
 module rbt_sched_chan
   import rbt_pkg::*;
+  import rbt_gcl_pkg::*;
 #(
     parameter int unsigned OCC_W = 24,
     parameter int unsigned AHEAD = 3000
@@ -54,8 +55,19 @@ module rbt_sched_chan
   logic [  OCC_W-1:0] corr_r;
   logic [  OCC_W-1:0] corr_cycle_r;
   logic [  OCC_W-1:0] charge_floor_r;
-  logic [  OCC_W-1:0] corr_sub;
   logic               shorter;
+  logic               base_start;
+  logic [  OCC_W-1:0] deq_row;
+  logic [  OCC_W-2:0] deq_major;
+  logic [  OCC_W-1:0] deq_carry;
+  logic [  OCC_W-1:0] deq_occ;
+  logic               use_corr;
+  logic               corr_over;
+  logic               cycle_over;
+  logic [  OCC_W-1:0] corr_left;
+  logic [  OCC_W-1:0] cycle_left;
+  logic               below_floor;
+  logic [  OCC_W-1:0] one_left;
 
   assign occ_low = (occ_r <= i_start_units + OCC_W'(AHEAD));
 
@@ -141,17 +153,38 @@ module rbt_sched_chan
   // A correction waits out a dequeue cycle. It skips that cycle's decrement
   // only where the decrement would take the occupancy below a copy that has
   // not started, so that a run of corrections does not drift.
+  //
+  // Every sum and compare of the occupancy is formed beside the others from
+  // registers, and only the choice between them depends on the state. The
+  // dequeue sum adds three terms through one carry-save row.
+  assign base_start = !fast_less(SUM_W'(i_start_units), SUM_W'(occ_r));
+  assign occ_base = base_start ? i_start_units : occ_r;
+  assign deq_row = occ_base ^ units_r ^ ~CYCLE_UNITS;
+  assign deq_major  = (occ_base[OCC_W-2:0] & units_r[OCC_W-2:0])
+                    | ((occ_base[OCC_W-2:0] | units_r[OCC_W-2:0]) & ~CYCLE_UNITS[OCC_W-2:0]);
+  assign deq_carry = {deq_major, 1'b1};
+  assign deq_occ = OCC_W'(fast_sum(SUM_W'(deq_row), SUM_W'(deq_carry), 1'b0));
+  assign use_corr = cut_wait_r && fast_less(SUM_W'(occ_r), SUM_W'(charge_floor_r));
+  assign corr_over = fast_less(SUM_W'(corr_r), SUM_W'(occ_r));
+  assign cycle_over = fast_less(SUM_W'(corr_cycle_r), SUM_W'(occ_r));
+  assign corr_left = OCC_W'(fast_diff(SUM_W'(occ_r), SUM_W'(corr_r)));
+  assign cycle_left = OCC_W'(fast_diff(SUM_W'(occ_r), SUM_W'(corr_cycle_r)));
+  assign below_floor = cut_wait_r && fast_less(SUM_W'(occ_r), SUM_W'(floor_r));
+  assign one_left = OCC_W'(fast_diff(SUM_W'(occ_r), SUM_W'(CYCLE_UNITS)));
+
   always_comb begin
-    occ_base = (occ_r > i_start_units) ? occ_r : i_start_units;
-    corr_sub = (cut_wait_r && (occ_r < charge_floor_r)) ? corr_r : corr_cycle_r;
     if (deq_r) begin
-      occ_nxt = occ_base + units_r - CYCLE_UNITS;
+      occ_nxt = deq_occ;
     end else if (corr_valid_r) begin
-      occ_nxt = (occ_r > corr_sub) ? occ_r - corr_sub : '0;
-    end else if (cut_wait_r && (occ_r < floor_r)) begin
+      if (use_corr) begin
+        occ_nxt = corr_over ? corr_left : '0;
+      end else begin
+        occ_nxt = cycle_over ? cycle_left : '0;
+      end
+    end else if (below_floor) begin
       occ_nxt = occ_r;
     end else if (occ_r > CYCLE_UNITS) begin
-      occ_nxt = occ_r - CYCLE_UNITS;
+      occ_nxt = one_left;
     end else begin
       occ_nxt = '0;
     end

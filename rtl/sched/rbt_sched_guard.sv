@@ -3,6 +3,7 @@
 // ============================================================================
 module rbt_sched_guard
   import rbt_pkg::*;
+  import rbt_gcl_pkg::*;
 #(
     parameter int unsigned IDX_W  = LIST_IDX_W,
     parameter int unsigned SAT_W  = 16,
@@ -41,7 +42,6 @@ module rbt_sched_guard
     output logic [NUM_CLASSES-1:0]            o_guard_ok
 );
 
-  localparam int unsigned HALF_W = TIME_W / 2;
   localparam int unsigned DIST_W = SAT_W + 1;
   localparam int unsigned REM_W = SAT_W + 2;
   localparam int unsigned ROW_W = NUM_CLASSES * SAT_W;
@@ -86,7 +86,9 @@ module rbt_sched_guard
   logic [  HALF_W:0] ent_lo_r;
   logic [  HALF_W:0] cyc_lo_r;
   logic [HALF_W-1:0] ent_hi_r;
+  logic [HALF_W-1:0] ent_hi_dec_r;
   logic [HALF_W-1:0] cyc_hi_r;
+  logic [HALF_W-1:0] cyc_hi_dec_r;
   logic [HALF_W-1:0] now_hi_r;
   logic              ent_vld_1_r;
   logic              cyc_vld_1_r;
@@ -112,48 +114,65 @@ module rbt_sched_guard
   end
 
   always_ff @(posedge i_clk) begin
-    now_r       <= i_time_ns;
-    ent_lo_r    <= {1'b0, i_entry_end[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
-    cyc_lo_r    <= {1'b0, i_cycle_end[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
-    ent_hi_r    <= i_entry_end[TIME_W-1:HALF_W];
-    cyc_hi_r    <= i_cycle_end[TIME_W-1:HALF_W];
-    now_hi_r    <= now_r[TIME_W-1:HALF_W];
-    ent_vld_1_r <= i_entry_end_valid;
-    cyc_vld_1_r <= i_cycle_end_valid;
-    swap_1_r    <= i_cycle_end_swap;
-    idle_1_r    <= !i_running && !i_cycle_end_valid;
-    settle_1_r  <= i_entry_start || (settle_r != '0);
+    now_r        <= i_time_ns;
+    ent_lo_r     <= {1'b0, i_entry_end[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
+    cyc_lo_r     <= {1'b0, i_cycle_end[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
+    ent_hi_r     <= i_entry_end[TIME_W-1:HALF_W];
+    ent_hi_dec_r <= decrement(i_entry_end[TIME_W-1:HALF_W]);
+    cyc_hi_r     <= i_cycle_end[TIME_W-1:HALF_W];
+    cyc_hi_dec_r <= decrement(i_cycle_end[TIME_W-1:HALF_W]);
+    now_hi_r     <= now_r[TIME_W-1:HALF_W];
+    ent_vld_1_r  <= i_entry_end_valid;
+    cyc_vld_1_r  <= i_cycle_end_valid;
+    swap_1_r     <= i_cycle_end_swap;
+    idle_1_r     <= !i_running && !i_cycle_end_valid;
+    settle_1_r   <= i_entry_start || (settle_r != '0);
   end
 
   // --------------------------------------------------------------------------
   // Stage 2: saturated distances in ns
   // --------------------------------------------------------------------------
-  function automatic logic [DIST_W-1:0] saturate(input logic [HALF_W-1:0] lo,
-                                                 input logic [HALF_W:0] hi);
-    if (hi[HALF_W]) begin
+  // The high halves are compared rather than subtracted. Their difference
+  // less the borrow of the low half is negative when the edge half is below
+  // the time half, or equal to it with a borrow, and it is 0 when the edge
+  // half equals the time half, or the time half plus one with a borrow.
+  function automatic logic [DIST_W-1:0] saturate(
+      input logic [HALF_W:0] lo, input logic [HALF_W-1:0] edge_hi,
+      input logic [HALF_W-1:0] edge_hi_dec, input logic [HALF_W-1:0] now_hi);
+    logic hi_eq;
+    hi_eq = (edge_hi == now_hi);
+    if (edge_hi < now_hi || (hi_eq && lo[HALF_W])) begin
       return '0;
-    end else if (hi[HALF_W-1:0] != '0 || lo[HALF_W-1:DIST_W] != '0) begin
+    end else if (!(lo[HALF_W] ? (edge_hi_dec == now_hi) : hi_eq) || lo[HALF_W-1:DIST_W] != '0) begin
       return DIST_MAX;
     end
     return lo[DIST_W-1:0];
   endfunction
 
-  logic [  HALF_W:0] ent_hi_diff;
-  logic [  HALF_W:0] cyc_hi_diff;
-  logic [DIST_W-1:0] ent_dist_r;
-  logic [DIST_W-1:0] cyc_dist_r;
-  logic              ent_vld_2_r;
-  logic              cyc_vld_2_r;
-  logic              swap_2_r;
-  logic              idle_2_r;
-  logic              settle_2_r;
+  logic [     DIST_W-1:0]            ent_dist_r;
+  logic [     DIST_W-1:0]            cyc_dist_r;
+  logic                              ent_vld_2_r;
+  logic                              cyc_vld_2_r;
+  logic                              swap_2_r;
+  logic                              idle_2_r;
+  logic                              settle_2_r;
 
-  assign ent_hi_diff = {1'b0, ent_hi_r} - {1'b0, now_hi_r} - (HALF_W + 1)'(ent_lo_r[HALF_W]);
-  assign cyc_hi_diff = {1'b0, cyc_hi_r} - {1'b0, now_hi_r} - (HALF_W + 1)'(cyc_lo_r[HALF_W]);
+  // The open time after the entry and the lead of the list are registered
+  // here, one cycle behind the distances, because the bank select fans out
+  // to every bit of the row. The settling of the port covers the extra cycle.
+  logic [NUM_CLASSES-1:0][SAT_W-1:0] after_2_r;
+  logic [NUM_CLASSES-1:0][SAT_W-1:0] lead_2_r;
 
   always_ff @(posedge i_clk) begin
-    ent_dist_r  <= saturate(ent_lo_r[HALF_W-1:0], ent_hi_diff);
-    cyc_dist_r  <= saturate(cyc_lo_r[HALF_W-1:0], cyc_hi_diff);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      after_2_r[c] <= after_row[c*SAT_W+:SAT_W];
+      lead_2_r[c]  <= swap_1_r ? i_admin_lead_open[c] : i_oper_lead_open[c];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    ent_dist_r  <= saturate(ent_lo_r, ent_hi_r, ent_hi_dec_r, now_hi_r);
+    cyc_dist_r  <= saturate(cyc_lo_r, cyc_hi_r, cyc_hi_dec_r, now_hi_r);
     ent_vld_2_r <= ent_vld_1_r;
     cyc_vld_2_r <= cyc_vld_1_r;
     swap_2_r    <= swap_1_r;
@@ -173,14 +192,16 @@ module rbt_sched_guard
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic [REM_W-1:0] via_entry;
       logic [REM_W-1:0] via_cycle;
-      logic [SAT_W-1:0] lead;
-      lead      = swap_2_r ? i_admin_lead_open[c] : i_oper_lead_open[c];
-      via_entry = REM_W'(ent_dist_r) + REM_W'(after_row[c*SAT_W+:SAT_W]);
-      via_cycle = REM_W'(cyc_dist_r) + REM_W'(lead);
+      logic [  REM_W:0] cycle_less;
+      via_entry = REM_W'(ent_dist_r) + REM_W'(after_2_r[c]);
+      via_cycle = REM_W'(cyc_dist_r) + REM_W'(lead_2_r[c]);
+      // one sum of four terms, so the choice does not wait for both sums
+      cycle_less = (REM_W + 1)'(cyc_dist_r) + (REM_W + 1)'(lead_2_r[c]) - (REM_W + 1)'(ent_dist_r)
+                 - (REM_W + 1)'(after_2_r[c]);
       if (idle_2_r) begin
         left_r[c] <= '1;
       end else if (ent_vld_2_r && (!cyc_vld_2_r || ent_dist_r < cyc_dist_r)) begin
-        left_r[c] <= (cyc_vld_2_r && swap_2_r && via_cycle < via_entry) ? via_cycle : via_entry;
+        left_r[c] <= (cyc_vld_2_r && swap_2_r && cycle_less[REM_W]) ? via_cycle : via_entry;
       end else if (cyc_vld_2_r && !settle_2_r) begin
         left_r[c] <= via_cycle;
       end else begin
