@@ -542,11 +542,33 @@ edge timing of the port gates. The lead is needed because a cycle start
 that fell within those 74 cycles would otherwise be found only after it had
 passed.
 
+The same lead bounds the extension of a cycle. rbt_gcl_calc keeps the time
+256 ns after the sample (the earliest change time) until the next change
+time is computed. rbt_gcl_cycle compares the start and the nominal end of
+the running cycle with it, in halves like the edge compares, and takes the
+decision in CE_DECIDE. That state runs when the change time is placed and
+again at every cycle start while the change is pending, within the seven
+cycles given above for a cycle end with a pending change. The change time
+is valid at most 154 ns after the sample, about 100 ns before the earliest
+change time, so a nominal end at or after that time is always extended
+before it passes. A change that needs the cycle
+ending before that time extended, or the cycle before the running one, is
+refused there instead: the cycle end is loaded without a swap and the
+pending flag falls, and rbt_sched_regs takes the refusal as it takes a
+refusal by admission.
+
+The sums of the cycle unit and of the change time calculation are carry
+selects over 16-bit blocks (fast_sum in rbt_gcl_pkg), and the high half of
+the distance to the change is registered one cycle behind its low half,
+which CE_SUB_HI leaves room for.
+
 A restart divides the time since the base by the cycle time (one bit per
-cycle, 64 cycles) and walks the oper list one entry per cycle. It aims at the
-time 640 ns after its sample rather than at the sample itself. The longest
-restart, with 128 entries, takes about 215 cycles (448 ns), so the walk always
-ends before that time, and the gates stay closed until it comes. The list
+cycle, 64 cycles) and walks the oper list one entry per cycle. The walk sums
+an entry in one stage and tests it in the next, so it may sum one entry past
+the one found, which is dropped. It aims at the time 640 ns after its sample
+rather than at the sample itself. The longest restart, with 128 entries,
+takes about 216 cycles (450 ns), so the walk always ends before that time,
+and the gates stay closed until it comes. The list
 then continues from the entry found, without catching up through entries
 that passed meanwhile. The gates therefore open 640 ns (307 cycles) plus the
 few cycles of step detection and compare after the step.

@@ -47,10 +47,11 @@ module rbt_gcl_calc
     output logic              o_computing,
     output logic              o_pending_set,
     output logic [TIME_W-1:0] o_change_time,
-    output logic [TIME_W-1:0] o_change_next
+    output logic [TIME_W-1:0] o_change_next,
+    output logic [TIME_W-1:0] o_change_min
 );
 
-  // The restart takes at most about 215 cycles (448 ns) with 128 entries:
+  // The restart takes at most about 216 cycles (450 ns) with 128 entries:
   // the snapshot, 66 for the division and one per entry walked. The list
   // needs a few more to set up its edges.
   localparam int unsigned AIM_LEAD_NS = 640;
@@ -90,6 +91,7 @@ module rbt_gcl_calc
   logic                   rs_req_nxt;
   logic  [    TIME_W-1:0] change_r;
   logic  [    TIME_W-1:0] change_nxt;
+  logic  [    TIME_W-1:0] min_r;
 
   // split arithmetic
   logic  [    TIME_W-1:0] snap_r;
@@ -122,6 +124,13 @@ module rbt_gcl_calc
   logic  [     OFF_W-1:0] sum_start_r;
   logic  [     OFF_W-1:0] sum_end_r;
   logic                   walk_found;
+  logic                   test_vld_r;
+  logic                   test_hit_r;
+  logic                   test_last_r;
+  logic  [     IDX_W-1:0] test_idx_r;
+  logic  [ PAYLOAD_W-1:0] test_pay_r;
+  logic  [INTERVAL_W-1:0] test_intv_r;
+  logic  [     OFF_W-1:0] test_start_r;
 
   // free-running arithmetic
   logic  [    TIME_W-1:0] base_sel_r;
@@ -175,25 +184,31 @@ module rbt_gcl_calc
       base_sel_r <= rs_req_r ? i_oper_base : i_pend_base;
     end
     now_q_r <= i_time_ns;
-    ahead_lo_r <= {1'b0, now_q_r[HALF_W-1:0]}
-                  + (HALF_W + 1)'(rs_req_r ? AIM_LEAD_NS : CHANGE_LEAD_NS);
+    ahead_lo_r <= (HALF_W + 1)'(fast_sum(
+        SUM_W'(now_q_r[HALF_W-1:0]), SUM_W'(rs_req_r ? AIM_LEAD_NS : CHANGE_LEAD_NS), 1'b0
+    ));
     ahead_hi_r <= now_q_r[TIME_W-1:HALF_W];
     ahead_hi_inc_r <= increment(now_q_r[TIME_W-1:HALF_W]);
     now_a_r <= source;
-    dlo_a_r <= {1'b0, source[HALF_W-1:0]} - {1'b0, base_sel_r[HALF_W-1:0]};
-    alo_a_r <= {1'b0, base_sel_r[HALF_W-1:0]} - {1'b0, source[HALF_W-1:0]};
+    dlo_a_r <= (HALF_W + 1)'(fast_diff(SUM_W'(source[HALF_W-1:0]), SUM_W'(base_sel_r[HALF_W-1:0])));
+    alo_a_r <= (HALF_W + 1)'(fast_diff(SUM_W'(base_sel_r[HALF_W-1:0]), SUM_W'(source[HALF_W-1:0])));
     snap_b_r <= now_a_r;
-    {neg_b_r, dhi_b_r} <= {1'b0, now_a_r[TIME_W-1:HALF_W]} - {1'b0, base_sel_r[TIME_W-1:HALF_W]}
-                          - (HALF_W + 1)'(dlo_a_r[HALF_W]);
-    ahi_b_r <= base_sel_r[TIME_W-1:HALF_W] - now_a_r[TIME_W-1:HALF_W] - HALF_W'(alo_a_r[HALF_W]);
+    {neg_b_r, dhi_b_r} <= (HALF_W + 1)'(fast_sum(
+        SUM_W'(now_a_r[TIME_W-1:HALF_W]),
+        SUM_W'(~{1'b0, base_sel_r[TIME_W-1:HALF_W]}),
+        !dlo_a_r[HALF_W]
+    ));
+    ahi_b_r <= HALF_W'(fast_sum(
+        SUM_W'(base_sel_r[TIME_W-1:HALF_W]), SUM_W'(~now_a_r[TIME_W-1:HALF_W]), !alo_a_r[HALF_W]
+    ));
     dlo_b_r <= dlo_a_r[HALF_W-1:0];
     alo_b_r <= alo_a_r[HALF_W-1:0];
     snap_hi_dec_r <= decrement(snap_r[TIME_W-1:HALF_W]);
-    cs_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, pos_r};
-    ch_back_r <= {1'b0, snap_r[HALF_W-1:0]} - {1'b0, div_remainder};
-    wrap_pos_r <= i_oper_cycle - div_remainder;
+    cs_back_r <= (HALF_W + 1)'(fast_diff(SUM_W'(snap_r[HALF_W-1:0]), SUM_W'(pos_r)));
+    ch_back_r <= (HALF_W + 1)'(fast_diff(SUM_W'(snap_r[HALF_W-1:0]), SUM_W'(div_remainder)));
+    wrap_pos_r <= INTERVAL_W'(fast_diff(SUM_W'(i_oper_cycle), SUM_W'(div_remainder)));
     rem_zero_r <= (div_remainder == '0);
-    ch_fwd_r <= {1'b0, change_r[HALF_W-1:0]} + {1'b0, i_pend_cycle};
+    ch_fwd_r <= (HALF_W + 1)'(fast_sum(SUM_W'(change_r[HALF_W-1:0]), SUM_W'(i_pend_cycle), 1'b0));
     change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
   end
 
@@ -221,21 +236,33 @@ module rbt_gcl_calc
   // One entry is read per cycle. Its data is registered before the sum,
   // because the bank select sits behind the RAM output. Reads run ahead of
   // the test, and the entries past the one found are dropped.
+  // The test of an entry is registered behind its sum, so the sum stage may
+  // take one entry past the one found, which is dropped with the rest.
   assign walking = (calc_r == CALC_RS_WALK);
   assign walk_rd = walking && !walk_last_rd_r;
-  assign walk_found = sum_vld_r && (sum_end_r > OFF_W'(pos_r) || sum_last_r
-                                    || sum_end_r >= OFF_W'(i_oper_cycle));
+  assign walk_found = test_vld_r && test_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_vld_r <= 1'b0;
       data_vld_r <= 1'b0;
       sum_vld_r  <= 1'b0;
+      test_vld_r <= 1'b0;
     end else begin
       read_vld_r <= walk_rd;
       data_vld_r <= read_vld_r && walking;
       sum_vld_r  <= data_vld_r && walking && !walk_found;
+      test_vld_r <= sum_vld_r && walking && !walk_found;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    test_hit_r   <= sum_end_r > OFF_W'(pos_r) || sum_last_r || sum_end_r >= OFF_W'(i_oper_cycle);
+    test_last_r  <= sum_last_r;
+    test_idx_r   <= sum_idx_r;
+    test_pay_r   <= sum_pay_r;
+    test_intv_r  <= sum_intv_r;
+    test_start_r <= sum_start_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -411,11 +438,15 @@ module rbt_gcl_calc
       ch_req_r <= 1'b0;
       rs_req_r <= 1'b0;
       change_r <= '0;
+      min_r    <= '0;
     end else begin
       calc_r   <= calc_nxt;
       ch_req_r <= ch_req_nxt;
       rs_req_r <= rs_req_nxt;
       change_r <= change_nxt;
+      if (o_pending_set) begin
+        min_r <= snap_nxt;
+      end
     end
   end
 
@@ -434,14 +465,15 @@ module rbt_gcl_calc
   assign o_start = {
     cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
   };
-  assign o_restart_idx = sum_idx_r;
-  assign o_restart_payload = sum_pay_r;
-  assign o_restart_interval = sum_intv_r;
-  assign o_restart_offset = sum_start_r;
+  assign o_restart_idx = test_idx_r;
+  assign o_restart_payload = test_pay_r;
+  assign o_restart_interval = test_intv_r;
+  assign o_restart_offset = test_start_r;
   assign o_restart_time = snap_r;
   assign o_computing = ch_req_r;
   assign o_change_time = change_r;
   assign o_change_next = change_nxt;
+  assign o_change_min = min_r;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -454,7 +486,9 @@ module rbt_gcl_calc
   a_walk_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rd |-> NUM_W'(walk_idx_r) < i_oper_len);
   a_walk_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sum_vld_r && sum_last_r |-> walk_found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_vld_r && test_last_r |-> walk_found);
+  a_change_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pending_set |-> change_nxt >= snap_nxt);
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_restart_done && o_pending_set));
 `endif

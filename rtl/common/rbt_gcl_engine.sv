@@ -52,6 +52,8 @@ module rbt_gcl_engine
     output logic                  o_computing,
     output logic                  o_pending,
     output logic [    TIME_W-1:0] o_change_time,
+    output logic [    TIME_W-1:0] o_change_min,
+    output logic                  o_refused,
     output logic                  o_swap,
     output logic                  o_copying,
     output logic [    TIME_W-1:0] o_oper_base,
@@ -205,6 +207,9 @@ module rbt_gcl_engine
   logic                   calc_pending_set;
   logic  [    TIME_W-1:0] change_r;
   logic  [    TIME_W-1:0] change_nxt;
+  logic  [    TIME_W-1:0] change_min;
+  logic                   ce_refuse;
+  logic                   refused_r;
 
   // --------------------------------------------------------------------------
   // Free-running arithmetic
@@ -318,7 +323,8 @@ module rbt_gcl_engine
       .o_computing       (calc_computing),
       .o_pending_set     (calc_pending_set),
       .o_change_time     (change_r),
-      .o_change_next     (change_nxt)
+      .o_change_next     (change_nxt),
+      .o_change_min      (change_min)
   );
 
   // --------------------------------------------------------------------------
@@ -337,12 +343,14 @@ module rbt_gcl_engine
       .i_oper_ext          (oper_ext_r),
       .i_pending           (pending_r),
       .i_change_time       (change_r),
+      .i_change_min        (change_min),
       .o_load              (ce_load),
       .o_edge              (ce_edge),
       .o_edge_swap         (ce_edge_swap),
       .o_flush             (ce_flush),
       .o_extend            (ce_extend),
-      .o_extend_len        (ce_extend_len)
+      .o_extend_len        (ce_extend_len),
+      .o_refuse            (ce_refuse)
   );
 
   // --------------------------------------------------------------------------
@@ -467,7 +475,7 @@ module rbt_gcl_engine
       // ---- entry setup --------------------------------------------------
       case (su_r)
         SU_SUM: begin
-          sum_nxt = start_off_r + OFF_W'(cur_intv_r);
+          sum_nxt = OFF_W'(fast_sum(SUM_W'(start_off_r), SUM_W'(cur_intv_r), 1'b0));
           su_nxt  = SU_CLIP;
         end
         SU_CLIP: begin
@@ -480,8 +488,9 @@ module rbt_gcl_engine
           su_nxt = SU_ADD_LO;
         end
         SU_ADD_LO: begin
-          su_lo_nxt = {1'b0, cs_r[HALF_W-1:0]} + {1'b0, end_off_r[HALF_W-1:0]};
-          su_nxt    = SU_ADD_HI;
+          su_lo_nxt = (HALF_W + 1)
+              '(fast_sum(SUM_W'(cs_r[HALF_W-1:0]), SUM_W'(end_off_r[HALF_W-1:0]), 1'b0));
+          su_nxt = SU_ADD_HI;
         end
         SU_ADD_HI: begin
           // The end offset never passes the cycle time, so the high half
@@ -502,6 +511,9 @@ module rbt_gcl_engine
         cyc_vld_nxt  = 1'b1;
       end
       cyc_flush = ce_flush;
+      if (ce_refuse) begin
+        pending_nxt = 1'b0;
+      end
       // An entry whose edge is already set ends before the nominal cycle end,
       // which the extension does not move. Any other is set up again.
       if (ce_extend) begin
@@ -584,6 +596,7 @@ module rbt_gcl_engine
       has_next_r    <= 1'b0;
       entry_start_r <= 1'b0;
       swap_r        <= 1'b0;
+      refused_r     <= 1'b0;
       ent_vld_r     <= 1'b0;
       cyc_vld_r     <= 1'b0;
       cyc_swap_r    <= 1'b0;
@@ -601,6 +614,7 @@ module rbt_gcl_engine
       has_next_r    <= has_next_nxt;
       entry_start_r <= entry_start_nxt;
       swap_r        <= swap_nxt;
+      refused_r     <= ce_refuse;
       ent_vld_r     <= ent_vld_nxt;
       cyc_vld_r     <= cyc_vld_nxt;
       cyc_swap_r    <= cyc_swap_nxt;
@@ -641,6 +655,8 @@ module rbt_gcl_engine
   assign o_computing = calc_computing;
   assign o_pending = pending_r;
   assign o_change_time = change_r;
+  assign o_change_min = change_min;
+  assign o_refused = refused_r;
   assign o_swap = swap_r;
   assign o_oper_base = oper_base_r;
   assign o_oper_cycle = oper_cycle_r;
@@ -656,6 +672,8 @@ module rbt_gcl_engine
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
+  a_refuse_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_refuse |-> pending_r && walking);
   a_next_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       su_r == SU_ADD_HI |-> next_in_cycle_r == (has_next_r && (end_off_r < cycle_len_r)));

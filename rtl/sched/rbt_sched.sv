@@ -93,6 +93,8 @@ module rbt_sched
   logic      [  NUM_PORTS-1:0]                                                   change_valid;
   logic      [  NUM_PORTS-1:0]                                                   swap;
   logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  change_time;
+  logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  change_min;
+  logic      [  NUM_PORTS-1:0]                                                   refused;
   logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  oper_base;
   logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  oper_cycle;
   logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  oper_ext;
@@ -163,6 +165,8 @@ module rbt_sched
       .i_change_valid (change_valid),
       .i_swap         (swap),
       .i_change_time  (change_time),
+      .i_change_min   (change_min),
+      .i_refused      (refused),
       .i_oper_base    (oper_base),
       .i_oper_cycle   (oper_cycle),
       .i_oper_ext     (oper_ext),
@@ -256,6 +260,8 @@ module rbt_sched
         .o_restarting   (restarting[p]),
         .o_change_valid (change_valid[p]),
         .o_change_time  (change_time[p]),
+        .o_change_min   (change_min[p]),
+        .o_refused      (refused[p]),
         .o_swap         (swap[p]),
         .o_copying      (copying[p]),
         .o_oper_base    (oper_base[p]),

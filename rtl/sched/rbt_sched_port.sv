@@ -66,6 +66,8 @@ module rbt_sched_port
     output logic                  o_restarting,
     output logic                  o_change_valid,
     output logic [    TIME_W-1:0] o_change_time,
+    output logic [    TIME_W-1:0] o_change_min,
+    output logic                  o_refused,
     output logic                  o_swap,
     output logic                  o_copying,
     output logic [    TIME_W-1:0] o_oper_base,
@@ -152,6 +154,11 @@ module rbt_sched_port
   logic                                    occ_moved_express;
   logic                                    occ_moved_preempt;
   logic [            1:0]                  deq_cut;
+  logic [            1:0]                  cbs_enable_r;
+  logic [            1:0][    CLASS_W-1:0] cbs_class_r;
+  logic [            1:0][NUM_CLASSES-1:0] cbs_mask_r;
+  logic [            1:0]                  on_express_r;
+  logic [            1:0]                  head_waiting_r;
   logic [            1:0][    BYTES_W-1:0] deq_tags_r;
   logic [            1:0]                  true_1_r;
   logic [            1:0][    BYTES_W-1:0] true_bytes_r;
@@ -213,6 +220,8 @@ module rbt_sched_port
       .o_computing      (computing),
       .o_pending        (pending),
       .o_change_time    (o_change_time),
+      .o_change_min     (o_change_min),
+      .o_refused        (o_refused),
       .o_swap           (swap),
       .o_copying        (o_copying),
       .o_oper_base      (o_oper_base),
@@ -467,12 +476,38 @@ module rbt_sched_port
   // --------------------------------------------------------------------------
   // Credit-based shapers
   // --------------------------------------------------------------------------
+  // The class, channel and waiting head of each shaper are registered, so a
+  // shaper follows a change of its class or of EXPRESS_MAP one cycle late and
+  // sees a new head one cycle after it arrives.
   for (genvar s = 0; s < 2; s++) begin : g_cbs
     logic               shaped_deq;
     logic [CLASS_W-1:0] cls;
     logic               on_express;
-    assign cls = i_cbs_class[s];
-    assign on_express = express[cls];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cbs_enable_r[s] <= 1'b0;
+        cbs_class_r[s]  <= '0;
+        cbs_mask_r[s]   <= '0;
+        on_express_r[s] <= 1'b0;
+      end else begin
+        cbs_enable_r[s] <= i_cbs_enable[s];
+        cbs_class_r[s]  <= i_cbs_class[s];
+        cbs_mask_r[s]   <= i_cbs_enable[s] ? (NUM_CLASSES'(1) << i_cbs_class[s]) : '0;
+        on_express_r[s] <= express[i_cbs_class[s]];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_waiting_r[s] <= 1'b0;
+      end else begin
+        head_waiting_r[s] <= i_head[cbs_class_r[s]].valid;
+      end
+    end
+
+    assign cls = cbs_class_r[s];
+    assign on_express = on_express_r[s];
     assign shaped_deq = on_express ? (deq_valid[0] && deq_class[0] == cls)
                                    : (deq_valid[1] && deq_class[1] == cls);
 
@@ -481,13 +516,13 @@ module rbt_sched_port
     ) u_cbs (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
-        .i_enable    (i_cbs_enable[s]),
+        .i_enable    (cbs_enable_r[s]),
         .i_idle_slope(i_cbs_idle[s]),
         .i_send_slope(i_cbs_send[s]),
         .i_hi_credit (i_cbs_hi[s]),
         .i_lo_credit (i_cbs_lo[s]),
         .i_gate_open (gates[cls]),
-        .i_waiting   (i_head[cls].valid),
+        .i_waiting   (head_waiting_r[s]),
         .i_deq       (shaped_deq),
         .i_deq_wait  (on_express ? deq_wait[0] : deq_wait[1]),
         .i_deq_units (on_express ? deq_units[0] : deq_units[1]),
@@ -503,7 +538,7 @@ module rbt_sched_port
     for (int c = 0; c < NUM_CLASSES; c++) begin
       credit_ok[c] = 1'b1;
       for (int s = 0; s < 2; s++) begin
-        if (i_cbs_enable[s] && i_cbs_class[s] == CLASS_W'(c) && !shaper_ok[s]) begin
+        if (cbs_mask_r[s][c] && !shaper_ok[s]) begin
           credit_ok[c] = 1'b0;
         end
       end

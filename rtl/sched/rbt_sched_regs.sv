@@ -50,6 +50,8 @@ module rbt_sched_regs
     input logic [NUM_PORTS-1:0]                                                   i_change_valid,
     input logic [NUM_PORTS-1:0]                                                   i_swap,
     input logic [NUM_PORTS-1:0][     TIME_W-1:0]                                  i_change_time,
+    input logic [NUM_PORTS-1:0][     TIME_W-1:0]                                  i_change_min,
+    input logic [NUM_PORTS-1:0]                                                   i_refused,
     input logic [NUM_PORTS-1:0][     TIME_W-1:0]                                  i_oper_base,
     input logic [NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  i_oper_cycle,
     input logic [NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  i_oper_ext,
@@ -237,6 +239,11 @@ module rbt_sched_regs
           chg_r[p] <= CHG_NONE;
           irq_r    <= 1'b1;
         end
+        if (chg_r[p] == CHG_PENDING && i_refused[p]) begin
+          chg_r[p]     <= CHG_NONE;
+          refused_r[p] <= 1'b1;
+          irq_r        <= 1'b1;
+        end
       end
       begin : swap_request
         logic found;
@@ -400,6 +407,14 @@ module rbt_sched_regs
               12'h034: begin
                 rsp_err_r  <= req_r.write;
                 rsp_data_r <= change_known ? i_change_time[port][63:32] : '0;
+              end
+              12'h038: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_change_min[port][31:0];
+              end
+              12'h03C: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= i_change_min[port][63:32];
               end
               // class maps and SDU limits feed the admitted bounds
               12'h040: begin
@@ -628,6 +643,9 @@ module rbt_sched_regs
     a_change_in_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                         i_change_valid[p] |-> chg_r[p] == CHG_PENDING);
+    a_refused_in_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                          i_refused[p] |-> chg_r[p] == CHG_PENDING);
   end
 `endif
 
