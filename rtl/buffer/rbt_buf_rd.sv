@@ -113,6 +113,7 @@ module rbt_buf_rd
   logic                           lead_short;
   logic                           fast_short;
   logic                           open_now;
+  logic                           cut_stop;
 
   // in-flight and buffered lines
   logic                           meta_empty;
@@ -190,11 +191,15 @@ module rbt_buf_rd
   assign open_now  = !edesc_full && ((state_r == ST_OPEN)
                   || ((state_r == ST_DESC) && i_desc_valid && (i_desc.cut || i_desc_written)));
 
-  // The true length of a cut-through copy goes to the scheduler once, when
-  // the frame has ended good. A dropped or oversize copy keeps its charge.
-  assign o_cut_len_valid = ((state_r == ST_READ) || (state_r == ST_DRAIN)) && desc_r.cut
-                         && prog.ended && prog.done && !prog.drop && !len_sent_r;
-  assign o_cut_len = prog.bytes;
+  // The length of a cut-through copy goes to the scheduler once: the stored
+  // length when the frame has ended and every line was read, or the lines
+  // read plus the abort word when the copy is cut off.
+  assign cut_stop = (state_r == ST_READ) && !i_rd_grant && desc_r.cut && !need_link_r
+                  && ((prog.ended && prog.drop) || over_sdu);
+  assign o_cut_len_valid = desc_r.cut && !len_sent_r
+                         && (((state_r == ST_READ) && prog.ended && prog.done && !prog.drop)
+                             || ((state_r == ST_DRAIN) && prog.ended) || cut_stop);
+  assign o_cut_len = cut_stop ? line_start + LEN_W'(WORD_BYTES) : prog.bytes;
 
   assign o_done_req = (state_r == ST_DONE);
   assign o_done = '{frame: frame_r, node: node_r, tclass: class_r};

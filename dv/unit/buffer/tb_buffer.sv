@@ -454,7 +454,16 @@ module tb_buffer;
       errors++;
       return;
     end
-    while (exp_q[q].size() > 1 && skip_head(ch, q)) vanish(q);
+    // a cut-through copy discarded without a beat reports one word
+    while (exp_q[q].size() > 1 && skip_head(
+        ch, q
+    )) begin
+      if (frames[exp_q[q][0]].cut && len_reports[ch].size() != 0
+          && len_reports[ch][0] == WORD_BYTES) begin
+        void'(len_reports[ch].pop_front());
+      end
+      vanish(q);
+    end
     id = exp_q[q].pop_front();
     f = frames[id];
     expect_abort = f.cut && ((f.end_drop != DROP_NONE) || (f.len > qmax_sdu[port][f.qclass[port]]));
@@ -492,8 +501,18 @@ module tb_buffer;
       $error("frame %0d on channel %0d: descriptor fields differ", id, ch);
       errors++;
     end
-    // a good cut-through copy reports its stored length before its last word
-    if (f.cut && f.end_drop == DROP_NONE && f.len <= int'(qmax_sdu[port][f.qclass[port]])) begin
+    // an aborted cut-through copy reports the bytes it let go, abort word
+    // included, and a good one its stored length before its last word
+    if (f.cut && abort) begin
+      if (len_reports[ch].size() == 0 || len_reports[ch][0] != ed_data[ch].size()) begin
+        $error("frame %0d on channel %0d: %0d bytes sent before the abort not reported", id, ch,
+               ed_data[ch].size());
+        errors++;
+      end else begin
+        void'(len_reports[ch].pop_front());
+      end
+    end else if (f.cut && f.end_drop == DROP_NONE
+                 && f.len <= int'(qmax_sdu[port][f.qclass[port]])) begin
       if (len_reports[ch].size() == 0 || len_reports[ch][0] != f.len) begin
         $error("frame %0d on channel %0d: stored length %0d not reported", id, ch, f.len);
         errors++;
@@ -990,7 +1009,16 @@ module tb_buffer;
     // copies that left nothing
     if (!traffic_left()) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
-        while (exp_q[q].size() != 0) vanish(q);
+        while (exp_q[q].size() != 0) begin
+          int ch;
+          ch = express_map[q/NUM_CLASSES][q%NUM_CLASSES] ? q / NUM_CLASSES
+                                                          : NUM_PORTS + q / NUM_CLASSES;
+          if (frames[exp_q[q][0]].cut && len_reports[ch].size() != 0
+              && len_reports[ch][0] == WORD_BYTES) begin
+            void'(len_reports[ch].pop_front());
+          end
+          vanish(q);
+        end
       end
     end
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
