@@ -388,10 +388,10 @@ channel is released as if the cut-through frame had been stored.
 
 A copy that ends with tuser is charged for what it sent. Its charge is
 replaced, before its last beat leaves, by the wire time of a stored frame
-whose length is the bytes of the copy before its last beat plus 8, padded to
-60. The next frame of the channel is then released as if that stored frame
-had been sent. A copy discarded without a beat is charged as a 60-byte
-frame.
+whose length is at least the bytes that the copy sent and at most 8 bytes
+more, padded to 60. The next frame of the channel is then released as if
+that stored frame had been sent. A copy discarded without a beat is charged
+as a 60-byte frame.
 
 A credit-based shaper charges a cut-through frame of its class the same way.
 The class counts as transmitting for the QMAX_SDU charge until the frame has
@@ -499,8 +499,7 @@ A refused change leaves the oper list running as if no change had been
 requested. LIST_STATUS bits 0 and 3 are cleared, bit 2 is set and
 IRQ_STATUS.SWAP is set, as for a change refused by admission (section 7.5). The refusal is made before T + 256 ns. Admission approved the change
 before T, so it is counted in LIST_ACCEPTED. CHANGE_MIN_LO and CHANGE_MIN_HI
-hold T + 256 ns from the time the change time is computed until the next
-CONFIG_CHANGE write.
+hold T + 256 ns of the last change time computed on the port.
 
 5.3 Stream Gates
 ----------------
