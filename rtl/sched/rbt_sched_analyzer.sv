@@ -54,6 +54,7 @@ module rbt_sched_analyzer
     ST_ADD,
     ST_CLIP,
     ST_DUR,
+    ST_PLUS,
     ST_RUN,
     ST_FIN_SUM,
     ST_FIN_CARRY,
@@ -154,7 +155,8 @@ module rbt_sched_analyzer
         ST_SUM:       state_r <= ST_ADD;
         ST_ADD:       state_r <= ST_CLIP;
         ST_CLIP:      state_r <= ST_DUR;
-        ST_DUR:       state_r <= ST_RUN;
+        ST_DUR:       state_r <= ST_PLUS;
+        ST_PLUS:      state_r <= ST_RUN;
         ST_RUN: begin
           if (last_r) begin
             state_r <= ST_FIN_SUM;
@@ -189,8 +191,8 @@ module rbt_sched_analyzer
   // --------------------------------------------------------------------------
   // Every sum and compare of the forward pass is formed each cycle from
   // registers, and the sequencer takes it in the state after its inputs
-  // settled: the end sum and its clip in ST_CLIP, the duration, the run sums
-  // and the run compares in ST_RUN. No adder sits behind a state decode, so
+  // settled: the end sum and its clip in ST_CLIP, the duration in ST_PLUS,
+  // the run sums and the run compares in ST_RUN. No adder sits behind a state decode, so
   // synthesis cannot share one adder between states through a choice of its
   // inputs.
   always_ff @(posedge i_clk) begin
@@ -203,8 +205,7 @@ module rbt_sched_analyzer
       continues_r[c] <= (gates_r[c] == cur_state_r[c]);
       shorter_r[c] <= (cur_len_r[c] < a_open_min_r[c]);
       longer_r[c] <= (cur_len_r[c] > a_closed_max_r[c]);
-      cur_plus_r[c]  <= (end_r > cum_r) ? cur_len_r[c] + end_r[INTERVAL_W-1:0]
-                                          - cum_r[INTERVAL_W-1:0] : cur_len_r[c];
+      cur_plus_r[c] <= cur_len_r[c] + dur_r;
     end
 
     // The wrapped run is summed in halves, ready in ST_FIN.

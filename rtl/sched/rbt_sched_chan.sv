@@ -61,6 +61,7 @@ module rbt_sched_chan
   logic [  OCC_W-2:0] deq_major;
   logic [  OCC_W-1:0] deq_carry;
   logic [  OCC_W-1:0] deq_occ;
+  logic [  OCC_W-1:0] start_occ;
   logic               use_corr;
   logic               corr_over;
   logic               cycle_over;
@@ -156,14 +157,18 @@ module rbt_sched_chan
   //
   // Every sum and compare of the occupancy is formed beside the others from
   // registers, and only the choice between them depends on the state. The
-  // dequeue sum adds three terms through one carry-save row.
+  // dequeue sum is formed from the occupancy and from the start latency side
+  // by side, the first through one carry-save row, and the larger base picks.
   assign base_start = !fast_less(SUM_W'(i_start_units), SUM_W'(occ_r));
   assign occ_base = base_start ? i_start_units : occ_r;
-  assign deq_row = occ_base ^ units_r ^ ~CYCLE_UNITS;
-  assign deq_major  = (occ_base[OCC_W-2:0] & units_r[OCC_W-2:0])
-                    | ((occ_base[OCC_W-2:0] | units_r[OCC_W-2:0]) & ~CYCLE_UNITS[OCC_W-2:0]);
+  assign deq_row = occ_r ^ units_r ^ ~CYCLE_UNITS;
+  assign deq_major  = (occ_r[OCC_W-2:0] & units_r[OCC_W-2:0])
+                    | ((occ_r[OCC_W-2:0] | units_r[OCC_W-2:0]) & ~CYCLE_UNITS[OCC_W-2:0]);
   assign deq_carry = {deq_major, 1'b1};
-  assign deq_occ = OCC_W'(fast_sum(SUM_W'(deq_row), SUM_W'(deq_carry), 1'b0));
+  assign deq_occ = base_start ? start_occ : OCC_W'(fast_sum(
+      SUM_W'(deq_row), SUM_W'(deq_carry), 1'b0
+  ));
+  assign start_occ = i_start_units + units_r - CYCLE_UNITS;
   assign use_corr = cut_wait_r && fast_less(SUM_W'(occ_r), SUM_W'(charge_floor_r));
   assign corr_over = fast_less(SUM_W'(corr_r), SUM_W'(occ_r));
   assign cycle_over = fast_less(SUM_W'(corr_cycle_r), SUM_W'(occ_r));
