@@ -51,6 +51,7 @@ module rbt_gcl_cycle
   logic                in_cycle_r;
   logic                in_reach_r;
   logic                in_ext_r;
+  logic                in_next_r;
   logic                at_end_r;
   logic                at_start_r;
   logic                start_hi_lt_r;
@@ -84,6 +85,7 @@ module rbt_gcl_cycle
     in_cycle_r <= !fast_less(SUM_W'(i_oper_cycle), SUM_W'(sub_r[HALF_W-1:0]));
     in_reach_r <= fast_less(SUM_W'(sub_r[HALF_W-1:0]), SUM_W'(reach_r));
     in_ext_r <= fast_less(SUM_W'(sub_r[HALF_W-1:0]), SUM_W'(i_oper_ext));
+    in_next_r <= fast_less(SUM_W'(sub_r[HALF_W-1:0]), SUM_W'({i_oper_cycle, 1'b0}));
     at_end_r <= (sub_r[HALF_W-1:0] == i_oper_cycle);
     at_start_r <= (sub_r[HALF_W-1:0] == '0);
   end
@@ -149,7 +151,9 @@ module rbt_gcl_cycle
           // cycle would start less than the extension before the change.
           // An extended cycle runs on through the entries past its nominal
           // end, so the current entry is set up again against the new length.
-          // An extension of a cycle whose nominal end lies before the earliest
+          // Only the next cycle start is extended, so with an extension longer
+          // than the cycle a change more than a cycle ahead waits for a later
+          // start. An extension of a cycle whose nominal end lies before the earliest
           // change time is refused, and so is a change that needed the cycle
           // before this one extended. The cycle then ends as if no change
           // were pending.
@@ -157,9 +161,10 @@ module rbt_gcl_cycle
           o_flush = 1'b1;
           if (!dhi_r[HALF_W] && dhi_r[HALF_W-1:0] == '0
               && ((in_cycle_r && in_ext_r && !at_end_r && !at_start_r && start_early)
-                  || (!in_cycle_r && in_reach_r && norm_early))) begin
+                  || (!in_cycle_r && in_reach_r && in_next_r && norm_early))) begin
             o_refuse = 1'b1;
-          end else if (dhi_r[HALF_W] || (dhi_r[HALF_W-1:0] == '0 && (in_cycle_r || in_reach_r))) begin
+          end else if (dhi_r[HALF_W] || (dhi_r[HALF_W-1:0] == '0
+                                          && (in_cycle_r || (in_reach_r && in_next_r)))) begin
             o_edge      = i_change_time;
             o_edge_swap = 1'b1;
             o_extend    = !dhi_r[HALF_W] && !in_cycle_r;
