@@ -17,7 +17,9 @@ change that registers the inputs of the recovery window and the descriptor
 RAM. Each finding below was worked through as a concrete case and accepted.
 The first column numbers the findings of the first review R, of the second
 review S and of the two event pipeline reviews E. Rows T come from failures
-that tests found after the reviews. The last column names the test that covers the
+that tests found after the reviews. Rows AB come from the review of the
+charge of an aborted cut-through copy and rows LC from the review of a list
+change close to its approval, both made before their RTL. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -143,4 +145,49 @@ in dv/README.rst and to the unit documents.
    T3    A shaped class pays QMAX_SDU for a 60-byte  medium    The shaper takes the charge less the   ``tb_sched`` (test_cbs_cut,
          cut-through frame and its next frame                  true wire time off the send time that  10 and 1 Gb/s, length during
          waits for credit 17 times too long.                   is left, as the occupancy does.        start latency and transmission)
+   AB1   QMAX_SDU 512 and a 1,000-byte copy: 16      high      Not fixed in this landing. Stopping a  none yet
+         lines and the 8-byte abort word make 520              line earlier also cuts good frames
+         stored bytes against a charge of 512, so              within 8 bytes of the limit whose
+         the charge, kept as the shorter, runs 8               last line is read before the writer
+         bytes short of the wire. The overrun                  ends, so the reader must wait on such
+         predates the change.                                  a line. Listed in the known issues.
+   AB2   The note put the shaper one cycle behind    high      None needed in the RTL: the shaper     ``tb_sched`` (test_cbs_cut);
+         the channel, where a dequeue of another               takes the report in the same cycle as  no test of the other-class
+         class would drop its correction.                      the channel and applies it in the      dequeue yet
+                                                               next whatever is dequeued. Section
+                                                               2.4 now says so.
+   AB3   A 10 Gb/s frame ends good on a 1 Gb/s copy  high      The reader reports once per copy       ``tb_buffer``
+         that is later cut at QMAX_SDU: two reports            (len_sent_r), so the stored length
+         for one copy.                                         stands. Interface 4.7 states that the
+                                                               first of the two events sets the
+                                                               charge.
+   AB4   The test rule had no lower bound and added  medium    Interface 4.7 gives both bounds from   top-level abort test (written
+         the tags twice, so the old design passed              the first beat of the copy, with N     from 4.7 by verification)
+         it.                                                   the wire bytes sent and the 114 ns
+                                                               release point.
+   AB5   Microarchitecture 2.4 still said that an    medium    Section 2.4 and the reader port table  review
+         aborted copy sends no length.                         give the three report cases.
+   AB6   The charge was promised before the last     low       Interface 4.7 says within three        review
+         beat, which a drop at the end can miss by             cycles of the verdict or the QMAX_SDU
+         a cycle.                                              stop.
+   LC1   OPER_CYCLE_EXT above OPER_CYCLE: a change   high      The cycle unit extends, and refuses,   ``tb_gcl_extend`` for EXT
+         several cycles ahead was extended from the            only when the change lies in the next  below the cycle; EXT above the
+         running cycle, dropping cycle starts, and             cycle (d below twice OPER_CYCLE), and  cycle not yet covered
+         rule (b) could refuse a change whose own              decides again at later starts.
+         cycle end lies after T + 256 ns.
+   LC2   A time step between the change time and     medium    Interface 5.2 states that the table    ``gate_time_step``,
+         its placement: the change either happens              and the deadline hold without a step,  ``time_step`` (no step in that
+         against the table or is refused after T +             and that a change time passed during   window yet)
+         256 ns.                                               the restart takes effect when it
+                                                               ends.
+   LC3   An admission request decided before the     medium    Not fixed in this landing: the         none yet
+         refusal is checked under a list that never            admission unit would hold requests of
+         runs.                                                 the port until the change is placed
+                                                               or refused. Listed in the known
+                                                               issues.
+   LC4   Section 5.3 carried the refusal over to     medium    Section 5.3 excludes stream gates      review
+         stream gates, which have no refusal.                  from the refusal.
+   LC5   A change refused at its placement shows     medium    Interface 5.2: poll until bit 3 is     ``tb_gcl_extend`` (refusal
+         bit 3 for a few cycles, so a driver that              set or bit 0 is clear.                 pulse and pending)
+         waits for bit 3 alone can hang.
    ====  ==========================================  ========  =====================================  ==============================

@@ -387,16 +387,26 @@ good, its own wire time replaces that charge, and the next frame of the
 channel is released as if the cut-through frame had been stored.
 
 A copy that ends with tuser is charged for what it sent. Its charge is
-replaced, before its last beat leaves, by the wire time of a stored frame
-whose length is at least the bytes that the copy sent and at most 8 bytes
-more, padded to 60. The next frame of the channel is then released as if
-that stored frame had been sent. A copy discarded without a beat is charged
-as a 60-byte frame.
+replaced, within three cycles of the END verdict or of the stop at QMAX_SDU,
+by the wire time of a stored frame whose length is at least the bytes that
+the copy sent and at most 8 bytes more, padded to 60. The next frame of the
+channel is then released as if that stored frame had been sent. A copy
+discarded without a beat is charged as a 60-byte frame. The charge of a copy
+is replaced once, at the first of the two events, so a copy whose frame
+ends good and which is then cut at QMAX_SDU keeps the stored length of its
+frame. A length above the charge leaves the charge in place.
+
+With W(n) the wire time of n bytes plus 24 at the line rate, and N the bytes
+that an aborted copy sent with its tags, the first beat of the next frame of
+its channel, when one waits, comes no earlier than W(max(N, 60)) after the
+first beat of the copy, and no later than W(max(N + 8, 60)) plus 114 ns plus
+the start latency of that frame, because the scheduler takes the next frame
+once the wire time left is at most 114 ns.
 
 A credit-based shaper charges a cut-through frame of its class the same way.
-The class counts as transmitting for the QMAX_SDU charge until the frame has
-ended, and then for the wire time that replaces the charge, so the credit
-left after the frame equals that of a stored frame of that length.
+The class counts as transmitting for the QMAX_SDU charge until the charge of
+the copy is replaced, and then for the wire time that replaces it, so the
+credit left after the frame equals that of a stored frame of that length.
 
 4.8 Editing
 -----------
@@ -501,11 +511,21 @@ IRQ_STATUS.SWAP is set, as for a change refused by admission (section 7.5). The 
 before T, so it is counted in LIST_ACCEPTED. CHANGE_MIN_LO and CHANGE_MIN_HI
 hold T + 256 ns of the last change time computed on the port.
 
+A change that is refused at its placement can show bit 3 for a few cycles
+before bits 0 and 3 clear, so software that waits for the change time polls
+until bit 3 is set or bit 0 is clear. The table and the refusal deadline hold
+when no time step falls between T and the change time. A step in that time
+restarts the list (section 5.5), the change keeps its change time and its
+T, and it is placed again by the same table against the restarted list. A
+change time that passes during the restart takes effect when the restart
+ends.
+
 5.3 Stream Gates
 ----------------
 
 The 64 stream gates follow the same rules with 16 entries per list,
-extended cycles included. An entry holds the gate state (open or closed), an
+extended cycles included. The refusal of a change near its approval
+(section 5.2) does not apply to stream gates. An entry holds the gate state (open or closed), an
 optional IPV and an interval. Stream gate changes do not pass through
 admission. While a change is pending, SG_CTRL accepts writes that leave
 CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled

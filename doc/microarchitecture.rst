@@ -331,20 +331,26 @@ frame is dequeued once the occupancy is at most 64 ns plus 50 ns.
 o_chan_idle[ch] is high while the channel has no frame dequeued, read or in
 transmission and the occupancy is at most that same value.
 
-A cut-through copy is charged at its class limit with both tags. Once the
-frame has ended good, the reader passes its stored length to the scheduler
-(o_cut_len_valid, o_cut_len), one pulse per copy. It pulses o_cut_started
+A cut-through copy is charged at its class limit with both tags. The reader
+passes a length to the scheduler (o_cut_len_valid, o_cut_len) once per copy,
+at the first of these: the frame has ended good with every line written (its
+stored length), the frame has ended with a drop after its last line was read
+(its stored length), or the copy stops in ST_READ on a drop or at QMAX_SDU
+(32 bytes per line read plus the 8-byte abort word, which is 8 for a copy
+discarded without a beat). It pulses o_cut_started
 when the first word of the copy is taken by the editor or the copy is
 discarded. The scheduler computes the true wire time from the length and the
 tags of the copy and, within six cycles, subtracts the charge minus the true
 wire time from the occupancy. Until the copy has started, the occupancy
 does not fall below the wire time of the copy and the channel takes no other
-frame, because the occupancy bounds the wire only from the first beat. A copy
-that is dropped at its end, or that passes QMAX_SDU, keeps its charge.
+frame, because the occupancy bounds the wire only from the first beat. A
+length above the charge leaves the charge in place.
 
 A credit-based shaper whose class was dequeued as a cut-through copy keeps
-the charge as its send time and takes the same difference off the send time
-that is left, one cycle after the true wire time reaches the channel. The
+the charge as its send time. It takes the true wire time in the cycle in
+which it reaches the channel, and the difference comes off the send time
+that is left in the next cycle, also when another class of the channel is
+dequeued in that cycle. The
 shaper owns the correction only until the next dequeue on its channel. A
 correction that would take the send time below zero ends it at zero, which
 leaves the credit lower than a stored frame would and never lets the class
@@ -355,9 +361,10 @@ run ahead of its slope.
    ================  ===  ======  ==========================================
    Signal            Dir  Width   Meaning
    ================  ===  ======  ==========================================
-   o_cut_len_valid   out  16      the copy of channel ch ended good, once
-                                  per copy
-   o_cut_len         out  16x11   stored length in bytes, without tags
+   o_cut_len_valid   out  16      the length of the copy of channel ch is
+                                  known, once per copy
+   o_cut_len         out  16x11   stored length, or bytes let go by a copy
+                                  that stops, in bytes, without tags
    o_cut_started     out  16      first word of a cut-through copy taken by
                                   the editor, or the copy discarded
    ================  ===  ======  ==========================================
