@@ -384,14 +384,29 @@ The length of a cut-through frame is not known when it is released, so the
 guard band checks it at QMAX_SDU of its class with both the VLAN tag and the
 R-TAG counted, whether or not the copy carries them. Once the frame has ended
 good, its own wire time replaces that charge, and the next frame of the
-channel is released as if the cut-through frame had been stored. A copy that
-ends with tuser keeps the charge.
+channel is released as if the cut-through frame had been stored.
+
+A copy that ends with tuser is charged for what it sent. Its charge is
+replaced, within three cycles of the END verdict or of the stop at QMAX_SDU,
+by the wire time of a stored frame whose length is at least the bytes that
+the copy sent and at most 8 bytes more, padded to 60. The next frame of the
+channel is then released as if that stored frame had been sent. A copy
+discarded without a beat is charged as a 60-byte frame. The charge of a copy
+is replaced once, at the first of the two events, so a copy whose frame
+ends good and which is then cut at QMAX_SDU keeps the stored length of its
+frame. A length above the charge leaves the charge in place.
+
+With W(n) the wire time of n bytes plus 24 at the line rate, and N the bytes
+that an aborted copy sent with its tags, the first beat of the next frame of
+its channel, when one waits, comes no earlier than W(max(N, 60)) after the
+first beat of the copy, and no later than W(max(N + 8, 60)) plus 114 ns plus
+the start latency of that frame, because the scheduler takes the next frame
+once the wire time left is at most 114 ns.
 
 A credit-based shaper charges a cut-through frame of its class the same way.
-The class counts as transmitting for the QMAX_SDU charge until the frame has
-ended good, and then for its own wire time, so the credit left after the
-frame equals that of a stored frame of the same length. A copy that ends
-with tuser keeps the charge in the credit as well.
+The class counts as transmitting for the QMAX_SDU charge until the charge of
+the copy is replaced, and then for the wire time that replaces it, so the
+credit left after the frame equals that of a stored frame of that length.
 
 4.8 Editing
 -----------
@@ -460,9 +475,9 @@ when the change happens or is refused. While it is set the admin registers
 and entries are frozen, including the time the request waits in the
 admission queue, and a write to them answers SLVERR. LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
-is computed, and it is cleared when the change happens. CHANGE_LO and
-CHANGE_HI hold the change time while bit 3 is set and are undefined
-otherwise. Bit 3 is set at most 74 cycles (154 ns) after T, so software
+is computed, and it is cleared when the change happens or is refused.
+CHANGE_LO and CHANGE_HI hold the change time while bit 3 is set and are
+undefined otherwise. Bit 3 is set at most 74 cycles (154 ns) after T, so software
 that reads the change time polls bit 3. Seen from the register accesses, T
 lies between the CONFIG_CHANGE write and the read that finds bit 3 set.
 
@@ -474,17 +489,50 @@ intervals before it, so entries that begin after the nominal cycle end take
 their turn and the last entry holds until the change time. After a change the
 new oper list is also kept in the admin bank.
 
+An extension needs the nominal end of the cycle that it extends to lie at or
+after T + 256 ns, the earliest change time. The table below gives the outcome
+of a change with change time C, where E is the start of the oper cycle that
+contains C (the last cycle start at or before C).
+
+.. table:: Change near its approval
+
+   ======================================================  ==========================
+   Condition                                               Outcome
+   ======================================================  ==========================
+   no oper list runs, OPER_CYCLE_EXT is 0, or C equals E   change at C
+   C - E at least OPER_CYCLE_EXT                           cycle cut short at C
+   C - E below OPER_CYCLE_EXT, E at or after T + 256 ns    cycle before C extended
+   C - E below OPER_CYCLE_EXT, E before T + 256 ns         change refused
+   ======================================================  ==========================
+
+A refused change leaves the oper list running as if no change had been
+requested. LIST_STATUS bits 0 and 3 are cleared, bit 2 is set and
+IRQ_STATUS.SWAP is set, as for a change refused by admission (section 7.5). The refusal is made before T + 256 ns. Admission approved the change
+before T, so it is counted in LIST_ACCEPTED. CHANGE_MIN_LO and CHANGE_MIN_HI
+hold T + 256 ns of the last change time computed on the port.
+
+A change that is refused at its placement can show bit 3 for a few cycles
+before bits 0 and 3 clear, so software that waits for the change time polls
+until bit 3 is set or bit 0 is clear. The table and the refusal deadline hold
+when no time step falls between T and the change time. A step in that time
+restarts the list (section 5.5), the change keeps its change time and its
+T, and it is placed again by the same table against the restarted list. A
+change time that passes during the restart takes effect when the restart
+ends.
+
 5.3 Stream Gates
 ----------------
 
 The 64 stream gates follow the same rules with 16 entries per list,
-extended cycles included, except for the change time. An entry holds the
-gate state (open or closed), an optional IPV and an interval. Stream gate
-changes do not pass through admission. The change time of a stream gate is
-the first of ADMIN_BASE_TIME + n x ADMIN_CYCLE_TIME, for n = 0, 1, 2 and so
-on, that is at or after a time T sampled between the SG_CTRL write with
-CONFIG_CHANGE and its answer. A change time that lies less than 500 ns after
-T can change the state late, at the latest 230 cycles after T. While a change is pending, SG_CTRL accepts writes that leave
+extended cycles included, except for the change time. The refusal of a
+change near its approval (section 5.2) does not apply to stream gates. An
+entry holds the gate state (open or closed), an optional IPV and an
+interval. Stream gate changes do not pass through admission. The change time
+of a stream gate is the first of ADMIN_BASE_TIME + n x ADMIN_CYCLE_TIME, for
+n = 0, 1, 2 and so on, that is at or after a time T sampled between the
+SG_CTRL write with CONFIG_CHANGE and its answer. A change time that lies less
+than 500 ns after T can change the state late, at the latest 230 cycles after
+T. While a change is pending, SG_CTRL accepts writes that leave
 CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
@@ -878,6 +926,9 @@ Port p registers start at 0x0000 + p x 0x1000.
    0x030   CHANGE_LO        RO    0           change time, bits 31:0, valid
                                               with LIST_STATUS[3]
    0x034   CHANGE_HI        RO    0           bits 63:32
+   0x038   CHANGE_MIN_LO    RO    0           T + 256 ns of the last change time
+                                              computed, bits 31:0
+   0x03C   CHANGE_MIN_HI    RO    0           bits 63:32
    0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
    0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes
    0x080   CBS0_CFG         RW    0           [2:0] class, [8] enable

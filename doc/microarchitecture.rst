@@ -334,20 +334,26 @@ frame is dequeued once the occupancy is at most 64 ns plus 50 ns.
 o_chan_idle[ch] is high while the channel has no frame dequeued, read or in
 transmission and the occupancy is at most that same value.
 
-A cut-through copy is charged at its class limit with both tags. Once the
-frame has ended good, the reader passes its stored length to the scheduler
-(o_cut_len_valid, o_cut_len), one pulse per copy. It pulses o_cut_started
+A cut-through copy is charged at its class limit with both tags. The reader
+passes a length to the scheduler (o_cut_len_valid, o_cut_len) once per copy,
+at the first of these: the frame has ended good with every line written (its
+stored length), the frame has ended with a drop after its last line was read
+(its stored length), or the copy stops in ST_READ on a drop or at QMAX_SDU
+(32 bytes per line read plus the 8-byte abort word, which is 8 for a copy
+discarded without a beat). It pulses o_cut_started
 when the first word of the copy is taken by the editor or the copy is
 discarded. The scheduler computes the true wire time from the length and the
 tags of the copy and, within six cycles, subtracts the charge minus the true
 wire time from the occupancy. Until the copy has started, the occupancy
 does not fall below the wire time of the copy and the channel takes no other
-frame, because the occupancy bounds the wire only from the first beat. A copy
-that is dropped at its end, or that passes QMAX_SDU, keeps its charge.
+frame, because the occupancy bounds the wire only from the first beat. A
+length above the charge leaves the charge in place.
 
 A credit-based shaper whose class was dequeued as a cut-through copy keeps
-the charge as its send time and takes the same difference off the send time
-that is left, one cycle after the true wire time reaches the channel. The
+the charge as its send time. It takes the true wire time in the cycle in
+which it reaches the channel, and the difference comes off the send time
+that is left in the next cycle, also when another class of the channel is
+dequeued in that cycle. The
 shaper owns the correction only until the next dequeue on its channel. A
 correction that would take the send time below zero ends it at zero, which
 leaves the credit lower than a stored frame would and never lets the class
@@ -358,9 +364,10 @@ run ahead of its slope.
    ================  ===  ======  ==========================================
    Signal            Dir  Width   Meaning
    ================  ===  ======  ==========================================
-   o_cut_len_valid   out  16      the copy of channel ch ended good, once
-                                  per copy
-   o_cut_len         out  16x11   stored length in bytes, without tags
+   o_cut_len_valid   out  16      the length of the copy of channel ch is
+                                  known, once per copy
+   o_cut_len         out  16x11   stored length, or bytes let go by a copy
+                                  that stops, in bytes, without tags
    o_cut_started     out  16      first word of a cut-through copy taken by
                                   the editor, or the copy discarded
    ================  ===  ======  ==========================================
@@ -637,11 +644,33 @@ edge timing of the port gates. The lead is needed because a cycle start
 that fell within those 74 cycles would otherwise be found only after it had
 passed.
 
+The same lead bounds the extension of a cycle. rbt_gcl_calc keeps the time
+256 ns after the sample (the earliest change time) until the next change
+time is computed. rbt_gcl_cycle compares the start and the nominal end of
+the running cycle with it, in halves like the edge compares, and takes the
+decision in CE_DECIDE. That state runs when the change time is placed and
+again at every cycle start while the change is pending, within the seven
+cycles given above for a cycle end with a pending change. The change time
+is valid at most 154 ns after the sample, about 100 ns before the earliest
+change time, so a nominal end at or after that time is always extended
+before it passes. A change that needs the cycle
+ending before that time extended, or the cycle before the running one, is
+refused there instead: the cycle end is loaded without a swap and the
+pending flag falls, and rbt_sched_regs takes the refusal as it takes a
+refusal by admission.
+
+The sums of the cycle unit and of the change time calculation are carry
+selects over 16-bit blocks (fast_sum in rbt_gcl_pkg), and the high half of
+the distance to the change is registered one cycle behind its low half,
+which CE_SUB_HI leaves room for.
+
 A restart divides the time since the base by the cycle time (one bit per
-cycle, 64 cycles) and walks the oper list one entry per cycle. It aims at the
-time 640 ns after its sample rather than at the sample itself. The longest
-restart, with 128 entries, takes about 215 cycles (448 ns), so the walk always
-ends before that time, and the gates stay closed until it comes. The list
+cycle, 64 cycles) and walks the oper list one entry per cycle. The walk sums
+an entry in one stage and tests it in the next, so it may sum one entry past
+the one found, which is dropped. It aims at the time 640 ns after its sample
+rather than at the sample itself. The longest restart, with 128 entries,
+takes about 216 cycles (450 ns), so the walk always ends before that time,
+and the gates stay closed until it comes. The list
 then continues from the entry found, without catching up through entries
 that passed meanwhile. The gates therefore open 640 ns (307 cycles) plus the
 few cycles of step detection and compare after the step.
