@@ -4,6 +4,7 @@
 module rbt_psfp_gates
   import rbt_pkg::*;
   import rbt_psfp_pkg::*;
+  import rbt_psfp_sgate_pkg::*;
 (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
@@ -19,11 +20,13 @@ module rbt_psfp_gates
 
   localparam logic [31:0] MIN_INTERVAL = 32'd500;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     CTL_SWEEP,
     CTL_IDLE,
     CTL_PARAM,
     CTL_CHECK,
+    CTL_WALK,
+    CTL_SUM,
     CTL_COMMIT,
     CTL_JOB,
     CTL_DONE
@@ -57,11 +60,23 @@ module rbt_psfp_gates
   logic        [SGATE_LIST_LEN-1:0]                     used;
   logic                                                 job_valid;
   sg_job_e                                              job_kind;
+  sg_slot_t                                             job_slot;
   sg_entry_t                                            job_entry;
   logic                                                 job_done;
   sg_entry_t                                            job_rentry;
   logic        [    INTERVAL_W-1:0]                     job_cycle;
   logic        [        TIME_W-1:0]                     job_change;
+
+  sg_slot_t                                             walk_slot_r;
+  logic        [    INTERVAL_W-1:0]                     walk_cycle_r;
+  logic        [    INTERVAL_W-1:0]                     walk_start_r;
+  logic        [    INTERVAL_W-1:0]                     walk_reach_r;
+  logic        [      SG_GAP_W-1:0]                     walk_gap_r;
+  logic                                                 walk_more;
+  logic                                                 walk_cut;
+  logic                                                 walk_cut_r;
+  logic        [       SQ_HALF_W:0]                     walk_below_end;
+  logic        [       SQ_HALF_W:0]                     walk_below_reach;
 
   gate_state_t [    NUM_SGATES-1:0]                     list_state;
   logic        [    NUM_SGATES-1:0]                     list_restarting;
@@ -90,7 +105,7 @@ module rbt_psfp_gates
       .i_job_valid (job_valid),
       .i_job_kind  (job_kind),
       .i_job_gate  (gate),
-      .i_job_slot  (i_ctl_req.sel[SG_SLOT_W-1:0]),
+      .i_job_slot  (job_slot),
       .i_job_entry (job_entry),
       .i_job_admin (admin_rdata),
       .o_job_done  (job_done),
@@ -172,6 +187,7 @@ module rbt_psfp_gates
     admin_wdata   = admin_merged;
     job_valid     = 1'b0;
     job_kind      = SG_JOB_READ_CTX;
+    job_slot      = i_ctl_req.sel[SG_SLOT_W-1:0];
     if (i_ctl_req.sel >= SEL_SG_OPER) begin
       job_kind = SG_JOB_READ_OPER;
     end else if (i_ctl_req.sel >= SEL_SG_ADMIN) begin
@@ -278,12 +294,30 @@ module rbt_psfp_gates
       end
 
       CTL_CHECK: begin
-        ctl_state_nxt = CTL_COMMIT;
+        ctl_state_nxt = CTL_WALK;
+      end
+
+      // entry starts, one admin entry read at a time
+      CTL_WALK: begin
+        if (bad_list_r || !walk_more) begin
+          ctl_state_nxt = CTL_COMMIT;
+        end else begin
+          job_valid = 1'b1;
+          job_kind  = SG_JOB_READ_ADMIN;
+          job_slot  = walk_slot_r;
+          if (job_done) begin
+            ctl_state_nxt = CTL_SUM;
+          end
+        end
+      end
+
+      CTL_SUM: begin
+        ctl_state_nxt = CTL_WALK;
       end
 
       // the write answers once the change time is known
       CTL_COMMIT: begin
-        if (bad_list_r) begin
+        if (bad_list_r || walk_cut_r) begin
           rsp_nxt       = '{ready: 1'b1, err: 1'b1, rdata: '0};
           ctl_state_nxt = CTL_DONE;
         end else begin
@@ -331,6 +365,37 @@ module rbt_psfp_gates
     bad_list_r <= bad_list;
   end
 
+  // --------------------------------------------------------------------------
+  // Entry start walk
+  // --------------------------------------------------------------------------
+  // A used entry that starts in (SG_CYCLE - 500, SG_CYCLE) would run for less
+  // than 500 ns in every cycle, and the edge load of such lists has no bound.
+  // Entries that start at or after SG_CYCLE are allowed, as they run only in
+  // an extended cycle and there for their full interval.
+  assign walk_more        = (SG_LEN_W'(walk_slot_r) + SG_LEN_W'(1)) < admin_rdata.len;
+  assign walk_below_end   = sub_cs(walk_start_r, walk_cycle_r, 1'b0);
+  assign walk_below_reach = sub_cs(walk_cycle_r, walk_reach_r, 1'b0);
+  assign walk_cut         = walk_below_end[SQ_HALF_W] && walk_below_reach[SQ_HALF_W];
+
+  always_ff @(posedge i_clk) begin
+    if (ctl_state_r == CTL_CHECK) begin
+      walk_slot_r  <= '0;
+      walk_cycle_r <= admin_rdata.cycle;
+      walk_start_r <= '0;
+      walk_reach_r <= MIN_INTERVAL;
+      walk_cut_r   <= 1'b0;
+    end else if (ctl_state_r == CTL_WALK) begin
+      walk_cut_r <= walk_cut_r || walk_cut;
+      if (job_done) begin
+        walk_gap_r <= job_rentry.gap;
+      end
+    end else if (ctl_state_r == CTL_SUM) begin
+      walk_slot_r  <= walk_slot_r + 1'b1;
+      walk_start_r <= INTERVAL_W'(add_cs(walk_start_r, INTERVAL_W'(walk_gap_r), 1'b0));
+      walk_reach_r <= INTERVAL_W'(add_cs(walk_reach_r, INTERVAL_W'(walk_gap_r), 1'b0));
+    end
+  end
+
   // Entries read 0 after reset, so every entry starts short.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -346,7 +411,7 @@ module rbt_psfp_gates
   // condition is written out apart from the answer to keep it short.
   assign ctrl_accept = i_ctl_req.write && i_ctl_req.sel == SEL_SG_CTRL
                     && ((ctl_state_r == CTL_IDLE && i_ctl_req.valid && !i_ctl_req.wdata[1])
-                        || (ctl_state_r == CTL_COMMIT && !bad_list_r && job_done));
+                        || (ctl_state_r == CTL_COMMIT && !bad_list_r && !walk_cut_r && job_done));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,10 +452,13 @@ module rbt_psfp_gates
                       && i_ctl_req.sel == SEL_SG_CTRL));
   a_job_only_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_done |-> ctl_state_r == CTL_JOB || ctl_state_r == CTL_COMMIT);
+      job_done |-> ctl_state_r inside {CTL_JOB, CTL_COMMIT, CTL_WALK});
   a_commit_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      job_valid && job_kind == SG_JOB_COMMIT |-> !bad_list_r);
+      job_valid && job_kind == SG_JOB_COMMIT |-> !bad_list_r && !walk_cut_r);
+  a_walk_in_list :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_state_r == CTL_WALK && !bad_list_r |-> SG_LEN_W'(walk_slot_r) < admin_rdata.len);
   a_rsp_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ctl_rsp.ready |=> !o_ctl_rsp.ready);
 `endif

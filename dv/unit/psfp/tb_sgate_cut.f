@@ -1,0 +1,2 @@
+-f dv/unit/psfp/rtl.f
+dv/unit/psfp/tb_sgate_cut.sv
