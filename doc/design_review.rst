@@ -160,12 +160,12 @@ in dv/README.rst and to the unit documents.
    GT4   A unit test list held a 200 ns entry,       low       The entry is 500 ns, and the gate      ``tb_psfp`` (gate registers)
          which the 500 ns stream gate limit now                register test refuses a 499 ns entry
          refuses.                                              and a 499 ns cycle.
-   G1    A last entry cut to 1 ns by a cycle of 501  high      None in this change. The               none (known issue)
-         ns on all 64 gates loads the pipeline with            specification gives the limit that no
-         128 jobs per 240 cycles, edges fall behind            entry starts less than 500 ns before
-         without bound, and register jobs and                  the cycle end and says what happens
-         restarts never start.                                 beyond it. The refusal at
-                                                               CONFIG_CHANGE is a known issue.
+   G1    A last entry cut to 1 ns by a cycle of 501  high      A CONFIG_CHANGE walks the used admin   ``tb_sgate_cut`` (64 gates,
+         ns on all 64 gates loads the pipeline with            entries and answers SLVERR when an     four refused lists, five
+         128 jobs per 240 cycles, edges fall behind            entry starts after SG_CYCLE - 500 ns   accepted lists at the limit
+         without bound, and register jobs and                  and before SG_CYCLE. An entry at or    checked every cycle)
+         restarts never start.                                 after SG_CYCLE is accepted (Interface
+                                                               Specification 5.3).
    G2    A 900 ns jump without a step passes two     high      The specification states the n-th      none (specification)
          edges; the second is shown only after the             edge passed by one jump, at the
          job of the first.                                     latest 137 x n cycles after E1.

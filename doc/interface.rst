@@ -489,12 +489,16 @@ CONFIG_CHANGE clear, and the other admin registers answer SLVERR. A disabled
 stream gate is open with no IPV, and its list keeps running.
 
 Every entry interval of a stream gate list and its cycle time are at least
-500 ns, and no entry starts less than 500 ns before the cycle end. These are
-limits of this specification. A CONFIG_CHANGE whose SG_CYCLE, or the
-interval of one of the first SG_LEN entries, lies below 500 ns answers
-SLVERR and leaves no change pending, as a list of length 0 does. A list
-whose cycle end cuts an entry to less than 500 ns is accepted, but its edges
-and those of other gates can then be late without bound.
+500 ns, and no used entry starts less than 500 ns before the cycle end, so
+that the edges of a running list lie at least 500 ns apart. Let S(k) be the
+sum of the intervals of entries 0 to k - 1. A CONFIG_CHANGE answers SLVERR
+and leaves no change pending, as a list of length 0 does, when SG_CYCLE or
+the interval of one of the first SG_LEN entries lies below 500 ns, or when
+an entry k below SG_LEN has SG_CYCLE - 500 ns < S(k) < SG_CYCLE. An entry
+with S(k) at or after SG_CYCLE is accepted. It never runs in a cycle of
+SG_CYCLE and runs only in a cycle extended to a change time. The check
+reads the used entries one at a time before the write is answered, which
+adds about 5 cycles per entry after the first to the answer.
 
 Let E1 be the first cycle whose sampled time is at or after an edge of a
 stream gate. The state that frames see changes in cycle E1 + 1, as for a
@@ -1177,8 +1181,8 @@ The numbers below are limits of this specification.
    port list entry interval and cycle  at least 16 ns
    time
    stream gate entry interval, cycle   at least 500 ns
-   time and entry cut by the cycle
-   end
+   time and start of a used entry
+   before the cycle end
    recovery history                    2 to 32
    admission requests queued           4
    admission results held              8

@@ -159,8 +159,21 @@ waits are listed below.
    register access to a list entry                  4
    copy of the new oper list after a change         17 to 33
    CONFIG_CHANGE                                    about 80
+   entry check of a CONFIG_CHANGE, per used entry   5
+   after the first
    restart after a time step                        about 135
    ===============================================  ===========
+
+Before a CONFIG_CHANGE reaches the sequencer, the register block checks
+the admin list. Entry intervals below 500 ns are flagged per entry as they
+are written. The entry starts are formed by a walk that reads the used
+entries through register jobs of the sequencer, one at a time, and adds
+each interval to a running start and to that start plus 500 ns. The list is
+refused when a used entry starts after SG_CYCLE - 500 ns and before
+SG_CYCLE, because the cycle end would then cut it to less than 500 ns in
+every cycle and the edges of such lists can load the pipeline beyond its
+rate. The sums and compares are carry-select halves, each between
+registers.
 
 A CONFIG_CHANGE computes the change time with the shared divider from the
 admin parameters and the time, without the context. It then reads the
@@ -327,6 +340,19 @@ A fourth testbench, dv/unit/psfp/tb_psfp_row.sv, writes MAX_SDU and
 FILTER_CFG between the START and the END of a frame and expects the END to
 be checked against the row of its START (decision 1 and 11).
 
+A fifth testbench, dv/unit/psfp/tb_sgate_cut.sv, checks the refusal of
+lists that their cycle end cuts. All 64 gates are given lists with a used
+entry that starts inside the last 500 ns of the cycle: a last entry of 1 ns
+(SG_CYCLE 501 ns, two entries of 500 ns), of 499 ns, the sixteenth entry
+cut to 1 ns, and a second entry that starts 499 ns before the cycle end.
+Every CONFIG_CHANGE must answer SLVERR and leave no change pending, as a
+model of the rule computes from the prefix sums. The 64 gates then take
+lists next to the limit (a last entry cut to exactly 500 ns, an entry that
+starts at the cycle end, a refused interval beyond SG_LEN, and 16 entries
+with the last cut to 500 ns), which must be accepted, and their states are
+checked in every cycle against a list model as in tb_sgate_edges while
+register reads fill the waits.
+
 The results on the simulator are listed below. The stream gate rows were
 run on the next-edge pipeline, each on seed 1 by its own make target, and
 the tb_psfp and tb_psfp_row rows of seed 1 also. The other seeds were run by
@@ -340,10 +366,14 @@ make test on the side-by-side event pipeline before the next-edge pipeline.
    tb_psfp, seeds 1 to 3                        pass
    tb_psfp_row, seeds 1 to 3                    pass
    tb_sgate_edges, seed 1                       pass, 13,139 switches and
-                                                20,648 register reads
+                                                18,985 register reads
    tb_sgate_restart, seed 1                     pass, 320 restarts, the
-                                                longest 6,350 cycles from
+                                                longest 6,342 cycles from
                                                 the step
+   tb_sgate_cut, seed 1                         pass, 64 refusals, 6,951
+                                                switches, 16,991 register
+                                                reads, longest accepted
+                                                CONFIG_CHANGE 87 cycles
    ===========================================  ===========================
 
 On the serial pipeline the testbench had also passed seeds 1 to 10, a random
