@@ -19,6 +19,8 @@ SIM_UNIT_CMD  ?= poppy sim -f @LIST@ --top @TOP@ --seed @SEED@
 SIM_BUILD_CMD ?= poppy sim --lint-only -f @LIST@ --top @TOP@
 # Front end for C++ testbenches. It takes Verilator's options.
 SIM_VERILATE  ?= poppy verilate
+# A gate netlist in four states, without timing, from unknown start values.
+SIM_NETLIST_CMD ?= poppy sim -nospecify
 
 # ----------------------------------------------------------------------------
 # Elaboration check
@@ -42,5 +44,8 @@ SYNTH_RUN     ?= TMPDIR=/tmp $(SYNTH_TOOL) $(SYNTH_SCRIPT)
 # ----------------------------------------------------------------------------
 PNR_EXE       ?= /usr/local/bin/laypnr
 EQUIV_CMD     ?= eqcheck --config
+# Writes the reference and the job of one unit and runs the check. Takes
+# UNIT LIST NETLIST STAGES OUT LIB...
+EQUIV_RUN     ?= $(RBT_TOOLS_DIR)/equiv.sh
 
 endif

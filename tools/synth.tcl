@@ -2,10 +2,11 @@
 # synth.tcl : full-size synthesis at the slow corner
 # ============================================================================
 # Words: -list F -sdc F -out DIR -threads N -libs {..} -lefs {..} -dont_use {..}
-# -units {..}, -top NAME and, for trials only, -memory_limit BITS.
+# -units {..}, -top NAME, -stages DIR and, for trials only, -memory_limit BITS.
 # Liberty files are read in the order given, so the macros must come last.
 
-array set opt {-threads 1 -lefs {} -dont_use {} -memory_limit {} -units {} -path_scan 20000 -top rbt_top}
+array set opt {-threads 1 -lefs {} -dont_use {} -memory_limit {} -units {} -path_scan 20000 -top rbt_top
+               -stages {}}
 array set opt $argv
 foreach key {-list -sdc -out -libs} {
   if {![info exists opt($key)]} {
@@ -88,7 +89,12 @@ read_sdc $opt(-sdc)
 # High effort builds the sums of the scheduler and meter loops as fast adders.
 # At the default effort they came out as ripple chains, and the whole design
 # missed the clock by about 170 ps in the layout estimate.
-synthesize -effort high
+# The inner stages guide the equivalence check and leave the netlist alone.
+set build_options {-effort high}
+if {$opt(-stages) ne ""} {
+  lappend build_options -stages $opt(-stages)
+}
+synthesize {*}$build_options
 
 file mkdir $opt(-out)
 write_netlist $opt(-out)/$opt(-top).v
