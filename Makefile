@@ -16,7 +16,7 @@ include $(ROOT)/tools/flow.mk
 BUILDS := full nofrer nopreempt
 README := $(firstword $(wildcard $(ROOT)/README.rst $(ROOT)/README.md) $(ROOT)/README.rst)
 
-.PHONY: help ci lint elab test formal coverage synth synth-unit mutants mutants-draw model clean
+.PHONY: help ci lint elab test formal coverage synth synth-unit pnr equiv netlist-test mutants mutants-draw model clean
 
 help:
 	@echo "make ci                   lint, elab, test, formal and mutants, as CI runs them"
@@ -27,6 +27,9 @@ help:
 	@echo "make coverage             line and branch coverage of the top-level tests"
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make synth-unit UNIT=x    one unit alone, setup only"
+	@echo "make pnr [UNIT=x]         layout of every unit (or one), equivalence and report"
+	@echo "make equiv [UNIT=x]       routed netlists against the RTL"
+	@echo "make netlist-test         full netlist of make synth in one top-level test and from X"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
 	@echo "make mutants-draw UNIT=x  add the mutants of unit x to the table"
 	@echo "make model                model-check the Murphi models"
@@ -274,6 +277,130 @@ synth-unit:
 	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" -top $(UNIT) \
 	  > $(SYNTH_DIR)-$(UNIT)/synth.log 2>&1
 	@echo "---- $(UNIT) at 480 MHz"; cat $(SYNTH_DIR)-$(UNIT)/summary.txt; cat $(SYNTH_DIR)-$(UNIT)/units.txt
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The block is laid out unit by unit, smallest first, each from its own
+# synthesis with the unit constraints, through the stock OpenROAD flow and
+# syn/config.mk. Layouts run one after another with NUM_CORES each.
+PNR_DIR   := $(BUILD)/pnr
+PNR_UNITS := rbt_regs rbt_frer rbt_psfp rbt_edit rbt_admit rbt_ingress rbt_buffer rbt_sched
+PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))
+NUM_CORES ?= 4
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+             FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+
+pnr:
+	@status=0; \
+	for unit in $(PNR_LIST); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) $(ROOT)/syn/pnr_report.py $(PNR_DIR) $(PNR_LIST) || status=1; \
+	$(MAKE) --no-print-directory equiv-report || status=1; \
+	exit $$status
+
+# Synthesis keeps its inner stages for the equivalence check.
+.PHONY: pnr-unit
+pnr-unit:
+	@test -n "$(PNR_UNIT)" || { echo "pnr-unit needs PNR_UNIT"; exit 2; }
+	@rm -rf $(PNR_DIR)/$(PNR_UNIT); mkdir -p $(PNR_DIR)/$(PNR_UNIT)/synth
+	@echo "---- $(PNR_UNIT): synthesis"; start=$$(date +%s); \
+	$(SYNTH_RUN) -list $(ROOT)/rtl/rbt_asap7.f -sdc $(ROOT)/syn/rbt_unit.sdc \
+	  -out $(PNR_DIR)/$(PNR_UNIT)/synth -threads $(NUM_CORES) -libs "$(LIB_SLOW) $(LIB_MACROS)" \
+	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" -top $(PNR_UNIT) \
+	  -stages $(PNR_DIR)/$(PNR_UNIT)/synth/stages > $(PNR_DIR)/$(PNR_UNIT)/synth/synth.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$(PNR_UNIT)/synth/synth.log; exit 1; }; \
+	echo "synthesis $$(( $$(date +%s) - start )) s"
+	@echo "---- $(PNR_UNIT): layout"; start=$$(date +%s); \
+	$(PNR_FLOW) RBT_UNIT=$(PNR_UNIT) WORK_HOME=$(PNR_DIR)/$(PNR_UNIT) \
+	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1; rc=$$?; \
+	echo "layout $$(( $$(date +%s) - start )) s, exit $$rc"; \
+	[ $$rc -eq 0 ] || { tail -n 30 $(PNR_DIR)/$(PNR_UNIT)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory equiv-unit PNR_UNIT=$(PNR_UNIT)
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+# The routed netlist of each unit is proved equal to its RTL, with the
+# macros compared at their pins. Only a proof passes.
+EQUIV_LIBS = $(LIB_SLOW) $(LIB_MACROS)
+
+equiv:
+	@status=0; \
+	for unit in $(PNR_LIST); do \
+	  $(MAKE) --no-print-directory equiv-unit PNR_UNIT=$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory equiv-report || status=1; \
+	exit $$status
+
+.PHONY: equiv-unit equiv-report
+equiv-unit:
+	@test -n "$(PNR_UNIT)" || { echo "equiv-unit needs PNR_UNIT"; exit 2; }
+	@dir=$(PNR_DIR)/$(PNR_UNIT); start=$$(date +%s); \
+	$(EQUIV_RUN) $(PNR_UNIT) $(ROOT)/rtl/rbt_asap7.f \
+	  $$dir/results/asap7/$(PNR_UNIT)/base/6_final.v $$dir/synth/stages $$dir/equiv \
+	  $(EQUIV_LIBS) > $$dir/equiv.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then result=proved; else result="not proved (exit $$rc)"; fi; \
+	echo "$(PNR_UNIT) $$result, $$(( $$(date +%s) - start )) s" | tee $$dir/equiv.result; \
+	[ $$rc -eq 0 ]
+
+equiv-report:
+	@echo "---- equivalence of the routed netlists"; status=0; \
+	for unit in $(PNR_LIST); do \
+	  if [ -f $(PNR_DIR)/$$unit/equiv.result ]; then cat $(PNR_DIR)/$$unit/equiv.result; \
+	  else echo "$$unit not run"; status=1; fi; \
+	  grep -q proved, $(PNR_DIR)/$$unit/equiv.result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Netlist tests
+# ----------------------------------------------------------------------------
+# The full netlist of make synth runs with the kit's cell models and the
+# macro models of dv/macros: one top-level test on the two-state model with
+# the C++ testbench, then a four-state run from unknown state through reset.
+NETLIST_DIR   := $(BUILD)/netlist
+NETLIST       ?= $(SYNTH_DIR)/rbt_top.v
+NETLIST_TEST  ?= smoke
+NETLIST_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+
+netlist-test:
+	@test -f $(NETLIST) || { echo "netlist-test: no netlist $(NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(NETLIST_DIR); status=0; \
+	printf '%s\n' $(NETLIST_CELLS) $(ASAP7_MODELS) $(NETLIST) > $(NETLIST_DIR)/netlist.f; \
+	echo "---- netlist model"; \
+	$(MAKE) --no-print-directory netlist-model || status=1; \
+	echo "---- netlist $(NETLIST_TEST)"; \
+	if [ $$status -eq 0 ]; then \
+	  $(MAKE) --no-print-directory netlist-run > $(NETLIST_DIR)/$(NETLIST_TEST).log 2>&1; \
+	  tail -n 3 $(NETLIST_DIR)/$(NETLIST_TEST).log; \
+	  tail -n 1 $(NETLIST_DIR)/$(NETLIST_TEST).log | grep -q '^TEST PASSED' || status=1; \
+	else echo "TEST FAILED: no model"; fi; \
+	echo "---- netlist from X"; \
+	printf '%s\n' $(ROOT)/dv/netlist/tb_netlist_x.sv >> $(NETLIST_DIR)/netlist.f; \
+	start=$$(date +%s); \
+	$(SIM_NETLIST_CMD) -f $(NETLIST_DIR)/netlist.f --top tb_netlist_x > $(NETLIST_DIR)/from_x.log 2>&1; rc=$$?; \
+	tail -n 3 $(NETLIST_DIR)/from_x.log; echo "from X $$(( $$(date +%s) - start )) s, exit $$rc"; \
+	{ [ $$rc -eq 0 ] && tail -n 1 $(NETLIST_DIR)/from_x.log | grep -q '^TEST PASSED'; } || status=1; \
+	exit $$status
+
+# The build time and peak memory go to the end of build.log.
+.PHONY: netlist-model netlist-run
+netlist-model:
+	@rm -rf $(NETLIST_DIR)/model; mkdir -p $(NETLIST_DIR)/model
+	@start=$$(date +%s); \
+	/usr/bin/time -f "build %e s, peak memory %M KiB" -a -o $(NETLIST_DIR)/model/build.log \
+	  $(SIM_VERILATE) $(DV_VFLAGS) -f $(NETLIST_DIR)/netlist.f $(DV_SOURCES) --Mdir $(NETLIST_DIR)/model \
+	  -CFLAGS "$(DV_CXXFLAGS) -I$(ROOT)/include -I$(DV_HARNESS_DIR) $(DV_DEFINES_full)" \
+	  >> $(NETLIST_DIR)/model/build.log 2>&1; rc=$$?; \
+	tail -n 1 $(NETLIST_DIR)/model/build.log; \
+	[ $$rc -eq 0 ] || { tail -n 30 $(NETLIST_DIR)/model/build.log; exit 1; }
+
+netlist-run:
+	@cd $(ROOT) && mkdir -p $(NETLIST_DIR)/run && \
+	$(NETLIST_DIR)/model/Vrbt_top +test=$(NETLIST_TEST) +variant=full +out=$(NETLIST_DIR)/run \
+	  +cases=$(DV_CASES) $(DV_RUN_FLAGS)
 
 # ----------------------------------------------------------------------------
 # Mutants

@@ -1,34 +1,41 @@
 # ============================================================================
-# config.mk : OpenROAD flow settings for the bridge on ASAP7
+# config.mk : OpenROAD flow settings for the bridge units on ASAP7
 # ============================================================================
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# The block is laid out one unit at a time, each from its own netlist of
+# synthesis with the unit constraints. make pnr names the unit.
+RBT_UNIT ?= rbt_regs
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = rbt_top
-export DESIGN_NICKNAME = rbt_top
+export DESIGN_NAME     = $(RBT_UNIT)
+export DESIGN_NICKNAME = $(RBT_UNIT)
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-# The RTL list is the synthesis list with the ASAP7 RAM views. The flow
-# normally starts from the netlist of make synth.
-export VERILOG_FILES       = $(addprefix $(RTL_DIR)/,$(filter-out -%,$(shell cat $(RTL_DIR)/rbt_asap7.f)))
-export SDC_FILE            = $(SYN_DIR)/rbt_top.sdc
-export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/rbt_top.v)
+# The flow starts from the netlist that make pnr synthesizes for the unit.
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/pnr/$(RBT_UNIT)/synth/$(RBT_UNIT).v)
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(SYN_DIR)/rbt_unit.sdc
 
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-# The macros that the RAM views of the full build choose, as make synth
-# reports them.
-RBT_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x28 fakeregfile_128x64
+# Each unit lists the macros that its netlist holds, which are those the RAM
+# wrappers chose for its arrays. The list is read once, because the flow
+# reads this file again for every step.
+RBT_MACROS := $(sort $(shell grep -ho 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 
-export ADDITIONAL_LEFS = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+export ADDITIONAL_LEFS  = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Macros are placed by the flow's macro placer. A halo of 2 um leaves room
+# for the macro power straps and pin access and no more, because the buffer
+# holds 32 large macros and a wider halo costs area on every side.
+export MACRO_PLACE_HALO = 2 2
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -42,7 +49,26 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 40
+# A square core at 40% utilization leaves the router room for the wide
+# buses between the pipeline stages. The units with macros are set lower,
+# because the core area counts the macros and their channels need room for
+# the read and write buses.
+RBT_UTILIZATION_rbt_buffer = 30
+RBT_UTILIZATION_rbt_sched  = 35
+
+export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
+
+# Hold is repaired with 20 ps to spare at the fast corner, to cover the
+# difference between the router's parasitics and the estimate.
 export HOLD_SLACK_MARGIN = 20
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+# The reset is timed from the clock tree on, once placement has buffered it.
+# The sign-off figures are written after the final report.
+export PRE_CTS_TCL          = $(SYN_DIR)/pnr_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
