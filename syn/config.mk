@@ -61,14 +61,21 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 
-# Hold is repaired with 20 ps to spare at the fast corner, to cover the
-# difference between the router's parasitics and the estimate.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with 10 ps to spare at the fast corner, to cover the
+# difference between the parasitics of global and detailed routing.
+export HOLD_SLACK_MARGIN = 10
 
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
 # The reset is timed from the clock tree on, once placement has buffered it.
-# The sign-off figures are written after the final report.
-export PRE_CTS_TCL          = $(SYN_DIR)/pnr_reset.tcl
+# The port clock takes the insertion delay of the tree once it is built, and
+# the sign-off figures are written after the final report.
+export PRE_CTS_TCL           = $(SYN_DIR)/pnr_reset.tcl
+export POST_CTS_TCL          = $(SYN_DIR)/pnr_io_latency.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
+
+# Timing is repaired after global routing only. The repair at the clock tree
+# step runs before the port clock has its latency, and there it buffered
+# every port path for hold against the full insertion delay of the tree.
+export SKIP_CTS_REPAIR_TIMING = 1

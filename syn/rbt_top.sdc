@@ -43,3 +43,11 @@ set_output_delay -min -10 -clock clk $data_outputs
 # ----------------------------------------------------------------------------
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $data_inputs $reset_input]
 set_load 4 $data_outputs
+
+# ----------------------------------------------------------------------------
+# Exceptions
+# ----------------------------------------------------------------------------
+# The reset net has one driver and thousands of loads, and it gets its buffer
+# tree only during placement. Before then its delay says nothing, so synthesis
+# and the timing of its netlist leave the reset untimed.
+set_false_path -from $reset_input

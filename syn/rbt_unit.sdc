@@ -3,12 +3,23 @@
 # ============================================================================
 
 # ----------------------------------------------------------------------------
-# Clock
+# Clocks
 # ----------------------------------------------------------------------------
 # Times are in picoseconds, the unit of the ASAP7 cell libraries.
 set clk_period 2083
 create_clock -name clk -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 40 [get_clocks clk]
+
+# The ports are timed against a virtual copy of the clock, which stands for
+# the registers of the neighbouring units. After the clock tree is built, the
+# layout gives it the insertion delay of this unit's own tree as source
+# latency, so that a port path sees the same clock delay at both ends.
+create_clock -name clk_io -period $clk_period
+
+# Setup allows 40 ps for jitter and skew. Hold compares launch and capture on
+# one clock edge, where jitter cancels, so it keeps 20 ps for the skew that
+# extraction can add to the routed clock tree.
+set_clock_uncertainty -setup 40 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # ----------------------------------------------------------------------------
 # Port groups
@@ -25,23 +36,21 @@ set unit_outputs [all_outputs]
 # ----------------------------------------------------------------------------
 # A unit port meets another unit inside the block. Each side is given 30% of
 # the period, which is what a registered output and a short input cone need.
-# The earliest input is a register of the neighbouring unit, which sits behind
-# a clock tree of about the same depth as this one (some 40 ps at the fast
-# corner in a small unit) and adds at least 20 ps from clock to output.
-set input_min 60
-set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $unit_inputs
-set_input_delay -min $input_min -clock clk $unit_inputs
+# The earliest input is the clock-to-output delay of a register.
+set_input_delay -max [expr {0.30 * $clk_period}] -clock clk_io $unit_inputs
+set_input_delay -min 20 -clock clk_io $unit_inputs
 
 # The synchronous reset leaves a register beside the block and fans out to
 # every control register, so it keeps most of the period for its buffer tree.
-set_input_delay -max [expr {0.10 * $clk_period}] -clock clk $reset_input
-set_input_delay -min $input_min -clock clk $reset_input
+set_input_delay -max [expr {0.10 * $clk_period}] -clock clk_io $reset_input
+set_input_delay -min 20 -clock clk_io $reset_input
 
 # ----------------------------------------------------------------------------
 # Output delays
 # ----------------------------------------------------------------------------
-set_output_delay -max [expr {0.30 * $clk_period}] -clock clk $unit_outputs
-set_output_delay -min -10 -clock clk $unit_outputs
+# The receiving register needs 10 ps of hold after its clock edge.
+set_output_delay -max [expr {0.30 * $clk_period}] -clock clk_io $unit_outputs
+set_output_delay -min -10 -clock clk_io $unit_outputs
 
 # ----------------------------------------------------------------------------
 # Drive and load
@@ -54,6 +63,5 @@ set_load 4 $unit_outputs
 # ----------------------------------------------------------------------------
 # The reset net has one driver and thousands of loads, and it gets its buffer
 # tree only during placement. Before then its delay says nothing, so the reset
-# is untimed until the layout script removes this exception ahead of the
-# clock tree.
+# is untimed until the layout removes this exception ahead of the clock tree.
 set_false_path -from $reset_input
