@@ -14,7 +14,7 @@ module tb_netlist_x;
   localparam int KEEP_W = 8;
   localparam int TIME_W = 64;
   localparam int RESET_CYCLES = 16;
-  localparam int WATCH_CYCLES = 400;
+  localparam int WATCH_CYCLES = 1500;
 
   // --------------------------------------------------------------------------
   // Netlist
@@ -107,9 +107,14 @@ module tb_netlist_x;
   // --------------------------------------------------------------------------
   // Reset, then every cycle checked
   // --------------------------------------------------------------------------
+  // The macros have no reset, and their models check that every enable is
+  // known. Registers that drive the enables hold x until the first one or two
+  // edges of the reset, so these checks start when the reset ends.
   initial begin
+    $assertoff(0, dut);
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
+    $asserton(0, dut);
     for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
       @(negedge clk);
       if ($isunknown(control)) begin
