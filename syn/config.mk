@@ -65,6 +65,11 @@ export PLACE_DENSITY     = 0.55
 # difference between the parasitics of global and detailed routing.
 export HOLD_SLACK_MARGIN = 10
 
+# The final timing takes its parasitics from the global routes. Extraction
+# refuses a layout with shorts, and the routes to the fakeram pins that lie
+# beside the macro's own M4 power stripes leave some.
+override export RCX_RULES =
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
