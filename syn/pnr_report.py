@@ -25,6 +25,8 @@ SIGNOFF_KEYS = {
     "utilization_pct": float,
     "cells": int,
     "macros": int,
+    "drc_violations": int,
+    "drc_at_macros": int,
 }
 
 COLUMNS = [
@@ -34,6 +36,7 @@ COLUMNS = [
     ("hold_ws_fast_ps", "hold WS", "{:.1f}"),
     ("unrouted_nets", "unrouted", "{}"),
     ("drc", "DRC", "{}"),
+    ("drc_at_macros", "at macros", "{}"),
     ("core_area_um2", "core um2", "{:.0f}"),
     ("die_area_um2", "die um2", "{:.0f}"),
     ("utilization_pct", "util %", "{:.1f}"),
@@ -99,6 +102,8 @@ def unit_figures(pnr_dir, unit):
     reports = pnr_dir / unit / "reports" / "asap7" / unit / "base"
     figures = signoff(reports / "6_signoff.rpt")
     figures["drc"] = drc_count(reports / "5_route_drc.rpt")
+    if figures["drc"] != figures["drc_violations"]:
+        raise ReportError(f"{reports}: router report and sign-off count differ")
     figures["power_mw"] = power_mw(reports / "6_signoff_power.rpt")
     figures["unit"] = unit
     return figures

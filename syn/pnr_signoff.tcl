@@ -49,6 +49,39 @@ puts $out "signal_nets       $nets"
 puts $out "unrouted_nets     $unrouted"
 puts $out "wire_length_um    [format %.0f [ord::dbu_to_microns $wire_dbu]]"
 
+# Router violations within 2 um of a macro, the macro halo, are counted
+# apart from the rest.
+set halo [ord::microns_to_dbu 2.0]
+set macro_boxes {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    set box [$inst getBBox]
+    lappend macro_boxes [list [expr {[$box xMin] - $halo}] [expr {[$box yMin] - $halo}] \
+                           [expr {[$box xMax] + $halo}] [expr {[$box yMax] + $halo}]]
+  }
+}
+set drc_total 0
+set drc_macro 0
+set drc_file [open $::env(REPORTS_DIR)/5_route_drc.rpt]
+while {[gets $drc_file line] >= 0} {
+  if {![regexp {bbox = \(([-0-9.]+), ([-0-9.]+)\)} $line -> x y]} {
+    continue
+  }
+  incr drc_total
+  set x [ord::microns_to_dbu $x]
+  set y [ord::microns_to_dbu $y]
+  foreach box $macro_boxes {
+    lassign $box x0 y0 x1 y1
+    if {$x >= $x0 && $x <= $x1 && $y >= $y0 && $y <= $y1} {
+      incr drc_macro
+      break
+    }
+  }
+}
+close $drc_file
+puts $out "drc_violations    $drc_total"
+puts $out "drc_at_macros     $drc_macro"
+
 # ----------------------------------------------------------------------------
 # Area and cells
 # ----------------------------------------------------------------------------
