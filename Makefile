@@ -367,10 +367,10 @@ NETLIST_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/v
 
 netlist-test:
 	@test -f $(NETLIST) || { echo "netlist-test: no netlist $(NETLIST), run make synth"; exit 1; }
-	@mkdir -p $(NETLIST_DIR); status=0; \
-	printf '%s\n' $(NETLIST_CELLS) $(ASAP7_MODELS) $(NETLIST) > $(NETLIST_DIR)/netlist.f; \
+	@status=0; \
 	echo "---- netlist model"; \
-	$(MAKE) --no-print-directory netlist-model || status=1; \
+	$(MAKE) --no-print-directory $(NETLIST_DIR)/model/Vrbt_top || status=1; \
+	tail -n 1 $(NETLIST_DIR)/model/build.log; \
 	echo "---- netlist $(NETLIST_TEST)"; \
 	if [ $$status -eq 0 ]; then \
 	  $(MAKE) --no-print-directory netlist-run > $(NETLIST_DIR)/$(NETLIST_TEST).log 2>&1; \
@@ -378,25 +378,23 @@ netlist-test:
 	  tail -n 1 $(NETLIST_DIR)/$(NETLIST_TEST).log | grep -q '^TEST PASSED' || status=1; \
 	else echo "TEST FAILED: no model"; fi; \
 	echo "---- netlist from X"; \
-	printf '%s\n' $(ROOT)/dv/netlist/tb_netlist_x.sv >> $(NETLIST_DIR)/netlist.f; \
+	{ cat $(NETLIST_DIR)/netlist.f; echo $(ROOT)/dv/netlist/tb_netlist_x.sv; } > $(NETLIST_DIR)/from_x.f; \
 	start=$$(date +%s); \
-	$(SIM_NETLIST_CMD) -f $(NETLIST_DIR)/netlist.f --top tb_netlist_x > $(NETLIST_DIR)/from_x.log 2>&1; rc=$$?; \
-	tail -n 3 $(NETLIST_DIR)/from_x.log; echo "from X $$(( $$(date +%s) - start )) s, exit $$rc"; \
+	$(SIM_NETLIST_CMD) -f $(NETLIST_DIR)/from_x.f --top tb_netlist_x > $(NETLIST_DIR)/from_x.log 2>&1; rc=$$?; \
+	tail -n 2 $(NETLIST_DIR)/from_x.log; echo "from X $$(( $$(date +%s) - start )) s, exit $$rc"; \
 	{ [ $$rc -eq 0 ] && tail -n 1 $(NETLIST_DIR)/from_x.log | grep -q '^TEST PASSED'; } || status=1; \
 	exit $$status
 
 # The build time and peak memory go to the end of build.log.
-.PHONY: netlist-model netlist-run
-netlist-model:
+$(NETLIST_DIR)/model/Vrbt_top: $(NETLIST) $(DV_SOURCES) $(DV_HEADERS) $(ASAP7_MODELS)
 	@rm -rf $(NETLIST_DIR)/model; mkdir -p $(NETLIST_DIR)/model
-	@start=$$(date +%s); \
-	/usr/bin/time -f "build %e s, peak memory %M KiB" -a -o $(NETLIST_DIR)/model/build.log \
+	@printf '%s\n' $(NETLIST_CELLS) $(ASAP7_MODELS) $(NETLIST) > $(NETLIST_DIR)/netlist.f
+	@/usr/bin/time -f "build %e s, peak memory %M KiB" -a -o $(NETLIST_DIR)/model/build.log \
 	  $(SIM_VERILATE) $(DV_VFLAGS) -f $(NETLIST_DIR)/netlist.f $(DV_SOURCES) --Mdir $(NETLIST_DIR)/model \
 	  -CFLAGS "$(DV_CXXFLAGS) -I$(ROOT)/include -I$(DV_HARNESS_DIR) $(DV_DEFINES_full)" \
-	  >> $(NETLIST_DIR)/model/build.log 2>&1; rc=$$?; \
-	tail -n 1 $(NETLIST_DIR)/model/build.log; \
-	[ $$rc -eq 0 ] || { tail -n 30 $(NETLIST_DIR)/model/build.log; exit 1; }
+	  >> $(NETLIST_DIR)/model/build.log 2>&1 || { tail -n 30 $(NETLIST_DIR)/model/build.log; exit 1; }
 
+.PHONY: netlist-run
 netlist-run:
 	@cd $(ROOT) && mkdir -p $(NETLIST_DIR)/run && \
 	$(NETLIST_DIR)/model/Vrbt_top +test=$(NETLIST_TEST) +variant=full +out=$(NETLIST_DIR)/run \
