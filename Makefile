@@ -283,9 +283,12 @@ synth-unit:
 # ----------------------------------------------------------------------------
 # The block is laid out unit by unit, smallest first, each from its own
 # synthesis with the unit constraints, through the stock OpenROAD flow and
-# syn/config.mk. Layouts run one after another with NUM_CORES each.
+# syn/config.mk. Layouts run one after another with NUM_CORES each. The two
+# largest units are laid out at reduced size: rbt_sched by one of its eight
+# port schedulers, rbt_buffer by its cell store with the 32 data macros.
+# UNIT=rbt_sched or UNIT=rbt_buffer lays out the whole unit.
 PNR_DIR   := $(BUILD)/pnr
-PNR_UNITS := rbt_regs rbt_frer rbt_psfp rbt_edit rbt_admit rbt_ingress rbt_buffer rbt_sched
+PNR_UNITS := rbt_regs rbt_frer rbt_psfp rbt_edit rbt_admit rbt_ingress rbt_sched_port rbt_buf_data
 PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))
 NUM_CORES ?= 4
 PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \

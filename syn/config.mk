@@ -50,11 +50,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan and placement
 # ----------------------------------------------------------------------------
 # A square core at 40% utilization leaves the router room for the wide
-# buses between the pipeline stages. The units with macros are set lower,
-# because the core area counts the macros and their channels need room for
-# the read and write buses.
-RBT_UTILIZATION_rbt_buffer = 30
-RBT_UTILIZATION_rbt_sched  = 35
+# buses between the pipeline stages. The core area counts the macros too.
+# rbt_buffer and rbt_sched are set lower, because their macro channels carry
+# wide read and write buses. The cell store of the buffer alone is mostly
+# macro area and is set higher, at 45%.
+RBT_UTILIZATION_rbt_buffer   = 30
+RBT_UTILIZATION_rbt_sched    = 35
+RBT_UTILIZATION_rbt_buf_data = 45
 
 export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
