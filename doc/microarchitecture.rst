@@ -682,34 +682,77 @@ paths of every cut-through frame, and no FIFO holds more than 2,176 bits.
 --------------------
 
 Synthesis keeps the eight units as modules of their own, with the ports of
-the RTL, so that layout can take the design one unit at a time from
-syn/config.mk and syn/rbt_top.sdc. No logic is optimised across unit
-borders. The cells and registers of each unit are given below, as
-``make synth`` reports them. The top level holds only the wiring between
-the units.
+the RTL, so that layout can take the design one unit at a time. No logic is
+optimised across unit borders. The cells and registers of each unit are given
+below, as ``make synth`` reports them. The top level holds only the wiring
+between the units.
 
 .. table:: Cells and registers by unit
 
-   ===========  ========  =========  ==================
-   Unit            Cells  Registers  Layout
-   ===========  ========  =========  ==================
-   rbt_ingress    70,787     17,067  whole
-   rbt_psfp       60,778     13,589  whole
-   rbt_frer       35,306      7,730  whole
-   rbt_buffer    229,488     60,699  by sub-unit, below
-   rbt_sched     315,880     67,233  by sub-unit, below
-   rbt_edit       65,373     15,594  whole
-   rbt_admit      55,017     14,232  whole
-   rbt_regs        1,357        258  whole
-   rbt_top            12          0  wiring only
-   total         833,998    196,402
-   ===========  ========  =========  ==================
+   ===========  ========  =========
+   Unit            Cells  Registers
+   ===========  ========  =========
+   rbt_ingress    70,173     17,073
+   rbt_psfp       63,835     13,592
+   rbt_frer       35,901      8,684
+   rbt_buffer    241,591     64,291
+   rbt_sched     334,618     71,495
+   rbt_edit       65,634     15,594
+   rbt_admit      67,133     16,141
+   rbt_regs        1,360        258
+   rbt_top            25          0
+   total         880,270    207,128
+   ===========  ========  =========
 
-rbt_sched and rbt_buffer are past 200,000 cells. rbt_sched holds eight equal
-copies of rbt_sched_port, which is laid out once and placed eight times.
-rbt_buffer holds eight copies of rbt_buf_wr and sixteen of rbt_buf_rd, laid
-out once each, and the cell store, links and queues as the remainder. The
-macros of each unit stay inside its own layout.
+The block is far beyond the size that one layout run handles in reasonable
+time, so ``make pnr`` lays out the units one at a time. Each is synthesized
+alone with syn/rbt_unit.sdc and then placed and routed by the stock OpenROAD
+flow from syn/config.mk, which takes the unit name from ``make pnr``. The
+macros of each unit are those in its own netlist, and they stay inside its
+layout.
+
+Six units are laid out whole. rbt_sched and rbt_buffer, each past 200,000
+cells, are laid out at reduced size from the same configuration and
+constraints, because a whole run of either would take well over an hour on
+four cores, going by the run times of the smaller units. rbt_sched is represented by one of its eight equal port
+schedulers (rbt_sched_port, a 10 Gb/s port, 35,296 cells), and rbt_buffer by
+its cell store (rbt_buf_data, 6,742 cells and the 32 data macros of 256 by
+256 bits). ``make pnr UNIT=rbt_sched`` and ``UNIT=rbt_buffer`` lay out the
+whole units with the same settings.
+
+The floorplan is a square core. Its utilization is 40%, which includes the
+macro area. The cell store is mostly macro area and is set to 45%, and the
+whole rbt_buffer and rbt_sched are set lower (30% and 35%) for the wide read
+and write buses in their macro channels. The flow's macro placer places the
+macros with a halo of 2 um.
+
+A unit port faces another unit inside the block, so each side of a port path
+is given 30% of the period. The ports are timed against a virtual copy of the
+clock. Once the clock tree of the unit is built, this copy takes the mean
+insertion delay of the tree as its source latency (the slow corner for setup,
+the fast corner for hold), so that a port path sees about the same clock
+delay at its launch and at its capture, as it will between two units on one
+block clock tree. Timing is repaired once, after global routing, because a
+repair before the port clock has its latency would buffer every port path for
+hold.
+
+The reset is left untimed until the clock tree step, since its buffer tree is
+only built during placement. From then on it is timed like any input, with
+10% of the period outside the unit. Setup keeps 40 ps of clock uncertainty.
+Hold keeps 20 ps, because launch and capture are the same clock edge, and
+the flow repairs hold with a further 10 ps to spare.
+
+The sign-off figures of every layout (setup at the slow corner, hold at the
+fast corner, unrouted nets, router DRC violations, areas, cell and macro
+counts, wire length and power) are printed by ``make pnr``, and each routed
+netlist is proved equal to its RTL by ``make equiv``, with the macros
+compared at their pins.
+
+The fakeram views place their M4 signal pins 24 nm from the macro's own M4
+power stripes, so the router leaves spacing violations at the macro pins.
+The report counts the violations within the 2 um macro halo apart from the
+rest. The final timing takes its parasitics from the global routes, because
+extraction refuses a layout with shorts.
 
 4.5 Timing
 ----------
