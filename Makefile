@@ -28,6 +28,7 @@ help:
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make synth-unit UNIT=x    one unit alone, setup only"
 	@echo "make pnr [UNIT=x]         layout of every unit (or one), equivalence and report"
+	@echo "make pnr-report [UNIT=x]  figures of the layouts already run"
 	@echo "make equiv [UNIT=x]       routed netlists against the RTL"
 	@echo "make netlist-test         full netlist of make synth in one top-level test and from X"
 	@echo "make mutants              run every mutant in dv/mutants/mutants.rst"
@@ -299,6 +300,13 @@ pnr:
 	for unit in $(PNR_LIST); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+# Figures of the layouts already run, without running them again
+.PHONY: pnr-report
+pnr-report:
+	@status=0; \
 	$(PYTHON) $(ROOT)/syn/pnr_report.py $(PNR_DIR) $(PNR_LIST) || status=1; \
 	$(MAKE) --no-print-directory equiv-report || status=1; \
 	exit $$status
