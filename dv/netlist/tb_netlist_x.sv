@@ -19,31 +19,31 @@ module tb_netlist_x;
   // --------------------------------------------------------------------------
   // Netlist
   // --------------------------------------------------------------------------
-  logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
-  logic [        TIME_W-1:0]   time_ns = '0;
-  logic [         PORTS-1:0]   rx_tready;
-  logic [         PORTS-1:0]   txe_tvalid;
-  logic [  PORTS*DATA_W-1:0]   txe_tdata;
-  logic [  PORTS*KEEP_W-1:0]   txe_tkeep;
-  logic [         PORTS-1:0]   txe_tlast;
-  logic [         PORTS-1:0]   txe_tuser;
-  logic [         PORTS-1:0]   txp_tvalid;
-  logic [  PORTS*DATA_W-1:0]   txp_tdata;
-  logic [  PORTS*KEEP_W-1:0]   txp_tkeep;
-  logic [         PORTS-1:0]   txp_tlast;
-  logic [         PORTS-1:0]   txp_tuser;
-  logic [         PORTS-1:0]   mm_hold;
-  logic [ PORTS*CLASSES-1:0]   gate_state;
-  logic                        awready;
-  logic                        wready;
-  logic                        bvalid;
-  logic [               1:0]   bresp;
-  logic                        arready;
-  logic                        rvalid;
-  logic [              31:0]   rdata;
-  logic [               1:0]   rresp;
-  logic                        irq;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic [       TIME_W-1:0] time_ns = '0;
+  logic [        PORTS-1:0] rx_tready;
+  logic [        PORTS-1:0] txe_tvalid;
+  logic [ PORTS*DATA_W-1:0] txe_tdata;
+  logic [ PORTS*KEEP_W-1:0] txe_tkeep;
+  logic [        PORTS-1:0] txe_tlast;
+  logic [        PORTS-1:0] txe_tuser;
+  logic [        PORTS-1:0] txp_tvalid;
+  logic [ PORTS*DATA_W-1:0] txp_tdata;
+  logic [ PORTS*KEEP_W-1:0] txp_tkeep;
+  logic [        PORTS-1:0] txp_tlast;
+  logic [        PORTS-1:0] txp_tuser;
+  logic [        PORTS-1:0] mm_hold;
+  logic [PORTS*CLASSES-1:0] gate_state;
+  logic                     awready;
+  logic                     wready;
+  logic                     bvalid;
+  logic [              1:0] bresp;
+  logic                     arready;
+  logic                     rvalid;
+  logic [             31:0] rdata;
+  logic [              1:0] rresp;
+  logic                     irq;
 
   always #1 clk = ~clk;
 
@@ -97,8 +97,19 @@ module tb_netlist_x;
   // Handshakes, hold, gate states and the interrupt. Data, keep, last and
   // user are qualified by their valid and may stay unknown.
   logic [5*PORTS+PORTS*CLASSES+6-1:0] control;
-  assign control = {rx_tready, txe_tvalid, txp_tvalid, mm_hold, gate_state, awready, wready,
-                    bvalid, arready, rvalid, irq};
+  assign control = {
+    rx_tready,
+    txe_tvalid,
+    txp_tvalid,
+    mm_hold,
+    gate_state,
+    awready,
+    wready,
+    bvalid,
+    arready,
+    rvalid,
+    irq
+  };
 
   int unknown_cycles = 0;
 
