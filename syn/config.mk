@@ -79,7 +79,7 @@ override export RCX_RULES =
 # The port clock takes the insertion delay of the tree once it is built, and
 # the sign-off figures are written after the final report.
 export PRE_CTS_TCL           = $(SYN_DIR)/pnr_reset.tcl
-export POST_CTS_TCL          = $(SYN_DIR)/pnr_io_latency.tcl
+export POST_CTS_TCL          = $(SYN_DIR)/pnr_port_clock.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
 
 # Timing is repaired after global routing only. The repair at the clock tree
