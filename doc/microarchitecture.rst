@@ -728,13 +728,13 @@ macros with a halo of 2 um.
 
 A unit port faces another unit inside the block, so each side of a port path
 is given 30% of the period. The ports are timed against a virtual copy of the
-clock. Once the clock tree of the unit is built, this copy takes the mean
-insertion delay of the tree as its source latency (the slow corner for setup,
-the fast corner for hold), so that a port path sees about the same clock
-delay at its launch and at its capture, as it will between two units on one
-block clock tree. Timing is repaired once, after global routing, because a
-repair before the port clock has its latency would buffer every port path for
-hold.
+clock until the clock tree of the unit is built. The port delays are then
+moved to count from the clock pin of one register of the unit, the one whose
+clock arrives nearest the mean insertion delay of the tree at the slow
+corner. A port path thus sees about the same clock delay at its launch and
+at its capture, at each corner, as it will between two units on one block
+clock tree. Timing is repaired once, after global routing, because a repair
+before the port delays move would buffer every port path for hold.
 
 The reset is left untimed until the clock tree step, since its buffer tree is
 only built during placement. From then on it is timed like any input, with

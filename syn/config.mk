@@ -76,13 +76,13 @@ override export RCX_RULES =
 # Hooks
 # ----------------------------------------------------------------------------
 # The reset is timed from the clock tree on, once placement has buffered it.
-# The port clock takes the insertion delay of the tree once it is built, and
+# The port delays move to a register clock pin once the tree is built, and
 # the sign-off figures are written after the final report.
 export PRE_CTS_TCL           = $(SYN_DIR)/pnr_reset.tcl
 export POST_CTS_TCL          = $(SYN_DIR)/pnr_port_clock.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
 
 # Timing is repaired after global routing only. The repair at the clock tree
-# step runs before the port clock has its latency, and there it buffered
-# every port path for hold against the full insertion delay of the tree.
+# step runs before the port delays move, and there it buffered every port
+# path for hold against the full insertion delay of the tree.
 export SKIP_CTS_REPAIR_TIMING = 1

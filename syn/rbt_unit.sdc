@@ -11,8 +11,9 @@ create_clock -name clk -period $clk_period [get_ports i_clk]
 
 # The ports are timed against a virtual copy of the clock, which stands for
 # the registers of the neighbouring units. After the clock tree is built, the
-# layout gives it the insertion delay of this unit's own tree as source
-# latency, so that a port path sees the same clock delay at both ends.
+# layout moves the port delays to count from the clock pin of a register of
+# this unit with about the mean tree delay, so that a port path sees the same
+# clock delay at both ends, at each corner.
 create_clock -name clk_io -period $clk_period
 
 # Setup allows 40 ps for jitter and skew. Hold compares launch and capture on
