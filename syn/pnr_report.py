@@ -135,10 +135,11 @@ def main(argv):
         except ReportError as error:
             failed.append(f"{unit}: {error}")
 
-    widths = [max(len(title), 9) for _, title, _ in COLUMNS]
+    table = [[form.format(row[key]) for key, _, form in COLUMNS] for row in rows]
+    widths = [max([len(title), 9] + [len(cells[index]) for cells in table])
+              for index, (_, title, _) in enumerate(COLUMNS)]
     print("  ".join(title.rjust(width) for (_, title, _), width in zip(COLUMNS, widths)))
-    for row in rows:
-        cells = [form.format(row[key]) for key, _, form in COLUMNS]
+    for cells in table:
         print("  ".join(cell.rjust(width) for cell, width in zip(cells, widths)))
 
     print("setup at the slow corner (WC), hold at the fast corner (BC), 480 MHz, power at WC")
