@@ -64,7 +64,7 @@ set drc_total 0
 set drc_macro 0
 set drc_file [open $::env(REPORTS_DIR)/5_route_drc.rpt]
 while {[gets $drc_file line] >= 0} {
-  if {![regexp {bbox = \(([-0-9.]+), ([-0-9.]+)\)} $line -> x y]} {
+  if {![regexp {bbox = \(\s*([-0-9.]+),\s*([-0-9.]+)\s*\)} $line -> x y]} {
     continue
   }
   incr drc_total
