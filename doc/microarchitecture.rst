@@ -723,8 +723,7 @@ whole units with the same settings.
 The floorplan is a square core. Its utilization is 40%, which includes the
 macro area. The cell store is mostly macro area and is set to 45%, and the
 whole rbt_buffer and rbt_sched are set lower (30% and 35%) for the wide read
-and write buses in their macro channels. rbt_ingress is set to 30%, because
-at 40% the router left unrouted nets among its 64 stream table macros. The flow's macro placer places the
+and write buses in their macro channels. The flow's macro placer places the
 macros with a halo of 2 um.
 
 A unit port faces another unit inside the block, so each side of a port path
