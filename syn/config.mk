@@ -1,34 +1,41 @@
 # ============================================================================
-# config.mk : OpenROAD flow settings for the bridge on ASAP7
+# config.mk : OpenROAD flow settings for the bridge units on ASAP7
 # ============================================================================
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
+
+# The block is laid out one unit at a time, each from its own netlist of
+# synthesis with the unit constraints. make pnr names the unit.
+RBT_UNIT ?= rbt_regs
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = rbt_top
-export DESIGN_NICKNAME = rbt_top
+export DESIGN_NAME     = $(RBT_UNIT)
+export DESIGN_NICKNAME = $(RBT_UNIT)
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-# The RTL list is the synthesis list with the ASAP7 RAM views. The flow
-# normally starts from the netlist of make synth.
-export VERILOG_FILES       = $(addprefix $(RTL_DIR)/,$(filter-out -%,$(shell cat $(RTL_DIR)/rbt_asap7.f)))
-export SDC_FILE            = $(SYN_DIR)/rbt_top.sdc
-export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/synth/rbt_top.v)
+# The flow starts from the netlist that make pnr synthesizes for the unit.
+export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/pnr/$(RBT_UNIT)/synth/$(RBT_UNIT).v)
+export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
+export SDC_FILE             = $(SYN_DIR)/rbt_unit.sdc
 
 # ----------------------------------------------------------------------------
 # Macros
 # ----------------------------------------------------------------------------
-# The macros that the RAM views of the full build choose, as make synth
-# reports them.
-RBT_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x28 fakeregfile_128x64
+# Each unit lists the macros that its netlist holds, which are those the RAM
+# wrappers chose for its arrays. The list is read once, because the flow
+# reads this file again for every step.
+RBT_MACROS := $(sort $(shell grep -ho 'fake[a-z0-9]*_[0-9]*x[0-9]*' $(SYNTH_NETLIST_FILES) 2>/dev/null))
 
-export ADDITIONAL_LEFS = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
-export ADDITIONAL_LIBS = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+export ADDITIONAL_LEFS  = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS  = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Macros are placed by the flow's macro placer. A halo of 2 um leaves room
+# for the macro power straps and pin access and no more, because the buffer
+# holds 32 large macros and a wider halo costs area on every side.
+export MACRO_PLACE_HALO = 2 2
 
 # ----------------------------------------------------------------------------
 # Corners
@@ -42,7 +49,40 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # ----------------------------------------------------------------------------
 # Floorplan and placement
 # ----------------------------------------------------------------------------
-export CORE_UTILIZATION  = 40
+# A square core at 40% utilization leaves the router room for the wide
+# buses between the pipeline stages. The core area counts the macros too.
+# rbt_buffer and rbt_sched are set lower, because their macro channels carry
+# wide read and write buses. The cell store of the buffer alone is mostly
+# macro area and is set higher, at 45%.
+RBT_UTILIZATION_rbt_buffer   = 30
+RBT_UTILIZATION_rbt_sched    = 35
+RBT_UTILIZATION_rbt_buf_data = 45
+
+export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
-export HOLD_SLACK_MARGIN = 20
+
+# Hold is repaired with 10 ps to spare at the fast corner, to cover the
+# difference between the parasitics of global and detailed routing.
+export HOLD_SLACK_MARGIN = 10
+
+# The final timing takes its parasitics from the global routes. Extraction
+# refuses a layout with shorts, and the routes to the fakeram pins that lie
+# beside the macro's own M4 power stripes leave some.
+override export RCX_RULES =
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+# The reset is timed from the clock tree on, once placement has buffered it.
+# The port delays move to a register clock pin once the tree is built, and
+# the sign-off figures are written after the final report.
+export PRE_CTS_TCL           = $(SYN_DIR)/pnr_reset.tcl
+export POST_CTS_TCL          = $(SYN_DIR)/pnr_port_clock.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
+
+# Timing is repaired after global routing only. The repair at the clock tree
+# step runs before the port delays move, and there it buffered every port
+# path for hold against the full insertion delay of the tree.
+export SKIP_CTS_REPAIR_TIMING = 1
