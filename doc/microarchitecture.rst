@@ -482,7 +482,7 @@ bound of each reader in that case.
    stored, 1 Gb/s               3     98 lines: 6 for each of     341      3 lines, 369 cycles, for
                                       the 15 other channels, one           W + 4
                                       per port for rounding, and
-                                      every wire (0.21 per cycle)
+                                      every wire (0.21 a cycle)
    cut-through, 1 Gb/s, fewer   2     44 lines: 6 for each        150      2 lines, 246 cycles, for
    than two lines                     channel of both 10 Gb/s              W + 4 + 7
                                       ports, 4 for each other
