@@ -83,6 +83,13 @@ TOP_TESTS += corner_sgate_restart corner_swap_guard corner_table_race
 STATS_NOFRER    := $(addprefix run-top-test-stats_,drops_nofrer psfp_nofrer frer_nofrer)
 STATS_NOPREEMPT := $(addprefix run-top-test-stats_,drops_nopreempt psfp_nopreempt admission_nopreempt)
 
+# The tests of stream gate edges, the aborted cut-through charge, the list
+# change lead and the reader wait also run on both reduced builds.
+CLOSURE_TESTS   := sgate_edges_busy sgate_edges_restart cut_through_abort gate_change_lead read_wait
+TOP_TESTS       += $(addsuffix _nofrer,$(CLOSURE_TESTS)) $(addsuffix _nopreempt,$(CLOSURE_TESTS))
+STATS_NOFRER    += $(addprefix run-top-test-,$(addsuffix _nofrer,$(CLOSURE_TESTS)))
+STATS_NOPREEMPT += $(addprefix run-top-test-,$(addsuffix _nopreempt,$(CLOSURE_TESTS)))
+
 DV_BIN = $(DV_BUILD)/$(1)/Vrbt_top
 
 # Runs test $(1) on build $(2) and leaves its log in the run folder. The last
