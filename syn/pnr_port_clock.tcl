@@ -46,6 +46,20 @@ foreach entry $sampled {
     set best $distance
   }
 }
+# Where every sampled name has brackets, the other pins are searched too.
+if {$reference eq ""} {
+  foreach pin $candidates {
+    set name [get_full_name $pin]
+    if {[regexp {[][*?\\]} $name]} {
+      continue
+    }
+    set distance [expr {abs([get_property $pin arrival_max_rise] - $mean)}]
+    if {$reference eq "" || $distance < $best} {
+      set reference $name
+      set best $distance
+    }
+  }
+}
 if {$reference eq ""} {
   error "no register clock pin to count the port delays from"
 }
