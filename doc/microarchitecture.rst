@@ -816,16 +816,16 @@ between the units.
    ===========  ========  =========
    Unit            Cells  Registers
    ===========  ========  =========
-   rbt_ingress    70,173     17,073
-   rbt_psfp       63,835     13,592
-   rbt_frer       35,901      8,684
-   rbt_buffer    241,591     64,291
-   rbt_sched     334,618     71,495
-   rbt_edit       65,634     15,594
-   rbt_admit      67,133     16,141
-   rbt_regs        1,360        258
-   rbt_top            25          0
-   total         880,270    207,128
+   rbt_ingress    68,917     17,169
+   rbt_psfp       93,679     18,692
+   rbt_frer       38,321      8,791
+   rbt_buffer    246,119     66,170
+   rbt_sched     362,004     80,199
+   rbt_edit       66,230     15,610
+   rbt_admit      67,048     19,271
+   rbt_regs        1,351        258
+   rbt_top            40          0
+   total         943,709    226,160
    ===========  ========  =========
 
 The block is far beyond the size that one layout run handles in reasonable
@@ -839,9 +839,8 @@ Six units are laid out whole. rbt_sched and rbt_buffer, each past 200,000
 cells, are laid out at reduced size from the same configuration and
 constraints, because a whole run of either would take well over an hour on
 four cores, going by the run times of the smaller units. rbt_sched is represented by one of its eight equal port
-schedulers (rbt_sched_port, a 10 Gb/s port, 35,296 cells), and rbt_buffer by
-its cell store (rbt_buf_data, 6,742 cells and the 32 data macros of 256 by
-256 bits). ``make pnr UNIT=rbt_sched`` and ``UNIT=rbt_buffer`` lay out the
+schedulers (rbt_sched_port, a 10 Gb/s port), and rbt_buffer by its cell
+store (rbt_buf_data, with the 32 data macros of 256 by 256 bits). ``make pnr UNIT=rbt_sched`` and ``UNIT=rbt_buffer`` lay out the
 whole units with the same settings.
 
 The floorplan is a square core. Its utilization is 40%, which includes the

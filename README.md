@@ -27,6 +27,8 @@ process is ASAP7.
   a hashed table of two 256-bucket four-way sub-tables and a 16-entry stash,
   with a shadow bank that software fills and flips atomically.
 - 802.1Qci stream filters, 64 stream gates and 256 MEF 10.3 two-rate meters.
+  Stream gate edges reach frames in the cycle after the first time sample
+  that passes them, as port gate edges do, whatever the register traffic.
 - 802.1CB sequence generation and vector recovery with an in-order release
   stage, for 256 functions each.
 - A shared buffer of 2,048 cells of 128 bytes and 4,096 queue nodes with
@@ -35,7 +37,7 @@ process is ASAP7.
 - 802.1Qbv gate control lists of 128 entries per port with live list change,
   a length-aware guard band, two credit-based shapers per port, 802.1Qbu
   express and preemptable channels with hold and release, and express
-  cut-through.
+  cut-through whose aborted copies are charged for the bytes they sent.
 - Egress header rebuild with VLAN insertion or removal, PCP rewrite and
   R-TAG insertion.
 - A hardware admission controller that computes each hop bound and commits a
@@ -50,17 +52,34 @@ header is include/rbt_regs.h.
 
 ## Building and testing
 
-The test command is `make ci`, which runs lint, elaboration, every unit and
-top-level test, the formal proofs and the mutants, and ends with the line
-`N passed, N failed`.
-`.ci/run` installs tshark and python3-scapy and calls it. Other targets are
-`make synth` (full-size synthesis at 480 MHz, with a report of cells,
-registers and worst paths per unit), `make coverage` (line and branch
-coverage of the top-level tests, about ten minutes on 8 cores) and `make model` (the Murphi models of
-replication and elimination, which need the rumur package). The
-commands of the synthesis, layout, simulation and equivalence tools are kept
-in tools/, and tools/README.rst gives their versions and the step each one
-runs.
+The test command is `make ci`. It runs lint, elaboration, every unit and
+top-level test, line, branch and cover point coverage, the formal proofs and
+the mutants, prints the time of each step and ends with the line
+`N passed, N failed`. The coverage builds compile and run beside the tests
+in the same job slots. `.ci/run` installs tshark and python3-scapy and calls
+it.
+
+The targets below run outside CI.
+
+| Target | Job |
+|---|---|
+| `make synth` | full-size synthesis at 480 MHz, setup at the slow corner and hold at the fast corner, cells, registers and worst paths per unit |
+| `make synth-unit UNIT=x` | one unit alone with the unit constraints, setup only |
+| `make pnr [UNIT=x]` | layout of each unit through the OpenROAD flow, the equivalence check of each routed netlist and the layout report |
+| `make pnr-report`, `make equiv` | the report, or the equivalence checks, of layouts already run |
+| `make netlist-test` | the netlist of `make synth` in one top-level test, and from unknown state through reset |
+| `make model` | the Murphi models of replication and elimination (needs the rumur package) |
+
+The commands of the synthesis, layout, simulation and equivalence tools are
+kept in tools/, and tools/README.rst gives their versions and the step each
+one runs.
+
+## Release status
+
+This tree is not a release. It has every feature, but setup at 480 MHz is
+not met in synthesis, one unit does not route, four layouts keep router
+violations at the macro pins, and faults found by review and analysis are
+still open (known issues below).
 
 ## Measured results
 
@@ -70,28 +89,33 @@ the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 101 passed, 0 failed | `make test` |
+| Unit and top-level tests | all pass | 135 passed, 0 failed | `make test` |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
-| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.93 to 100.11 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
-| Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | no loss, egress 100.00 % of offered, every copy after the first cut through (lead at most 15 cycles against at least 31 stored) | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
-| Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | 40 cycles (idle egress 36 to 40, loaded 36 to 40) | `make test` (`cut_through_latency`) |
-| The same with eight cut-through frames started together (review S2) | 48 cycles | 44 cycles, no frame ran dry | `make test` (`cut_through_contention`) |
-| The same from a 1 Gb/s ingress | reported (review R10) | 261 cycles (293 with eight frames started together) | `make test` (`cut_through_latency`) |
-| Stream gate read after the header beat, one port alone and all eight ports starting frames together, tagged and untagged, with runts | fixed part and wait as in the specification (Filtering and Policing) | fixed part exactly 11 untagged and 6 to 10 tagged (7 or 8 at 10 Gb/s line rate, 6 at 1 Gb/s), wait at most 7 cycles | `make test` (`tb_start_lag`) |
-| Admission bounds and decisions over 10,000 random requests, in ten parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_9`) |
-| Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.41 | `make test` (`admission_latency`) |
-| Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 4,989 admitted copies timed, 92 to 489 per part, worst latency to bound 0.82 (0.34 to 0.82 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
-| Stream gate edges as frames see them, eight gates switching together, frames placed from 66 cycles before to 4 cycles after each edge | the state before the edge up to the latest gate read, the state after it from the earliest read (Interface Specification, sections 4.3 and 5.3) | 0 wrong verdicts of 320 frames. The 85 frames whose latest read falls before the earliest state change see the old state, the 94 whose earliest read falls after the latest change see the new one, and 141 may see either | `make test` (`uc1_sgate_edges`) |
+| Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.12 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
+| Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | no loss, egress 100.00 % of offered, every copy after the first cut through (lead at most 15 cycles against at least 32 stored) | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
+| Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | 40 cycles (idle 36 to 40, loaded 36 to 40) | `make test` (`cut_through_latency`) |
+| The same with eight cut-through frames started together | 48 cycles | 44 cycles, no frame ran dry | `make test` (`cut_through_contention`) |
+| The same from a 1 Gb/s ingress | reported (review R10) | 261 cycles (293 with eight frames started together) | `make test` (`cut_through_latency`, `cut_through_contention`) |
+| Stream gate read after the header beat, one port alone and all eight ports starting frames together, tagged and untagged, with runts | window as in the specification (Filtering and Policing) | 11 to 18 cycles untagged, 6 to 16 tagged, wait at most 7 cycles, 6,593 STARTs timed | `make test` (`tb_start_lag`) |
+| Stream gate edges as frames see them | within one cycle of the schedule | every probe read in the cycle of the first sample past the edge sees the old state and every probe read one cycle later the new one. 0 wrong verdicts: 320 frames at 40 edges, 64 gates switching together every 1,650 ns (64 probes) and every 500 ns (128 probes) beside 1,458 register accesses and 162 list changes, and 128 probes beside restarts after a time step | `make test` (`uc1_sgate_edges`, `psfp_gate_edges`, `sgate_edges_busy`, `sgate_edges_restart`) |
+| Next frame after an aborted cut-through copy | within the wire time of what was sent plus the usual gap | 10 Gb/s: 12 cycles past the wire time (15 after a good copy), 1 Gb/s: 0 (0 after a good copy) | `make test` (`cut_through_abort`) |
+| List change at the shortest lead with OPER_CYCLE_EXT set | extended at the lead, refused inside it (Interface Specification, section 5.2) | extended with its cycle end at T + 256 ns, refused with it 2 ns and 302 ns earlier | `make test` (`gate_change_lead`) |
+| Largest read slot wait of a buffer reader, every egress busy, cut-through on both 10 Gb/s ports, and a 10 Gb/s port cut through to all six 1 Gb/s ports | no frame runs dry, wait within the 341-cycle bound of the microarchitecture | no frame ran dry, largest wait 21 and 43 cycles | `make test` (`read_wait`, `read_wait_fanout`) |
+| The tests of the four rows above on the builds without FRER and without preemption | pass | pass | `make test` (`*_nofrer`, `*_nopreempt`) |
+| Admission bounds and decisions over 10,000 random requests, in twenty parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_19`) |
+| Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.46 | `make test` (`admission_latency_0` to `_2`) |
+| Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 5,636 admitted copies timed, 143 to 448 per part, worst latency to bound 0.80 (0.20 to 0.80 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
+| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,200 of 3,252 points), every folder at 97.1 % or more | `make coverage` (in `make ci`) |
+| Cover points of the test plan (dv/README.rst, section 7) | every one hit | 34 of 34 hit | `make coverage` (in `make ci`) |
+| Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
-| Formal proofs at small sizes: FIFO order and flags, round-robin arbiter fairness, buffer cell count and cell ownership | proved | FIFO, arbiter and cell count proved by induction, cell ownership checked to 14 cycles from reset (bounded, known issue) | `make formal` |
-| Line and branch coverage of the RTL by the top-level tests | 90 % | 95.2 % (2,807 of 2,950 points), every folder at 93.4 % or more except rtl/psfp at 87.6 % | `make coverage` |
-| Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 160 s (16,377,891 states) and the pipeline model in 129 s (2,755,613 states) | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -348.2 ps (recovery state loop), total negative slack -511,880 ps | `make synth` |
+| Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -229.9 ps (stream gate divider), total negative slack -113,751 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 880,270 cells, of them 207,128 registers | `make synth` |
-| `make ci` run time on 8 cores | about 10 minutes | 20.6 minutes (known issue) | `.ci/run` |
+| Cells and registers, full design | reported | 943,709 cells, of them 226,160 registers | `make synth` |
+| `make ci` run time on 8 cores | about 30 minutes | 39.2 minutes (known issue) | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -99,47 +123,82 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 67,133 | 16,141 | -302.1 |
-| rbt_buffer | 241,591 | 64,291 | -187.4 |
-| rbt_edit | 65,634 | 15,594 | -58.6 |
-| rbt_frer | 35,901 | 8,684 | -348.2 |
-| rbt_ingress | 70,173 | 17,073 | -192.8 |
-| rbt_psfp | 63,835 | 13,592 | -335.6 |
-| rbt_regs | 1,360 | 258 | met |
-| rbt_sched | 334,618 | 71,495 | -323.3 |
-| total | 880,270 | 207,128 | -348.2 |
+| rbt_admit | 67,048 | 19,271 | -15.5 |
+| rbt_buffer | 246,119 | 66,170 | -201.0 |
+| rbt_edit | 66,230 | 15,610 | -18.2 |
+| rbt_frer | 38,321 | 8,791 | -7.2 |
+| rbt_ingress | 68,917 | 17,169 | +90.2 |
+| rbt_psfp | 93,679 | 18,692 | -229.9 |
+| rbt_regs | 1,351 | 258 | met |
+| rbt_sched | 362,004 | 80,199 | -200.4 |
+| total | 943,709 | 226,160 | -229.9 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
 (17,152) and reader line FIFOs (17,024), the editor express and preemptable
-FIFOs (5,440 each), the stream gate next-edge times (4,096), the admission
-burst sums (2,816), the queue head cache (2,304), the two halves of the queue
-job FIFO (2,176 each) and the scheduler analyzer run lengths (2,112). The
-microarchitecture document (section 4) says why each stays in flip-flops.
-The twenty worst paths that `make synth` prints, one per pair of start and
-end groups, are listed below.
+FIFOs (5,440 each), the stream gate next-edge times (4,096), the stream gate
+next-edge pipeline (3,537), the admission burst sums (2,624), the queue head
+cache (2,304) and the two halves of the queue job FIFO (2,176 each). The
+twenty worst paths that `make synth` prints, one per pair of start and end
+groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -348.2 | rbt_frer | rbt_frer | `g_frer.u_frer/u_rcv.st4_r` | `g_frer.u_frer/u_rcv.st4_r` |
-| -335.6 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.patch_hit_r` | `u_psfp/u_meter.wr_r` |
-| -323.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_banks.scan_phys_r` | `u_sched/g_port.u_port.u_analyzer.sum_r` |
-| -302.1 | rbt_admit | rbt_admit | `u_admit/class_r` | `u_admit/need_r` |
-| -294.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.su_r` |
-| -282.4 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.seq_r` | `u_psfp/u_gates.u_lists.u_time.lo_r` |
-| -273.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.start_off_r` |
-| -266.5 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
-| -255.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.cur_intv_r` |
-| -249.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_edges.aim_compared_r` |
-| -242.3 | rbt_admit | rbt_admit | `u_admit/u_calc.multiple_r` | `u_admit/u_calc.fit_r` |
-| -242.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_calc.calc_r` |
-| -232.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -232.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.continues_r` | `u_sched/g_port.u_port.u_analyzer.cur_len_r` |
-| -224.2 | rbt_admit | rbt_admit | `u_admit/u_calc.class_r` | `u_admit/u_calc.own_r` |
-| -217.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.cs_r` | `u_sched/g_port.u_port.u_engine.u_cycle.delta_r` |
-| -216.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.mode_r` |
-| -214.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_cycle.ce_r` |
-| -212.7 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.patch_hit_r` | `u_psfp/u_filter.out_evt_r` |
-| -209.5 | rbt_admit | rbt_admit | `u_admit/cur_r` | `u_admit/u_calc.cycle_oper_r` |
+| -229.9 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
+| -201.0 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/g_rd.u_rd.drop_r` |
+| -200.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
+| -169.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -169.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -159.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -145.2 | rbt_sched | rbt_sched | `u_sched/u_regs.admin_cycle_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
+| -126.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -125.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -124.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.wait_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.send_r` |
+| -120.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
+| -118.2 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.o_product` | `u_psfp/u_meter.prep_r` |
+| -116.3 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.s6_r` | `u_psfp/u_meter.s6_r` |
+| -113.9 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.quot_r` |
+| -104.3 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.job_gate_r` | `u_psfp/u_gates.u_lists.gate_r` |
+| -102.1 | rbt_buffer | rbt_buffer | `u_buffer/g_wr.u_wr.closing_r` | `u_buffer/u_release.u_chain.g_macros.g_rows.g_cols.g_128x64.u_macro` |
+| -93.5 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.part_r` | `u_psfp/u_meter.u_mul_committed.o_product` |
+| -93.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
+| -92.1 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.elapsed_r` | `u_psfp/u_meter.u_mul_committed.part_r` |
+| -84.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.dur_r` |
+
+### Layout
+
+`make pnr` synthesizes each unit alone with the unit constraints
+(syn/rbt_unit.sdc), lays it out through the stock OpenROAD flow from
+syn/config.mk at 480 MHz, times setup at the slow corner (WC) and hold at
+the fast corner (BC) with separate minimum and maximum port delays, and
+proves the routed netlist equal to the unit RTL with the macros compared at
+their pins. Six units are laid out whole. rbt_sched and rbt_buffer are laid
+out at reduced size from the same config and constraints, by one of the
+eight port schedulers (rbt_sched_port) and by the cell store with its 32
+data macros (rbt_buf_data), because a whole run of either was estimated at
+well over an hour (doc/microarchitecture.rst, section 4.4). Final timing uses
+global-route parasitics, because extraction refuses the shorts left at
+fakeram pins. The figures below are from `make pnr` and `make pnr-report`
+on this tree, power at the slow corner.
+
+| Unit | Setup WS / TNS (ps) | Hold WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|
+| rbt_regs | 866.2 / 0 | 10.0 | 0 | 0 (0) | 416 / 604 | 49.7 % | 1,810 / 0 | 6,509 | 0.2 | proved |
+| rbt_frer | not routed | | | 2,644 left after nine rounds | | | | | | not run |
+| rbt_psfp | 118.3 / 0 | 9.7 | 0 | 6,870 (6,819) | 79,046 / 81,389 | 42.0 % | 112,402 / 71 | 1,067,779 | 205.0 | proved |
+| rbt_edit | 555.1 / 0 | 12.0 | 0 | 0 (0) | 23,619 / 24,908 | 43.4 % | 75,170 / 0 | 337,641 | 17.0 | proved |
+| rbt_admit | 203.0 / 0 | 10.0 | 0 | 1,106 (1,106) | 43,043 / 44,804 | 42.4 % | 80,725 / 24 | 496,111 | 78.8 | proved |
+| rbt_ingress | 465.3 / 0 | 10.3 | 0 | 6,025 (6,016) | 70,228 / 72,492 | 41.8 % | 81,919 / 64 | 713,313 | 189.0 | proved |
+| rbt_sched_port | 163.2 / 0 | 10.1 | 0 | 639 (639) | 19,080 / 20,274 | 43.4 % | 45,178 / 7 | 219,282 | 29.5 | proved |
+| rbt_buf_data | 109.6 / 0 | 10.8 | 0 | 0 (0) | 200,520 / 204,328 | 45.7 % | 23,677 / 32 | 1,986,266 | 52.1 | proved |
+
+rbt_regs, rbt_edit and rbt_buf_data meet every layout target. The others
+miss only on router violations, nearly all within the 2 um halo of the
+fakeram macros, and rbt_frer is left with unrouted nets. The synthesized
+netlist of the whole block (`make synth`) passes `smoke` on the netlist
+model (first beat 37 cycles from 10 Gb/s) and, started from unknown state,
+leaves reset with every control output known over 1,500 cycles
+(`make netlist-test`). `make pnr`, the equivalence checks and the netlist
+test run outside the per-landing CI.
 
 ## Known issues
 
@@ -148,17 +207,17 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not closed after two attempts. The best figure on this tree is given in the results table. The worst paths are the recovery state loop, the meter bucket loop, the list analyzer sums and the change time arithmetic of the gate list engine, the admission class and burst count checks, the stream gate sequencer and the credit update of the shapers. Hold misses at the fast corner on paths into macro pins, before any clock tree or hold repair. |
-| - | Layout (`make pnr`), the equivalence check of the routed netlist and gate-level simulation from X are not built. |
-| - | `make coverage` runs outside `make ci`, because it runs every top-level test a second time on its own builds. It counts the top-level tests only, because the scheduler unit testbench does not build under plain Verilator. rtl/psfp stays below 90 % (figure in the results table), because no top-level test restarts a stream gate while its list runs. The test plan defines no cover points. |
-| - | The formal proof of buffer cell ownership is a bounded check, 14 cycles from reset, because the full proof did not converge. Queue order and the recovery park queue have no proof. |
+| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst loops are the remainder step of the shared sequential divider (stream gate change times and gate list restarts), the recovery stage into the buffer reader drop flag, the credit of the credit-based shapers, the channel occupancy, the list analyzer room sum and the meter multiplier and bucket loop. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and unit synthesis moves by up to 150 ps between runs of nearly the same text. |
+| - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
+| - | Layout (`make pnr`) misses its targets on five of eight units. rbt_frer does not route (2,644 violations and unrouted nets). rbt_psfp, rbt_admit, rbt_ingress and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_psfp (51) and rbt_ingress (9) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
+| - | The netlist test runs `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
+| - | An aborted cut-through copy stopped at QMAX_SDU can send up to 8 bytes more than its charge when QMAX_SDU modulo 32 is below 8 (the abort word after the last full line), so it can run up to 64 ns past a gate close at 1 Gb/s and a shaper is charged 8 bytes short (review AB1). |
+| - | An admission request decided while an approved list change is pending is checked under that list even if the scheduler refuses the change later, so it can be refused needlessly (review LC3). |
+| - | The refusal of a list change whose extension is longer than its cycle (OPER_CYCLE_EXT above OPER_CYCLE) has no test. |
+| - | The read slot wait bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through copy is read beside it. Each such copy adds 19 cycles, so a 10 Gb/s frame cut through to several 1 Gb/s ports could make a stored 10 Gb/s frame on the other 10 Gb/s port run dry. `read_wait_fanout` does not build that case, and the stored 10 Gb/s lead covers its bound with 1 cycle to spare at a cell boundary. |
+| - | The formal proofs of buffer cell ownership (14 cycles) and queue order (10 cycles) are bounded checks from reset, because induction did not converge. Reference counts reaching zero exactly once are checked by assertions in simulation only. Replication and elimination, the guard band, progress and the read arbiter bound have no proof. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
-| - | Frames see a stream gate edge in the second or third cycle whose sampled time reaches it, one cycle later than a port gate edge, because the stream gates take the time from the scheduler's time base register, where a time step is known (Interface Specification, section 5.3). The requirements give one cycle for gate edges. |
-| - | A stream gate edge reaches the filters on time (Interface Specification, section 5.3) only while the edges of that gate are at least 1,650 ns apart and no register access to the stream gates and no stream gate restart is in progress in the 1,650 ns before it, a limit that the specification states. Closer edges can be applied late by the backlog of the shared list sequencer, and no test runs such lists. |
-| - | The wait that the specification gives for the stream gate read (at most 37 cycles from a 10 Gb/s port and 48 from a 1 Gb/s port) is derived from the arbitration rules and the line-rate spacing of frames. It is not proved, and no test reaches it. The entry arbiter's bound of one round per tier is proved at four requesters (`make formal`). |
-| - | When a list change needs the cycle before it extended (OPER_CYCLE_EXT not 0) and falls within a few hundred ns of its approval, the nominal end of that cycle can pass before the change time is known, and the change then cuts the next cycle short instead. No test covers it. |
-| - | A cut-through copy that ends with tuser keeps the QMAX_SDU charge of its class (Interface Specification, section 4.7), so its egress sends nothing else for up to the wire time of QMAX_SDU (12.4 us at 1 Gb/s) after it. |
-| - | The read tiers of the buffer readers were set from failing runs. No analysis bounds the wait of a stored reader at the read slot, and only the assertion a_reader_dry and the editor model of the buffer unit testbench check that a frame never runs dry. |
+| - | `overload` runs about 154,000 cycles, past two minutes of wall time when every test runs side by side. Each part of a split would have to fill class 0 to its node limit and drain it at 1 Gb/s, so it is kept whole. |
+| - | `make ci` takes 39.2 minutes on 8 cores, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take about 66 CPU-minutes, most of it compiling. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
-| - | `make ci` takes 20.6 minutes on 8 cores, twice the ten minutes that CI aims at. When every test runs side by side, `admission_random_0` to `_9` (140 to 167 s), `overload` (162 s) and `admission_latency` (203 s) run past two minutes of wall time each and need splitting into shorter parts. |
