@@ -849,8 +849,12 @@ whole rbt_buffer and rbt_sched are set lower (30% and 35%) for the wide read
 and write buses in their macro channels. The flow's macro placer places the
 macros with a halo of 2 um.
 
-A unit port faces another unit inside the block, so each side of a port path
-is given 30% of the period. The ports are timed against a virtual copy of the
+A unit port faces another unit inside the block, so the output cone of one
+unit and the input cone of the other share one period. The input cone is
+given half of the period and the output cone the other half, so two units
+that each meet their own constraints also meet the path between them. Both
+ends take 20 ps after the clock edge as the earliest change of a port, the
+outputs as a hold requirement and the inputs as their minimum delay. The ports are timed against a virtual copy of the
 clock until the clock tree of the unit is built. The port delays are then
 moved to count from the clock pin of one register of the unit, the one whose
 clock arrives nearest the mean insertion delay of the tree at the slow
@@ -865,8 +869,8 @@ only built during placement. From then on it is timed like any input, with
 Hold keeps 20 ps, because launch and capture are the same clock edge, and
 the flow repairs hold with a further 10 ps to spare.
 
-The sign-off figures of every layout (setup at the slow corner, hold at the
-fast corner, unrouted nets, router DRC violations, areas, cell and macro
+The sign-off figures of every layout (setup and hold at both the slow and
+the fast corner, unrouted nets, router DRC violations, areas, cell and macro
 counts, wire length and power) are printed by ``make pnr``, and each routed
 netlist is proved equal to its RTL by ``make equiv``, with the macros
 compared at their pins.

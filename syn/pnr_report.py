@@ -18,6 +18,8 @@ SIGNOFF_KEYS = {
     "setup_ws_slow_ps": float,
     "setup_tns_slow_ps": float,
     "hold_ws_fast_ps": float,
+    "setup_ws_fast_ps": float,
+    "hold_ws_slow_ps": float,
     "unrouted_nets": int,
     "wire_length_um": float,
     "core_area_um2": float,
@@ -31,9 +33,11 @@ SIGNOFF_KEYS = {
 
 COLUMNS = [
     ("unit", "unit", "{}"),
-    ("setup_ws_slow_ps", "setup WS", "{:.1f}"),
-    ("setup_tns_slow_ps", "setup TNS", "{:.0f}"),
-    ("hold_ws_fast_ps", "hold WS", "{:.1f}"),
+    ("setup_ws_slow_ps", "setup WC", "{:.1f}"),
+    ("setup_tns_slow_ps", "TNS WC", "{:.0f}"),
+    ("setup_ws_fast_ps", "setup BC", "{:.1f}"),
+    ("hold_ws_slow_ps", "hold WC", "{:.1f}"),
+    ("hold_ws_fast_ps", "hold BC", "{:.1f}"),
     ("unrouted_nets", "unrouted", "{}"),
     ("drc", "DRC", "{}"),
     ("drc_at_macros", "at macros", "{}"),
@@ -111,10 +115,10 @@ def unit_figures(pnr_dir, unit):
 
 def misses(figures):
     found = []
-    if figures["setup_ws_slow_ps"] < 0:
-        found.append("setup")
-    if figures["hold_ws_fast_ps"] < 0:
-        found.append("hold")
+    for key, name in (("setup_ws_slow_ps", "setup WC"), ("setup_ws_fast_ps", "setup BC"),
+                      ("hold_ws_slow_ps", "hold WC"), ("hold_ws_fast_ps", "hold BC")):
+        if figures[key] < 0:
+            found.append(name)
     if figures["unrouted_nets"] > 0:
         found.append("unrouted nets")
     if figures["drc"] > 0:
@@ -142,7 +146,7 @@ def main(argv):
     for cells in table:
         print("  ".join(cell.rjust(width) for cell, width in zip(cells, widths)))
 
-    print("setup at the slow corner (WC), hold at the fast corner (BC), 480 MHz, power at WC")
+    print("setup and hold at the slow (WC) and fast (BC) corners, 480 MHz, power at WC")
     for row in rows:
         missed = misses(row)
         if missed:

@@ -35,23 +35,27 @@ set unit_outputs [all_outputs]
 # ----------------------------------------------------------------------------
 # Input delays
 # ----------------------------------------------------------------------------
-# A unit port meets another unit inside the block. Each side is given 30% of
-# the period, which is what a registered output and a short input cone need.
-# The earliest input is the clock-to-output delay of a register.
-set_input_delay -max [expr {0.30 * $clk_period}] -clock clk_io $unit_inputs
-set_input_delay -min 20 -clock clk_io $unit_inputs
+# A unit port meets another unit inside the block, so the output cone of one
+# unit and the input cone of the other share one period. The input cone is
+# given half of it and the output cone the rest, and both ends agree that a
+# port changes no earlier than 20 ps after the clock edge.
+set input_budget [expr {0.50 * $clk_period}]
+set port_min     20
+set_input_delay -max [expr {$clk_period - $input_budget}] -clock clk_io $unit_inputs
+set_input_delay -min $port_min -clock clk_io $unit_inputs
 
 # The synchronous reset leaves a register beside the block and fans out to
 # every control register, so it keeps most of the period for its buffer tree.
 set_input_delay -max [expr {0.10 * $clk_period}] -clock clk_io $reset_input
-set_input_delay -min 20 -clock clk_io $reset_input
+set_input_delay -min $port_min -clock clk_io $reset_input
 
 # ----------------------------------------------------------------------------
 # Output delays
 # ----------------------------------------------------------------------------
-# The receiving register needs 10 ps of hold after its clock edge.
-set_output_delay -max [expr {0.30 * $clk_period}] -clock clk_io $unit_outputs
-set_output_delay -min -10 -clock clk_io $unit_outputs
+# The receiving unit keeps its input budget of the period, and its registers
+# see the output change no earlier than the agreed minimum.
+set_output_delay -max $input_budget -clock clk_io $unit_outputs
+set_output_delay -min [expr {-$port_min}] -clock clk_io $unit_outputs
 
 # ----------------------------------------------------------------------------
 # Drive and load
