@@ -276,8 +276,8 @@ updated when a frame ends, from the elapsed core cycles, so a time step has no
 effect on policing. Rates are in units of 2^-20 bytes per cycle. Color-aware
 meters take DEI as the incoming color (1 yellow). With MARK_ALL_RED, the first
 red frame sets the meter RED_STATE, and while both are set every frame is
-red. Software clears RED_STATE. A meter starts with full buckets after reset and after
-any write to its CBS or EBS.
+red. Software clears RED_STATE. A meter starts with full buckets after reset, and a
+write of CBS or EBS fills that bucket.
 
 4.4 Replication and Elimination
 -------------------------------
@@ -376,9 +376,10 @@ recovery function. Its first beat leaves within 48 cycles of its first beat
 in when it comes from a 10 Gb/s port and no other cut-through frame competes.
 If the frame then fails at its end (receive error, SDU, meter), every copy
 ends with tuser set and is counted as aborted. A copy that has not sent its
-first beat by then is discarded without a beat and is not counted. A copy also ends with tuser
-as soon as it has sent QMAX_SDU bytes of its class without reaching its end,
-so an oversize cut-through frame never overruns its gate.
+first beat by then is discarded without a beat and is not counted. A copy of a
+frame longer than QMAX_SDU of its class ends with tuser at the last 16-byte
+word of the stored frame that ends at or below QMAX_SDU bytes, so it never
+overruns its gate.
 
 The length of a cut-through frame is not known when it is released, so the
 guard band checks it at QMAX_SDU of its class with both the VLAN tag and the
@@ -437,7 +438,8 @@ Each port has a gate control list of up to 128 entries in an admin bank and
 an oper bank. An entry holds eight gate states (bit c for class c, 1 open),
 an operation and a time interval in ns. The operations are SetGateStates (0),
 SetAndHoldMAC (1) and SetAndReleaseMAC (2). With GATE_ENABLE clear every
-gate of the port is open and no list runs.
+gate of the port is open and o_mm_hold is low. The oper list keeps its
+position and applies again when GATE_ENABLE is set.
 
 The oper list runs cycles of OPER_CYCLE_TIME ns starting at its base time.
 Entry i starts at the sum of the intervals of entries before it. The last

@@ -339,7 +339,7 @@ passes a length to the scheduler (o_cut_len_valid, o_cut_len) once per copy,
 at the first of these: the frame has ended good with every line written (its
 stored length), the frame has ended with a drop after its last line was read
 (its stored length), or the copy stops in ST_READ on a drop or at QMAX_SDU
-(32 bytes per line read plus the 8-byte abort word, which is 8 for a copy
+(32 bytes per line read plus the 16-byte abort word, which is 16 for a copy
 discarded without a beat). It pulses o_cut_started
 when the first word of the copy is taken by the editor or the copy is
 discarded. The scheduler computes the true wire time from the length and the
@@ -390,8 +390,11 @@ sets the abort flag of that word. The readers take the verdict from the
 stage 6 event at the enqueue stage, because the meter color and the drop
 code of recovery join the event only there. A reader stays busy with a cut-through copy until its last word has
 gone to the editor. A copy aborted before its first line is read is
-discarded without a word. A reader ends its copy with abort once it has
-passed the class QMAX_SDU without reaching the end.
+discarded without a word. A cut-through reader whose next line would end past the class
+QMAX_SDU before the end of the frame reads no more lines and ends the copy
+with the abort word, which stands in for the first word of that line. The
+copy therefore ends at or below QMAX_SDU only when QMAX_SDU modulo 32 is 16
+or more.
 
 Both the write slot and the read slot serve requests in tiers, round robin
 within each tier. The first write tier holds cut-through writes of 10 Gb/s
