@@ -267,7 +267,9 @@ completes after the write response. A frame whose header completed before
 the response, but whose START still waited for the entry arbiter, may be
 checked against either row. An oversize END blocks its filter when
 BLOCK_OVERSIZE was set in the row of its frame, even if software cleared
-BLOCK_OVERSIZE and the blocked flag after the frame started. MATCHING counts when the header completes. A frame already dropped by an
+BLOCK_OVERSIZE and the blocked flag after the frame started. MATCHING counts when the header completes.
+A frame that ends in or before its header beat may or may not count as
+matching. A frame already dropped by an
 earlier check (for example a receive error) counts as matching only. A
 yellow frame dropped by DROP_YELLOW counts in RED_DROP.
 
@@ -292,8 +294,9 @@ A recovery function runs the 802.1CB vector recovery algorithm on frames
 that end complete and good and pass filtering and buffer admission. A frame
 without an R-TAG is counted as tagless and passed. A frame whose number lies
 outside the history window is rogue and discarded. A number seen before in the
-window is discarded. Any other number passes, and a number below the highest
-one seen counts as out of order. The function resets when no frame has passed
+window is discarded. Any other number passes. A rogue frame counts in ROGUE
+only, and only a number below the highest one passed counts as out of order.
+The function resets when no frame has passed
 for RESET_TIMEOUT microseconds, or on a write to RCV_CFG. After a reset the
 next frame is taken as it comes (TakeAny). A frame that passed recovery leaves
 without an R-TAG. A frame that arrived with an R-TAG and meets no recovery
@@ -314,8 +317,10 @@ up. HOLD_TIMEOUT 0 means no hold timeout. A frame whose number was already
 passed or given up is discarded. A passed frame that is the history length or
 more ahead of the next number to leave makes the function give up the
 numbers that fall out of the history, each counted as lost. A reset of a
-function that holds frames takes effect once they have left in order, and a
-frame that passes the old state before then cancels it. A timeout takes effect
+function that holds frames takes effect once they have left in order. Frames
+that arrive meanwhile are judged against the old state with the written
+history length, and one that passes the vector algorithm withdraws the reset
+even when the release of the held frames then discards it. A timeout takes effect
 between its setting and its setting plus 2 us. RESETS counts timeout resets
 and writes of RCV_CFG, and only a timeout raises the FRER interrupt event.
 Frames of a recovery function are never cut through.
@@ -369,7 +374,8 @@ credit rises at IDLE_SLOPE up to 0.
 ---------------
 
 A frame is cut through when all of these hold when its header completes:
-CUT_THROUGH_EN is set, its class is express on every egress port, the queue
+CUT_THROUGH_EN is set, its class after demotion is express on every egress
+port, the queue
 of its class is empty and the express channel is idle on every egress port,
 every egress port is no faster than the ingress port, and its handle has no
 recovery function. Its first beat leaves within 48 cycles of its first beat
@@ -379,7 +385,9 @@ ends with tuser set and is counted as aborted. A copy that has not sent its
 first beat by then is discarded without a beat and is not counted. A copy of a
 frame longer than QMAX_SDU of its class ends with tuser at the last 16-byte
 word of the stored frame that ends at or below QMAX_SDU bytes, so it never
-overruns its gate.
+overruns its gate. The bytes of an aborted copy after its first 12 are
+undefined, and the copy may run past the length of its frame until the
+verdict, never past the QMAX_SDU stop.
 
 The length of a cut-through frame is not known when it is released, so the
 guard band checks it at QMAX_SDU of its class with both the VLAN tag and the
@@ -414,8 +422,9 @@ credit left after the frame equals that of a stored frame of that length.
 
 Each copy is rebuilt as DA, SA, a VLAN tag, an R-TAG, then EtherType and
 payload. The VLAN tag is present unless the frame VID equals UNTAG_VID of the
-egress port and UNTAG_EN is set. Its PCP is CLASS_PCP_MAP[class] of the
-egress port, its DEI is the frame DEI, and its VID is the frame VID. The
+egress port and UNTAG_EN is set. Its PCP is CLASS_PCP_MAP[c] of the egress
+port, with c the class of the copy after demotion. Its DEI is the frame DEI,
+and its VID is the frame VID. The
 R-TAG is present when the copy carries a sequence number (section 4.4), with
 the reserved field 0.
 
@@ -447,6 +456,8 @@ entry is cut short at the cycle end, and if the intervals end before the
 cycle end the last entry state holds until then. o_gate_state[p] shows the
 gate states of the current entry. It changes in the first or second cycle
 whose sampled time is at or after the edge.
+Cycle n begins at the rising edge that samples i_time_ns, and an output that
+changes in cycle n takes its new value at that edge.
 
 Every entry interval of a port list and its cycle time are at least 16 ns.
 This is a limit of this specification, and a list change that breaks it is
@@ -475,7 +486,10 @@ runs, the gates hold ADMIN_GATE_STATES until the change time.
 LIST_STATUS bit 0 (pending) is set by the CONFIG_CHANGE write and cleared
 when the change happens or is refused. While it is set the admin registers
 and entries are frozen, including the time the request waits in the
-admission queue, and a write to them answers SLVERR. LIST_STATUS bit 3
+admission queue, and a write to them answers SLVERR. A PORT_CTRL write that
+sets CONFIG_CHANGE or changes ADMIN_GATE_STATES answers SLVERR then, and one
+that changes only GATE_ENABLE is taken unless the port holds admitted
+reservations. LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
 is computed, and it is cleared when the change happens or is refused.
 CHANGE_LO and CHANGE_HI hold the change time while bit 3 is set and are
@@ -542,7 +556,8 @@ Every entry interval of a stream gate list and its cycle time are at least
 500 ns, and no used entry starts less than 500 ns before the cycle end, so
 that the edges of a running list lie at least 500 ns apart. Let S(k) be the
 sum of the intervals of entries 0 to k - 1. A CONFIG_CHANGE answers SLVERR
-and leaves no change pending, as a list of length 0 does, when SG_CYCLE or
+and leaves no change pending, as a list of length 0 or above 16 does, when
+SG_CYCLE or
 the interval of one of the first SG_LEN entries lies below 500 ns, or when
 an entry k below SG_LEN has SG_CYCLE - 500 ns < S(k) < SG_CYCLE. An entry
 with S(k) at or after SG_CYCLE is accepted. It never runs in a cycle of
@@ -580,8 +595,9 @@ are readable in the analysis registers. CLOSED_MAX is the longest run in
 which the class gate is closed, OPEN_MIN the shortest open run, and
 LEAD_CLOSED and TRAIL_CLOSED the closed runs at the start and the end of the
 cycle. Runs wrap from the end of the cycle to its start. A class whose gate
-never closes has CLOSED_MAX 0 and OPEN_MIN 0xFFFFFFFF, and a class whose gate
-never opens has CLOSED_MAX 0xFFFFFFFF and OPEN_MIN 0. A port with GATE_ENABLE
+never closes has CLOSED_MAX 0 and OPEN_MIN 0xFFFFFFFF. A class whose gate
+never opens has CLOSED_MAX 0xFFFFFFFF, OPEN_MIN 0, and LEAD_CLOSED and
+TRAIL_CLOSED equal to the cycle time. A port with GATE_ENABLE
 set and no oper list yet reports OPEN_MIN 0, so admissions on it are refused
 as INFINITE until its first list change. All values are in ns. The admin
 summaries read 0 while no change is pending.
@@ -734,7 +750,8 @@ A CMD write completes (its write response returns) when the command is done,
 and a FLIP completes as soon as the banks are swapped. From then COUNT shows
 the shadow count equal to the active count.
 INSERT writes KEY and ENTRY into the shadow bank, replacing the entry of an
-existing key. DELETE removes the key from the shadow bank. READ_SHADOW and
+existing key. DELETE removes the key from the shadow bank. DELETE of a key
+that is not in the shadow bank sets NOT_FOUND. READ_SHADOW and
 READ_ACTIVE look the key up and load ENTRY, or set NOT_FOUND and leave ENTRY
 unchanged. FLIP swaps the banks and starts the copy. A command written while
 the copy runs waits for it. INSERT, DELETE and FLIP written while an
@@ -1044,10 +1061,13 @@ counts only in TX_ABORTS.
    ===============  ===================  ====  ========  ==========================================
 
 RES_BOUND_OPER and RES_BOUND_ADMIN hold the bounds of the request class for
-an add that reached the bound check and for an accepted removal (after the
-removal), and 0 otherwise, as do every field of RES_STATUS but the queue count
-while no result is held. A finite bound saturates at 0xFFFFFFFE.
-REQ_PUSH answers SLVERR when four requests are already queued. A write to
+an add that reached the bound check and the bounds after an accepted
+removal, and 0 otherwise, as do every field of RES_STATUS but the queue count
+while no result is held. RES_BOUND_ADMIN is 0 while no change is pending.
+For an accepted removal both give the bounds of the class of the reservation
+removed. A finite bound saturates at 0xFFFFFFFE.
+REQ_PUSH answers SLVERR when four requests are already queued. List changes
+do not count among the four queued requests. A write to
 RESIDUE or UNGATED_CYCLE of a port that holds admitted reservations answers
 SLVERR. The result
 FIFO holds eight results. A request is not taken from the queue while the
@@ -1238,7 +1258,8 @@ The numbers below are limits of this specification.
    Item                                Limit
    ==================================  ===============
    stream keys per bank                1,024
-   stored frame                        60 to 1,518 bytes
+   stored frame                        50 to 1,518 bytes (60 or more
+                                       as received)
    buffer cells, queue nodes           2,048, 4,096
    port list entries, stream gate      128, 16
    entries
