@@ -93,7 +93,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
 | Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.12 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
-| Express stream of 64-byte frames after cut-through, to a 10 Gb/s and to a 1 Gb/s egress | no loss, every frame cut through, egress rate equal to offered | no loss, egress 100.00 % of offered, every copy after the first cut through (lead at most 15 cycles against at least 32 stored) | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
+| Express stream of 64-byte frames after cut-through from a 10 Gb/s port, one frame every 96 cycles to a 10 Gb/s egress and at the line rate of a 1 Gb/s egress. A back-to-back stream is cut through only at its first frame, because the express channel is not idle when the next header completes (Interface Specification, section 4.7) | no loss, every frame cut through, egress rate equal to offered | no loss, egress 100.00 % of offered, every copy after the first cut through (lead at most 15 cycles against at least 32 stored) | `make test` (`cut_through_rate_10g`, `cut_through_rate_1g`) |
 | Express first beat out after first beat in, 10 Gb/s ingress, idle 10 or 1 Gb/s egress, other ports idle or loaded | 48 cycles | 40 cycles (idle 36 to 40, loaded 36 to 40) | `make test` (`cut_through_latency`) |
 | The same with eight cut-through frames started together | 48 cycles | 44 cycles, no frame ran dry | `make test` (`cut_through_contention`) |
 | The same from a 1 Gb/s ingress | reported (review R10) | 261 cycles (293 with eight frames started together) | `make test` (`cut_through_latency`, `cut_through_contention`) |
