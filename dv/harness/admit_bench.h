@@ -153,13 +153,28 @@ class AdmitBench {
     model.set_admin_list(port, list);
   }
 
-  void request_change(int port) {
+  void request_change(int port, bool gate_enable = true) {
     AdmitRequest request;
     request.kind = AdmitKind::list;
     request.port = port;
-    write_ok(RBT_SCH_PORT_CTRL(port), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
-    model.set_gate_enable(port, true);
+    uint32_t enable = gate_enable ? RBT_SCH_GATE_ENABLE : 0u;
+    write_ok(RBT_SCH_PORT_CTRL(port), enable | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
+    model.set_gate_enable(port, gate_enable);
     expect(request);
+  }
+
+  // PORT_CTRL without a change. A write that changes GATE_ENABLE on a port
+  // that holds reservations must answer SLVERR and change nothing.
+  int set_gate_enable(int port, bool enable, uint8_t admin_gates = 0xFF) {
+    uint32_t value  = RBT_SCH_ADMIN_GATES(admin_gates) | (enable ? RBT_SCH_GATE_ENABLE : 0u);
+    bool     locked = model.locked(port) && enable != model.gate_enable(port);
+    int      resp   = write(RBT_SCH_PORT_CTRL(port), value);
+    if (resp == RESP_OKAY) model.set_gate_enable(port, enable);
+    if (resp != (locked ? RESP_SLVERR : RESP_OKAY))
+      fail(format("port %d: PORT_CTRL write of 0x%04x answered %d, expected %s (section 6.7)", port, value, resp,
+                  locked ? "SLVERR while the port holds reservations" : "OKAY"),
+           "lock");
+    return resp;
   }
 
   // requests

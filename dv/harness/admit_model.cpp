@@ -209,11 +209,15 @@ BoundParts AdmitModel::bounds(int port, int cls, uint64_t extra_burst) const {
   parts.oper = one_bound(oper_summary_[port], port, cls, burst_sum);
   if (!pending_[port]) return parts;
 
+  // The junction term stands in for Gate, which is 0 while GATE_ENABLE is
+  // clear, because the gates of the port stay open across the swap.
   const ListSummary& admin = pending_summary_[port];
   uint64_t block_term = block(port, cls);
   uint64_t guard      = wire(port, qmax_sdu_[port][cls] + 10);
   uint64_t junction_run =
-      10 * (uint64_t(oper_summary_[port].trail_closed[cls]) + oper_[port].cycle_ext + admin.lead_closed[cls]);
+      gate_enable_[port]
+          ? 10 * (uint64_t(oper_summary_[port].trail_closed[cls]) + oper_[port].cycle_ext + admin.lead_closed[cls])
+          : 0;
   int      bursts   = 0;
   uint64_t junction = bursts_wait(block_term + (junction_run ? junction_run + guard + block_term : 0), burst_sum,
                                   gate_enable_[port] ? oper_[port].cycle : ungated_cycle_[port], &bursts);

@@ -138,6 +138,7 @@ class AdmitModel {
   void set_be_class(int port, int cls) { be_class_[port] = cls & 7; }
   void set_shaper(int port, int shaper, int cls, bool enable);
   void set_gate_enable(int port, bool enable) { gate_enable_[port] = enable; }
+  bool gate_enable(int port) const { return gate_enable_[port]; }
   uint8_t reserved_classes(int port) const { return reserved_classes_[port]; }
   bool    locked(int port) const { return !reservations_[port].empty(); }
 
