@@ -423,7 +423,8 @@ void Env::on_rx_frame(int port, const Frame& frame) {
     expected.express   = copy.express;
     expected.bad       = bad || prediction.end_drop;
     expected.droppable = (droppable_classes >> copy.cls) & 1;
-    expected.abortable = prediction.cut_through && (expected.bad || prediction.stored > MAX_STORED);
+    expected.abortable = prediction.cut_through && (expected.bad || prediction.stored > MAX_STORED || copy.oversize);
+    expected.discard   = copy.oversize;
     expected.rx_first  = frame.first_cycle;
     expected.rx_last   = frame.last_cycle;
     expected.bytes     = copy.bytes;
@@ -533,6 +534,7 @@ void Env::finish() {
   figure("frames_delivered", static_cast<double>(scoreboard.delivered), "copies");
   figure("frames_dropped", static_cast<double>(scoreboard.dropped), "copies");
   figure("frames_aborted", static_cast<double>(scoreboard.aborted), "copies");
+  if (scoreboard.discarded) figure("frames_discarded", static_cast<double>(scoreboard.discarded), "copies");
   figure("cycles", static_cast<double>(cycle), "cycles");
 }
 

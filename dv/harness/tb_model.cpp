@@ -979,6 +979,7 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
     copy.port    = egress;
     copy.cls     = copy_class(egress, result.cls, result.handle);
     copy.express = !preempt_en || ((express_map[egress] >> copy.cls) & 1u);
+    copy.oversize = result.stored > qmax_sdu[egress][copy.cls];
     if (bytes.size() >= 14) copy.bytes = rebuild(stored, header, vid, dei, egress, copy.cls, keep_rtag);
     if (!copy.express || (fast_port(egress) && !fast_port(port))) cut = false;
     result.copies.push_back(std::move(copy));
@@ -986,15 +987,28 @@ Prediction BridgeModel::predict(int port, const Frame& frame) {
   result.cut_through = cut;
 
   // transmit counters and stored cells
+  // A stored copy longer than QMAX_SDU of its class is discarded at the head
+  // of its queue, while a cut-through copy ends with tuser at QMAX_SDU.
+  bool oversize = false;
   for (const Copy& copy : result.copies) {
     PortCounters& egress = counters[copy.port];
-    if (forwarded) {
+    if (forwarded && copy.oversize) {
+      oversize = true;
+      if (cut) {
+        egress.sdu_drops_maybe++;
+        egress.tx_aborts_max++;
+      } else {
+        egress.sdu_drops++;
+      }
+    } else if (forwarded) {
       egress.tx_frames++;
       egress.tx_octets += copy.bytes.size();
     } else if (cut) {
       egress.tx_aborts_max++;
     }
   }
+  if (admitted && forwarded && oversize)
+    throw Failure(format("not modelled: frame id %u above QMAX_SDU while the model follows the occupancy", frame.id));
   if (admitted && forwarded) {
     StoredFrame& held = stored_frames[frame.id];
     held.cls          = result.copies.front().cls;

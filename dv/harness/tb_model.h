@@ -139,9 +139,11 @@ enum class FilterVerdict { none, pass, gate_drop, sdu_drop, red_drop };
 enum class RecoveryVerdict { none, pass, held, tagless, duplicate, rogue, behind };
 
 struct Copy {
-  int   port    = 0;
-  int   cls     = 0;
-  bool  express = true;
+  int   port     = 0;
+  int   cls      = 0;
+  bool  express  = true;
+  // longer than QMAX_SDU of its class, so it never leaves whole
+  bool  oversize = false;
   Bytes bytes;
   Bytes alternate;
 };
@@ -171,6 +173,10 @@ struct PortCounters {
   uint64_t tx_frames   = 0;
   uint64_t tx_octets   = 0;
   uint32_t tx_aborts_max = 0;
+  // copies discarded at the head of their queue, and copies that are
+  // discarded there unless they are cut through
+  uint32_t sdu_drops       = 0;
+  uint32_t sdu_drops_maybe = 0;
 };
 
 // ----------------------------------------------------------------------------

@@ -34,7 +34,7 @@ void Scoreboard::remove_from_flow(const Expected& expected) {
 size_t Scoreboard::pending_required() const {
   size_t required = 0;
   for (const auto& item : expected_)
-    if (!item.second.droppable && !item.second.bad) required++;
+    if (!item.second.droppable && !item.second.bad && !item.second.discard) required++;
   return required;
 }
 
@@ -85,6 +85,20 @@ void Scoreboard::observe(int port, bool express, const Frame& frame) {
     throw Failure(format("port %d: frame id %u from port %d has a receive error but left as good", port, id,
                          expected.ingress));
 
+  // A copy above QMAX_SDU that leaves whole is counted here and fails the
+  // test at its end, so that the test can report its figures first.
+  if (expected.discard) {
+    if (discard_leaks++ == 0)
+      first_discard_leak = format("port %d: frame id %u of class %d from port %d left whole (%zu bytes), above "
+                                  "QMAX_SDU of its class",
+                                  port, id, expected.cls, expected.ingress, frame.bytes.size());
+    delivered_per_port[port]++;
+    octets_per_port[port] += frame.bytes.size();
+    remove_from_flow(expected);
+    expected_.erase(found);
+    return;
+  }
+
   // content, or its alternate form when the model allows one
   if (frame.bytes != expected.bytes && (expected.alternate.empty() || frame.bytes != expected.alternate)) {
     size_t diff = 0;
@@ -104,12 +118,16 @@ void Scoreboard::observe(int port, bool express, const Frame& frame) {
   while (!queue.empty() && queue.front() != id) {
     CopyKey   ahead_key{queue.front(), port};
     Expected& ahead = expected_[ahead_key];
-    if (!ahead.droppable && !ahead.bad)
+    if (!ahead.droppable && !ahead.bad && !ahead.discard)
       throw Failure(format("port %d: frame id %u left before frame id %u of the same flow from port %d class %d "
                            "(loss or reorder)",
                            port, id, ahead.id, expected.ingress, expected.cls));
-    dropped++;
-    dropped_per_class[ahead.cls]++;
+    if (ahead.discard) {
+      discarded++;
+    } else {
+      dropped++;
+      dropped_per_class[ahead.cls]++;
+    }
     skipped_.insert(ahead_key);
     expected_.erase(ahead_key);
     queue.pop_front();
@@ -143,10 +161,17 @@ void Scoreboard::finish() {
     throw Failure(format("port %d: unexpected aborted frame id %u (%zu copies never expected)", first.first.second,
                          first.first.first, early_aborts_.size()));
   }
+  if (discard_leaks)
+    throw Failure(format("%llu copies above QMAX_SDU left whole, first: %s", (unsigned long long)discard_leaks,
+                         first_discard_leak.c_str()));
   std::string lost;
   size_t      lost_count = 0;
   for (const auto& item : expected_) {
     const Expected& expected = item.second;
+    if (expected.discard) {
+      discarded++;
+      continue;
+    }
     if (expected.droppable || expected.bad) {
       dropped++;
       dropped_per_class[expected.cls]++;

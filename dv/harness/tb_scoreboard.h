@@ -27,6 +27,7 @@ struct Expected {
   bool     droppable = false;
   bool     bad       = false;
   bool     abortable = false;
+  bool     discard   = false;
   uint64_t rx_first  = 0;
   uint64_t rx_last   = 0;
   Bytes    bytes;
@@ -60,6 +61,10 @@ class Scoreboard {
   uint64_t aborted   = 0;
   uint64_t dropped   = 0;
   uint64_t voided    = 0;
+  uint64_t discarded = 0;
+  // copies to be discarded for QMAX_SDU that left whole
+  uint64_t    discard_leaks = 0;
+  std::string first_discard_leak;
   std::array<uint64_t, NUM_PORTS> delivered_per_port{};
   std::array<uint64_t, NUM_PORTS> octets_per_port{};
   std::array<uint64_t, NUM_PORTS> aborts_per_port{};
