@@ -904,6 +904,12 @@ void test_cut_through_abort(Env& env);
 void test_gate_change_lead(Env& env);
 void test_read_wait(Env& env);
 void test_read_wait_fanout(Env& env);
+void test_guard_pending_change(Env& env);
+void test_cut_through_window(Env& env);
+void test_sdu_discard(Env& env);
+void test_admission_gate_off(Env& env);
+void test_admission_wide_bound(Env& env);
+void test_gate_enable_lock(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1004,6 +1010,12 @@ const std::vector<TestInfo>& test_list() {
       {"gate_change_lead", 600000, test_gate_change_lead},
       {"read_wait", 400000, test_read_wait},
       {"read_wait_fanout", 400000, test_read_wait_fanout},
+      {"guard_pending_change", 200000, test_guard_pending_change},
+      {"cut_through_window", 100000, test_cut_through_window},
+      {"sdu_discard", 200000, test_sdu_discard},
+      {"admission_gate_off", 200000, test_admission_gate_off},
+      {"admission_wide_bound", 100000, test_admission_wide_bound},
+      {"gate_enable_lock", 200000, test_gate_enable_lock},
   };
   return tests;
 }
