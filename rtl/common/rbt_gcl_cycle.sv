@@ -150,15 +150,16 @@ module rbt_gcl_cycle
           // The change cuts this cycle short, or extends it when the next
           // cycle would start less than the extension before the change.
           // An extended cycle runs on through the entries past its nominal
-          // end, so the current entry is set up again against the new length.
-          // Only the next cycle start is extended, so with an extension longer
+          // end, so an entry that reaches that end is set up again against
+          // the new length. Only the next cycle start is extended, so with an extension longer
           // than the cycle a change more than a cycle ahead waits for a later
           // start. An extension of a cycle whose nominal end lies before the earliest
           // change time is refused, and so is a change that needed the cycle
           // before this one extended. The cycle then ends as if no change
-          // were pending.
-          o_load  = 1'b1;
-          o_flush = 1'b1;
+          // were pending. Its edge is loaded again unchanged, so the compare
+          // already in flight is kept, and only a move to the change time
+          // flushes it.
+          o_load = 1'b1;
           if (!dhi_r[HALF_W] && dhi_r[HALF_W-1:0] == '0
               && ((in_cycle_r && in_ext_r && !at_end_r && !at_start_r && start_early)
                   || (!in_cycle_r && in_reach_r && in_next_r && norm_early))) begin
@@ -167,6 +168,7 @@ module rbt_gcl_cycle
                                           && (in_cycle_r || (in_reach_r && in_next_r)))) begin
             o_edge      = i_change_time;
             o_edge_swap = 1'b1;
+            o_flush     = 1'b1;
             o_extend    = !dhi_r[HALF_W] && !in_cycle_r;
           end
           ce_nxt = CE_IDLE;

@@ -84,7 +84,8 @@ module rbt_gcl_engine
     SU_SUM,
     SU_CLIP,
     SU_ADD_LO,
-    SU_ADD_HI
+    SU_ADD_HI,
+    SU_RECLIP
   } su_e;
 
   // --------------------------------------------------------------------------
@@ -146,6 +147,16 @@ module rbt_gcl_engine
   logic                   swap_nxt;
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
+
+  // unclipped entry end, for an extension of the running cycle
+  logic  [      HALF_W:0] open_lo_r;
+  logic  [    TIME_W-1:0] open_edge;
+  logic                   open_small_r;
+  logic                   open_hi_lt_r;
+  logic                   open_hi_eq_r;
+  logic                   open_lo_lt_r;
+  logic                   open_early;
+  logic                   at_cycle_end;
 
   // edges and their compare pipeline
   logic  [    TIME_W-1:0] ent_edge_r;
@@ -218,6 +229,25 @@ module rbt_gcl_engine
     next_in_cycle_r <= has_next_r && (end_off_r < cycle_len_r);
   end
 
+  // An extension moves only an entry end clipped at the nominal cycle end.
+  // The unclipped end and its compare with the change time are kept ready
+  // from the sum, so that the extension can load the new edge at once.
+  assign open_edge = {
+    open_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], open_lo_r[HALF_W-1:0]
+  };
+  assign open_early = open_small_r && (open_hi_lt_r || (open_hi_eq_r && open_lo_lt_r));
+  assign at_cycle_end = !(end_off_r < cycle_len_r);
+
+  always_ff @(posedge i_clk) begin
+    open_lo_r <= (HALF_W + 1)'(fast_sum(
+        SUM_W'(cs_r[HALF_W-1:0]), SUM_W'(sum_r[HALF_W-1:0]), 1'b0
+    ));
+    open_small_r <= (sum_r[OFF_W-1:HALF_W] == '0);
+    open_hi_lt_r <= open_edge[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
+    open_hi_eq_r <= open_edge[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
+    open_lo_lt_r <= open_edge[HALF_W-1:0] < change_r[HALF_W-1:0];
+  end
+
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
@@ -230,7 +260,7 @@ module rbt_gcl_engine
       .i_entry_edge  (ent_edge_r),
       .o_entry_hit   (ent_hit),
       .i_cycle_valid (cyc_vld_r),
-      .i_cycle_keep  (!flush && !cyc_flush && cyc_vld_nxt),
+      .i_cycle_keep  (!cyc_flush && cyc_vld_nxt),
       .i_cycle_edge  (cyc_edge_r),
       .o_cycle_hit   (cyc_hit),
       .i_change_valid(pending_r),
@@ -501,6 +531,10 @@ module rbt_gcl_engine
           ent_vld_nxt = next_in_cycle_r;
           su_nxt = SU_IDLE;
         end
+        SU_RECLIP: begin
+          end_off_nxt = (sum_r >= cycle_len_r) ? cycle_len_r : sum_r;
+          su_nxt      = SU_ADD_LO;
+        end
         default: ;
       endcase
 
@@ -514,14 +548,34 @@ module rbt_gcl_engine
       if (ce_refuse) begin
         pending_nxt = 1'b0;
       end
-      // An entry whose edge is already set ends before the nominal cycle end,
-      // which the extension does not move. Any other is set up again.
+      // The extension changes only an entry that reaches the nominal cycle
+      // end. Its end is clipped again against the new length, or, once the
+      // unclipped end is ready, set at once: the entry then ends on its own
+      // interval before the change, or holds until it.
       if (ce_extend) begin
         cycle_len_nxt = OFF_W'(ce_extend_len);
-        if (su_r != SU_IDLE || !ent_vld_r) begin
-          ent_vld_nxt = 1'b0;
-          su_nxt      = SU_SUM;
-        end
+        case (su_r)
+          SU_CLIP, SU_RECLIP: begin
+            if (sum_r >= cycle_len_r) begin
+              su_nxt = SU_RECLIP;
+            end
+          end
+          SU_ADD_LO: begin
+            if (at_cycle_end) begin
+              ent_vld_nxt = 1'b0;
+              su_nxt      = SU_RECLIP;
+            end
+          end
+          SU_ADD_HI, SU_IDLE: begin
+            if (at_cycle_end) begin
+              ent_edge_nxt = open_edge;
+              ent_vld_nxt  = has_next_r && open_early;
+              end_off_nxt  = sum_r;
+              su_nxt       = SU_IDLE;
+            end
+          end
+          default: ;
+        endcase
       end
     end
 
@@ -555,6 +609,7 @@ module rbt_gcl_engine
         cyc_edge_nxt = change_nxt;
         cyc_swap_nxt = 1'b1;
         cyc_vld_nxt  = 1'b1;
+        cyc_flush    = 1'b1;
       end else begin
         ce_place = walking;
       end
@@ -691,6 +746,9 @@ module rbt_gcl_engine
   a_end_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     su_r == SU_ADD_LO |-> end_off_r <= cycle_len_r);
+  a_reload_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ce_load && !ce_flush && cyc_vld_r |-> ce_edge == cyc_edge_r && !ce_edge_swap);
   a_walk_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      su_r == SU_SUM |-> start_off_r <= cycle_len_r);
