@@ -451,7 +451,12 @@ This is a limit of this specification, and a list change that breaks it is
 refused (section 6.7).
 
 o_mm_hold[p] rises at the start of a SetAndHoldMAC entry and falls at the
-start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged.
+start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged. This
+holds also for an entry that no sample falls in, which happens when the cycle
+end or a list change cuts the entry to less than one cycle. Its operation
+takes effect with the first sample after its start, ahead of the operation
+of the entry shown from that sample. An entry that would start at or after
+the change time never runs, and its operation is not applied.
 
 5.2 List Change
 ---------------
@@ -596,6 +601,12 @@ entry that holds the time at which the restart ends, which may lie in a
 later cycle than the one the restart began in. A pending change keeps its
 change time. The restart of a port list ends at most 1,000 cycles after the
 step.
+
+When the restart has found its entry, o_mm_hold[p] takes the operation of
+the last SetAndHoldMAC or SetAndReleaseMAC entry at or before that entry.
+If there is none, it takes the operation of the last such entry that starts
+within the cycle, and a list without such entries leaves it unchanged. This
+happens before the gates open again.
 
 Let S be the cycle of the first sample after a step, so that the step is
 declared in cycle S + 1. A running stream gate restarts and keeps the state

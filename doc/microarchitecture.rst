@@ -673,7 +673,22 @@ takes about 216 cycles (450 ns), so the walk always ends before that time,
 and the gates stay closed until it comes. The list
 then continues from the entry found, without catching up through entries
 that passed meanwhile. The gates therefore open 640 ns (307 cycles) plus the
-few cycles of step detection and compare after the step.
+few cycles of step detection and compare after the step. The walk goes on
+past the entry found to the last entry that starts in the cycle, and keeps
+the last hold or release operation at or before the entry found and the
+last one of the cycle. The longest walk reads the whole list in any case, so
+this adds only the result cycle.
+
+The port scheduler applies the operation of each entry in the cycle the
+entry starts (o_entry_start). An entry that no sample falls in never starts
+in this sense, because the cycle end or the swap is taken ahead of an entry
+end met by the same sample. The engine therefore gives a lead payload with
+the entry start, which the port applies first: the entry that the cycle end
+cut, or at a swap the oper cycle start passed before the change time and
+otherwise the entry that the change cut, when that entry starts before the
+change time. The entry end is compared with the change time in halves every
+cycle, ready for that test. After a restart the lead carries the operation
+kept by the walk.
 
 4 Storage and Timing
 ====================

@@ -41,6 +41,8 @@ module rbt_gcl_calc
     output logic [ PAYLOAD_W-1:0] o_restart_payload,
     output logic [INTERVAL_W-1:0] o_restart_interval,
     output logic [     OFF_W-1:0] o_restart_offset,
+    output logic                  o_restart_lead_valid,
+    output logic [ PAYLOAD_W-1:0] o_restart_lead,
     output logic [    TIME_W-1:0] o_restart_time,
 
     // change time results
@@ -70,6 +72,7 @@ module rbt_gcl_calc
     CALC_RS_CS_LO,
     CALC_RS_CS_HI,
     CALC_RS_WALK,
+    CALC_RS_DONE,
     CALC_CH_SUB,
     CALC_CH_SUB_HI,
     CALC_CH_DIV_GO,
@@ -124,13 +127,28 @@ module rbt_gcl_calc
   logic  [     OFF_W-1:0] sum_start_r;
   logic  [     OFF_W-1:0] sum_end_r;
   logic                   walk_found;
+  logic                   walk_done;
+  logic                   walk_kept;
   logic                   test_vld_r;
   logic                   test_hit_r;
+  logic                   test_tail_r;
   logic                   test_last_r;
   logic  [     IDX_W-1:0] test_idx_r;
   logic  [ PAYLOAD_W-1:0] test_pay_r;
   logic  [INTERVAL_W-1:0] test_intv_r;
   logic  [     OFF_W-1:0] test_start_r;
+
+  // entry found and the operations met on the way
+  logic                   found_r;
+  logic  [     IDX_W-1:0] found_idx_r;
+  logic  [ PAYLOAD_W-1:0] found_pay_r;
+  logic  [INTERVAL_W-1:0] found_intv_r;
+  logic  [     OFF_W-1:0] found_start_r;
+  logic                   test_holds;
+  logic                   before_vld_r;
+  logic  [ PAYLOAD_W-1:0] before_pay_r;
+  logic                   cycle_vld_r;
+  logic  [ PAYLOAD_W-1:0] cycle_pay_r;
 
   // free-running arithmetic
   logic  [    TIME_W-1:0] base_sel_r;
@@ -235,12 +253,19 @@ module rbt_gcl_calc
   // --------------------------------------------------------------------------
   // One entry is read per cycle. Its data is registered before the sum,
   // because the bank select sits behind the RAM output. Reads run ahead of
-  // the test, and the entries past the one found are dropped.
-  // The test of an entry is registered behind its sum, so the sum stage may
-  // take one entry past the one found, which is dropped with the rest.
+  // the test, and the entries past the last one that starts in the cycle are
+  // dropped. The test of an entry is registered behind its sum, so the sum
+  // stage may take one entry past that one, which is dropped with the rest.
+  // The walk goes on past the entry found to the end of the cycle, so that
+  // the hold can be taken from the last operation of the cycle when no
+  // operation lies at or before that entry. This costs no time against the
+  // longest walk, which reads the whole list.
   assign walking = (calc_r == CALC_RS_WALK);
   assign walk_rd = walking && !walk_last_rd_r;
-  assign walk_found = test_vld_r && test_hit_r;
+  assign walk_found = test_vld_r && test_hit_r && !found_r;
+  assign walk_done = test_vld_r && test_tail_r;
+  assign walk_kept = walking || (calc_r == CALC_RS_DONE);
+  assign test_holds = moves_hold(test_pay_r[PAYLOAD_W-1-:OP_W]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -251,12 +276,13 @@ module rbt_gcl_calc
     end else begin
       read_vld_r <= walk_rd;
       data_vld_r <= read_vld_r && walking;
-      sum_vld_r  <= data_vld_r && walking && !walk_found;
-      test_vld_r <= sum_vld_r && walking && !walk_found;
+      sum_vld_r  <= data_vld_r && walking && !walk_done;
+      test_vld_r <= sum_vld_r && walking && !walk_done;
     end
   end
 
   always_ff @(posedge i_clk) begin
+    test_tail_r  <= sum_last_r || sum_end_r >= OFF_W'(i_oper_cycle);
     test_hit_r   <= sum_end_r > OFF_W'(pos_r) || sum_last_r || sum_end_r >= OFF_W'(i_oper_cycle);
     test_last_r  <= sum_last_r;
     test_idx_r   <= sum_idx_r;
@@ -281,13 +307,47 @@ module rbt_gcl_calc
     data_intv_r <= i_oper_interval;
     if (!walking) begin
       sum_end_r <= '0;
-    end else if (data_vld_r && !walk_found) begin
+    end else if (data_vld_r && !walk_done) begin
       sum_end_r   <= sum_end_r + OFF_W'(data_intv_r);
       sum_start_r <= sum_end_r;
       sum_last_r  <= data_last_r;
       sum_idx_r   <= data_idx_r;
       sum_pay_r   <= data_pay_r;
       sum_intv_r  <= data_intv_r;
+    end
+  end
+
+  // The last hold or release at or before the entry found, and in the cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !walk_kept) begin
+      found_r      <= 1'b0;
+      before_vld_r <= 1'b0;
+      cycle_vld_r  <= 1'b0;
+    end else if (walking && test_vld_r) begin
+      if (walk_found) begin
+        found_r <= 1'b1;
+      end
+      if (!found_r && test_holds) begin
+        before_vld_r <= 1'b1;
+      end
+      if (test_holds) begin
+        cycle_vld_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (walking && walk_found) begin
+      found_idx_r   <= test_idx_r;
+      found_pay_r   <= test_pay_r;
+      found_intv_r  <= test_intv_r;
+      found_start_r <= test_start_r;
+    end
+    if (walking && test_vld_r && !found_r && test_holds) begin
+      before_pay_r <= test_pay_r;
+    end
+    if (walking && test_vld_r && test_holds) begin
+      cycle_pay_r <= test_pay_r;
     end
   end
 
@@ -356,11 +416,14 @@ module rbt_gcl_calc
         calc_nxt     = CALC_RS_WALK;
       end
       CALC_RS_WALK: begin
-        if (walk_found) begin
-          o_restart_done = 1'b1;
-          rs_req_nxt     = 1'b0;
-          calc_nxt       = CALC_IDLE;
+        if (walk_done) begin
+          calc_nxt = CALC_RS_DONE;
         end
+      end
+      CALC_RS_DONE: begin
+        o_restart_done = 1'b1;
+        rs_req_nxt     = 1'b0;
+        calc_nxt       = CALC_IDLE;
       end
 
       // change time: base if ahead, else the next cycle start ahead
@@ -465,10 +528,12 @@ module rbt_gcl_calc
   assign o_start = {
     cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
   };
-  assign o_restart_idx = test_idx_r;
-  assign o_restart_payload = test_pay_r;
-  assign o_restart_interval = test_intv_r;
-  assign o_restart_offset = test_start_r;
+  assign o_restart_idx = found_idx_r;
+  assign o_restart_payload = found_pay_r;
+  assign o_restart_interval = found_intv_r;
+  assign o_restart_offset = found_start_r;
+  assign o_restart_lead_valid = before_vld_r || cycle_vld_r;
+  assign o_restart_lead = before_vld_r ? before_pay_r : cycle_pay_r;
   assign o_restart_time = snap_r;
   assign o_computing = ch_req_r;
   assign o_change_time = change_r;
@@ -486,7 +551,9 @@ module rbt_gcl_calc
   a_walk_in_list :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rd |-> NUM_W'(walk_idx_r) < i_oper_len);
   a_walk_ends :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_vld_r && test_last_r |-> walk_found);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_vld_r && test_last_r |-> walk_done);
+  a_found_by_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart_done |-> found_r);
   a_change_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pending_set |-> change_nxt >= snap_nxt);
   a_one_result :

@@ -47,6 +47,8 @@ module rbt_gcl_engine
     output logic [ PAYLOAD_W-1:0] o_payload,
     output logic [     IDX_W-1:0] o_entry_idx,
     output logic                  o_entry_start,
+    output logic                  o_lead_valid,
+    output logic [ PAYLOAD_W-1:0] o_lead_payload,
     output logic                  o_running,
     output logic                  o_restarting,
     output logic                  o_computing,
@@ -145,6 +147,16 @@ module rbt_gcl_engine
   logic                   entry_start_nxt;
   logic                   swap_r;
   logic                   swap_nxt;
+  logic                   lead_valid_r;
+  logic                   lead_valid_nxt;
+  logic  [ PAYLOAD_W-1:0] lead_pay_r;
+  logic  [ PAYLOAD_W-1:0] lead_pay_nxt;
+  logic                   ent_hi_lt_r;
+  logic                   ent_hi_eq_r;
+  logic                   ent_lo_lt_r;
+  logic                   ent_early;
+  logic                   next_holds;
+  logic                   first_holds;
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
 
@@ -212,6 +224,8 @@ module rbt_gcl_engine
   logic  [     IDX_W-1:0] calc_restart_idx;
   logic  [ PAYLOAD_W-1:0] calc_restart_pay;
   logic  [INTERVAL_W-1:0] calc_restart_intv;
+  logic                   calc_restart_lead_valid;
+  logic  [ PAYLOAD_W-1:0] calc_restart_lead;
   logic  [     OFF_W-1:0] calc_restart_off;
   logic  [    TIME_W-1:0] calc_restart_time;
   logic                   calc_computing;
@@ -237,6 +251,19 @@ module rbt_gcl_engine
   };
   assign open_early = open_small_r && (open_hi_lt_r || (open_hi_eq_r && open_lo_lt_r));
   assign at_cycle_end = !(end_off_r < cycle_len_r);
+
+  // An entry that no sample falls in still applies its operation, ahead of
+  // that of the entry shown next. When a change is met by the same sample,
+  // the entry counts only if it starts before the change.
+  assign ent_early = ent_hi_lt_r || (ent_hi_eq_r && ent_lo_lt_r);
+  assign next_holds = moves_hold(next_pay_r[PAYLOAD_W-1-:OP_W]);
+  assign first_holds = moves_hold(e0_oper_pay[PAYLOAD_W-1-:OP_W]);
+
+  always_ff @(posedge i_clk) begin
+    ent_hi_lt_r <= ent_edge_r[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
+    ent_hi_eq_r <= ent_edge_r[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
+    ent_lo_lt_r <= ent_edge_r[HALF_W-1:0] < change_r[HALF_W-1:0];
+  end
 
   always_ff @(posedge i_clk) begin
     open_lo_r <= (HALF_W + 1)'(fast_sum(
@@ -348,6 +375,8 @@ module rbt_gcl_engine
       .o_restart_idx     (calc_restart_idx),
       .o_restart_payload (calc_restart_pay),
       .o_restart_interval(calc_restart_intv),
+      .o_restart_lead_valid(calc_restart_lead_valid),
+      .o_restart_lead    (calc_restart_lead),
       .o_restart_offset  (calc_restart_off),
       .o_restart_time    (calc_restart_time),
       .o_computing       (calc_computing),
@@ -428,6 +457,8 @@ module rbt_gcl_engine
     cs_nxt          = cs_r;
     entry_start_nxt = 1'b0;
     swap_nxt        = 1'b0;
+    lead_valid_nxt  = 1'b0;
+    lead_pay_nxt    = lead_pay_r;
     ent_edge_nxt    = ent_edge_r;
     ent_vld_nxt     = ent_vld_r;
     cyc_edge_nxt    = cyc_edge_r;
@@ -477,6 +508,14 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
+      // an oper cycle start passed before the change, or an entry cut by it
+      if (walking && cyc_hit && !cyc_swap_r && first_holds) begin
+        lead_valid_nxt = 1'b1;
+        lead_pay_nxt   = e0_oper_pay;
+      end else if (walking && ent_hit && ent_early && next_holds) begin
+        lead_valid_nxt = 1'b1;
+        lead_pay_nxt   = next_pay_r;
+      end
     end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
@@ -490,6 +529,11 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
+      // the last entry, cut by the cycle end
+      if (ent_hit && next_holds) begin
+        lead_valid_nxt = 1'b1;
+        lead_pay_nxt   = next_pay_r;
+      end
     end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
@@ -590,6 +634,8 @@ module rbt_gcl_engine
       cur_intv_nxt    = calc_restart_intv;
       start_off_nxt   = calc_restart_off;
       entry_start_nxt = 1'b1;
+      lead_valid_nxt  = calc_restart_lead_valid;
+      lead_pay_nxt    = calc_restart_lead;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
@@ -651,6 +697,7 @@ module rbt_gcl_engine
       has_next_r    <= 1'b0;
       entry_start_r <= 1'b0;
       swap_r        <= 1'b0;
+      lead_valid_r  <= 1'b0;
       refused_r     <= 1'b0;
       ent_vld_r     <= 1'b0;
       cyc_vld_r     <= 1'b0;
@@ -669,6 +716,7 @@ module rbt_gcl_engine
       has_next_r    <= has_next_nxt;
       entry_start_r <= entry_start_nxt;
       swap_r        <= swap_nxt;
+      lead_valid_r  <= lead_valid_nxt;
       refused_r     <= ce_refuse;
       ent_vld_r     <= ent_vld_nxt;
       cyc_vld_r     <= cyc_vld_nxt;
@@ -693,6 +741,7 @@ module rbt_gcl_engine
     ent_edge_r   <= ent_edge_nxt;
     cyc_edge_r   <= cyc_edge_nxt;
     su_lo_r      <= su_lo_nxt;
+    lead_pay_r   <= lead_pay_nxt;
     if (calc_restart_done) begin
       aim_r <= calc_restart_time;
     end
@@ -705,6 +754,8 @@ module rbt_gcl_engine
   assign o_payload = (mode_r == MODE_INIT || mode_r == MODE_IDLE) ? i_idle_payload : payload_r;
   assign o_entry_idx = idx_r;
   assign o_entry_start = entry_start_r;
+  assign o_lead_valid = lead_valid_r;
+  assign o_lead_payload = lead_pay_r;
   assign o_running = walking || (mode_r == MODE_RESTART);
   assign o_restarting = (mode_r == MODE_RESTART) || (mode_r == MODE_ALIGN);
   assign o_computing = calc_computing;
@@ -746,6 +797,8 @@ module rbt_gcl_engine
   a_end_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     su_r == SU_ADD_LO |-> end_off_r <= cycle_len_r);
+  a_lead_with_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_valid_r |-> entry_start_r);
   a_reload_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ce_load && !ce_flush && cyc_vld_r |-> ce_edge == cyc_edge_r && !ce_edge_swap);

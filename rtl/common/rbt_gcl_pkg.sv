@@ -6,6 +6,14 @@ package rbt_gcl_pkg;
 
   localparam int unsigned HALF_W = TIME_W / 2;
 
+  // The operation of an entry is the top OP_W bits of its payload. Hold (1)
+  // and release (2) move the MAC hold, and the other values leave it.
+  localparam int unsigned OP_W = 2;
+
+  function automatic logic moves_hold(input logic [OP_W-1:0] operation);
+    return (operation == OP_W'(1)) || (operation == OP_W'(2));
+  endfunction
+
   // Carries come from prefix ANDs, which keeps the increment of the high half
   // shallow.
   function automatic logic [HALF_W-1:0] increment(input logic [HALF_W-1:0] value);

@@ -105,6 +105,8 @@ module rbt_sched_port
   // --------------------------------------------------------------------------
   logic [  PAYLOAD_W-1:0]                  payload;
   logic                                    entry_start;
+  logic                                    lead_valid;
+  logic [  PAYLOAD_W-1:0]                  lead_payload;
   logic                                    running;
   logic                                    restarting;
   logic                                    pending;
@@ -215,6 +217,8 @@ module rbt_sched_port
       .o_payload        (payload),
       .o_entry_idx      (entry_idx),
       .o_entry_start    (entry_start),
+      .o_lead_valid     (lead_valid),
+      .o_lead_payload   (lead_payload),
       .o_running        (running),
       .o_restarting     (restarting),
       .o_computing      (computing),
@@ -284,8 +288,16 @@ module rbt_sched_port
   end
 
   // Hold follows the operation of the entry in the cycle the entry starts.
+  // An entry that no sample fell in, or the operation that a restart found,
+  // comes first as the lead.
   always_comb begin
     hold = hold_r;
+    if (entry_start && lead_valid && lead_payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
+      hold = 1'b1;
+    end else if (entry_start && lead_valid
+                 && lead_payload[PAYLOAD_W-1:NUM_CLASSES] == OP_RELEASE) begin
+      hold = 1'b0;
+    end
     if (entry_start && payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
       hold = 1'b1;
     end else if (entry_start && payload[PAYLOAD_W-1:NUM_CLASSES] == OP_RELEASE) begin
