@@ -1095,6 +1095,7 @@ module tb_sched
     logic   [ 7:0] g1    [] = '{8'h03, 8'h0C, 8'h30, 8'hC0};
     longint        i1    [] = '{1000, 2000, 3000, 4000};
     logic   [31:0] count;
+    logic   [31:0] status;
     $display("[%0d] time steps on port 6", cycles);
     gate_check_en[6] = 1'b1;
     write_list(6, 500, 10_000, 0, 4, g1, i1);
@@ -1105,8 +1106,13 @@ module tb_sched
     wait_ns(20_000);
     do_step(now() - 1_234_567);
     wait_ns(20_000);
-    // a small forward jump below the threshold is no step
+    // a forward jump below the threshold is no step, but the list restarts
+    // from the first sample of the jump
     do_step(now() + 700);
+    repeat (3) @(posedge clk);
+    `CHECK(gate_state[6] === 8'h00, ("gates %h after a jump, closed expected", gate_state[6]))
+    rd(padr(6, 'h018), status);
+    `CHECK(status[1], ("LIST_STATUS %h after a jump, restarting expected", status))
     wait_ns(20_000);
     // a pending change keeps its time across a step
     write_list(6, now() + 30_000, 10_000, 0, 4, g1, i1);
