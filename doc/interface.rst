@@ -152,10 +152,14 @@ discards every frame in flight when reset is asserted.
 --------
 
 i_time_ns is the 802.1AS time in nanoseconds from the time unit. It is
-sampled every cycle and normally advances by about 2.083 ns per cycle. A step
-is declared when the sampled time goes backward, or forward by more than
-TIME_STEP_THRESH ns in one cycle. After a step every gate list restarts as
-described in section 5.5.
+sampled every cycle and normally advances by about 2.083 ns per cycle, that
+is by 2 or 3 ns from one sample to the next. A step is declared when the
+sampled time goes backward, or forward by more than TIME_STEP_THRESH ns in
+one cycle. After a step every gate list restarts as described in section
+5.5. A forward move of more than 3 ns in one cycle that is not a step is a
+jump. A jump restarts every port list in the same way, but it is not
+counted in STEP_COUNT, and the stream gates follow their own rule for it
+(section 5.3).
 
 4 Frame Processing
 ==================
@@ -444,7 +448,11 @@ Entry i starts at the sum of the intervals of entries before it. The last
 entry is cut short at the cycle end, and if the intervals end before the
 cycle end the last entry state holds until then. o_gate_state[p] shows the
 gate states of the current entry. It changes in the first or second cycle
-whose sampled time is at or after the edge.
+whose sampled time is at or after the edge. This holds while the sampled
+time advances by at most 16 ns over any seven consecutive cycles, which the
+time of a 480 MHz clock (14 or 15 ns) meets. A time that advances by 3 ns in
+every cycle does not, although it makes no jump. After a step or a jump the
+list restarts instead (section 5.5).
 
 Every entry interval of a port list and its cycle time are at least 16 ns.
 This is a limit of this specification, and a list change that breaks it is
@@ -592,15 +600,16 @@ summaries read 0 while no change is pending.
 5.5 Time Steps
 --------------
 
-After a step every running list restarts. It finds its position in the cycle
-from the new time, which takes a few hundred cycles, and then continues from
-the entry that holds that position. A restarting port list keeps every gate
-of the port closed. The gates close at the first sample after the step, in
-place of any edge that this sample reaches, and they open again with the
-entry that holds the time at which the restart ends, which may lie in a
-later cycle than the one the restart began in. A pending change keeps its
-change time. The restart of a port list ends at most 1,000 cycles after the
-step.
+After a step every running list restarts, and so does every running port
+list after a jump (section 3.4). It finds its position in the cycle from the
+new time, which takes a few hundred cycles, and then continues from the
+entry that holds that position. A restarting port list keeps every gate of
+the port closed and sets LIST_STATUS bit 1. The gates close at the first
+sample after the step or jump, in place of any edge that this sample
+reaches, and they open again with the entry that holds the time at which the
+restart ends, which may lie in a later cycle than the one the restart began
+in. A pending change keeps its change time. The restart of a port list ends
+at most 1,000 cycles after the step or jump.
 
 When the restart has found its entry, o_mm_hold[p] takes the operation of
 the last SetAndHoldMAC or SetAndReleaseMAC entry at or before that entry.

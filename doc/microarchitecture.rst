@@ -630,6 +630,37 @@ An entry is compared against its own end six cycles after the edge that
 started it: four cycles set up its end time from the bank and two compare it.
 A cycle end with a pending change takes seven. The limit of 16 ns on entry
 intervals and cycle times in the specification follows from these figures.
+An event keeps every compare whose edge it does not replace. An entry end
+retires only the entry compare, and the placement of a change loads the
+cycle end again without a flush unless it moves that end to the change time.
+
+These figures also bound the advance of the time that the lists follow. Let
+the sample of cycle k be the first at or after an edge E, so the sample of
+cycle k - 1 lies before E. The next edge lies at least 16 ns after E, and
+its compare takes the sample of cycle k + 6 first (k + 7 for a cycle end
+with a pending change). It is met in time if the samples of cycles k + 5
+(k + 6) still lie before it, which holds whenever the time advances by at
+most 16 ns from cycle k - 1 to cycle k + 6, over seven cycles. The 480 MHz
+time advances by 14 or 15 ns in seven cycles. A time that advances by 3 ns
+in every cycle reaches 18 ns in six, so the absence of a jump (more than
+3 ns in one cycle) is not enough. The gate list edge testbench runs its
+change and cut cases also on a time that advances by 16 ns in every seven
+cycles.
+
+An extension changes only an entry whose end reaches the nominal cycle end.
+When the change is placed, that end lies at least 90 ns ahead, and the entry
+is clipped again against the new length. When the cycle start itself is
+extended, the first entry has long been set up, and its new end is loaded
+at once from the unclipped end, which is summed from the cycle start and
+compared with the change time in halves every cycle. Both stay within the
+seven cycles above.
+
+A jump past k edges would leave the list about 6k cycles behind, because it
+applies one edge per event. rbt_sched_time therefore gives o_time_jump for a
+forward move of more than 3 ns that is not a step, from the same carry-save
+test as the step with the constant 3 in place of the threshold, and
+rbt_sched restarts the port lists on a step or a jump. The OR of the two
+adds one gate ahead of the step decode of each engine.
 While a change is pending, its time is also compared on its own, so that a
 change a few cycles after a cycle start does not wait for the placement of
 that cycle end.

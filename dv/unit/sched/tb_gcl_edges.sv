@@ -128,13 +128,19 @@ module tb_gcl_edges;
   // --------------------------------------------------------------------------
   // Time unit
   // --------------------------------------------------------------------------
+  // The fast time advances by 16 ns in every seven cycles, the most under
+  // which the Gate Control Lists rule holds.
+  localparam int FAST_STEPS_NS[7] = '{3, 2, 2, 3, 2, 2, 2};
+
   longint unsigned time_fs;
   int              cycles;
+  bit              fast_time;
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
-    time_fs = time_fs + CYCLE_FS;
+    if (fast_time) time_fs = time_fs + 1_000_000 * longint'(FAST_STEPS_NS[cycles%7]);
+    else time_fs = time_fs + CYCLE_FS;
     time_ns <= time_fs / 1_000_000;
   end
 
@@ -373,7 +379,7 @@ module tb_gcl_edges;
     longint intvs[$];
     longint cyc;
     longint ahead;
-    case_name = "extension";
+    if (!fast_time) case_name = "extension";
     for (int n = 0; n < count; n++) begin
       intvs = {};
       cyc   = 0;
@@ -394,7 +400,7 @@ module tb_gcl_edges;
     longint intvs[$];
     longint cyc;
     longint cut;
-    case_name = "cut entry";
+    if (!fast_time) case_name = "cut entry";
     for (int n = 0; n < count; n++) begin
       cyc   = $urandom_range(700, 1300);
       cut   = $urandom_range(1, 4);
@@ -414,7 +420,7 @@ module tb_gcl_edges;
   task automatic extended_first_entry(input int count);
     longint intvs[$];
     longint cyc;
-    case_name = "extended first entry";
+    if (!fast_time) case_name = "extended first entry";
     for (int n = 0; n < count; n++) begin
       cyc   = $urandom_range(16, 24);
       intvs = {};
@@ -455,6 +461,7 @@ module tb_gcl_edges;
     errors        = 0;
     checked       = 0;
     cycles        = 0;
+    fast_time     = 1'b0;
     changes       = 0;
     refusals      = 0;
     extended      = 0;
@@ -478,10 +485,18 @@ module tb_gcl_edges;
     extended_first_entry(200);
     run_case("extended first entry");
 
+    // the same at the fastest time
+    fast_time = 1'b1;
+    case_name = "fast time";
+    extension_of_short_entries(100);
+    cut_last_entry(10);
+    extended_first_entry(100);
+    run_case("fast time");
+
     foreach (case_totals[name]) $display("  %-22s %0d errors", name, case_totals[name]);
     $display("%0d changes (%0d extended, %0d refused), %0d cycles checked, %0d errors", changes,
              extended, refusals, checked, errors);
-    if (errors == 0 && extended > 300 && checked > 100_000) $display("TEST PASSED");
+    if (errors == 0 && extended > 400 && checked > 100_000) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
   end
