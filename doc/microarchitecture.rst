@@ -713,13 +713,14 @@ this adds only the result cycle.
 The port scheduler applies the operation of each entry in the cycle the
 entry starts (o_entry_start). An entry that no sample falls in never starts
 in this sense, because the cycle end or the swap is taken ahead of an entry
-end met by the same sample. The engine therefore gives a lead payload with
-the entry start, which the port applies first: the entry that the cycle end
-cut, or at a swap the oper cycle start passed before the change time and
-otherwise the entry that the change cut, when that entry starts before the
-change time. The entry end is compared with the change time in halves every
-cycle, ready for that test. After a restart the lead carries the operation
-kept by the walk.
+end met by the same sample. The engine therefore gives, with the entry
+start, a lead operation that the port applies first. It is the operation of
+the entry that the cycle end cut. At a swap it is that of the first entry of
+an oper cycle that started before the change time, or else that of the entry
+that the change cut, if that entry starts before the change time. The entry
+end is compared with the change time in halves every cycle, ready for that
+test. After a restart the lead carries the operation kept by the walk. Only
+hold and release are passed as a lead.
 
 4 Storage and Timing
 ====================

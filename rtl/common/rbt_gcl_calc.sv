@@ -42,7 +42,7 @@ module rbt_gcl_calc
     output logic [INTERVAL_W-1:0] o_restart_interval,
     output logic [     OFF_W-1:0] o_restart_offset,
     output logic                  o_restart_lead_valid,
-    output logic [ PAYLOAD_W-1:0] o_restart_lead,
+    output logic [      OP_W-1:0] o_restart_lead,
     output logic [    TIME_W-1:0] o_restart_time,
 
     // change time results
@@ -146,9 +146,9 @@ module rbt_gcl_calc
   logic  [     OFF_W-1:0] found_start_r;
   logic                   test_holds;
   logic                   before_vld_r;
-  logic  [ PAYLOAD_W-1:0] before_pay_r;
+  logic  [      OP_W-1:0] before_op_r;
   logic                   cycle_vld_r;
-  logic  [ PAYLOAD_W-1:0] cycle_pay_r;
+  logic  [      OP_W-1:0] cycle_op_r;
 
   // free-running arithmetic
   logic  [    TIME_W-1:0] base_sel_r;
@@ -344,10 +344,10 @@ module rbt_gcl_calc
       found_start_r <= test_start_r;
     end
     if (walking && test_vld_r && !found_r && test_holds) begin
-      before_pay_r <= test_pay_r;
+      before_op_r <= test_pay_r[PAYLOAD_W-1-:OP_W];
     end
     if (walking && test_vld_r && test_holds) begin
-      cycle_pay_r <= test_pay_r;
+      cycle_op_r <= test_pay_r[PAYLOAD_W-1-:OP_W];
     end
   end
 
@@ -533,7 +533,7 @@ module rbt_gcl_calc
   assign o_restart_interval = found_intv_r;
   assign o_restart_offset = found_start_r;
   assign o_restart_lead_valid = before_vld_r || cycle_vld_r;
-  assign o_restart_lead = before_vld_r ? before_pay_r : cycle_pay_r;
+  assign o_restart_lead = before_vld_r ? before_op_r : cycle_op_r;
   assign o_restart_time = snap_r;
   assign o_computing = ch_req_r;
   assign o_change_time = change_r;

@@ -48,7 +48,7 @@ module rbt_gcl_engine
     output logic [     IDX_W-1:0] o_entry_idx,
     output logic                  o_entry_start,
     output logic                  o_lead_valid,
-    output logic [ PAYLOAD_W-1:0] o_lead_payload,
+    output logic [      OP_W-1:0] o_lead_operation,
     output logic                  o_running,
     output logic                  o_restarting,
     output logic                  o_computing,
@@ -149,8 +149,8 @@ module rbt_gcl_engine
   logic                   swap_nxt;
   logic                   lead_valid_r;
   logic                   lead_valid_nxt;
-  logic  [ PAYLOAD_W-1:0] lead_pay_r;
-  logic  [ PAYLOAD_W-1:0] lead_pay_nxt;
+  logic  [      OP_W-1:0] lead_op_r;
+  logic  [      OP_W-1:0] lead_op_nxt;
   logic                   ent_hi_lt_r;
   logic                   ent_hi_eq_r;
   logic                   ent_lo_lt_r;
@@ -225,7 +225,7 @@ module rbt_gcl_engine
   logic  [ PAYLOAD_W-1:0] calc_restart_pay;
   logic  [INTERVAL_W-1:0] calc_restart_intv;
   logic                   calc_restart_lead_valid;
-  logic  [ PAYLOAD_W-1:0] calc_restart_lead;
+  logic  [      OP_W-1:0] calc_restart_lead;
   logic  [     OFF_W-1:0] calc_restart_off;
   logic  [    TIME_W-1:0] calc_restart_time;
   logic                   calc_computing;
@@ -458,7 +458,7 @@ module rbt_gcl_engine
     entry_start_nxt = 1'b0;
     swap_nxt        = 1'b0;
     lead_valid_nxt  = 1'b0;
-    lead_pay_nxt    = lead_pay_r;
+    lead_op_nxt     = lead_op_r;
     ent_edge_nxt    = ent_edge_r;
     ent_vld_nxt     = ent_vld_r;
     cyc_edge_nxt    = cyc_edge_r;
@@ -511,10 +511,10 @@ module rbt_gcl_engine
       // an oper cycle start passed before the change, or an entry cut by it
       if (walking && cyc_hit && !cyc_swap_r && first_holds) begin
         lead_valid_nxt = 1'b1;
-        lead_pay_nxt   = e0_oper_pay;
+        lead_op_nxt    = e0_oper_pay[PAYLOAD_W-1-:OP_W];
       end else if (walking && ent_hit && ent_early && next_holds) begin
         lead_valid_nxt = 1'b1;
-        lead_pay_nxt   = next_pay_r;
+        lead_op_nxt    = next_pay_r[PAYLOAD_W-1-:OP_W];
       end
     end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
@@ -532,7 +532,7 @@ module rbt_gcl_engine
       // the last entry, cut by the cycle end
       if (ent_hit && next_holds) begin
         lead_valid_nxt = 1'b1;
-        lead_pay_nxt   = next_pay_r;
+        lead_op_nxt    = next_pay_r[PAYLOAD_W-1-:OP_W];
       end
     end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
@@ -635,7 +635,7 @@ module rbt_gcl_engine
       start_off_nxt   = calc_restart_off;
       entry_start_nxt = 1'b1;
       lead_valid_nxt  = calc_restart_lead_valid;
-      lead_pay_nxt    = calc_restart_lead;
+      lead_op_nxt     = calc_restart_lead;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
@@ -741,7 +741,7 @@ module rbt_gcl_engine
     ent_edge_r   <= ent_edge_nxt;
     cyc_edge_r   <= cyc_edge_nxt;
     su_lo_r      <= su_lo_nxt;
-    lead_pay_r   <= lead_pay_nxt;
+    lead_op_r    <= lead_op_nxt;
     if (calc_restart_done) begin
       aim_r <= calc_restart_time;
     end
@@ -755,7 +755,7 @@ module rbt_gcl_engine
   assign o_entry_idx = idx_r;
   assign o_entry_start = entry_start_r;
   assign o_lead_valid = lead_valid_r;
-  assign o_lead_payload = lead_pay_r;
+  assign o_lead_operation = lead_op_r;
   assign o_running = walking || (mode_r == MODE_RESTART);
   assign o_restarting = (mode_r == MODE_RESTART) || (mode_r == MODE_ALIGN);
   assign o_computing = calc_computing;

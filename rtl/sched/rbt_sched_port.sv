@@ -106,7 +106,7 @@ module rbt_sched_port
   logic [  PAYLOAD_W-1:0]                  payload;
   logic                                    entry_start;
   logic                                    lead_valid;
-  logic [  PAYLOAD_W-1:0]                  lead_payload;
+  logic [            1:0]                  lead_op;
   logic                                    running;
   logic                                    restarting;
   logic                                    pending;
@@ -218,7 +218,7 @@ module rbt_sched_port
       .o_entry_idx      (entry_idx),
       .o_entry_start    (entry_start),
       .o_lead_valid     (lead_valid),
-      .o_lead_payload   (lead_payload),
+      .o_lead_operation (lead_op),
       .o_running        (running),
       .o_restarting     (restarting),
       .o_computing      (computing),
@@ -292,10 +292,9 @@ module rbt_sched_port
   // comes first as the lead.
   always_comb begin
     hold = hold_r;
-    if (entry_start && lead_valid && lead_payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
+    if (entry_start && lead_valid && lead_op == OP_HOLD) begin
       hold = 1'b1;
-    end else if (entry_start && lead_valid
-                 && lead_payload[PAYLOAD_W-1:NUM_CLASSES] == OP_RELEASE) begin
+    end else if (entry_start && lead_valid && lead_op == OP_RELEASE) begin
       hold = 1'b0;
     end
     if (entry_start && payload[PAYLOAD_W-1:NUM_CLASSES] == OP_HOLD) begin
