@@ -266,9 +266,7 @@ module rbt_gcl_engine
   end
 
   always_ff @(posedge i_clk) begin
-    open_lo_r <= (HALF_W + 1)'(fast_sum(
-        SUM_W'(cs_r[HALF_W-1:0]), SUM_W'(sum_r[HALF_W-1:0]), 1'b0
-    ));
+    open_lo_r <= (HALF_W + 1)'(fast_sum(SUM_W'(cs_r[HALF_W-1:0]), SUM_W'(sum_r[HALF_W-1:0]), 1'b0));
     open_small_r <= (sum_r[OFF_W-1:HALF_W] == '0);
     open_hi_lt_r <= open_edge[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
     open_hi_eq_r <= open_edge[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
@@ -353,37 +351,37 @@ module rbt_gcl_engine
       .NUM_W    (NUM_W),
       .OFF_W    (OFF_W)
   ) u_calc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_time_ns         (i_time_ns),
-      .i_step            (step),
-      .i_restart         (restart),
-      .i_commit          (i_commit),
-      .i_pending         (pending_r),
-      .i_oper_base       (oper_base_r),
-      .i_oper_cycle      (oper_cycle_r),
-      .i_oper_len        (oper_len_r),
-      .i_pend_base       (pend_base_r),
-      .i_pend_cycle      (pend_cycle_r),
-      .o_walk_rd         (calc_walk_rd),
-      .o_walk_idx        (calc_walk_idx),
-      .i_oper_payload    (oper_rpay),
-      .i_oper_interval   (oper_rintv),
-      .o_start_load      (calc_start_load),
-      .o_start           (calc_start),
-      .o_restart_done    (calc_restart_done),
-      .o_restart_idx     (calc_restart_idx),
-      .o_restart_payload (calc_restart_pay),
-      .o_restart_interval(calc_restart_intv),
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_time_ns           (i_time_ns),
+      .i_step              (step),
+      .i_restart           (restart),
+      .i_commit            (i_commit),
+      .i_pending           (pending_r),
+      .i_oper_base         (oper_base_r),
+      .i_oper_cycle        (oper_cycle_r),
+      .i_oper_len          (oper_len_r),
+      .i_pend_base         (pend_base_r),
+      .i_pend_cycle        (pend_cycle_r),
+      .o_walk_rd           (calc_walk_rd),
+      .o_walk_idx          (calc_walk_idx),
+      .i_oper_payload      (oper_rpay),
+      .i_oper_interval     (oper_rintv),
+      .o_start_load        (calc_start_load),
+      .o_start             (calc_start),
+      .o_restart_done      (calc_restart_done),
+      .o_restart_idx       (calc_restart_idx),
+      .o_restart_payload   (calc_restart_pay),
+      .o_restart_interval  (calc_restart_intv),
       .o_restart_lead_valid(calc_restart_lead_valid),
-      .o_restart_lead    (calc_restart_lead),
-      .o_restart_offset  (calc_restart_off),
-      .o_restart_time    (calc_restart_time),
-      .o_computing       (calc_computing),
-      .o_pending_set     (calc_pending_set),
-      .o_change_time     (change_r),
-      .o_change_next     (change_nxt),
-      .o_change_min      (change_min)
+      .o_restart_lead      (calc_restart_lead),
+      .o_restart_offset    (calc_restart_off),
+      .o_restart_time      (calc_restart_time),
+      .o_computing         (calc_computing),
+      .o_pending_set       (calc_pending_set),
+      .o_change_time       (change_r),
+      .o_change_next       (change_nxt),
+      .o_change_min        (change_min)
   );
 
   // --------------------------------------------------------------------------

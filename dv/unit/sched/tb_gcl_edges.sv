@@ -228,7 +228,7 @@ module tb_gcl_edges;
   int                              errors;
   int                              checked;
   bit                              check_en;
-  longint unsigned                 hist     [3];
+  longint unsigned                 hist        [3];
   logic            [PAYLOAD_W-1:0] exp1;
   logic            [PAYLOAD_W-1:0] exp2;
   string                           case_name;
@@ -324,8 +324,8 @@ module tb_gcl_edges;
     end
     earliest = longint'(change_min);
     change_m = longint'(change_time);
-    refuse_m = oper_m.valid && extends_cycle(oper_m, change_m)
-             && containing_start(oper_m, change_m) < earliest;
+    refuse_m = oper_m.valid && extends_cycle(oper_m, change_m) &&
+        containing_start(oper_m, change_m) < earliest;
     if (!refuse_m) begin
       pending_m = 1'b1;
       if (oper_m.valid && extends_cycle(oper_m, change_m)) extended++;
@@ -376,7 +376,7 @@ module tb_gcl_edges;
   // extension is three cycles, so that every change extends the cycle before
   // it, in turn at its placement and at the start of that cycle.
   task automatic extension_of_short_entries(input int count);
-    longint intvs[$];
+    longint intvs [$];
     longint cyc;
     longint ahead;
     if (!fast_time) case_name = "extension";

@@ -361,7 +361,7 @@ module tb_gcl_short;
 
   task automatic run_list(input int n, input kind_e kind);
     bit compliant;
-    compliant = (kind == KIND_MINIMUM || kind == KIND_ABOVE || kind == KIND_JUMP);
+    compliant  = (kind == KIND_MINIMUM || kind == KIND_ABOVE || kind == KIND_JUMP);
     full_check = full_check && compliant;
     load_list(n, kind);
     do_commit();
@@ -426,8 +426,9 @@ module tb_gcl_short;
       errors++;
       $error("%0d steps declared, expected %0d", step_count, steps_sent);
     end
-    $display("checked %0d cycles, %0d restarts (%0d steps, %0d jumps), longest %0d cycles, %0d errors",
-             checked, restarts, steps_sent, jumps_sent, restart_max, errors);
+    $display(
+        "checked %0d cycles, %0d restarts (%0d steps, %0d jumps), longest %0d cycles, %0d errors",
+        checked, restarts, steps_sent, jumps_sent, restart_max, errors);
     if (errors == 0 && checked > 10000 && restarts == steps_sent + jumps_sent)
       $display("TEST PASSED");
     else $error("TEST FAILED");

@@ -1092,8 +1092,8 @@ module tb_sched
   endtask
 
   task automatic test_steps();
-    logic   [ 7:0] g1    [] = '{8'h03, 8'h0C, 8'h30, 8'hC0};
-    longint        i1    [] = '{1000, 2000, 3000, 4000};
+    logic   [ 7:0] g1     [] = '{8'h03, 8'h0C, 8'h30, 8'hC0};
+    longint        i1     [] = '{1000, 2000, 3000, 4000};
     logic   [31:0] count;
     logic   [31:0] status;
     $display("[%0d] time steps on port 6", cycles);

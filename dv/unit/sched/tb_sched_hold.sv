@@ -17,52 +17,52 @@ module tb_sched_hold;
   localparam logic [1:0] OP_HOLD = 2'd1;
   localparam logic [1:0] OP_RELEASE = 2'd2;
 
-  logic                                   clk = 1'b0;
-  logic                                   rst_n;
-  logic [     TIME_W-1:0]                 time_ns;
-  logic                                   time_step;
-  logic [     TIME_W-1:0]                 admin_base;
-  logic [ INTERVAL_W-1:0]                 admin_cycle;
-  logic [   LIST_IDX_W:0]                 admin_len;
-  logic                                   commit;
-  logic                                   mem_req;
-  logic                                   mem_write;
-  logic [ LIST_IDX_W-1:0]                 mem_idx;
-  logic [            9:0]                 mem_wpayload;
-  logic [ INTERVAL_W-1:0]                 mem_winterval;
-  logic                                   mem_ready;
-  logic [NUM_CLASSES-1:0]                 gate_state;
-  logic                                   mm_hold;
-  logic                                   init_done;
-  logic                                   restarting;
-  logic                                   change_valid;
-  logic                                   swap;
-  logic                                   copying;
-  logic [     TIME_W-1:0]                 change_time;
-  head_t [NUM_CLASSES-1:0]                head;
+  logic                                                     clk = 1'b0;
+  logic                                                     rst_n;
+  logic  [     TIME_W-1:0]                                  time_ns;
+  logic                                                     time_step;
+  logic  [     TIME_W-1:0]                                  admin_base;
+  logic  [ INTERVAL_W-1:0]                                  admin_cycle;
+  logic  [   LIST_IDX_W:0]                                  admin_len;
+  logic                                                     commit;
+  logic                                                     mem_req;
+  logic                                                     mem_write;
+  logic  [ LIST_IDX_W-1:0]                                  mem_idx;
+  logic  [            9:0]                                  mem_wpayload;
+  logic  [ INTERVAL_W-1:0]                                  mem_winterval;
+  logic                                                     mem_ready;
+  logic  [NUM_CLASSES-1:0]                                  gate_state;
+  logic                                                     mm_hold;
+  logic                                                     init_done;
+  logic                                                     restarting;
+  logic                                                     change_valid;
+  logic                                                     swap;
+  logic                                                     copying;
+  logic  [     TIME_W-1:0]                                  change_time;
+  head_t [NUM_CLASSES-1:0]                                  head;
 
   // Outputs the checks do not use.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [            1:0]                                  deq_valid;
-  logic [            1:0][     CLASS_W-1:0]               deq_class;
-  logic [            1:0]                                  chan_idle;
-  logic                                                    analyze_done;
-  logic [            9:0]                                  mem_rpayload;
-  logic [ INTERVAL_W-1:0]                                  mem_rinterval;
-  logic                                                    running;
-  logic [     TIME_W-1:0]                                  change_min;
-  logic                                                    refused;
-  logic [     TIME_W-1:0]                                  oper_base;
-  logic [ INTERVAL_W-1:0]                                  oper_cycle;
-  logic [ INTERVAL_W-1:0]                                  oper_ext;
-  logic [   LIST_IDX_W:0]                                  oper_len;
-  logic [ LIST_IDX_W-1:0]                                  entry_idx;
-  logic [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] closed_max;
-  logic [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] open_min;
-  logic [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_closed;
-  logic [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] trail_closed;
-  logic [     TIME_W-1:0]                                  time_sampled;
-  logic [           31:0]                                  step_count;
+  logic  [            1:0]                                  deq_valid;
+  logic  [            1:0][    CLASS_W-1:0]                 deq_class;
+  logic  [            1:0]                                  chan_idle;
+  logic                                                     analyze_done;
+  logic  [            9:0]                                  mem_rpayload;
+  logic  [ INTERVAL_W-1:0]                                  mem_rinterval;
+  logic                                                     running;
+  logic  [     TIME_W-1:0]                                  change_min;
+  logic                                                     refused;
+  logic  [     TIME_W-1:0]                                  oper_base;
+  logic  [ INTERVAL_W-1:0]                                  oper_cycle;
+  logic  [ INTERVAL_W-1:0]                                  oper_ext;
+  logic  [   LIST_IDX_W:0]                                  oper_len;
+  logic  [ LIST_IDX_W-1:0]                                  entry_idx;
+  logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] closed_max;
+  logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] open_min;
+  logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_closed;
+  logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] trail_closed;
+  logic  [     TIME_W-1:0]                                  time_sampled;
+  logic  [           31:0]                                  step_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always #1.0417 clk = ~clk;
@@ -179,15 +179,15 @@ module tb_sched_hold;
     longint     intv[8];
   } list_t;
 
-  list_t      seg_list [MAX_SEGS];
-  longint     seg_time [MAX_SEGS];
-  int         num_segs;
-  int         cur_seg;
-  longint     cyc_start;
-  int         next_idx;
-  longint     next_at;
-  logic [7:0] gates_m;
-  bit         hold_m;
+  list_t        seg_list  [MAX_SEGS];
+  longint       seg_time  [MAX_SEGS];
+  int           num_segs;
+  int           cur_seg;
+  longint       cyc_start;
+  int           next_idx;
+  longint       next_at;
+  logic   [7:0] gates_m;
+  bit           hold_m;
 
   function automatic longint modulo(longint a, longint b);
     longint r;
@@ -290,21 +290,21 @@ module tb_sched_hold;
   // time is at or after the edge, so each must equal the model at one of the
   // two samples before. While the list restarts the gates are closed and
   // the hold is not checked.
-  int              errors;
-  int              checked;
-  int              hold_edges;
-  int              restarts;
-  int              restart_age;
-  bit              check_en;
-  bit              in_restart;
-  bit              step_seen;
-  int              settle;
-  longint unsigned hist           [3];
-  logic      [7:0] gates_prev;
-  bit              hold_prev;
-  bit              hold_seen;
-  string           case_name;
-  int              case_errors;
+  int                    errors;
+  int                    checked;
+  int                    hold_edges;
+  int                    restarts;
+  int                    restart_age;
+  bit                    check_en;
+  bit                    in_restart;
+  bit                    step_seen;
+  int                    settle;
+  longint unsigned       hist        [3];
+  logic            [7:0] gates_prev;
+  bit                    hold_prev;
+  bit                    hold_seen;
+  string                 case_name;
+  int                    case_errors;
 
   always @(posedge clk) begin
     hist[2]    = hist[1];
@@ -347,8 +347,14 @@ module tb_sched_hold;
           errors++;
           case_errors++;
           if (errors < 20)
-            $error("%s: t=%0d gates %h expected %h or %h", case_name, hist[1], gate_state,
-                   gates_m, gates_prev);
+            $error(
+                "%s: t=%0d gates %h expected %h or %h",
+                case_name,
+                hist[1],
+                gate_state,
+                gates_m,
+                gates_prev
+            );
         end
         if (mm_hold !== hold_m && mm_hold !== hold_prev) begin
           errors++;
@@ -436,9 +442,9 @@ module tb_sched_hold;
 
   // Interface Specification, Gate Control Lists: a 1,000 ns list that holds,
   // sets and releases
-  logic [1:0] three_ops  [$] = '{OP_HOLD, OP_SET, OP_RELEASE};
-  logic [7:0] three_gates[$] = '{8'hFF, 8'h0F, 8'hF0};
-  longint     three_intvs[$] = '{300, 300, 400};
+  logic   [1:0] three_ops  [$] = '{OP_HOLD, OP_SET, OP_RELEASE};
+  logic   [7:0] three_gates[$] = '{8'hFF, 8'h0F, 8'hF0};
+  longint       three_intvs[$] = '{300, 300, 400};
 
   task automatic start_three(input longint shift);
     load_list(three_ops, three_gates, three_intvs, 1000);
@@ -464,8 +470,7 @@ module tb_sched_hold;
         for (int at_hold = 0; at_hold < 2; at_hold++) begin
           start_three(shift);
           load_list(set_op, set_gates, set_intv, 500);
-          commit_list(oper_start_after(longint'(time_ns) + 400) + (at_hold ? 0 : 600)
-                      + offsets[k]);
+          commit_list(oper_start_after(longint'(time_ns) + 400) + (at_hold ? 0 : 600) + offsets[k]);
           wait_until(seg_time[num_segs-1] + 1500);
         end
       end
@@ -501,9 +506,9 @@ module tb_sched_hold;
     wait_until(seg_time[num_segs-1] + 1000);
     for (int n = 0; n < count; n++) begin
       wait_until(oper_start_after(longint'(time_ns)) + $urandom_range(0, 999));
-      step_to_ns = longint'(time_ns) + ((n % 2 == 0) ? $urandom_range(1_001, 9_999)
-                                                      : -$urandom_range(1, 9_999));
-      step_req   = 1'b1;
+      step_to_ns = longint'(time_ns) +
+          ((n % 2 == 0) ? $urandom_range(1_001, 9_999) : -$urandom_range(1, 9_999));
+      step_req = 1'b1;
       @(posedge clk);
       @(negedge clk);
       wait_until(longint'(time_ns) + 3000);

@@ -67,9 +67,9 @@ module tb_sched_time;
     if ((steps_seen != seen_before) != expect_step || (jumps_seen != jumps_before) != expect_jump)
     begin
       errors++;
-      $error("%s: move of %0d ns with threshold %0d, step %0d jump %0d, expected %0d and %0d", what,
-             delta, thresh, steps_seen != seen_before, jumps_seen != jumps_before, expect_step,
-             expect_jump);
+      $error("%s: move of %0d ns with threshold %0d, step %0d jump %0d, expected %0d and %0d",
+             what, delta, thresh, steps_seen != seen_before, jumps_seen != jumps_before,
+             expect_step, expect_jump);
     end else begin
       $display("  %s: move of %0d ns, threshold %0d, step %0d, jump %0d", what, delta, thresh,
                steps_seen != seen_before, jumps_seen != jumps_before);
@@ -77,13 +77,13 @@ module tb_sched_time;
   endtask
 
   initial begin
-    errors        = 0;
-    steps_seen    = 0;
-    jumps_seen    = 0;
-    steps_total   = 0;
-    rst_n      = 1'b0;
-    thresh     = 32'd1000;
-    time_ns    = 64'h0000_0001_FFFF_FF00;
+    errors      = 0;
+    steps_seen  = 0;
+    jumps_seen  = 0;
+    steps_total = 0;
+    rst_n       = 1'b0;
+    thresh      = 32'd1000;
+    time_ns     = 64'h0000_0001_FFFF_FF00;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (8) begin
