@@ -478,9 +478,9 @@ It is ADMIN_BASE_TIME when the base lies at least 256 ns after T, and a base
 less than 256 ns ahead of T is handled as one in the past. The 256 ns cover
 the calculation, so the change time still lies ahead when it becomes valid.
 If the list is restarting (section 5.5) when the change is approved, or a
-time step comes before the change time is valid, the calculation is made
-again once any restart has found its entry, and T is sampled at that point.
-At the change time the admin list becomes the oper list. If no oper list
+time step or jump comes before the change time is valid, the calculation is
+made again once any restart has found its entry, and T is sampled at that
+point. At the change time the admin list becomes the oper list. If no oper list
 runs, the gates hold ADMIN_GATE_STATES until the change time.
 
 LIST_STATUS bit 0 (pending) is set by the CONFIG_CHANGE write and cleared
@@ -527,11 +527,11 @@ hold T + 256 ns of the last change time computed on the port.
 A change that is refused at its placement can show bit 3 for a few cycles
 before bits 0 and 3 clear, so software that waits for the change time polls
 until bit 3 is set or bit 0 is clear. The table and the refusal deadline hold
-when no time step falls between T and the change time. A step in that time
-restarts the list (section 5.5), the change keeps its change time and its
-T, and it is placed again by the same table against the restarted list. A
-change time that passes during the restart takes effect when the restart
-ends.
+when no time step or jump falls between T and the change time. A step or
+jump in that time restarts the list (section 5.5), the change keeps its
+change time and its T, and it is placed again by the same table against the
+restarted list. A change time that passes during the restart takes effect
+when the restart ends.
 
 5.3 Stream Gates
 ----------------
