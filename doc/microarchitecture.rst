@@ -648,12 +648,13 @@ change and cut cases also on a time that advances by 16 ns in every seven
 cycles.
 
 An extension changes only an entry whose end reaches the nominal cycle end.
-When the change is placed, that end lies at least 90 ns ahead, and the entry
-is clipped again against the new length. When the cycle start itself is
-extended, the first entry has long been set up, and its new end is loaded
-at once from the unclipped end, which is summed from the cycle start and
-compared with the change time in halves every cycle. Both stay within the
-seven cycles above.
+When the change is placed, that end lies about 90 ns ahead or more (the
+nominal end at or after T + 256 ns, the placement within about 165 ns of T),
+and the entry is clipped again against the new length. When the cycle start
+itself is extended, the first entry has already been set up, and its new end
+is loaded at once from the unclipped end, which is summed from the cycle
+start and compared with the change time in halves every cycle. Both stay
+within the seven cycles above.
 
 A jump past k edges would leave the list about 6k cycles behind, because it
 applies one edge per event. rbt_sched_time therefore gives o_time_jump for a
