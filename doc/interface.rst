@@ -152,10 +152,14 @@ discards every frame in flight when reset is asserted.
 --------
 
 i_time_ns is the 802.1AS time in nanoseconds from the time unit. It is
-sampled every cycle and normally advances by about 2.083 ns per cycle. A step
-is declared when the sampled time goes backward, or forward by more than
-TIME_STEP_THRESH ns in one cycle. After a step every gate list restarts as
-described in section 5.5.
+sampled every cycle and normally advances by about 2.083 ns per cycle, that
+is by 2 or 3 ns from one sample to the next. A step is declared when the
+sampled time goes backward, or forward by more than TIME_STEP_THRESH ns in
+one cycle. After a step every gate list restarts as described in section
+5.5. A forward move of more than 3 ns in one cycle that is not a step is a
+jump. A jump restarts every port list in the same way, but it is not
+counted in STEP_COUNT, and the stream gates follow their own rule for it
+(section 5.3).
 
 4 Frame Processing
 ==================
@@ -455,16 +459,25 @@ Entry i starts at the sum of the intervals of entries before it. The last
 entry is cut short at the cycle end, and if the intervals end before the
 cycle end the last entry state holds until then. o_gate_state[p] shows the
 gate states of the current entry. It changes in the first or second cycle
-whose sampled time is at or after the edge.
-Cycle n begins at the rising edge that samples i_time_ns, and an output that
-changes in cycle n takes its new value at that edge.
+whose sampled time is at or after the edge. This holds while the sampled
+time advances by at most 16 ns over any seven consecutive cycles, which the
+time of a 480 MHz clock (14 or 15 ns) meets. A time that advances by 3 ns in
+every cycle does not, although it makes no jump. After a step or a jump the
+list restarts instead (section 5.5). Cycle n begins at the rising edge that
+samples i_time_ns, and an output that changes in cycle n takes its new value
+at that edge.
 
 Every entry interval of a port list and its cycle time are at least 16 ns.
 This is a limit of this specification, and a list change that breaks it is
 refused (section 6.7).
 
 o_mm_hold[p] rises at the start of a SetAndHoldMAC entry and falls at the
-start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged.
+start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged. This
+holds also for an entry that no sample falls in, which happens when the cycle
+end or a list change cuts the entry to less than one cycle. Its operation
+takes effect with the first sample after its start, ahead of the operation
+of the entry shown from that sample. An entry that would start at or after
+the change time never runs, and its operation is not applied.
 
 5.2 List Change
 ---------------
@@ -478,9 +491,9 @@ It is ADMIN_BASE_TIME when the base lies at least 256 ns after T, and a base
 less than 256 ns ahead of T is handled as one in the past. The 256 ns cover
 the calculation, so the change time still lies ahead when it becomes valid.
 If the list is restarting (section 5.5) when the change is approved, or a
-time step comes before the change time is valid, the calculation is made
-again once any restart has found its entry, and T is sampled at that point.
-At the change time the admin list becomes the oper list. If no oper list
+time step or jump comes before the change time is valid, the calculation is
+made again once any restart has found its entry, and T is sampled at that
+point. At the change time the admin list becomes the oper list. If no oper list
 runs, the gates hold ADMIN_GATE_STATES until the change time.
 
 LIST_STATUS bit 0 (pending) is set by the CONFIG_CHANGE write and cleared
@@ -530,11 +543,11 @@ hold T + 256 ns of the last change time computed on the port.
 A change that is refused at its placement can show bit 3 for a few cycles
 before bits 0 and 3 clear, so software that waits for the change time polls
 until bit 3 is set or bit 0 is clear. The table and the refusal deadline hold
-when no time step falls between T and the change time. A step in that time
-restarts the list (section 5.5), the change keeps its change time and its
-T, and it is placed again by the same table against the restarted list. A
-change time that passes during the restart takes effect when the restart
-ends.
+when no time step or jump falls between T and the change time. A step or
+jump in that time restarts the list (section 5.5), the change keeps its
+change time and its T, and it is placed again by the same table against the
+restarted list. A change time that passes during the restart takes effect
+when the restart ends.
 
 5.3 Stream Gates
 ----------------
@@ -605,15 +618,22 @@ summaries read 0 while no change is pending.
 5.5 Time Steps
 --------------
 
-After a step every running list restarts. It finds its position in the cycle
-from the new time, which takes a few hundred cycles, and then continues from
-the entry that holds that position. A restarting port list keeps every gate
-of the port closed. The gates close at the first sample after the step, in
-place of any edge that this sample reaches, and they open again with the
-entry that holds the time at which the restart ends, which may lie in a
-later cycle than the one the restart began in. A pending change keeps its
-change time. The restart of a port list ends at most 1,000 cycles after the
-step.
+After a step every running list restarts, and so does every running port
+list after a jump (section 3.4). It finds its position in the cycle from the
+new time, which takes a few hundred cycles, and then continues from the
+entry that holds that position. A restarting port list keeps every gate of
+the port closed and sets LIST_STATUS bit 1. The gates close at the first
+sample after the step or jump, in place of any edge that this sample
+reaches, and they open again with the entry that holds the time at which the
+restart ends, which may lie in a later cycle than the one the restart began
+in. A pending change keeps its change time. The restart of a port list ends
+at most 1,000 cycles after the step or jump.
+
+When the restart has found its entry, o_mm_hold[p] takes the operation of
+the last SetAndHoldMAC or SetAndReleaseMAC entry at or before that entry.
+If there is none, it takes the operation of the last such entry that starts
+within the cycle, and a list without such entries leaves it unchanged. This
+happens before the gates open again.
 
 Let S be the cycle of the first sample after a step, so that the step is
 declared in cycle S + 1. A running stream gate restarts and keeps the state

@@ -633,6 +633,38 @@ An entry is compared against its own end six cycles after the edge that
 started it: four cycles set up its end time from the bank and two compare it.
 A cycle end with a pending change takes seven. The limit of 16 ns on entry
 intervals and cycle times in the specification follows from these figures.
+An event keeps every compare whose edge it does not replace. An entry end
+retires only the entry compare, and the placement of a change loads the
+cycle end again without a flush unless it moves that end to the change time.
+
+These figures also bound the advance of the time that the lists follow. Let
+the sample of cycle k be the first at or after an edge E, so the sample of
+cycle k - 1 lies before E. The next edge lies at least 16 ns after E, and
+its compare takes the sample of cycle k + 6 first (k + 7 for a cycle end
+with a pending change). It is met in time if the samples of cycles k + 5
+(k + 6) still lie before it, which holds whenever the time advances by at
+most 16 ns from cycle k - 1 to cycle k + 6, over seven cycles. The 480 MHz
+time advances by 14 or 15 ns in seven cycles. A time that advances by 3 ns
+in every cycle reaches 18 ns in six, so the absence of a jump (more than
+3 ns in one cycle) is not enough. The gate list edge testbench runs its
+change and cut cases also on a time that advances by 16 ns in every seven
+cycles.
+
+An extension changes only an entry whose end reaches the nominal cycle end.
+When the change is placed, that end lies about 90 ns ahead or more (the
+nominal end at or after T + 256 ns, the placement within about 165 ns of T),
+and the entry is clipped again against the new length. When the cycle start
+itself is extended, the first entry has already been set up, and its new end
+is loaded at once from the unclipped end, which is summed from the cycle
+start and compared with the change time in halves every cycle. Both stay
+within the seven cycles above.
+
+A jump past k edges would leave the list about 6k cycles behind, because it
+applies one edge per event. rbt_sched_time therefore gives o_time_jump for a
+forward move of more than 3 ns that is not a step, from the same carry-save
+test as the step with the constant 3 in place of the threshold, and
+rbt_sched restarts the port lists on a step or a jump. The OR of the two
+adds one gate ahead of the step decode of each engine.
 While a change is pending, its time is also compared on its own, so that a
 change a few cycles after a cycle start does not wait for the placement of
 that cycle end.
@@ -676,7 +708,23 @@ takes about 216 cycles (450 ns), so the walk always ends before that time,
 and the gates stay closed until it comes. The list
 then continues from the entry found, without catching up through entries
 that passed meanwhile. The gates therefore open 640 ns (307 cycles) plus the
-few cycles of step detection and compare after the step.
+few cycles of step detection and compare after the step. The walk goes on
+past the entry found to the last entry that starts in the cycle, and keeps
+the last hold or release operation at or before the entry found and the
+last one of the cycle. The longest walk reads the whole list in any case, so
+this adds only the result cycle.
+
+The port scheduler applies the operation of each entry in the cycle the
+entry starts (o_entry_start). An entry that no sample falls in never starts
+in this sense, because the cycle end or the swap is taken ahead of an entry
+end met by the same sample. The engine therefore gives, with the entry
+start, a lead operation that the port applies first. It is the operation of
+the entry that the cycle end cut. At a swap it is that of the first entry of
+an oper cycle that started before the change time, or else that of the entry
+that the change cut, if that entry starts before the change time. The entry
+end is compared with the change time in halves every cycle, ready for that
+test. After a restart the lead carries the operation kept by the walk. Only
+hold and release are passed as a lead.
 
 4 Storage and Timing
 ====================

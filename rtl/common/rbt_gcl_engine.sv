@@ -47,6 +47,8 @@ module rbt_gcl_engine
     output logic [ PAYLOAD_W-1:0] o_payload,
     output logic [     IDX_W-1:0] o_entry_idx,
     output logic                  o_entry_start,
+    output logic                  o_lead_valid,
+    output logic [      OP_W-1:0] o_lead_operation,
     output logic                  o_running,
     output logic                  o_restarting,
     output logic                  o_computing,
@@ -84,7 +86,8 @@ module rbt_gcl_engine
     SU_SUM,
     SU_CLIP,
     SU_ADD_LO,
-    SU_ADD_HI
+    SU_ADD_HI,
+    SU_RECLIP
   } su_e;
 
   // --------------------------------------------------------------------------
@@ -144,8 +147,28 @@ module rbt_gcl_engine
   logic                   entry_start_nxt;
   logic                   swap_r;
   logic                   swap_nxt;
+  logic                   lead_valid_r;
+  logic                   lead_valid_nxt;
+  logic  [      OP_W-1:0] lead_op_r;
+  logic  [      OP_W-1:0] lead_op_nxt;
+  logic                   ent_hi_lt_r;
+  logic                   ent_hi_eq_r;
+  logic                   ent_lo_lt_r;
+  logic                   ent_early;
+  logic                   next_holds;
+  logic                   first_holds;
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
+
+  // unclipped entry end, for an extension of the running cycle
+  logic  [      HALF_W:0] open_lo_r;
+  logic  [    TIME_W-1:0] open_edge;
+  logic                   open_small_r;
+  logic                   open_hi_lt_r;
+  logic                   open_hi_eq_r;
+  logic                   open_lo_lt_r;
+  logic                   open_early;
+  logic                   at_cycle_end;
 
   // edges and their compare pipeline
   logic  [    TIME_W-1:0] ent_edge_r;
@@ -201,6 +224,8 @@ module rbt_gcl_engine
   logic  [     IDX_W-1:0] calc_restart_idx;
   logic  [ PAYLOAD_W-1:0] calc_restart_pay;
   logic  [INTERVAL_W-1:0] calc_restart_intv;
+  logic                   calc_restart_lead_valid;
+  logic  [      OP_W-1:0] calc_restart_lead;
   logic  [     OFF_W-1:0] calc_restart_off;
   logic  [    TIME_W-1:0] calc_restart_time;
   logic                   calc_computing;
@@ -218,6 +243,36 @@ module rbt_gcl_engine
     next_in_cycle_r <= has_next_r && (end_off_r < cycle_len_r);
   end
 
+  // An extension moves only an entry end clipped at the nominal cycle end.
+  // The unclipped end and its compare with the change time are kept ready
+  // from the sum, so that the extension can load the new edge at once.
+  assign open_edge = {
+    open_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], open_lo_r[HALF_W-1:0]
+  };
+  assign open_early = open_small_r && (open_hi_lt_r || (open_hi_eq_r && open_lo_lt_r));
+  assign at_cycle_end = !(end_off_r < cycle_len_r);
+
+  // An entry that no sample falls in still applies its operation, ahead of
+  // that of the entry shown next. When a change is met by the same sample,
+  // the entry counts only if it starts before the change.
+  assign ent_early = ent_hi_lt_r || (ent_hi_eq_r && ent_lo_lt_r);
+  assign next_holds = moves_hold(next_pay_r[PAYLOAD_W-1-:OP_W]);
+  assign first_holds = moves_hold(e0_oper_pay[PAYLOAD_W-1-:OP_W]);
+
+  always_ff @(posedge i_clk) begin
+    ent_hi_lt_r <= ent_edge_r[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
+    ent_hi_eq_r <= ent_edge_r[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
+    ent_lo_lt_r <= ent_edge_r[HALF_W-1:0] < change_r[HALF_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    open_lo_r <= (HALF_W + 1)'(fast_sum(SUM_W'(cs_r[HALF_W-1:0]), SUM_W'(sum_r[HALF_W-1:0]), 1'b0));
+    open_small_r <= (sum_r[OFF_W-1:HALF_W] == '0);
+    open_hi_lt_r <= open_edge[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
+    open_hi_eq_r <= open_edge[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
+    open_lo_lt_r <= open_edge[HALF_W-1:0] < change_r[HALF_W-1:0];
+  end
+
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
@@ -230,7 +285,7 @@ module rbt_gcl_engine
       .i_entry_edge  (ent_edge_r),
       .o_entry_hit   (ent_hit),
       .i_cycle_valid (cyc_vld_r),
-      .i_cycle_keep  (!flush && !cyc_flush && cyc_vld_nxt),
+      .i_cycle_keep  (!cyc_flush && cyc_vld_nxt),
       .i_cycle_edge  (cyc_edge_r),
       .o_cycle_hit   (cyc_hit),
       .i_change_valid(pending_r),
@@ -296,35 +351,37 @@ module rbt_gcl_engine
       .NUM_W    (NUM_W),
       .OFF_W    (OFF_W)
   ) u_calc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_time_ns         (i_time_ns),
-      .i_step            (step),
-      .i_restart         (restart),
-      .i_commit          (i_commit),
-      .i_pending         (pending_r),
-      .i_oper_base       (oper_base_r),
-      .i_oper_cycle      (oper_cycle_r),
-      .i_oper_len        (oper_len_r),
-      .i_pend_base       (pend_base_r),
-      .i_pend_cycle      (pend_cycle_r),
-      .o_walk_rd         (calc_walk_rd),
-      .o_walk_idx        (calc_walk_idx),
-      .i_oper_payload    (oper_rpay),
-      .i_oper_interval   (oper_rintv),
-      .o_start_load      (calc_start_load),
-      .o_start           (calc_start),
-      .o_restart_done    (calc_restart_done),
-      .o_restart_idx     (calc_restart_idx),
-      .o_restart_payload (calc_restart_pay),
-      .o_restart_interval(calc_restart_intv),
-      .o_restart_offset  (calc_restart_off),
-      .o_restart_time    (calc_restart_time),
-      .o_computing       (calc_computing),
-      .o_pending_set     (calc_pending_set),
-      .o_change_time     (change_r),
-      .o_change_next     (change_nxt),
-      .o_change_min      (change_min)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_time_ns           (i_time_ns),
+      .i_step              (step),
+      .i_restart           (restart),
+      .i_commit            (i_commit),
+      .i_pending           (pending_r),
+      .i_oper_base         (oper_base_r),
+      .i_oper_cycle        (oper_cycle_r),
+      .i_oper_len          (oper_len_r),
+      .i_pend_base         (pend_base_r),
+      .i_pend_cycle        (pend_cycle_r),
+      .o_walk_rd           (calc_walk_rd),
+      .o_walk_idx          (calc_walk_idx),
+      .i_oper_payload      (oper_rpay),
+      .i_oper_interval     (oper_rintv),
+      .o_start_load        (calc_start_load),
+      .o_start             (calc_start),
+      .o_restart_done      (calc_restart_done),
+      .o_restart_idx       (calc_restart_idx),
+      .o_restart_payload   (calc_restart_pay),
+      .o_restart_interval  (calc_restart_intv),
+      .o_restart_lead_valid(calc_restart_lead_valid),
+      .o_restart_lead      (calc_restart_lead),
+      .o_restart_offset    (calc_restart_off),
+      .o_restart_time      (calc_restart_time),
+      .o_computing         (calc_computing),
+      .o_pending_set       (calc_pending_set),
+      .o_change_time       (change_r),
+      .o_change_next       (change_nxt),
+      .o_change_min        (change_min)
   );
 
   // --------------------------------------------------------------------------
@@ -398,6 +455,8 @@ module rbt_gcl_engine
     cs_nxt          = cs_r;
     entry_start_nxt = 1'b0;
     swap_nxt        = 1'b0;
+    lead_valid_nxt  = 1'b0;
+    lead_op_nxt     = lead_op_r;
     ent_edge_nxt    = ent_edge_r;
     ent_vld_nxt     = ent_vld_r;
     cyc_edge_nxt    = cyc_edge_r;
@@ -447,6 +506,14 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
+      // an oper cycle start passed before the change, or an entry cut by it
+      if (walking && cyc_hit && !cyc_swap_r && first_holds) begin
+        lead_valid_nxt = 1'b1;
+        lead_op_nxt    = e0_oper_pay[PAYLOAD_W-1-:OP_W];
+      end else if (walking && ent_hit && ent_early && next_holds) begin
+        lead_valid_nxt = 1'b1;
+        lead_op_nxt    = next_pay_r[PAYLOAD_W-1-:OP_W];
+      end
     end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
@@ -460,6 +527,11 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
+      // the last entry, cut by the cycle end
+      if (ent_hit && next_holds) begin
+        lead_valid_nxt = 1'b1;
+        lead_op_nxt    = next_pay_r[PAYLOAD_W-1-:OP_W];
+      end
     end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
@@ -501,6 +573,10 @@ module rbt_gcl_engine
           ent_vld_nxt = next_in_cycle_r;
           su_nxt = SU_IDLE;
         end
+        SU_RECLIP: begin
+          end_off_nxt = (sum_r >= cycle_len_r) ? cycle_len_r : sum_r;
+          su_nxt      = SU_ADD_LO;
+        end
         default: ;
       endcase
 
@@ -514,14 +590,34 @@ module rbt_gcl_engine
       if (ce_refuse) begin
         pending_nxt = 1'b0;
       end
-      // An entry whose edge is already set ends before the nominal cycle end,
-      // which the extension does not move. Any other is set up again.
+      // The extension changes only an entry that reaches the nominal cycle
+      // end. Its end is clipped again against the new length, or, once the
+      // unclipped end is ready, set at once: the entry then ends on its own
+      // interval before the change, or holds until it.
       if (ce_extend) begin
         cycle_len_nxt = OFF_W'(ce_extend_len);
-        if (su_r != SU_IDLE || !ent_vld_r) begin
-          ent_vld_nxt = 1'b0;
-          su_nxt      = SU_SUM;
-        end
+        case (su_r)
+          SU_CLIP, SU_RECLIP: begin
+            if (sum_r >= cycle_len_r) begin
+              su_nxt = SU_RECLIP;
+            end
+          end
+          SU_ADD_LO: begin
+            if (at_cycle_end) begin
+              ent_vld_nxt = 1'b0;
+              su_nxt      = SU_RECLIP;
+            end
+          end
+          SU_ADD_HI, SU_IDLE: begin
+            if (at_cycle_end) begin
+              ent_edge_nxt = open_edge;
+              ent_vld_nxt  = has_next_r && open_early;
+              end_off_nxt  = sum_r;
+              su_nxt       = SU_IDLE;
+            end
+          end
+          default: ;
+        endcase
       end
     end
 
@@ -536,6 +632,8 @@ module rbt_gcl_engine
       cur_intv_nxt    = calc_restart_intv;
       start_off_nxt   = calc_restart_off;
       entry_start_nxt = 1'b1;
+      lead_valid_nxt  = calc_restart_lead_valid;
+      lead_op_nxt     = calc_restart_lead;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
@@ -555,6 +653,7 @@ module rbt_gcl_engine
         cyc_edge_nxt = change_nxt;
         cyc_swap_nxt = 1'b1;
         cyc_vld_nxt  = 1'b1;
+        cyc_flush    = 1'b1;
       end else begin
         ce_place = walking;
       end
@@ -596,6 +695,7 @@ module rbt_gcl_engine
       has_next_r    <= 1'b0;
       entry_start_r <= 1'b0;
       swap_r        <= 1'b0;
+      lead_valid_r  <= 1'b0;
       refused_r     <= 1'b0;
       ent_vld_r     <= 1'b0;
       cyc_vld_r     <= 1'b0;
@@ -614,6 +714,7 @@ module rbt_gcl_engine
       has_next_r    <= has_next_nxt;
       entry_start_r <= entry_start_nxt;
       swap_r        <= swap_nxt;
+      lead_valid_r  <= lead_valid_nxt;
       refused_r     <= ce_refuse;
       ent_vld_r     <= ent_vld_nxt;
       cyc_vld_r     <= cyc_vld_nxt;
@@ -638,6 +739,7 @@ module rbt_gcl_engine
     ent_edge_r   <= ent_edge_nxt;
     cyc_edge_r   <= cyc_edge_nxt;
     su_lo_r      <= su_lo_nxt;
+    lead_op_r    <= lead_op_nxt;
     if (calc_restart_done) begin
       aim_r <= calc_restart_time;
     end
@@ -650,6 +752,8 @@ module rbt_gcl_engine
   assign o_payload = (mode_r == MODE_INIT || mode_r == MODE_IDLE) ? i_idle_payload : payload_r;
   assign o_entry_idx = idx_r;
   assign o_entry_start = entry_start_r;
+  assign o_lead_valid = lead_valid_r;
+  assign o_lead_operation = lead_op_r;
   assign o_running = walking || (mode_r == MODE_RESTART);
   assign o_restarting = (mode_r == MODE_RESTART) || (mode_r == MODE_ALIGN);
   assign o_computing = calc_computing;
@@ -691,6 +795,11 @@ module rbt_gcl_engine
   a_end_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     su_r == SU_ADD_LO |-> end_off_r <= cycle_len_r);
+  a_lead_with_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_valid_r |-> entry_start_r);
+  a_reload_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ce_load && !ce_flush && cyc_vld_r |-> ce_edge == cyc_edge_r && !ce_edge_swap);
   a_walk_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      su_r == SU_SUM |-> start_off_r <= cycle_len_r);
