@@ -83,6 +83,8 @@ module rbt_gcl_banks
   logic                  mem_ready_nxt;
   logic                  mem_rd_bank_r;
   logic                  mem_rd_bank_nxt;
+  logic                  mem_rd_r;
+  logic [   ENTRY_W-1:0] mem_rdata_r;
   logic                  mem_grant;
   logic                  mem_phys;
   logic                  scan_phys_r;
@@ -239,6 +241,7 @@ module rbt_gcl_banks
       copy_wr_r       <= 1'b0;
       mem_busy_r      <= 1'b0;
       mem_ready_r     <= 1'b0;
+      mem_rd_r        <= 1'b0;
     end else begin
       oper_bank_r     <= oper_bank_nxt;
       init_idx_r      <= init_idx_nxt;
@@ -251,6 +254,7 @@ module rbt_gcl_banks
       copy_wr_r       <= copy_wr_nxt;
       mem_busy_r      <= mem_busy_nxt;
       mem_ready_r     <= mem_ready_nxt;
+      mem_rd_r        <= mem_grant && !i_mem_write;
     end
   end
 
@@ -260,14 +264,23 @@ module rbt_gcl_banks
     scan_phys_r   <= admin_phys;
   end
 
+  // The word of a register read is kept from the cycle after the grant,
+  // because the walker, the copy or the scan may read the same RAM in that
+  // cycle and replace the RAM output before the read is answered.
+  always_ff @(posedge i_clk) begin
+    if (mem_rd_r) begin
+      mem_rdata_r <= ram_rdata[mem_rd_bank_r];
+    end
+  end
+
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign o_init_last            = (32'(init_idx_r) == LEN - 1);
   assign o_copying              = copy_r || copy_wr_r;
   assign o_mem_ready            = mem_ready_r;
-  assign o_mem_rpayload         = ram_rdata[mem_rd_bank_r][ENTRY_W-1:INTERVAL_W];
-  assign o_mem_rinterval        = ram_rdata[mem_rd_bank_r][INTERVAL_W-1:0];
+  assign o_mem_rpayload         = mem_rdata_r[ENTRY_W-1:INTERVAL_W];
+  assign o_mem_rinterval        = mem_rdata_r[INTERVAL_W-1:0];
   assign o_scan_payload         = ram_rdata[scan_phys_r][ENTRY_W-1:INTERVAL_W];
   assign o_scan_interval        = ram_rdata[scan_phys_r][INTERVAL_W-1:0];
   assign o_oper_payload         = oper_rdata[ENTRY_W-1:INTERVAL_W];
