@@ -1167,12 +1167,13 @@ The junction bound covers the swap itself. With J = 10 x (oper
 TRAIL_CLOSED[c] + oper CYCLE_EXT + admin LEAD_CLOSED[c]), it is n x B + K +
 (J + G + K when J is not 0) + D, where n follows the Bursts rule of section
 7.2 with (J + G + K when J is not 0) in place of Gate and T taken from the
-oper cycle time. While GATE_ENABLE is clear, both take T from UNGATED_CYCLE.
-The pending bound is the larger of the admin and junction bounds, and it is
-infinite when either of them is. RES_BOUND_ADMIN reports it. BOUND reads the
-larger of the oper and pending bounds as of the last accepted decision on the
-port, and 0xFFFFFFFF before the first one. A refused decision leaves BOUND
-unchanged.
+oper cycle time. While GATE_ENABLE is clear, both take T from UNGATED_CYCLE,
+and the admin bound, like the oper bound, has Gate 0. The junction bound
+keeps its J term. The pending bound is the larger of the admin and junction
+bounds, and it is infinite when either of them is. RES_BOUND_ADMIN reports it.
+BOUND reads the larger of the oper and pending bounds as of the last accepted
+decision on the port, and 0xFFFFFFFF before the first one. A refused decision
+leaves BOUND unchanged.
 
 7.4 Checks
 ----------

@@ -466,9 +466,11 @@ module rbt_admit_calc
     base_r <= burst_r + block_r;
     guard_block_r <= WIDE_W'(guard_sel_r) + block_r;
 
-    // gate
-    gate_oper_r <= (oper_sel_r.closed_max != '0) ? closed_oper + guard_block_r : '0;
-    gate_admin_r <= (admin_sel_r.closed_max != '0) ? closed_admin + guard_block_r : '0;
+    // gate, none while the port has its gates off
+    gate_oper_r <= (oper_sel_r.gated && (oper_sel_r.closed_max != '0)) ?
+        closed_oper + guard_block_r : '0;
+    gate_admin_r <= (admin_sel_r.gated && (admin_sel_r.closed_max != '0)) ?
+        closed_admin + guard_block_r : '0;
     guard_blocks_r <= guard_block_r + block_r;
     open_short_oper_r <= oper_sel_r.gated && (open_oper < base_r);
     open_short_admin_r <= admin_sel_r.gated && (open_admin < base_r);

@@ -174,7 +174,7 @@ module tb_admit;
   // Returns INF when infinite, and saturates a finite bound.
   function automatic longint list_bound(list_sum_t s, longint cycle_ns, longint b, longint k,
                                         longint g);
-    longint gate = (s.closed_max != 0) ? 10 * longint'(s.closed_max) + g + k : 0;
+    longint gate = (s.gated && s.closed_max != 0) ? 10 * longint'(s.closed_max) + g + k : 0;
     longint wait_n;
     if (s.gated && (10 * longint'(s.open_min) < b + k)) return INF;
     wait_n = bursts_wait(k + gate, b, cycle_ns);
@@ -290,7 +290,7 @@ module tb_admit;
   task automatic request(input int handle, input int port, input int tclass, input bit remove,
                          input int max_frame, input int fpi, input longint acc,
                          input longint budget, input bit flip_table, input string tag,
-                         input int expect_reason = -1);
+                         input int expect_reason = -1, input longint expect_oper = -1);
     logic   [31:0] status;
     logic   [31:0] bound_oper;
     logic   [31:0] bound_pend;
@@ -372,6 +372,11 @@ module tb_admit;
     if (exp_calc && (longint'(bound_oper) != exp_oper || longint'(bound_pend) != exp_pend)) begin
       $error("%s: bounds %0d/%0d, expected %0d/%0d", tag, bound_oper, bound_pend, exp_oper,
              exp_pend);
+      errors++;
+    end
+    if (expect_oper >= 0 && (exp_oper != expect_oper || longint'(bound_oper) != expect_oper)) begin
+      $error("%s: RES_BOUND_OPER %0d, model %0d, expected %0d", tag, bound_oper, exp_oper,
+             expect_oper);
       errors++;
     end
 
@@ -655,6 +660,24 @@ module tb_admit;
     // unmapped and read-only
     wr(A_STATUS, 32'd0, 1'b1);
     rd(16'h3000, value, 1'b1);
+
+    // ---------------- gates off ----------------
+    // Port 7 is a 1 Gb/s port without reservations. Its oper list closes
+    // classes 6 and 7 for 1.5 us of 30 us, but the port has GATE_ENABLE
+    // clear, so Gate is 0 and T is 10 x UNGATED_CYCLE. For class 7,
+    // B = 2 x W(200) = 35,840, K = W(1528) = 124,160 and n = 2.
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      oper_sum[7][c]       = gated_list(30000, (c >= 6) ? 1500 : 0, (c >= 6) ? 28500 : -1, 0, 0,
+                                        1'b1);
+      oper_sum[7][c].gated = 1'b0;
+    end
+    wr(16'h0140 + 16'(4 * 7), 32'd30000);
+    ungated_cycle[7] = 30000;
+    request(16, 7, 7, 0, 200, 2, 0, 1000000, 1'b0, "gates off, closed list", 0, 205840);
+    request(16, 7, 7, 1, 0, 0, 0, 0, 1'b0, "gates off, removal", 0);
+    for (int c = 0; c < NUM_CLASSES; c++) oper_sum[7][c] = open_list();
+    wr(16'h0140 + 16'(4 * 7), 32'd1000000);
+    ungated_cycle[7] = 1000000;
 
     // request queue full answers SLVERR; refused flipping requests wait for the table
     wr(A_CTRL, 32'd0 | (32'd2 << 4) | (32'd1 << 9));
