@@ -1044,7 +1044,8 @@ counts only in TX_ABORTS.
 RES_BOUND_OPER and RES_BOUND_ADMIN hold the bounds of the request class for
 an add that reached the bound check and for an accepted removal (after the
 removal), and 0 otherwise, as do every field of RES_STATUS but the queue count
-while no result is held. A finite bound saturates at 0xFFFFFFFE.
+while no result is held. A finite bound above 0xFFFFFFFE reads as 0xFFFFFFFE
+here and in BOUND.
 REQ_PUSH answers SLVERR when four requests are already queued. A write to
 RESIDUE or UNGATED_CYCLE of a port that holds admitted reservations answers
 SLVERR. The result
@@ -1189,6 +1190,9 @@ admin list:
 3. ACC_LAT + bound(p, c) is at most BUDGET, and the bound is finite.
 4. For every class k at or below c with reservations on p, bound(p, k)
    with the request included is at most HEADROOM[p][k].
+
+Here and in section 7.5 every bound is taken at its full value, however many
+bits it needs, and never in the saturated form that the registers show.
 
 An accepted add sets h in ADMITTED for p, updates the sums and the least
 headroom (BUDGET - ACC_LAT), and flips the stream table if asked, all at one

@@ -141,10 +141,10 @@ module rbt_admit
   logic                                                       calc_busy_r;
   logic                                                       calc_ran_r;
   logic                                                       calc_done;
-  logic      [ NUM_CLASSES-1:0][      LAT_W-1:0]              calc_burst_sum;
-  logic      [ NUM_CLASSES-1:0][      LAT_W-1:0]              calc_burst_sum_r;
-  logic      [       LAT_W-1:0]                               calc_new_burst;
-  logic      [       LAT_W-1:0]                               calc_new_burst_r;
+  logic      [ NUM_CLASSES-1:0][    BURST_W-1:0]              calc_burst_sum;
+  logic      [ NUM_CLASSES-1:0][    BURST_W-1:0]              calc_burst_sum_r;
+  logic      [     BURST_W-1:0]                               calc_new_burst;
+  logic      [     BURST_W-1:0]                               calc_new_burst_r;
   bound_t    [ NUM_CLASSES-1:0]                               calc_oper;
   bound_t    [ NUM_CLASSES-1:0]                               calc_pend;
   bound_t    [ NUM_CLASSES-1:0]                               calc_force;
@@ -157,8 +157,8 @@ module rbt_admit
   reason_e                                                    check_reason;
   reason_e                                                    decide_reason;
   logic                                                       params_differ;
-  logic      [         LAT_W:0]                               need;
-  logic      [         LAT_W:0]                               need_r;
+  logic      [       BOUND_W:0]                               need;
+  logic      [       BOUND_W:0]                               need_r;
   logic                                                       breaks;
   logic                                                       breaks_r;
   logic                                                       table_ready;
@@ -235,8 +235,8 @@ module rbt_admit
     result_in.reason = reason_r;
     result_in.id         = (cur_r.kind == KIND_SWAP) ? (HANDLE_W + 1)'(cur_r.port) : (HANDLE_W + 1)'(cur_r.handle);
     if ((cur_r.kind != KIND_SWAP) && calc_ran_r) begin
-      result_in.bound_oper = calc_oper[class_r].value;
-      result_in.bound_pend = calc_pend[class_r].value;
+      result_in.bound_oper = bound_image(calc_oper[class_r]);
+      result_in.bound_pend = bound_image(calc_pend[class_r]);
     end
   end
 
@@ -306,7 +306,7 @@ module rbt_admit
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (calc_pend[c].infinite || calc_oper[c].infinite) begin
-        calc_force[c] = '{infinite : 1'b1, value: LAT_INF};
+        calc_force[c] = '{infinite : 1'b1, value: '1};
       end else if (calc_pend[c].value > calc_oper[c].value) begin
         calc_force[c] = calc_pend[c];
       end else begin
@@ -318,11 +318,12 @@ module rbt_admit
   // The decision takes three steps after the bounds: the larger bound of
   // each class, then the budget sum and headroom compares, then the reason.
   always_comb begin
-    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(own_force_r.value);
+    need   = (BOUND_W + 1)'(cur_r.acc_lat) + (BOUND_W + 1)'(own_force_r.value);
     breaks = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (port_held_r[c] && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
-        if (calc_force_r[c].infinite || (calc_force_r[c].value > port_headroom_r[c])) begin
+        if (calc_force_r[c].infinite
+            || (calc_force_r[c].value > BOUND_W'(port_headroom_r[c]))) begin
           breaks = 1'b1;
         end
       end
@@ -345,7 +346,7 @@ module rbt_admit
     if (cur_r.kind == KIND_ADD) begin
       if (own_force_r.infinite) begin
         decide_reason = REASON_INFINITE;
-      end else if (need_r > (LAT_W + 1)'(cur_r.budget)) begin
+      end else if (need_r > (BOUND_W + 1)'(cur_r.budget)) begin
         decide_reason = REASON_BUDGET;
       end else if (breaks_r) begin
         decide_reason = REASON_BREAKS;
@@ -591,7 +592,7 @@ module rbt_admit
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (bound_wr_r[p]) begin
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            bound_r[p][c] <= calc_force_r[c].value;
+            bound_r[p][c] <= bound_image(calc_force_r[c]);
           end
         end
       end
@@ -606,9 +607,10 @@ module rbt_admit
   // first ten cycles after its start.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      calc_burst_sum[c] = (port_burst_r[c] > SUM_W'(LAT_MAX)) ? LAT_MAX : port_burst_r[c][LAT_W-1:0];
+      calc_burst_sum[c] = (port_burst_r[c] > SUM_W'(BURST_LIMIT)) ?
+          BURST_LIMIT : port_burst_r[c][BURST_W-1:0];
     end
-    calc_new_burst = (product_r > MULT_W'(LAT_MAX)) ? LAT_MAX : product_r[LAT_W-1:0];
+    calc_new_burst = BURST_W'(product_r);
   end
 
   always_ff @(posedge i_clk) begin

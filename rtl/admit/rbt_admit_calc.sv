@@ -10,18 +10,18 @@ module rbt_admit_calc
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                   i_start,
-    input logic                                   i_fast,
-    input logic      [NUM_CLASSES-1:0][LEN_W-1:0] i_qmax_sdu,
-    input logic      [NUM_CLASSES-1:0]            i_express,
-    input logic      [      LEN_W-1:0]            i_residue,
-    input logic      [ INTERVAL_W-1:0]            i_ungated_cycle,
-    input logic      [NUM_CLASSES-1:0][LAT_W-1:0] i_burst_sum,
-    input logic                                   i_new_valid,
-    input logic      [    CLASS_W-1:0]            i_new_class,
-    input logic      [      LAT_W-1:0]            i_new_burst,
-    input list_sum_t [NUM_CLASSES-1:0]            i_sum_oper,
-    input list_sum_t [NUM_CLASSES-1:0]            i_sum_admin,
+    input logic                                     i_start,
+    input logic                                     i_fast,
+    input logic      [NUM_CLASSES-1:0][  LEN_W-1:0] i_qmax_sdu,
+    input logic      [NUM_CLASSES-1:0]              i_express,
+    input logic      [      LEN_W-1:0]              i_residue,
+    input logic      [ INTERVAL_W-1:0]              i_ungated_cycle,
+    input logic      [NUM_CLASSES-1:0][BURST_W-1:0] i_burst_sum,
+    input logic                                     i_new_valid,
+    input logic      [    CLASS_W-1:0]              i_new_class,
+    input logic      [    BURST_W-1:0]              i_new_burst,
+    input list_sum_t [NUM_CLASSES-1:0]              i_sum_oper,
+    input list_sum_t [NUM_CLASSES-1:0]              i_sum_admin,
 
     output logic                     o_done,
     output bound_t [NUM_CLASSES-1:0] o_bound_oper,
@@ -49,7 +49,7 @@ module rbt_admit_calc
     ST_STORE
   } state_e;
 
-  localparam int unsigned WIDE_W = LAT_W + 6;
+  localparam int unsigned WIDE_W = LAT_W + 8;
   localparam int unsigned WAIT_W = WIDE_W + 4;
   localparam int unsigned HALF_W = WIDE_W / 2;
   localparam int unsigned NUM_STATES = int'(ST_STORE) + 1;
@@ -95,7 +95,6 @@ module rbt_admit_calc
   logic      [       WIDE_W-1:0]                 open_admin;
   logic      [       WIDE_W-1:0]                 junction_ns;
   logic      [       WIDE_W-1:0]                 junction_sum;
-  logic      [       WIDE_W-1:0]                 junction_sat;
   logic      [       WIDE_W-1:0]                 junction;
   logic      [       WIDE_W-1:0]                 gate_oper_r;
   logic      [       WIDE_W-1:0]                 gate_admin_r;
@@ -133,15 +132,15 @@ module rbt_admit_calc
     endcase
   endfunction
 
-  function automatic bound_t saturate(input logic [WAIT_W-1:0] value, input logic infinite);
+  function automatic bound_t limit(input logic [WAIT_W-1:0] value, input logic infinite);
     bound_t result;
     result.infinite = infinite;
     if (infinite) begin
       result.value = '1;
-    end else if (value > WAIT_W'(LAT_MAX)) begin
-      result.value = LAT_MAX;
+    end else if (value > WAIT_W'(BOUND_LIMIT)) begin
+      result.value = BOUND_LIMIT;
     end else begin
-      result.value = value[LAT_W-1:0];
+      result.value = value[BOUND_W-1:0];
     end
     return result;
   endfunction
@@ -400,15 +399,12 @@ module rbt_admit_calc
       .o_sum  (junction_sum)
   );
 
-  assign junction_sat = WIDE_W'((|junction_sum[WIDE_W-1:INTERVAL_W]) ?
-      '1 : junction_sum[INTERVAL_W-1:0]);
-
   rbt_admit_adder #(
       .WIDTH(WIDE_W)
   ) u_junction (
       .i_clk  (i_clk),
-      .i_a    (junction_sat << 3),
-      .i_b    (junction_sat << 1),
+      .i_a    (junction_sum << 3),
+      .i_b    (junction_sum << 1),
       .i_carry(1'b0),
       .o_sum  (junction)
   );
@@ -508,15 +504,15 @@ module rbt_admit_calc
     end
 
     if (step_r[ST_STORE]) begin
-      bound_oper_r[class_r] <= saturate(total[K_OPER], open_short_oper_r || !finite_r[K_OPER]);
+      bound_oper_r[class_r] <= limit(total[K_OPER], open_short_oper_r || !finite_r[K_OPER]);
       if (!admin_sel_r.valid) begin
         bound_pend_r[class_r] <= '0;
       end else if (open_short_admin_r || !finite_r[K_ADMIN] || !finite_r[K_JUNCTION]) begin
-        bound_pend_r[class_r] <= saturate(total[K_ADMIN], 1'b1);
+        bound_pend_r[class_r] <= limit(total[K_ADMIN], 1'b1);
       end else if (total[K_ADMIN] > total[K_JUNCTION]) begin
-        bound_pend_r[class_r] <= saturate(total[K_ADMIN], 1'b0);
+        bound_pend_r[class_r] <= limit(total[K_ADMIN], 1'b0);
       end else begin
-        bound_pend_r[class_r] <= saturate(total[K_JUNCTION], 1'b0);
+        bound_pend_r[class_r] <= limit(total[K_JUNCTION], 1'b0);
       end
     end
   end

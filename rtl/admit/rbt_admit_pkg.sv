@@ -7,6 +7,18 @@ package rbt_admit_pkg;
   localparam int unsigned LAT_W = 32;
   localparam logic [LAT_W-1:0] LAT_MAX = 32'hFFFF_FFFE;
   localparam logic [LAT_W-1:0] LAT_INF = 32'hFFFF_FFFF;
+
+  // A finite bound is carried up to 2^32, which is above every BUDGET and
+  // HEADROOM, so the checks compare it exactly. Only the reported value
+  // saturates at LAT_MAX.
+  localparam int unsigned BOUND_W = LAT_W + 1;
+  localparam logic [BOUND_W-1:0] BOUND_LIMIT = 33'h1_0000_0000;
+
+  // Burst sums are limited to 10 x 2^32, above T of the longest cycle. A
+  // burst that large leaves no n for the Bursts rule, as the whole sum would.
+  localparam int unsigned BURST_W = LAT_W + 4;
+  localparam logic [BURST_W-1:0] BURST_LIMIT = 36'hA_0000_0000;
+
   localparam int unsigned WIRE_W = 18;
   localparam int unsigned FPI_W = 16;
   localparam int unsigned BRIDGE_DELAY = 10000;  // 1.0 us in 0.1 ns units
@@ -49,8 +61,18 @@ package rbt_admit_pkg;
 
   typedef struct packed {
     logic infinite;
-    logic [LAT_W-1:0] value;
+    logic [BOUND_W-1:0] value;
   } bound_t;
+
+  // Register image of a bound
+  function automatic logic [LAT_W-1:0] bound_image(input bound_t bound);
+    if (bound.infinite) begin
+      return LAT_INF;
+    end else if (bound.value > BOUND_W'(LAT_MAX)) begin
+      return LAT_MAX;
+    end
+    return bound.value[LAT_W-1:0];
+  endfunction
 
   typedef struct packed {
     kind_e               kind;

@@ -11,7 +11,8 @@ module tb_admit;
   // --------------------------------------------------------------------------
   localparam longint DELAY = 10000;
   localparam longint SAT = 64'hFFFF_FFFE;
-  localparam longint INF = 64'hFFFF_FFFF;
+  localparam longint INF = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam longint INF_IMAGE = 64'hFFFF_FFFF;
   localparam int WATCHDOG = 4_000_000;
 
   localparam logic [15:0] A_HANDLE = 16'h000, A_CTRL = 16'h004, A_MAXF = 16'h008, A_FPI = 16'h00C;
@@ -171,7 +172,8 @@ module tb_admit;
     return INF;
   endfunction
 
-  // Returns INF when infinite, and saturates a finite bound.
+  // Returns INF when infinite. A finite bound is kept whole and saturates
+  // only where it is reported.
   function automatic longint list_bound(list_sum_t s, longint cycle_ns, longint b, longint k,
                                         longint g);
     longint gate = (s.gated && s.closed_max != 0) ? 10 * longint'(s.closed_max) + g + k : 0;
@@ -179,7 +181,12 @@ module tb_admit;
     if (s.gated && (10 * longint'(s.open_min) < b + k)) return INF;
     wait_n = bursts_wait(k + gate, b, cycle_ns);
     if (wait_n == INF) return INF;
-    return (wait_n + DELAY > SAT) ? SAT : wait_n + DELAY;
+    return wait_n + DELAY;
+  endfunction
+
+  function automatic longint reported(longint bound);
+    if (bound == INF) return INF_IMAGE;
+    return (bound > SAT) ? SAT : bound;
   endfunction
 
   // A port without gate control counts FPI in its UNGATED_CYCLE.
@@ -199,11 +206,9 @@ module tb_admit;
     if (sa.valid) begin
       longint admin_bound = list_bound(sa, cycle_admin, b, k, g);
       longint j_ns = longint'(so.trail_closed) + longint'(so.cycle_ext) + longint'(sa.lead_closed);
-      longint j, junction;
-      if (j_ns > 64'hFFFF_FFFF) j_ns = 64'hFFFF_FFFF;
-      j = 10 * j_ns;
-      junction = bursts_wait(k + ((j != 0) ? j + g + k : 0), b, cycle_oper);
-      if (junction != INF) junction = (junction + DELAY > SAT) ? SAT : junction + DELAY;
+      longint j = 10 * j_ns;
+      longint junction = bursts_wait(k + ((j != 0) ? j + g + k : 0), b, cycle_oper);
+      if (junction != INF) junction = junction + DELAY;
       if (admin_bound == INF || junction == INF) pend = INF;
       else pend = (admin_bound > junction) ? admin_bound : junction;
     end
@@ -237,7 +242,7 @@ module tb_admit;
     longint oper, pend;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       bounds(port, c, -1, 0, oper, pend);
-      bound_model[port][c] = force_bound(oper, pend);
+      bound_model[port][c] = reported(force_bound(oper, pend));
     end
   endfunction
 
@@ -297,6 +302,8 @@ module tb_admit;
     int            reason;
     longint        exp_oper = 0;
     longint        exp_pend = 0;
+    longint        shown_oper;
+    longint        shown_pend;
     bit            exp_calc = 1'b0;
     int            exp_reason = 0;
     longint        new_burst = longint'(fpi) * wire_units(max_frame, port);
@@ -369,12 +376,14 @@ module tb_admit;
              port, tclass, remove, reason, exp_reason);
       errors++;
     end
-    if (exp_calc && (longint'(bound_oper) != exp_oper || longint'(bound_pend) != exp_pend)) begin
-      $error("%s: bounds %0d/%0d, expected %0d/%0d", tag, bound_oper, bound_pend, exp_oper,
-             exp_pend);
+    shown_oper = reported(exp_oper);
+    shown_pend = reported(exp_pend);
+    if (exp_calc && (longint'(bound_oper) != shown_oper || longint'(bound_pend) != shown_pend)) begin
+      $error("%s: bounds %0d/%0d, expected %0d/%0d", tag, bound_oper, bound_pend, shown_oper,
+             shown_pend);
       errors++;
     end
-    if (expect_oper >= 0 && (exp_oper != expect_oper || longint'(bound_oper) != expect_oper)) begin
+    if (expect_oper >= 0 && (shown_oper != expect_oper || longint'(bound_oper) != expect_oper)) begin
       $error("%s: RES_BOUND_OPER %0d, model %0d, expected %0d", tag, bound_oper, exp_oper,
              expect_oper);
       errors++;
@@ -551,7 +560,7 @@ module tb_admit;
     for (int h = 0; h < NUM_STREAMS; h++) model[h] = '{default: 0};
     for (int r = 0; r < NUM_REASONS; r++) reason_seen[r] = 0;
     for (int p = 0; p < NUM_PORTS; p++)
-    for (int c = 0; c < NUM_CLASSES; c++) bound_model[p][c] = INF;
+    for (int c = 0; c < NUM_CLASSES; c++) bound_model[p][c] = INF_IMAGE;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -661,14 +670,15 @@ module tb_admit;
     wr(A_STATUS, 32'd0, 1'b1);
     rd(16'h3000, value, 1'b1);
 
-    // ---------------- gates off ----------------
-    // Port 7 is a 1 Gb/s port without reservations. Its oper list closes
-    // classes 6 and 7 for 1.5 us of 30 us, but the port has GATE_ENABLE
-    // clear, so Gate is 0 and T is 10 x UNGATED_CYCLE. For class 7,
-    // B = 2 x W(200) = 35,840, K = W(1528) = 124,160 and n = 2.
+    // ---------------- gates off, and bounds above 32 bits ----------------
+    // Port 7 is a 1 Gb/s port without reservations. Class 7 has K = G =
+    // W(1528) = 124,160.
+
+    // The oper list closes classes 6 and 7 for 1.5 us of 30 us, but the port
+    // has GATE_ENABLE clear, so Gate is 0 and T is 10 x UNGATED_CYCLE.
+    // B = 2 x W(200) = 35,840 and n = 2: 71,680 + 124,160 <= 300,000.
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      oper_sum[7][c]       = gated_list(30000, (c >= 6) ? 1500 : 0, (c >= 6) ? 28500 : -1, 0, 0,
-                                        1'b1);
+      oper_sum[7][c] = gated_list(30000, (c >= 6) ? 1500 : 0, (c >= 6) ? 28500 : -1, 0, 0, 1'b1);
       oper_sum[7][c].gated = 1'b0;
     end
     wr(16'h0140 + 16'(4 * 7), 32'd30000);
@@ -676,6 +686,43 @@ module tb_admit;
     request(16, 7, 7, 0, 200, 2, 0, 1000000, 1'b0, "gates off, closed list", 0, 205840);
     request(16, 7, 7, 1, 0, 0, 0, 0, 1'b0, "gates off, removal", 0);
     for (int c = 0; c < NUM_CLASSES; c++) oper_sum[7][c] = open_list();
+
+    // B = 65,535 x W(2047) = 10,857,838,800 and T = 42,949,672,950, so n = 2
+    // and the bound is 21,715,811,760, above any BUDGET.
+    wr(16'h0140 + 16'(4 * 7), 32'hFFFF_FFFF);
+    ungated_cycle[7] = 64'hFFFF_FFFF;
+    request(17, 7, 7, 0, 2047, 65535, 0, 64'hFFFF_FFFF, 1'b0, "bound above 32 bits", 1, SAT);
+    // B = 65,535 x W(1522) = 8,105,368,800, bound 16,210,871,760
+    request(17, 7, 7, 0, 1522, 65535, 0, 64'hFFFF_FFFF, 1'b0, "bound above 32 bits, 1522", 1, SAT);
+
+    // With T = 10^10 the burst alone exceeds T, so no n fits.
+    wr(16'h0140 + 16'(4 * 7), 32'd1000000000);
+    ungated_cycle[7] = 1000000000;
+    request(17, 7, 7, 0, 2047, 65535, 0, 64'hFFFF_FFFF, 1'b0, "burst above the cycle, 34 bits", 7);
+
+    // Class 6 holds HEADROOM 0xFFFFFFFF. T = 2 x B(7) + K for the new class 7
+    // stream, so its own bound is T + D = 3,976,454,160 with n = 2, while
+    // class 6 needs n = 3 for B = 1,988,169,920 and gets 5,964,643,920.
+    wr(16'h0140 + 16'(4 * 7), 32'd397644416);
+    ungated_cycle[7] = 397644416;
+    request(18, 7, 6, 0, 100, 1, 0, 64'hFFFF_FFFF, 1'b0, "class 6 with all headroom", 0, 154000);
+    request(19, 7, 7, 0, 2047, 12000, 0, 64'hFFFF_FFFF, 1'b0, "class 6 above 32 bits", 2,
+            3976454160);
+    request(18, 7, 6, 1, 0, 0, 0, 0, 1'b0, "class 6 removal", 0);
+
+    // A pending list whose junction run exceeds 2^32 ns: J = 10 x (0.4 s +
+    // 4 s + 0.4 s) = 48,000,000,000 is above 7T = 45,500,000,000, so the
+    // junction bound is infinite.
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      oper_sum[7][c] = gated_list(650000000, 400000000, 250000000, 0, 400000000, 1'b1);
+      oper_sum[7][c].cycle_ext = 32'd4000000000;
+      admin_sum[7][c] = gated_list(650000000, 400000000, 250000000, 400000000, 0, 1'b1);
+    end
+    request(20, 7, 7, 0, 100, 1, 0, 64'hFFFF_FFFF, 1'b0, "junction above 32 bits", 7);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      oper_sum[7][c]  = open_list();
+      admin_sum[7][c] = open_list();
+    end
     wr(16'h0140 + 16'(4 * 7), 32'd1000000);
     ungated_cycle[7] = 1000000;
 
