@@ -157,8 +157,9 @@ module rbt_admit
   reason_e                                                    check_reason;
   reason_e                                                    decide_reason;
   logic                                                       params_differ;
-  logic      [       BOUND_W:0]                               need;
-  logic      [       BOUND_W:0]                               need_r;
+  logic      [         LAT_W:0]                               need;
+  logic      [         LAT_W:0]                               need_r;
+  logic                                                       need_over_r;
   logic                                                       breaks;
   logic                                                       breaks_r;
   logic                                                       table_ready;
@@ -317,8 +318,10 @@ module rbt_admit
 
   // The decision takes three steps after the bounds: the larger bound of
   // each class, then the budget sum and headroom compares, then the reason.
+  // A bound at its limit of 2^32 has a clear low half and fails the budget
+  // by its top bit alone, so only the low half enters the sum.
   always_comb begin
-    need   = (BOUND_W + 1)'(cur_r.acc_lat) + (BOUND_W + 1)'(own_force_r.value);
+    need   = (LAT_W + 1)'(cur_r.acc_lat) + (LAT_W + 1)'(own_force_r.value[LAT_W-1:0]);
     breaks = 1'b0;
     for (int c = 0; c < NUM_CLASSES; c++) begin
       if (port_held_r[c] && ((cur_r.kind == KIND_SWAP) || (CLASS_W'(c) <= class_r))) begin
@@ -336,8 +339,9 @@ module rbt_admit
       own_force_r  <= calc_force[class_r];
     end
     if (ctrl_r == CT_WEIGH) begin
-      need_r   <= need;
-      breaks_r <= breaks;
+      need_r      <= need;
+      need_over_r <= own_force_r.value[LAT_W];
+      breaks_r    <= breaks;
     end
   end
 
@@ -346,7 +350,7 @@ module rbt_admit
     if (cur_r.kind == KIND_ADD) begin
       if (own_force_r.infinite) begin
         decide_reason = REASON_INFINITE;
-      end else if (need_r > (BOUND_W + 1)'(cur_r.budget)) begin
+      end else if (need_over_r || (need_r > (LAT_W + 1)'(cur_r.budget))) begin
         decide_reason = REASON_BUDGET;
       end else if (breaks_r) begin
         decide_reason = REASON_BREAKS;
@@ -691,6 +695,9 @@ module rbt_admit
       ctrl_r == CT_WEIGH |-> port_headroom_r == headroom[cur_r.port]);
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_pop |-> ctrl_r == CT_IDLE);
+  a_bound_limited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctrl_r == CT_WEIGH && !own_force_r.infinite |-> own_force_r.value <= BOUND_LIMIT);
 `endif
 
 endmodule
