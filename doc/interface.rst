@@ -1085,7 +1085,8 @@ an add that reached the bound check and the bounds after an accepted
 removal, and 0 otherwise, as do every field of RES_STATUS but the queue count
 while no result is held. RES_BOUND_ADMIN is 0 while no change is pending.
 For an accepted removal both give the bounds of the class of the reservation
-removed. A finite bound saturates at 0xFFFFFFFE.
+removed. A finite bound above 0xFFFFFFFE reads as 0xFFFFFFFE here and in
+BOUND.
 REQ_PUSH answers SLVERR when four requests are already queued. List changes
 do not count among the four queued requests. A write to
 RESIDUE or UNGATED_CYCLE of a port that holds admitted reservations answers
@@ -1209,12 +1210,13 @@ The junction bound covers the swap itself. With J = 10 x (oper
 TRAIL_CLOSED[c] + oper CYCLE_EXT + admin LEAD_CLOSED[c]), it is n x B + K +
 (J + G + K when J is not 0) + D, where n follows the Bursts rule of section
 7.2 with (J + G + K when J is not 0) in place of Gate and T taken from the
-oper cycle time. While GATE_ENABLE is clear, both take T from UNGATED_CYCLE.
-The pending bound is the larger of the admin and junction bounds, and it is
-infinite when either of them is. RES_BOUND_ADMIN reports it. BOUND reads the
-larger of the oper and pending bounds as of the last accepted decision on the
-port, and 0xFFFFFFFF before the first one. A refused decision leaves BOUND
-unchanged.
+oper cycle time. While GATE_ENABLE is clear, both take T from UNGATED_CYCLE,
+and the admin bound, like the oper bound, has Gate 0. The junction bound
+keeps its J term. The pending bound is the larger of the admin and junction
+bounds, and it is infinite when either of them is. RES_BOUND_ADMIN reports it.
+BOUND reads the larger of the oper and pending bounds as of the last accepted
+decision on the port, and 0xFFFFFFFF before the first one. A refused decision
+leaves BOUND unchanged.
 
 7.4 Checks
 ----------
@@ -1230,6 +1232,9 @@ admin list:
 3. ACC_LAT + bound(p, c) is at most BUDGET, and the bound is finite.
 4. For every class k at or below c with reservations on p, bound(p, k)
    with the request included is at most HEADROOM[p][k].
+
+Here and in section 7.5 every bound is taken at its full value, however many
+bits it needs, and never in the saturated form that the registers show.
 
 An accepted add sets h in ADMITTED for p, updates the sums and the least
 headroom (BUDGET - ACC_LAT), and flips the stream table if asked, all at one
