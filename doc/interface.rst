@@ -1212,7 +1212,7 @@ TRAIL_CLOSED[c] + oper CYCLE_EXT + admin LEAD_CLOSED[c]), it is n x B + K +
 7.2 with (J + G + K when J is not 0) in place of Gate and T taken from the
 oper cycle time. While GATE_ENABLE is clear, both take T from UNGATED_CYCLE,
 and the admin bound, like the oper bound, has Gate 0. The junction bound
-keeps its J term. The pending bound is the larger of the admin and junction
+then has no J term either, because no gate closes at the swap. The pending bound is the larger of the admin and junction
 bounds, and it is infinite when either of them is. RES_BOUND_ADMIN reports it.
 BOUND reads the larger of the oper and pending bounds as of the last accepted
 decision on the port, and 0xFFFFFFFF before the first one. A refused decision

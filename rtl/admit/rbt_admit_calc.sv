@@ -474,7 +474,7 @@ module rbt_admit_calc
     // sum and rest
     rest_r[K_OPER] <= block_r + gate_oper_r;
     rest_r[K_ADMIN] <= block_r + gate_admin_r;
-    rest_r[K_JUNCTION] <= (junction != '0) ? junction + guard_blocks_r : block_r;
+    rest_r[K_JUNCTION] <= (oper_sel_r.gated && (junction != '0)) ? junction + guard_blocks_r : block_r;
   end
 
   // --------------------------------------------------------------------------

@@ -207,7 +207,7 @@ module tb_admit;
       longint admin_bound = list_bound(sa, cycle_admin, b, k, g);
       longint j_ns = longint'(so.trail_closed) + longint'(so.cycle_ext) + longint'(sa.lead_closed);
       longint j = 10 * j_ns;
-      longint junction = bursts_wait(k + ((j != 0) ? j + g + k : 0), b, cycle_oper);
+      longint junction = bursts_wait(k + ((so.gated && j != 0) ? j + g + k : 0), b, cycle_oper);
       if (junction != INF) junction = junction + DELAY;
       if (admin_bound == INF || junction == INF) pend = INF;
       else pend = (admin_bound > junction) ? admin_bound : junction;
