@@ -28,6 +28,11 @@ module rbt_sched_guard
     input logic [NUM_CLASSES-1:0][SAT_W-1:0] i_oper_lead_open,
     input logic [NUM_CLASSES-1:0][SAT_W-1:0] i_admin_lead_open,
 
+    // approved list change, its time known or still being computed
+    input logic              i_change_valid,
+    input logic [TIME_W-1:0] i_change_time,
+    input logic              i_computing,
+
     // open time after each admin entry, from the analyzer
     input logic                              i_after_we,
     input logic [      IDX_W-1:0]            i_after_idx,
@@ -90,9 +95,14 @@ module rbt_sched_guard
   logic [HALF_W-1:0] cyc_hi_r;
   logic [HALF_W-1:0] cyc_hi_dec_r;
   logic [HALF_W-1:0] now_hi_r;
+  logic [  HALF_W:0] chg_lo_r;
+  logic [HALF_W-1:0] chg_hi_r;
+  logic [HALF_W-1:0] chg_hi_dec_r;
   logic              ent_vld_1_r;
   logic              cyc_vld_1_r;
   logic              swap_1_r;
+  logic              chg_on_1_r;
+  logic              chg_now_1_r;
   logic              idle_1_r;
   logic              settle_1_r;
   logic [       2:0] settle_r;
@@ -102,11 +112,17 @@ module rbt_sched_guard
 
   // The edge of a new entry is known a few cycles after the entry starts.
   // Until then the entry is not taken for the last one of the cycle, which
-  // keeps the closed entries that may follow it in view.
+  // keeps the closed entries that may follow it in view. A cycle end that
+  // turns into the swap can extend the cycle, and the current entry is then
+  // set up again against the longer cycle, so it settles in the same way.
+  logic              swap_rise;
+
+  assign swap_rise = i_cycle_end_swap && !swap_1_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       settle_r <= '0;
-    end else if (i_entry_start) begin
+    end else if (i_entry_start || swap_rise) begin
       settle_r <= 3'd6;
     end else if (settle_r != '0) begin
       settle_r <= settle_r - 1'b1;
@@ -122,11 +138,16 @@ module rbt_sched_guard
     cyc_hi_r     <= i_cycle_end[TIME_W-1:HALF_W];
     cyc_hi_dec_r <= decrement(i_cycle_end[TIME_W-1:HALF_W]);
     now_hi_r     <= now_r[TIME_W-1:HALF_W];
+    chg_lo_r     <= {1'b0, i_change_time[HALF_W-1:0]} - {1'b0, now_r[HALF_W-1:0]};
+    chg_hi_r     <= i_change_time[TIME_W-1:HALF_W];
+    chg_hi_dec_r <= decrement(i_change_time[TIME_W-1:HALF_W]);
     ent_vld_1_r  <= i_entry_end_valid;
     cyc_vld_1_r  <= i_cycle_end_valid;
     swap_1_r     <= i_cycle_end_swap;
+    chg_on_1_r   <= i_change_valid || i_computing;
+    chg_now_1_r  <= !i_change_valid;
     idle_1_r     <= !i_running && !i_cycle_end_valid;
-    settle_1_r   <= i_entry_start || (settle_r != '0);
+    settle_1_r   <= i_entry_start || swap_rise || (settle_r != '0);
   end
 
   // --------------------------------------------------------------------------
@@ -153,61 +174,89 @@ module rbt_sched_guard
   logic [     DIST_W-1:0]            cyc_dist_r;
   logic                              ent_vld_2_r;
   logic                              cyc_vld_2_r;
-  logic                              swap_2_r;
+  logic [     DIST_W-1:0]            chg_dist_r;
   logic                              idle_2_r;
   logic                              settle_2_r;
+  logic                              chg_on_2_r;
 
   // The open time after the entry and the lead of the list are registered
   // here, one cycle behind the distances, because the bank select fans out
   // to every bit of the row. The settling of the port covers the extra cycle.
   logic [NUM_CLASSES-1:0][SAT_W-1:0] after_2_r;
   logic [NUM_CLASSES-1:0][SAT_W-1:0] lead_2_r;
+  logic [NUM_CLASSES-1:0][SAT_W-1:0] new_lead_2_r;
 
+  // While a change is pending, the cycle that ends next may be extended up
+  // to the change time, and it then runs the entries that begin past its
+  // nominal end. At a cycle end that is not the swap, the open time after the
+  // last entry of the cycle stands in for the lead. It equals the lead unless
+  // one of those entries closes the gate, and it is 0 then.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       after_2_r[c] <= after_row[c*SAT_W+:SAT_W];
-      lead_2_r[c]  <= swap_1_r ? i_admin_lead_open[c] : i_oper_lead_open[c];
+      if (swap_1_r) begin
+        lead_2_r[c] <= i_admin_lead_open[c];
+      end else if (chg_on_1_r && !ent_vld_1_r) begin
+        lead_2_r[c] <= after_row[c*SAT_W+:SAT_W];
+      end else begin
+        lead_2_r[c] <= i_oper_lead_open[c];
+      end
+      new_lead_2_r[c] <= i_admin_lead_open[c];
     end
   end
 
+  // A change whose time is still being computed is taken to happen at once.
   always_ff @(posedge i_clk) begin
     ent_dist_r  <= saturate(ent_lo_r, ent_hi_r, ent_hi_dec_r, now_hi_r);
     cyc_dist_r  <= saturate(cyc_lo_r, cyc_hi_r, cyc_hi_dec_r, now_hi_r);
+    chg_dist_r  <= chg_now_1_r ? '0 : saturate(chg_lo_r, chg_hi_r, chg_hi_dec_r, now_hi_r);
     ent_vld_2_r <= ent_vld_1_r;
     cyc_vld_2_r <= cyc_vld_1_r;
-    swap_2_r    <= swap_1_r;
     idle_2_r    <= idle_1_r;
     settle_2_r  <= settle_1_r;
+    chg_on_2_r  <= chg_on_1_r;
   end
 
   // --------------------------------------------------------------------------
   // Stage 3: open time left per class
   // --------------------------------------------------------------------------
   // The time left runs to the next entry edge and on through the open time
-  // after it. A pending change caps it at the cycle end plus the open time at
-  // the start of the new list.
+  // after it, or to the cycle end and on through the lead after it. A pending
+  // change caps it at the change time plus the open time at the start of the
+  // new list, whichever cycle the change time lies in.
   logic [NUM_CLASSES-1:0][REM_W-1:0] left_r;
+  logic                              chg_on_3_r;
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       logic [REM_W-1:0] via_entry;
       logic [REM_W-1:0] via_cycle;
-      logic [  REM_W:0] cycle_less;
+      logic [REM_W-1:0] via_change;
+      logic [  REM_W:0] change_below_entry;
+      logic [  REM_W:0] change_below_cycle;
+      logic             by_entry;
+      logic             by_cycle;
       via_entry = REM_W'(ent_dist_r) + REM_W'(after_2_r[c]);
       via_cycle = REM_W'(cyc_dist_r) + REM_W'(lead_2_r[c]);
-      // one sum of four terms, so the choice does not wait for both sums
-      cycle_less = (REM_W + 1)'(cyc_dist_r) + (REM_W + 1)'(lead_2_r[c]) - (REM_W + 1)'(ent_dist_r)
-                 - (REM_W + 1)'(after_2_r[c]);
+      via_change = REM_W'(chg_dist_r) + REM_W'(new_lead_2_r[c]);
+      // sums of four terms, so the choice does not wait for the sums above
+      change_below_entry = (REM_W + 1)'(chg_dist_r) + (REM_W + 1)'(new_lead_2_r[c])
+                         - (REM_W + 1)'(ent_dist_r) - (REM_W + 1)'(after_2_r[c]);
+      change_below_cycle = (REM_W + 1)'(chg_dist_r) + (REM_W + 1)'(new_lead_2_r[c])
+                         - (REM_W + 1)'(cyc_dist_r) - (REM_W + 1)'(lead_2_r[c]);
+      by_entry = ent_vld_2_r && (!cyc_vld_2_r || ent_dist_r < cyc_dist_r);
+      by_cycle = cyc_vld_2_r && !settle_2_r;
       if (idle_2_r) begin
-        left_r[c] <= '1;
-      end else if (ent_vld_2_r && (!cyc_vld_2_r || ent_dist_r < cyc_dist_r)) begin
-        left_r[c] <= (cyc_vld_2_r && swap_2_r && cycle_less[REM_W]) ? via_cycle : via_entry;
-      end else if (cyc_vld_2_r && !settle_2_r) begin
-        left_r[c] <= via_cycle;
+        left_r[c] <= chg_on_2_r ? via_change : '1;
+      end else if (by_entry) begin
+        left_r[c] <= (chg_on_2_r && change_below_entry[REM_W]) ? via_change : via_entry;
+      end else if (by_cycle) begin
+        left_r[c] <= (chg_on_2_r && change_below_cycle[REM_W]) ? via_change : via_cycle;
       end else begin
         left_r[c] <= '0;
       end
     end
+    chg_on_3_r <= chg_on_2_r;
   end
 
   // --------------------------------------------------------------------------
@@ -225,6 +274,8 @@ module rbt_sched_guard
   logic [      OCC_W-1:0]              base_express_r;
   logic [      OCC_W-1:0]              base_preempt_r;
   logic [NUM_CLASSES-1:0]              express_r;
+  logic                                chg_on_4_r;
+  logic                                chg_unseen;
   logic                                preempt_over_express;
   logic                                express_over_start;
   logic                                preempt_over_start;
@@ -235,6 +286,7 @@ module rbt_sched_guard
 
   always_ff @(posedge i_clk) begin
     express_r      <= i_express;
+    chg_on_4_r     <= chg_on_3_r;
     base_express_r <= express_over_start ? i_occ_express : i_start_units;
     if (preempt_over_express) begin
       base_preempt_r <= preempt_over_start ? i_occ_preempt : i_start_units;
@@ -276,13 +328,19 @@ module rbt_sched_guard
     return carry_bits[CMP_W] && (generate_bits[CMP_W-1] || propagate_bits[CMP_W-1]);
   endfunction
 
+  // An approved change reaches the compare four cycles after it shows. No
+  // frame is allowed in between, because the open time in flight does not
+  // yet know of the change.
+  assign chg_unseen = (i_change_valid || i_computing) && !chg_on_4_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_guard_ok <= '0;
     end else begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
         o_guard_ok[c] <= !i_gate_enable ||
-            fits(left_units_r[c], express_r[c] ? base_express_r : base_preempt_r, wire_margin_r[c]);
+            (!chg_unseen && fits(left_units_r[c], express_r[c] ? base_express_r : base_preempt_r,
+                                 wire_margin_r[c]));
       end
     end
   end
@@ -290,6 +348,11 @@ module rbt_sched_guard
 `ifndef SYNTHESIS
   a_swap_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_swap |=> !i_swap);
+  a_change_one_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_change_valid && i_computing));
+  a_swap_with_change :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    i_cycle_end_valid && i_cycle_end_swap |-> i_change_valid);
 `endif
 
 endmodule

@@ -108,9 +108,9 @@ module rbt_sched_port
   logic                                    running;
   logic                                    restarting;
   logic                                    pending;
-  // The change state is kept by the register block.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                    computing;
+  // The payload scan serves the analyzer, which takes only the gates.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  PAYLOAD_W-1:0]                  scan_payload;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                    swap;
@@ -462,6 +462,9 @@ module rbt_sched_port
       .i_swap           (swap),
       .i_oper_lead_open (oper_lead_open),
       .i_admin_lead_open(admin_lead_open),
+      .i_change_valid   (pending),
+      .i_change_time    (o_change_time),
+      .i_computing      (computing),
       .i_after_we       (after_we),
       .i_after_idx      (after_idx),
       .i_after_data     (after_data),

@@ -11,7 +11,7 @@ module tb_sched
   localparam longint CYCLE_FS = 2_083_333;
   localparam int WATCHDOG = 1_500_000;
   localparam longint START_LAT_NS = 64;
-  localparam int MAX_SEGS = 8;
+  localparam int MAX_SEGS = 32;
   localparam int DEQ_LAT_MAX = 32;
 
   // --------------------------------------------------------------------------
@@ -435,6 +435,8 @@ module tb_sched
   bit     gap_check_en       [NUM_CHANNELS];
   int     guard_checks;
   int     cut_len_delay = 12;
+  longint last_start_ps      [NUM_CHANNELS];
+  int     last_deq_id        [NUM_CHANNELS];
   int     next_id;
   bit     valid_d            [  NUM_QUEUES];
   int     order_last         [  NUM_QUEUES];
@@ -519,8 +521,10 @@ module tb_sched
                     wire_free[ch]
                 );
             end
-            end_ps        = start_ps + wire_ps(p, bytes);
-            wire_free[ch] = end_ps;
+            end_ps            = start_ps + wire_ps(p, bytes);
+            wire_free[ch]     = end_ps;
+            last_start_ps[ch] = start_ps;
+            last_deq_id[ch]   = f.id;
             done_at[ch].push_back(end_ps);
             deq_count[p][c]++;
             deq_bytes[p][c] += bytes;
@@ -1321,6 +1325,125 @@ module tb_sched
       @(posedge clk);
   endtask
 
+  // A change time some cycles ahead of the running list, with the new list
+  // closing class 4 first. A class 4 frame of 1,200 bytes (982.4 ns on the
+  // wire) made ready 960 ns before the change cannot end before it, so it
+  // waits for the second entry of the new list (Interface Specification,
+  // section 4.6). With an extension, the cycle before the change runs on to
+  // it, and with an entry past the nominal cycle end that closes class 4,
+  // class 4 already closes at the nominal end.
+  task automatic test_guard_change_ahead(input longint ext, input bit past_end);
+    logic   [7:0] run_gates[] = '{8'h10, 8'h00};
+    longint       run_intvs[] = '{1000, 200};
+    logic   [7:0] new_gates[] = '{8'h00, 8'h10};
+    longint       new_intvs[] = '{300, 1700};
+    longint       change;
+    int           id;
+    $display("[%0d] frame ahead of a change past the next cycle start, extension %0d, entry past the end %0d",
+             cycles, ext, past_end);
+    gate_check_en[0]  = 1'b1;
+    guard_check_en[0] = 1'b1;
+    write_list(0, 0, 1000, ext, past_end ? 2 : 1, run_gates, run_intvs);
+    commit_list(0, 1'b0);
+    wait_swap(0);
+    change = (now() / 1000 + 12) * 1000 + (past_end ? 150 : 40);
+    write_list(0, change, 2000, 0, 2, new_gates, new_intvs);
+    commit_list(0, 1'b1);
+    while (now() < change - 960) @(posedge clk);
+    push_frame(0, 4, 1200);
+    id = next_id - 1;
+    while (queue_m[4].size() > 0 && now() < change + 4000) @(posedge clk);
+    `CHECK(queue_m[4].size() == 0, ("frame ahead of the change never left"))
+    `CHECK(last_deq_id[0] == id && last_start_ps[0] >= (change + 300) * 1000
+           && last_start_ps[0] <= (change + 500) * 1000,
+           ("frame ready %0d ns before the change started at %0d ps, expected from %0d ns",
+            960, last_start_ps[0], change + 300))
+    wait_swap(0);
+    wait_ns(3000);
+  endtask
+
+  // Two running entries of 1,719 and 536 ns with class 4 open, and a new list
+  // that opens class 4 for only 495 ns from a change time 91 ns into a
+  // running cycle. A class 4 frame of 1,491 bytes (1,215.2 ns on the wire)
+  // made ready 150, 333 or 600 ns before the change never fits while the new
+  // list stands. The running list of the next round lets it go.
+  task automatic test_guard_change_short();
+    logic   [7:0] run_gates[] = '{8'h10, 8'h10};
+    longint       run_intvs[] = '{1719, 536};
+    logic   [7:0] new_gates[] = '{8'h10, 8'h52, 8'h00};
+    longint       new_intvs[] = '{276, 219, 1760};
+    longint       lead     [] = '{150, 333, 600};
+    longint       change;
+    gate_check_en[0]  = 1'b1;
+    guard_check_en[0] = 1'b1;
+    foreach (lead[i]) begin
+      $display("[%0d] frame %0d ns ahead of a change into a short window", cycles, lead[i]);
+      write_list(0, 0, 2255, 0, 2, run_gates, run_intvs);
+      commit_list(0, 1'b0);
+      wait_swap(0);
+      while (queue_m[4].size() > 0) @(posedge clk);
+      change = (now() / 2255 + 6) * 2255 + 91;
+      write_list(0, change, 2255, 0, 3, new_gates, new_intvs);
+      commit_list(0, 1'b1);
+      while (now() < change - lead[i]) @(posedge clk);
+      push_frame(0, 4, 1491);
+      wait_swap(0);
+      while (now() < change + 3 * 2255) @(posedge clk);
+      `CHECK(queue_m[4].size() == 1, ("frame made ready %0d ns before the change left", lead[i]))
+    end
+    write_list(0, 0, 2255, 0, 2, run_gates, run_intvs);
+    commit_list(0, 1'b0);
+    wait_swap(0);
+    while (queue_m[4].size() > 0) @(posedge clk);
+    wait_ns(2000);
+  endtask
+
+  // While the change time is being computed the change is taken to happen at
+  // once, so no class 4 frame leaves when the new list closes class 4 first.
+  // The running list keeps every gate open and class 4 has a backlog of
+  // 100-byte frames. The base lies in the past, so the change time is
+  // divided out, which takes the longest.
+  bit computing_watch;
+  int computing_cycles;
+  int computing_releases;
+  bit computing_seen;
+
+  always @(posedge clk) begin
+    automatic bit computing = dut.g_port[0].u_port.u_engine.o_computing;
+    if (computing_watch && computing && computing_seen) begin
+      computing_cycles++;
+      if (deq_valid[0] && deq_class[0] == 3'd4) computing_releases++;
+    end
+    computing_seen <= computing;
+  end
+
+  task automatic test_guard_computing();
+    logic   [7:0] run_gates[] = '{8'hFF};
+    longint       run_intvs[] = '{1000};
+    logic   [7:0] new_gates[] = '{8'h00, 8'hFF};
+    longint       new_intvs[] = '{300, 700};
+    $display("[%0d] release while a change time is computed", cycles);
+    gate_check_en[0]  = 1'b1;
+    guard_check_en[0] = 1'b1;
+    write_list(0, 0, 1000, 0, 1, run_gates, run_intvs);
+    commit_list(0, 1'b0);
+    wait_swap(0);
+    for (int i = 0; i < 200; i++) push_frame(0, 4, 100);
+    wait_ns(2000);
+    write_list(0, 500, 1000, 0, 2, new_gates, new_intvs);
+    computing_cycles   = 0;
+    computing_releases = 0;
+    computing_watch    = 1'b1;
+    commit_list(0, 1'b0);
+    computing_watch = 1'b0;
+    `CHECK(computing_cycles > 20, ("change time computed in %0d cycles", computing_cycles))
+    `CHECK(computing_releases == 0,
+           ("%0d class 4 frames released while the change time was computed", computing_releases))
+    wait_swap(0);
+    while (queue_m[4].size() > 0) @(posedge clk);
+    wait_ns(2000);
+  endtask
+
   // Reset under traffic, then an access in the first cycle after the
   // initialization sweep.
   task automatic test_reset();
@@ -1411,6 +1534,11 @@ module tb_sched
     test_cbs_cut(6, 12);
     test_cbs_cut(6, 200);
     test_random();
+    test_guard_change_ahead(0, 1'b0);
+    test_guard_change_ahead(500, 1'b0);
+    test_guard_change_ahead(500, 1'b1);
+    test_guard_change_short();
+    test_guard_computing();
 
     `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
     `CHECK(irq_pulses == swap_reqs, ("%0d swap interrupts for %0d requests", irq_pulses, swap_reqs))
