@@ -129,6 +129,7 @@ module rbt_buf_enq
     o_job.vid       = is_release ? i_desc.desc.vid : e1_r.vid;
     o_job.seq_valid = is_release ? i_desc.desc.seq_valid : e1_r.seq_valid;
     o_job.cut       = cut_start;
+    o_job.port      = is_release ? i_desc.desc.port : e1_r.port;
   end
 
   // reference count, one per copy

@@ -47,6 +47,7 @@ package rbt_buf_pkg;
     logic [VID_W-1:0]     vid;
     logic                 seq_valid;
     logic                 cut;
+    logic [PORT_W-1:0]    port;       // ingress port
   } job_t;
 
   // Queue node contents
@@ -56,6 +57,7 @@ package rbt_buf_pkg;
     logic [VID_W-1:0]  vid;
     logic              seq_valid;
     logic              cut;
+    logic [PORT_W-1:0] port;
   } node_t;
 
   // Release information kept with the reference count

@@ -25,6 +25,9 @@ module rbt_buf_queue
     input logic              i_node_free,
     input logic [NODE_W-1:0] i_node,
 
+    // writer progress of the cut-through frame of each ingress port
+    input progress_t [NUM_PORTS-1:0] i_prog,
+
     output head_t [NUM_QUEUES-1:0]                 o_head,
     output logic  [NUM_QUEUES-1:0]                 o_queue_empty,
     output logic  [NUM_QUEUES-1:0][NODE_CNT_W-1:0] o_depth,
@@ -233,7 +236,8 @@ module rbt_buf_queue
           length: job.length,
           vid: job.vid,
           seq_valid: job.seq_valid,
-          cut: job.cut
+          cut: job.cut,
+          port: job.port
       };
   assign pf_pop = copy_go;
   assign job_pop    = !job_empty && (copy_go ? ((job_left & ~(NUM_PORTS'(1) << copy_port)) == '0)
@@ -261,6 +265,9 @@ module rbt_buf_queue
   node_t [NUM_QUEUES-1:0]                 head_r;
   logic  [NUM_QUEUES-1:0]                 reload_r;
   logic  [NUM_QUEUES-1:0]                 busy_r;  // count_r not 0
+  logic  [NUM_QUEUES-1:0]                 ended_r;
+  logic  [NUM_QUEUES-1:0]                 end_seen;
+  logic  [NUM_QUEUES-1:0][     LEN_W-1:0] end_length;
 
   logic  [NUM_QUEUES-1:0]                 deq_hit;
   logic                                   link_we;
@@ -304,6 +311,21 @@ module rbt_buf_queue
 
   assign rl_pick = (reload_r != '0);
 
+  // A cut-through head takes the stored length of its frame once the frame
+  // has ended good with every line written, and length 0 once it has ended
+  // with a drop, so that the scheduler can time it as a stored frame. The
+  // writer progress of the ingress port still holds the frame, because it is
+  // cleared only when the last copy is released.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      progress_t prog;
+      prog = i_prog[head_r[q].port];
+      end_seen[q]   = head_valid_r[q] && head_r[q].cut && !ended_r[q] && prog.ended
+                    && (prog.drop || prog.done);
+      end_length[q] = prog.drop ? '0 : prog.bytes;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_node_r  <= '0;
@@ -312,6 +334,7 @@ module rbt_buf_queue
       busy_r       <= '0;
       head_valid_r <= '0;
       head_r       <= '0;
+      ended_r      <= '0;
       reload_r     <= '0;
       rl1_r        <= 1'b0;
       rl1_queue_r  <= '0;
@@ -333,12 +356,17 @@ module rbt_buf_queue
         left = count_r[q] + NODE_CNT_W'(enq) - NODE_CNT_W'(deq_hit[q]);
         count_r[q] <= left;
         busy_r[q]  <= (left != '0);
+        if (end_seen[q]) begin
+          head_r[q].length <= end_length[q];
+          ended_r[q]       <= 1'b1;
+        end
         if (enq) begin
           tail_node_r[q] <= pf_head;
           if (!busy_r[q]) begin
             head_node_r[q]  <= pf_head;
             head_r[q]       <= copy_data;
             head_valid_r[q] <= 1'b1;
+            ended_r[q]      <= 1'b0;
           end
         end
         if (deq_hit[q]) begin
@@ -351,6 +379,7 @@ module rbt_buf_queue
           head_node_r[q]  <= next_rdata;
           head_r[q]       <= node_t'(data_rdata);
           head_valid_r[q] <= 1'b1;
+          ended_r[q]      <= 1'b0;
         end
       end
     end
@@ -386,7 +415,8 @@ module rbt_buf_queue
             length: head_r[q].length,
             vid: head_r[q].vid,
             seq_valid: head_r[q].seq_valid,
-            cut: head_r[q].cut
+            cut: head_r[q].cut,
+            ended: ended_r[q]
         };
     assign o_queue_empty[q] = !busy_r[q];
     assign o_depth[q] = count_r[q];
@@ -415,6 +445,10 @@ module rbt_buf_queue
     a_valid_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                        head_valid_r[q] |-> (count_r[q] != '0));
+    a_cut_progress :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        head_valid_r[q] && head_r[q].cut
+        |-> i_prog[head_r[q].port].active && (i_prog[head_r[q].port].frame == head_r[q].frame));
   end
   a_node_conservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -597,6 +597,7 @@ module rbt_buffer
       .o_deq_node   (deq_node),
       .i_node_free  (node_free),
       .i_node       (node),
+      .i_prog       (prog_r),
       .o_head       (o_head),
       .o_queue_empty(queue_empty),
       .o_depth      (depth),

@@ -189,10 +189,11 @@ package rbt_pkg;
   // --------------------------------------------------------------------------
   typedef struct packed {
     logic               valid;      // queue holds a frame and the head is loaded
-    logic [LEN_W-1:0]   length;     // stored length, 0 for a cut-through head
+    logic [LEN_W-1:0]   length;     // stored length, for a cut-through head see ended
     logic [VID_W-1:0]   vid;
     logic               seq_valid;
     logic               cut;
+    logic               ended;      // cut-through frame ended, length 0 after a drop
   } head_t;
 
   // --------------------------------------------------------------------------

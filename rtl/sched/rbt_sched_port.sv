@@ -321,9 +321,12 @@ module rbt_sched_port
   // A stored head is timed at its length. An empty queue and a cut-through
   // head are timed at the class limit with both tags, which is configuration
   // alone, so the guard result is ready before a cut-through head arrives.
+  // Once its frame has ended, a cut-through head is timed as a stored one,
+  // unless it is longer than the class limit and will be cut there.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      stored[c] = i_head[c].valid && !i_head[c].cut;
+      stored[c] = i_head[c].valid
+                && (!i_head[c].cut || (i_head[c].ended && i_head[c].length <= i_qmax_sdu[c]));
     end
   end
 

@@ -1536,10 +1536,33 @@ module tb_buffer;
     drain("cut-through oversize, unaligned limit");
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(1518);
 
-    // A cut-through copy dropped at END before its reader starts is discarded
-    // without a word to the editor.
+    // A cut-through head that waits until its frame has ended shows the
+    // stored length of the frame, so the scheduler can time it as a stored
+    // frame (Interface Specification, Cut-Through).
     begin
       frame_c f;
+      head_t  h;
+      gate_open[1] = 1'b0;
+      f            = make_frame(0, 200, 7, 8'h02, 0, 1'b0);
+      port_q[0].push_back(f);
+      while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
+      repeat (200) @(posedge clk);
+      h = head[1*NUM_CLASSES+7];
+      if (!f.cut || !h.valid || !h.cut || !h.ended || h.length != LEN_W'(200)) begin
+        $error("ended cut-through head: cut %0d, valid %0d, head cut %0d, ended %0d, length %0d",
+               f.cut, h.valid, h.cut, h.ended, h.length);
+        errors++;
+      end
+      gate_open[1] = 1'b1;
+      drain("cut-through ended before its reader");
+    end
+
+    // A cut-through copy dropped at END before its reader starts is discarded
+    // without a word to the editor. Its head shows length 0 once the drop is
+    // known.
+    begin
+      frame_c f;
+      head_t  h;
       int     vanished;
       vanished     = frames_vanished;
       gate_open[1] = 1'b0;
@@ -1548,6 +1571,12 @@ module tb_buffer;
       port_q[0].push_back(f);
       while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
       repeat (200) @(posedge clk);
+      h = head[1*NUM_CLASSES+7];
+      if (!h.valid || !h.cut || !h.ended || h.length != '0) begin
+        $error("dropped cut-through head: valid %0d, cut %0d, ended %0d, length %0d", h.valid,
+               h.cut, h.ended, h.length);
+        errors++;
+      end
       gate_open[1] = 1'b1;
       drain("cut-through dropped before its reader");
       if (!f.cut || frames_vanished != vanished + 1) begin

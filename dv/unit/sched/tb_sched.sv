@@ -416,6 +416,7 @@ module tb_sched
     bit          cut;
     int          id;
     int          stored;  // length a cut-through reader reports, 0 for none
+    longint      ended;   // time at which a cut-through frame has ended good, 0 for never
   } frame_t;
 
   frame_t queue_m            [  NUM_QUEUES] [          $];
@@ -457,10 +458,12 @@ module tb_sched
 
   task automatic push_frame(input int p, input int c, input int length,
                             input logic [11:0] vid = 12'd1, input bit seq = 1'b0,
-                            input bit cut = 1'b0, input int stored = 0);
+                            input bit cut = 1'b0, input int stored = 0,
+                            input longint ended = 0);
     frame_t f;
     f.length = length;
     f.stored = stored;
+    f.ended  = ended;
     f.vid    = vid;
     f.seq    = seq;
     f.cut    = cut;
@@ -562,10 +565,15 @@ module tb_sched
         head[q].valid <= (reload[q] == 0) && (queue_m[q].size() > 0)
                          && !(deq_valid[q % NUM_PORTS + ((q / NUM_CLASSES) * 0)] && 1'b0);
         if (queue_m[q].size() > 0) begin
-          head[q].length    <= queue_m[q][0].cut ? '0 : LEN_W'(queue_m[q][0].length);
+          // a cut-through head shows its stored length once its frame has ended
+          automatic bit ended = queue_m[q][0].cut && queue_m[q][0].ended != 0
+                              && now() >= queue_m[q][0].ended;
+          head[q].length    <= queue_m[q][0].cut ? (ended ? LEN_W'(queue_m[q][0].stored) : '0)
+                                                 : LEN_W'(queue_m[q][0].length);
           head[q].vid       <= queue_m[q][0].vid;
           head[q].seq_valid <= queue_m[q][0].seq;
           head[q].cut       <= queue_m[q][0].cut;
+          head[q].ended     <= ended;
         end
       end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -1177,7 +1185,7 @@ module tb_sched
 
     // The last frame starts at a credit of 0 or more and spends the send
     // slope for each cycle of its wire time, in units of 1/60 ns.
-    wire_units = wire_bytes(0, '{length: 1500, vid: 12'd1, seq: 1'b0, cut: 1'b0, id: 0, stored: 0}, 5) * 48;
+    wire_units = wire_bytes(0, '{length: 1500, vid: 12'd1, seq: 1'b0, cut: 1'b0, id: 0, stored: 0, ended: 0}, 5) * 48;
     deficit    = send_slope * ((wire_units + 124) / 125);
     if (deficit > lo_credit) deficit = lo_credit;
     recover_ps = ((deficit + idle_slope - 1) / idle_slope) * (CYCLE_FS / 1000);
@@ -1238,7 +1246,7 @@ module tb_sched
     first_deq = cycles;
     push_frame(p, 7, 200, 12'd5, 1'b0);
 
-    cut = '{length: 0, vid: 12'd5, seq: 1'b0, cut: 1'b1, id: 0, stored: 60};
+    cut = '{length: 0, vid: 12'd5, seq: 1'b0, cut: 1'b1, id: 0, stored: 60, ended: 0};
     start_cycles = (START_LAT_NS * 1_000_000 + CYCLE_FS - 1) / CYCLE_FS;
     send_cycles = (wire_ps(p, wire_bytes(p, cut, 7)) * 1000 + CYCLE_FS - 1) / CYCLE_FS;
     credit = idle_slope * start_cycles;
@@ -1444,6 +1452,44 @@ module tb_sched
     wait_ns(2000);
   endtask
 
+  // A 100-byte cut-through frame of class 6 queued while class 6 is closed
+  // is timed at its own wire time (128 bytes, 102.4 ns) once it has ended,
+  // so it and the two stored frames behind it leave in the next 600 ns
+  // window, which a frame timed at QMAX_SDU (1,552 bytes) never fits
+  // (Interface Specification, section 4.7).
+  task automatic test_cut_ended();
+    logic   [7:0] gates[] = '{8'hBF, 8'h40};
+    longint       intvs[] = '{2400, 600};
+    longint       window;
+    $display("[%0d] cut-through head timed at its length once ended", cycles);
+    gate_check_en[0]  = 1'b1;
+    guard_check_en[0] = 1'b1;
+    write_list(0, 0, 3000, 0, 2, gates, intvs);
+    commit_list(0, 1'b0);
+    wait_swap(0);
+    while (modulo(now(), 3000) < 100 || modulo(now(), 3000) > 200) @(posedge clk);
+    window = now() - modulo(now(), 3000) + 2400;
+    push_frame(0, 6, 0, 12'd1, 1'b0, 1'b1, 100, now() + 80);
+    push_frame(0, 6, 100);
+    push_frame(0, 6, 100);
+    while (now() < window + 600) @(posedge clk);
+    `CHECK(queue_m[6].size() == 0,
+           ("%0d class 6 frames left after the window behind an ended cut-through frame",
+            queue_m[6].size()))
+    `CHECK(last_start_ps[0] >= window * 1000 && last_start_ps[0] <= (window + 600) * 1000,
+           ("last class 6 frame started at %0d ps, outside the window from %0d ns", last_start_ps[0],
+            window))
+    // a cut-through frame that has not ended keeps the QMAX_SDU charge
+    while (modulo(now(), 3000) < 100 || modulo(now(), 3000) > 200) @(posedge clk);
+    window = now() - modulo(now(), 3000) + 2400;
+    push_frame(0, 6, 0, 12'd1, 1'b0, 1'b1, 100);
+    while (now() < window + 600) @(posedge clk);
+    `CHECK(queue_m[6].size() == 1, ("cut-through frame that has not ended left in a short window"))
+    queue_m[6][0].ended = now();
+    while (queue_m[6].size() > 0) @(posedge clk);
+    wait_ns(2000);
+  endtask
+
   // Reset under traffic, then an access in the first cycle after the
   // initialization sweep.
   task automatic test_reset();
@@ -1539,6 +1585,7 @@ module tb_sched
     test_guard_change_ahead(500, 1'b1);
     test_guard_change_short();
     test_guard_computing();
+    test_cut_ended();
 
     `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
     `CHECK(irq_pulses == swap_reqs, ("%0d swap interrupts for %0d requests", irq_pulses, swap_reqs))
