@@ -355,8 +355,12 @@ negative. The guard band allows a frame only if its transmission, with
 preamble, IFG, inserted tags, padding and FCS, ends no later than the close
 of its gate, counted from the time the frame will start on the wire. While a
 list change is pending, the remaining open time is bounded by the first entry
-of the new list. The head of a cut-through frame is checked at its class
-QMAX_SDU.
+of the new list. It ends no later than the change time plus the time for
+which the first entries of the new list keep the gate open, in whichever
+cycle of the running list the change time lies. From T (section 5.2) until
+the change time is valid, the change is taken to happen at once. A frame
+released in the cycle of T or before is checked against the running list
+alone. The head of a cut-through frame is checked as section 4.7 gives.
 
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
@@ -380,11 +384,14 @@ first beat by then is discarded without a beat and is not counted. A copy also e
 as soon as it has sent QMAX_SDU bytes of its class without reaching its end,
 so an oversize cut-through frame never overruns its gate.
 
-The length of a cut-through frame is not known when it is released, so the
-guard band checks it at QMAX_SDU of its class with both the VLAN tag and the
+The length of a cut-through frame is not known while it runs, so the guard
+band checks its head at QMAX_SDU of its class with both the VLAN tag and the
 R-TAG counted, whether or not the copy carries them. Once the frame has ended
 good, its own wire time replaces that charge, and the next frame of the
-channel is released as if the cut-through frame had been stored.
+channel is released as if the cut-through frame had been stored. A head
+whose frame has already ended good, with at most QMAX_SDU bytes of its class,
+is checked as a stored frame of that length, and a head whose frame has ended
+with a drop as a 60-byte frame.
 
 A copy that ends with tuser is charged for what it sent. Its charge is
 replaced, within three cycles of the END verdict or of the stop at QMAX_SDU,

@@ -290,15 +290,36 @@ below 8 is the express channel of port ch, and channel ch from 8 up is the
 preemptable channel of port ch - 8. Only one channel dequeues a given queue in
 a cycle.
 
+The guard band takes the open time left from the entry and cycle ends of the
+engine (section 3.4). From the approval of a list change until the swap or
+a refusal, it also takes the change time and caps the open time at the
+change time plus the lead of the new list, whichever cycle of the running
+list the change time lies in. While o_computing is high the change time is
+not yet known, and the cap is taken from the current time. While a change is
+pending, a cycle end that is not the swap adds the open time after the last
+entry of the cycle from the analyzer in place of the lead. That value is 0
+when an entry that begins past the nominal cycle end closes the class, and
+such an entry runs when the change extends the cycle. A cycle end that turns
+into the swap settles the guard like an entry start, because the current
+entry is then set up again for the extended cycle. Each cap is compared with
+the entry and cycle paths by a sum of four terms, so stage 3 keeps the depth
+of one adder and a compare.
+
 The guard band needs the wire time of a head five cycles before its result
 is valid. A stored head is timed at its length and tags. An empty queue and a
 cut-through head are timed at QMAX_SDU of the class with both tags, which
 depends on configuration alone, so the result for a cut-through head is
-ready before the head arrives. A head takes part once five cycles have
-passed since the last change of what its wire time is computed from (the
-head turning valid or invalid with a stored frame, QMAX_SDU, UNTAG_EN,
-UNTAG_VID or EXPRESS_MAP). No head is taken while the guard result is being
-recomputed for another reason. The table gives those windows.
+ready before the head arrives. The queue node of a cut-through frame holds
+its ingress port, and the head cache follows the writer progress of that
+port. Once the frame has ended good with every line written, the head shows
+ended with the stored length, and once it has ended with a drop, ended with
+length 0. The scheduler then times the head as a stored one, unless the
+length is above QMAX_SDU of the class. A head takes part once five cycles
+have passed since the last change of what its wire time is computed from
+(the head turning valid or invalid while timed at its length, a cut-through
+head becoming timed at its length, QMAX_SDU, UNTAG_EN, UNTAG_VID or
+EXPRESS_MAP). No head is taken while the guard result is being recomputed
+for another reason. The table gives those windows.
 
 .. table:: Guard invalidation windows
 
@@ -312,6 +333,8 @@ recomputed for another reason. The table gives those windows.
                                                dequeue
    dequeue on the preemptable channel          preemptable classes, 2 cycles
                                                after the dequeue
+   list change approved (o_computing rises)    every class, 4 cycles after it
+                                               rises, while GATE_ENABLE is set
    ==========================================  ==================================
 
 The dequeue latencies below follow from these rules. They hold on an idle
