@@ -37,7 +37,8 @@ module fv_buf_queue
           length: '0,
           vid: '0,
           seq_valid: 1'b0,
-          cut: 1'b0
+          cut: 1'b0,
+          port: '0
       };
 
   rbt_buf_queue #(
@@ -54,6 +55,7 @@ module fv_buf_queue
       .o_deq_node   (deq_node),
       .i_node_free  (i_node_free),
       .i_node       (i_node),
+      .i_prog       ('0),
       .o_head       (head),
       .o_queue_empty(queue_empty),
       .o_depth      (depth),
