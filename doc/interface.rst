@@ -359,8 +359,9 @@ of the new list. It ends no later than the change time plus the time for
 which the first entries of the new list keep the gate open, in whichever
 cycle of the running list the change time lies. From T (section 5.2) until
 the change time is valid, the change is taken to happen at once. A frame
-released in the cycle of T or before is checked against the running list
-alone. The head of a cut-through frame is checked as section 4.7 gives.
+released before T, or up to two cycles after it, is checked against the
+running list alone. The head of a cut-through frame is checked as section
+4.7 gives.
 
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
