@@ -318,7 +318,10 @@ module rbt_buf_queue
   // cleared only when the last copy is released.
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
+      // Only the end of the frame is taken from its progress.
+      /* verilator lint_off UNUSEDSIGNAL */
       progress_t prog;
+      /* verilator lint_on UNUSEDSIGNAL */
       prog = i_prog[head_r[q].port];
       end_seen[q]   = head_valid_r[q] && head_r[q].cut && !ended_r[q] && prog.ended
                     && (prog.drop || prog.done);
