@@ -110,9 +110,9 @@ module rbt_sched_port
   logic                                    running;
   logic                                    restarting;
   logic                                    pending;
-  // The change state is kept by the register block.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                    computing;
+  // The payload scan serves the analyzer, which takes only the gates.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [  PAYLOAD_W-1:0]                  scan_payload;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                    swap;
@@ -332,9 +332,12 @@ module rbt_sched_port
   // A stored head is timed at its length. An empty queue and a cut-through
   // head are timed at the class limit with both tags, which is configuration
   // alone, so the guard result is ready before a cut-through head arrives.
+  // Once its frame has ended, a cut-through head is timed as a stored one,
+  // unless it is longer than the class limit and will be cut there.
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      stored[c] = i_head[c].valid && !i_head[c].cut;
+      stored[c] = i_head[c].valid
+                && (!i_head[c].cut || (i_head[c].ended && i_head[c].length <= i_qmax_sdu[c]));
     end
   end
 
@@ -473,6 +476,9 @@ module rbt_sched_port
       .i_swap           (swap),
       .i_oper_lead_open (oper_lead_open),
       .i_admin_lead_open(admin_lead_open),
+      .i_change_valid   (pending),
+      .i_change_time    (o_change_time),
+      .i_computing      (computing),
       .i_after_we       (after_we),
       .i_after_idx      (after_idx),
       .i_after_data     (after_data),
