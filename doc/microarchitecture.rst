@@ -926,7 +926,10 @@ macros with a halo of 2 um.
 A unit port faces another unit inside the block, so the output cone of one
 unit and the input cone of the other share one period. The input cone is
 given half of the period and the output cone the other half, so two units
-that each meet their own constraints also meet the path between them. Both
+that each meet their own constraints also meet the path between them. A
+combinational path from an input to an output passes through the unit
+between two others and is given 40% of the period inside the unit, so such
+a path is bounded as a whole only by the full-size synthesis. Both
 ends take 20 ps after the clock edge as the earliest change of a port, the
 outputs as a hold requirement and the inputs as their minimum delay. The ports are timed against a virtual copy of the
 clock until the clock tree of the unit is built. The port delays are then

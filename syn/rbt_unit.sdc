@@ -58,6 +58,16 @@ set_output_delay -max $input_budget -clock clk_io $unit_outputs
 set_output_delay -min [expr {-$port_min}] -clock clk_io $unit_outputs
 
 # ----------------------------------------------------------------------------
+# Feedthrough paths
+# ----------------------------------------------------------------------------
+# A path from an input to an output passes through this unit between two
+# others, so no split of the period between two ends covers it. It keeps 40%
+# of the period inside the unit on top of both port delays, and the path as a
+# whole is timed by the full-size synthesis of the block.
+set feedthrough_budget [expr {0.40 * $clk_period}]
+set_max_delay [expr {$clk_period + $feedthrough_budget}] -from $unit_inputs -to $unit_outputs
+
+# ----------------------------------------------------------------------------
 # Drive and load
 # ----------------------------------------------------------------------------
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $unit_inputs $reset_input]
