@@ -221,9 +221,5 @@ test covers the issue yet.
 | - | `make ci` takes 39.2 minutes on 8 cores, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take about 66 CPU-minutes, most of it compiling. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
-| `guard_pending_change` | A frame released before a pending list change runs past a close of the new list when the change time lies beyond the next cycle start of the running list (908 ns at 10 Gb/s), because the guard band then adds the open time of the running list after that start. |
-| `cut_through_window` | A cut-through head is charged at QMAX_SDU until it leaves, also after its frame has ended good, so a class whose windows are shorter than the wire time of QMAX_SDU + 10 bytes never sends it or the frames behind it. |
 | `sdu_discard` | Stored frames longer than QMAX_SDU of their class are sent whole and SDU_DROPS is not implemented, so an admitted stream behind them exceeds its bound (14,104 against 13,856). |
-| `admission_gate_off` | With GATE_ENABLE cleared after a list was made oper, the bounds still count the Gate term of the oper list and of a pending list (RES_BOUND_OPER 505,000 against 205,840). |
-| `admission_wide_bound` | Admission checks 3 and 4 compare the bound after it is saturated to 32 bits, so requests whose bounds exceed 2^32 are accepted. |
 | `gate_enable_lock` | A PORT_CTRL write that changes GATE_ENABLE on a port that holds reservations is accepted. |
