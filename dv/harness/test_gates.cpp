@@ -9,6 +9,7 @@
 
 #include "rbt_regs.h"
 #include "tb_env.h"
+#include "tb_gate_lists.h"
 
 namespace tb {
 
@@ -20,13 +21,8 @@ void test_cbs_shaping(Env& env);
 void test_cbs_gate_frozen(Env& env);
 void test_preempt_hold(Env& env);
 
-namespace {
+namespace gate_lists {
 
-// Gate edges and frame ends may be off by one cycle of 2.083 ns.
-constexpr uint64_t TOLERANCE_NS   = 3;
-// Time from a frame reaching its queue to its first byte on the wire that the
-// tests allow the scheduler, buffer and editor
-constexpr uint64_t RELEASE_NS     = 1000;
 constexpr uint64_t STATUS_LIMIT   = 20000;
 constexpr uint64_t CHANGE_SETTLE  = 2000;
 constexpr double   CORE_HZ        = 480e6;
@@ -47,7 +43,7 @@ uint64_t wire_ns(int port, size_t bytes) {
 // ----------------------------------------------------------------------------
 // Lists
 // ----------------------------------------------------------------------------
-ScheduleEntry entry(uint8_t gates, uint32_t interval, int op = RBT_SCH_OP_SET_GATES) {
+ScheduleEntry entry(uint8_t gates, uint32_t interval, int op) {
   ScheduleEntry value;
   value.gates    = gates;
   value.op       = op;
@@ -104,7 +100,7 @@ uint64_t read_change(Env& env, int port) {
 
 // Requests the change and checks its change time against List Change, for an
 // approval anywhere between the write and the read of CHANGE
-uint64_t request_change(Env& env, int port, uint8_t admin_gates = 0xFF) {
+uint64_t request_change(Env& env, int port, uint8_t admin_gates) {
   uint64_t early = env.model.sched.change_time(port, env.time.ns());
   env.write_ok(RBT_SCH_PORT_CTRL(port), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(admin_gates));
 
@@ -194,91 +190,6 @@ uint64_t past_base(Env& env, uint32_t cycle, uint64_t lead, uint64_t cycles_back
   return env.time.ns() + lead - cycles_back * cycle;
 }
 
-// ----------------------------------------------------------------------------
-// Frames against the gates
-// ----------------------------------------------------------------------------
-struct WireCheck {
-  Env&                                       env;
-  std::map<uint32_t, int>                    class_of;
-  std::map<uint32_t, uint64_t>               queued_at;
-  uint64_t                                   frames     = 0;
-  uint64_t                                   checked    = 0;
-  uint64_t                                   exempt     = 0;
-  uint64_t                                   margin_min = ~0ull;
-  std::vector<std::pair<uint64_t, uint64_t>> exempt_spans;
-
-  struct Sent {
-    uint32_t id;
-    int      port;
-    int      cls;
-    bool     express;
-    uint64_t start;
-    uint64_t end;
-    size_t   bytes;
-  };
-  std::vector<Sent> sent;
-
-  explicit WireCheck(Env& environment) : env(environment) {
-    env.on_tx_hook = [this](const TxCollected& item) { observe(item); };
-    env.on_rx_hook = [this](int, const Frame& frame) {
-      queued_at[frame.id] = env.gate_checker.time_at(frame.last_cycle);
-    };
-  }
-  ~WireCheck() {
-    env.on_tx_hook = nullptr;
-    env.on_rx_hook = nullptr;
-  }
-
-  uint32_t send(int ingress, int egress, int cls, size_t length, int index) {
-    FrameSpec spec;
-    spec.da     = station(egress, 0x100 + index % 64);
-    spec.sa     = station(ingress, 0x10 + cls);
-    spec.vid    = 10;
-    spec.pcp    = cls;
-    spec.length = length;
-    uint32_t id = env.send(ingress, spec);
-    class_of[id] = cls;
-    return id;
-  }
-
-  void observe(const TxCollected& item) {
-    uint32_t id = 0;
-    if (!find_id(item.frame.bytes, id)) return;
-    auto found = class_of.find(id);
-    check(found != class_of.end(), format("port %d: frame id %u of no known class", item.port, id));
-    int      cls   = found->second;
-    uint64_t start = env.gate_checker.time_at(item.frame.first_cycle);
-    uint64_t end   = start + wire_ns(item.port, item.frame.bytes.size());
-    frames++;
-    sent.push_back(Sent{id, item.port, cls, item.express, start, end, item.frame.bytes.size()});
-    if (!env.model.sched.enabled(item.port)) return;
-    for (const auto& span : exempt_spans)
-      if (start < span.second && end > span.first) {
-        exempt++;
-        return;
-      }
-
-    // no byte of the frame after the close of its gate
-    uint64_t close = env.model.sched.next_close(item.port, cls, start + TOLERANCE_NS, end);
-    checked++;
-    if (close != ~0ull && close + TOLERANCE_NS < end)
-      throw Failure(format("port %d: frame id %u of class %d (%zu bytes, %s) on the wire from %llu to %llu ns, "
-                           "but its gate closes at %llu ns",
-                           item.port, id, cls, item.frame.bytes.size(), item.express ? "express" : "preemptable",
-                           (unsigned long long)start, (unsigned long long)end, (unsigned long long)close));
-    uint64_t horizon = env.model.sched.next_close(item.port, cls, start + TOLERANCE_NS, end + 100000);
-    if (horizon != ~0ull) margin_min = std::min(margin_min, horizon - end);
-  }
-
-  void report(const char* prefix) {
-    env.figure(format("%s_frames_on_wire", prefix), static_cast<double>(frames), "frames");
-    env.figure(format("%s_frames_checked", prefix), static_cast<double>(checked), "frames");
-    if (exempt) env.figure(format("%s_frames_across_step", prefix), static_cast<double>(exempt), "frames");
-    if (margin_min != ~0ull)
-      env.figure(format("%s_close_margin_min", prefix), static_cast<double>(margin_min), "ns");
-  }
-};
-
 void report_gates(Env& env) {
   const GateChecker& checker = env.gate_checker;
   env.figure("gate_cycles_checked", static_cast<double>(checker.checked_cycles), "cycles");
@@ -341,7 +252,9 @@ ScheduleList random_list(std::mt19937_64& rng, bool preempt, size_t entries, uin
   return list;
 }
 
-}  // namespace
+}  // namespace gate_lists
+
+using namespace gate_lists;
 
 // ----------------------------------------------------------------------------
 // gate_schedule_random
