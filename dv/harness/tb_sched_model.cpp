@@ -319,6 +319,9 @@ void GateChecker::reset() {
   restart_from_.fill(0);
   grace_until_.fill(0);
   expect_changed_.fill(0);
+  hold_changed_.fill(0);
+  mismatches = 0;
+  first_mismatch.clear();
   times_.assign(TIME_RING, 0);
   last_step_ = 0;
   for (auto& ring : recent_) ring.fill(Recent{});
@@ -342,6 +345,7 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
     history.expect[0] = model_.expect(p);
     if (history.filled < 3) history.filled++;
     if (history.expect[0].gates != history.expect[1].gates) expect_changed_[p] = cycle;
+    if (history.expect[0].hold != history.expect[1].hold) hold_changed_[p] = cycle;
     if (history.expect[0].restarting) {
       restarting_[p]   = true;
       restart_from_[p] = cycle;
@@ -366,8 +370,12 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
     if (moved) {
       gate_edges++;
       edge_lag[std::min<uint64_t>(cycle - expect_changed_[p], edge_lag.size() - 1)]++;
+      if (!restarting_[p]) gate_lag_max = std::max(gate_lag_max, cycle - expect_changed_[p]);
     }
-    if (held) hold_edges++;
+    if (held) {
+      hold_edges++;
+      if (!restarting_[p]) hold_lag_max = std::max(hold_lag_max, cycle - hold_changed_[p]);
+    }
 
     const PortExpect& first  = history.expect[1];
     const PortExpect& second = history.expect[2];
@@ -376,10 +384,12 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
     if (restarting_[p]) {
       uint64_t elapsed = cycle - restart_from_[p];
       if (gates == 0 || (elapsed < 3 && match)) {
-        if (elapsed > RESTART_LIMIT && (first.gates | second.gates))
-          throw Failure(format("port %d: gates still closed %llu cycles after a time step (expected 0x%02x, "
-                               "restart limit %llu cycles, Time Steps)",
-                               p, (unsigned long long)elapsed, first.gates, (unsigned long long)RESTART_LIMIT));
+        if (elapsed > RESTART_LIMIT && (first.gates | second.gates)) {
+          mismatch(format("port %d: gates still closed %llu cycles after a time step (expected 0x%02x, "
+                          "restart limit %llu cycles, Time Steps)",
+                          p, (unsigned long long)elapsed, first.gates, (unsigned long long)RESTART_LIMIT));
+          restarting_[p] = false;
+        }
         continue;
       }
       restarting_[p] = false;
@@ -387,14 +397,18 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
     }
 
     if (!match)
-      throw Failure(format("port %d: o_gate_state 0x%02x at time %llu ns, expected 0x%02x (one cycle earlier) or "
-                           "0x%02x (two cycles earlier)%s",
-                           p, gates, (unsigned long long)time_ns, first.gates, second.gates,
-                           describe(p).c_str()));
+      mismatch(format("port %d: o_gate_state 0x%02x at time %llu ns, expected 0x%02x (one cycle earlier) or "
+                      "0x%02x (two cycles earlier)%s",
+                      p, gates, (unsigned long long)time_ns, first.gates, second.gates, describe(p).c_str()));
     if (first.hold >= 0 && second.hold >= 0 && hold != first.hold && hold != second.hold)
-      throw Failure(format("port %d: o_mm_hold %u at time %llu ns, expected %d%s", p, hold,
-                           (unsigned long long)time_ns, first.hold, describe(p).c_str()));
+      mismatch(format("port %d: o_mm_hold %u at time %llu ns, expected %d%s", p, hold, (unsigned long long)time_ns,
+                      first.hold, describe(p).c_str()));
   }
+}
+
+void GateChecker::mismatch(const std::string& reason) {
+  if (!count_mismatches) throw Failure(reason);
+  if (mismatches++ == 0) first_mismatch = reason;
 }
 
 std::string GateChecker::describe(int p) const {

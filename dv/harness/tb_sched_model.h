@@ -172,6 +172,15 @@ class GateChecker {
   uint64_t restarts       = 0;
   uint64_t restart_max    = 0;
   std::array<uint64_t, 4> edge_lag{};
+  // cycles from the first sample past an edge to the output change
+  uint64_t gate_lag_max   = 0;
+  uint64_t hold_lag_max   = 0;
+
+  // Set by a test that reports its own figures before it fails: mismatches
+  // are then counted and the first one kept instead of thrown.
+  bool        count_mismatches = false;
+  uint64_t    mismatches       = 0;
+  std::string first_mismatch;
 
   // A restarting list must show its gates again within this many cycles.
   static constexpr uint64_t RESTART_LIMIT = 1000;
@@ -191,6 +200,7 @@ class GateChecker {
   static constexpr uint64_t RECENT = 8;
 
   std::string describe(int port) const;
+  void        mismatch(const std::string& reason);
 
   SchedModel&                       model_;
   std::array<History, NUM_PORTS>    history_{};
@@ -200,6 +210,7 @@ class GateChecker {
   std::array<uint64_t, NUM_PORTS>   restart_from_{};
   std::array<uint64_t, NUM_PORTS>   grace_until_{};
   std::array<uint64_t, NUM_PORTS>   expect_changed_{};
+  std::array<uint64_t, NUM_PORTS>   hold_changed_{};
   std::vector<uint64_t>             times_;
   std::array<std::array<Recent, RECENT>, NUM_PORTS> recent_{};
   uint64_t                          recent_at_         = 0;
