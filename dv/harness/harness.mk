@@ -49,6 +49,7 @@ DV_SOURCES      := $(addprefix $(DV_HARNESS_DIR)/,tb_main.cpp tb_tests.cpp tb_en
                      test_rules.cpp)
 DV_SOURCES      += $(DV_HARNESS_DIR)/test_closure.cpp
 DV_SOURCES      += $(DV_HARNESS_DIR)/test_corners.cpp
+DV_SOURCES      += $(DV_HARNESS_DIR)/test_fixes_gates.cpp
 DV_HEADERS      := $(wildcard $(DV_HARNESS_DIR)/*.h) $(DV_ROOT)/include/rbt_regs.h
 DV_RTL_DIR      ?= $(DV_ROOT)/rtl
 DV_RTL          := $(wildcard $(DV_RTL_DIR)/*/*.sv $(DV_RTL_DIR)/*.sv $(DV_RTL_DIR)/*.f)
@@ -77,6 +78,7 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              psfp_gate_change gate_min_interval
 TOP_TESTS += sgate_edges_busy sgate_edges_restart cut_through_abort gate_change_lead read_wait read_wait_fanout
 TOP_TESTS += corner_sgate_restart corner_swap_guard corner_table_race
+TOP_TESTS += list_bank_read gate_edges_change_a gate_edges_change_b gate_edges_change_c hold_cut_entry_a hold_cut_entry_b
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -904,6 +904,12 @@ void test_cut_through_abort(Env& env);
 void test_gate_change_lead(Env& env);
 void test_read_wait(Env& env);
 void test_read_wait_fanout(Env& env);
+void test_list_bank_read(Env& env);
+void test_gate_edges_change_a(Env& env);
+void test_gate_edges_change_b(Env& env);
+void test_gate_edges_change_c(Env& env);
+void test_hold_cut_entry_a(Env& env);
+void test_hold_cut_entry_b(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1004,6 +1010,12 @@ const std::vector<TestInfo>& test_list() {
       {"gate_change_lead", 600000, test_gate_change_lead},
       {"read_wait", 400000, test_read_wait},
       {"read_wait_fanout", 400000, test_read_wait_fanout},
+      {"list_bank_read", 200000, test_list_bank_read},
+      {"gate_edges_change_a", 400000, test_gate_edges_change_a},
+      {"gate_edges_change_b", 400000, test_gate_edges_change_b},
+      {"gate_edges_change_c", 400000, test_gate_edges_change_c},
+      {"hold_cut_entry_a", 400000, test_hold_cut_entry_a},
+      {"hold_cut_entry_b", 200000, test_hold_cut_entry_b},
   };
   return tests;
 }
