@@ -25,6 +25,7 @@ void SchedModel::reset() {
   have_time_      = false;
   last_time_      = 0;
   steps_          = 0;
+  jumps_          = 0;
 }
 
 void SchedModel::on_write(uint32_t address, uint32_t data) {
@@ -171,6 +172,7 @@ GateSegment SchedModel::cycle_segment(const ScheduleList& list, uint64_t start, 
     if (pos < end || i + 1 == count || end >= length) {
       segment.gates       = list.entries[i].gates;
       segment.op          = list.entries[i].op;
+      segment.index       = static_cast<int>(i);
       segment.start       = start + begin;
       segment.end         = start + (end >= length ? length : end);
       segment.entry_start = true;
@@ -241,6 +243,14 @@ GateSegment SchedModel::segment(int index, uint64_t time_ns) const {
   return evaluate(epoch, time_ns);
 }
 
+// List that holds the time, none while the admin gate states hold
+const ScheduleList* SchedModel::list_at(const Port& port, uint64_t time_ns) const {
+  if (!port.enable) return nullptr;
+  if (port.has_previous && time_ns < port.swap_time) return port.previous_running ? &port.previous : nullptr;
+  if (port.pending && time_ns >= port.change) return &port.admin;
+  return port.running ? &port.oper : nullptr;
+}
+
 bool SchedModel::gate_open(int index, int cls, uint64_t time_ns) const {
   return (segment(index, time_ns).gates >> cls) & 1u;
 }
@@ -270,15 +280,58 @@ void SchedModel::apply_op(Port& port, int op) {
   }
 }
 
+// Hold after a restart: the operation of the last hold or release entry at or
+// before the entry found in its cycle, else that of the last such entry of
+// the list, else unchanged. An entry that starts past the cycle end never
+// runs, and where it would decide the value the model does not judge hold.
+int SchedModel::position_hold(int index, uint64_t time_ns) const {
+  const Port&         port = ports_[index];
+  const ScheduleList* list = list_at(port, time_ns);
+  GateSegment         part = segment(index, time_ns);
+  int                 kept = port.hold_known ? port.hold : -1;
+  if (!list || part.index < 0) return kept;
+
+  auto holds = [](int op) { return op == RBT_SCH_OP_SET_AND_HOLD || op == RBT_SCH_OP_SET_AND_RELEASE; };
+  for (int i = part.index; i >= 0; i--)
+    if (holds(list->entries[i].op)) return list->entries[i].op == RBT_SCH_OP_SET_AND_HOLD;
+
+  int      last_listed = -1;
+  int      last_run    = -1;
+  uint64_t begin       = 0;
+  for (const ScheduleEntry& item : list->entries) {
+    if (holds(item.op)) {
+      last_listed = item.op;
+      if (begin < list->cycle) last_run = item.op;
+    }
+    begin += item.interval;
+  }
+  if (last_listed < 0) return kept;
+  if (last_run != last_listed) return -1;
+  return last_listed == RBT_SCH_OP_SET_AND_HOLD;
+}
+
+void SchedModel::restart_done(int index) {
+  Port& port = ports_[index];
+  if (!port.restart_hold) return;
+  port.restart_hold = false;
+  port.hold         = expect_[index].hold > 0;
+  port.hold_known   = expect_[index].hold >= 0;
+}
+
+// A step (backward, or forward past the threshold) and a jump (forward past
+// JUMP_NS within the threshold) both restart every running port list, and
+// the ops of the entries they pass are not applied. Only steps are counted.
 bool SchedModel::advance(uint64_t time_ns) {
   bool step = have_time_ && (time_ns < last_time_ || time_ns - last_time_ > step_threshold_);
+  bool jump = have_time_ && !step && time_ns - last_time_ > JUMP_NS;
   if (step) steps_++;
+  if (jump) jumps_++;
 
   for (int p = 0; p < NUM_PORTS; p++) {
     Port& port = ports_[p];
 
     // entry starts in (last, now], the change included
-    if (have_time_ && !step && port.enable) {
+    if (have_time_ && !step && !jump && port.enable && !port.restart_hold) {
       uint64_t time = last_time_ + 1;
       while (time <= time_ns) {
         GateSegment part = segment(p, time);
@@ -289,17 +342,15 @@ bool SchedModel::advance(uint64_t time_ns) {
     }
     if (port.enable && port.pending && time_ns >= port.change) swap(port);
 
-    // A restart continues inside an entry, so hold is unknown until the next
-    // entry that sets or releases it.
-    bool restarting = step && port.enable && port.running;
+    bool restarting = (step || jump) && port.enable && port.running;
     if (restarting) {
-      port.hold_known   = false;
+      port.restart_hold = preempt_en_;
       port.has_previous = false;
     }
 
     PortExpect& expect = expect_[p];
     expect.gates       = segment(p, time_ns).gates;
-    expect.hold        = port.hold_known ? port.hold : -1;
+    expect.hold        = port.restart_hold ? position_hold(p, time_ns) : port.hold_known ? port.hold : -1;
     expect.restarting  = restarting;
   }
 
@@ -333,7 +384,8 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
   if (times_.size() != TIME_RING) times_.assign(TIME_RING, 0);
   times_[cycle & (TIME_RING - 1)] = time_ns;
   checked_cycles_at_               = cycle;
-  bool step = model_.advance(time_ns);
+  uint64_t jumps = model_.jumps();
+  bool     step  = model_.advance(time_ns) || model_.jumps() != jumps;
   if (!model_.any_seen()) return;
   checked_cycles++;
 
@@ -385,7 +437,7 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
       uint64_t elapsed = cycle - restart_from_[p];
       if (gates == 0 || (elapsed < 3 && match)) {
         if (elapsed > RESTART_LIMIT && (first.gates | second.gates)) {
-          mismatch(format("port %d: gates still closed %llu cycles after a time step (expected 0x%02x, "
+          mismatch(format("port %d: gates still closed %llu cycles after a time step or jump (expected 0x%02x, "
                           "restart limit %llu cycles, Time Steps)",
                           p, (unsigned long long)elapsed, first.gates, (unsigned long long)RESTART_LIMIT));
           restarting_[p] = false;
@@ -394,6 +446,7 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
       }
       restarting_[p] = false;
       restart_max    = std::max(restart_max, elapsed);
+      model_.restart_done(p);
     }
 
     if (!match)
@@ -414,7 +467,7 @@ void GateChecker::mismatch(const std::string& reason) {
 std::string GateChecker::describe(int p) const {
   const ScheduleList& oper = model_.oper(p);
   std::string text = format(" (list running %d, base %llu, cycle %u, ext %u, %zu entries, pending %d at %llu, "
-                            "swaps %llu, last step %lld cycles ago)",
+                            "swaps %llu, last step or jump %lld cycles ago)",
                             model_.running(p), (unsigned long long)oper.base, oper.cycle, oper.ext,
                             oper.entries.size(), model_.pending(p), (unsigned long long)model_.pending_time(p),
                             (unsigned long long)model_.swap_count(p),

@@ -34,6 +34,7 @@ struct GateSegment {
   uint64_t start       = 0;
   uint64_t end         = 0;
   int      op          = -1;
+  int      index       = -1;
   bool     entry_start = false;
 };
 
@@ -75,8 +76,13 @@ class SchedModel {
   // The admission controller refused the change, so nothing is pending.
   void     refuse_change(int port) { ports_[port].pending = false; }
 
+  // forward advance above which a sample that is no step is a jump, ns
+  static constexpr uint64_t JUMP_NS = 3;
+
   // One sample of i_time_ns; returns true when it is a time step
   bool advance(uint64_t time_ns);
+  // The checker saw the restart of a port list end.
+  void restart_done(int port);
 
   // Pure schedule from the current configuration
   GateSegment segment(int port, uint64_t time_ns) const;
@@ -97,6 +103,7 @@ class SchedModel {
   uint32_t    qmax_sdu(int port, int cls) const { return ports_[port].qmax_sdu[cls]; }
   const ShaperConfig& shaper(int port, int index) const { return ports_[port].shaper[index]; }
   uint64_t    steps() const { return steps_; }
+  uint64_t    jumps() const { return jumps_; }
 
  private:
   struct Epoch {
@@ -131,6 +138,8 @@ class SchedModel {
 
     int          hold        = 0;
     bool         hold_known  = true;
+    // hold taken from the list position until the restart ends
+    bool         restart_hold = false;
 
     uint32_t     express_map = 0xFF;
     std::array<uint32_t, NUM_CLASSES> qmax_sdu{};
@@ -140,6 +149,8 @@ class SchedModel {
   GateSegment list_segment(const ScheduleList& list, uint64_t time_ns) const;
   GateSegment cycle_segment(const ScheduleList& list, uint64_t start, uint64_t length, uint64_t time_ns) const;
   GateSegment evaluate(const Epoch& epoch, uint64_t time_ns) const;
+  const ScheduleList* list_at(const Port& port, uint64_t time_ns) const;
+  int         position_hold(int port, uint64_t time_ns) const;
   void        apply_op(Port& port, int op);
   void        swap(Port& port);
 
@@ -148,6 +159,7 @@ class SchedModel {
   bool       have_time_      = false;
   uint64_t   last_time_      = 0;
   uint64_t   steps_          = 0;
+  uint64_t   jumps_          = 0;
   std::array<Port, NUM_PORTS>       ports_;
   std::array<PortExpect, NUM_PORTS> expect_;
 };

@@ -542,6 +542,8 @@ void test_gate_time_step(Env& env) {
   finish_change(env, 0, fast_change);
   finish_change(env, 2, slow_change);
 
+  // The advance of 600 ns lies within TIME_STEP_THRESH, so it is a jump: the
+  // lists restart as on a step, but STEP_COUNT does not count it.
   struct Step {
     int64_t delta;
     bool    declared;
@@ -582,6 +584,7 @@ void test_gate_time_step(Env& env) {
   env.finish();
   report_gates(env);
   env.figure("steps_declared", static_cast<double>(env.model.sched.steps()), "steps");
+  env.figure("jumps", static_cast<double>(env.model.sched.jumps()), "jumps");
   env.figure("restarts_seen", static_cast<double>(env.gate_checker.restarts), "ports");
   env.figure("restart_cycles_max", static_cast<double>(env.gate_checker.restart_max), "cycles");
   wire.report("wire");
