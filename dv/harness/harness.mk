@@ -78,7 +78,7 @@ TOP_TESTS := $(addprefix uc1_live_,0 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16 17 1
              psfp_gate_change gate_min_interval
 TOP_TESTS += sgate_edges_busy sgate_edges_restart cut_through_abort gate_change_lead read_wait read_wait_fanout
 TOP_TESTS += corner_sgate_restart corner_swap_guard corner_table_race
-TOP_TESTS += list_bank_read gate_edges_change_a gate_edges_change_b gate_edges_change_c hold_cut_entry_a hold_cut_entry_b
+TOP_TESTS += list_bank_read gate_edges_change_a gate_edges_change_b gate_edges_change_c hold_cut_entry_a hold_cut_entry_b gate_jump
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -910,6 +910,7 @@ void test_gate_edges_change_b(Env& env);
 void test_gate_edges_change_c(Env& env);
 void test_hold_cut_entry_a(Env& env);
 void test_hold_cut_entry_b(Env& env);
+void test_gate_jump(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1016,6 +1017,7 @@ const std::vector<TestInfo>& test_list() {
       {"gate_edges_change_c", 400000, test_gate_edges_change_c},
       {"hold_cut_entry_a", 400000, test_hold_cut_entry_a},
       {"hold_cut_entry_b", 200000, test_hold_cut_entry_b},
+      {"gate_jump", 200000, test_gate_jump},
   };
   return tests;
 }

@@ -1,5 +1,5 @@
 // ============================================================================
-// test_fixes_gates.cpp : list bank reads, gate edges, hold entries
+// test_fixes_gates.cpp : list bank reads, gate edges, hold entries, jumps
 // ============================================================================
 #include <algorithm>
 #include <array>
@@ -21,6 +21,7 @@ void test_gate_edges_change_b(Env& env);
 void test_gate_edges_change_c(Env& env);
 void test_hold_cut_entry_a(Env& env);
 void test_hold_cut_entry_b(Env& env);
+void test_gate_jump(Env& env);
 
 using namespace gate_lists;
 
@@ -579,6 +580,126 @@ void test_hold_cut_entry_b(Env& env) {
   verdict.expect(left && left <= std::max<uint64_t>(change + 999, wire.queued_at[id]) + RELEASE_NS,
                  left ? format("the class 0 frame left %llu ns after the change", (unsigned long long)(left - change))
                       : "the preemptable class 0 frame did not leave within 25 us");
+  verdict.schedule(env);
+  verdict.done();
+}
+
+// ----------------------------------------------------------------------------
+// gate_jump
+// ----------------------------------------------------------------------------
+namespace {
+
+// What one port showed after a jump
+struct JumpTrace {
+  uint64_t jump_cycle    = 0;
+  uint64_t settled_cycle = 0;
+  uint64_t unsafe_cycles = 0;
+  uint64_t open_cycles   = 0;
+  bool     active        = false;
+};
+
+}  // namespace
+
+// Lists of 40 entries of 16 to 40 ns on a 10 Gb/s and a 1 Gb/s port, the
+// second with hold and release entries, and forward jumps of 100 to 950 ns
+// within TIME_STEP_THRESH. Every jump restarts both lists.
+void test_gate_jump(Env& env) {
+  begin(env);
+  Verdict                 verdict;
+  const std::vector<int>  ports = {0, 2};
+  const int               jumps = 12;
+  const uint64_t          watch_cycles = GateChecker::RESTART_LIMIT + 50;
+
+  std::vector<uint64_t> changes;
+  for (int p : ports) {
+    ScheduleList list = random_entries(env.rng, 40, 16, 40, p == 2 ? 5 : 0);
+    list.base         = future_base(env, 4000);
+    program(env, p, list);
+    changes.push_back(request_change(env, p));
+  }
+  for (size_t i = 0; i < ports.size(); i++) finish_change(env, ports[i], changes[i]);
+  env.run(2000);
+
+  // Follows each port from the jump: cycles that show a class open which
+  // the schedule closed at both allowed lags, cycles that show anything
+  // but closed gates before the port follows the schedule again, and the
+  // first cycle from which it does.
+  std::array<JumpTrace, NUM_PORTS> trace{};
+  env.on_cycle_hook = [&] {
+    uint64_t cycle = env.cycle;
+    for (int p : ports) {
+      JumpTrace& item = trace[p];
+      if (!item.active || cycle < item.jump_cycle + 1) continue;
+      uint8_t shown  = port_gates(env, p);
+      uint8_t first  = env.model.sched.segment(p, env.gate_checker.time_at(cycle - 1)).gates;
+      uint8_t second = env.model.sched.segment(p, env.gate_checker.time_at(cycle - 2)).gates;
+      bool    match  = shown == first || (cycle >= item.jump_cycle + 2 && shown == second);
+      if (match) {
+        if (!item.settled_cycle) item.settled_cycle = cycle;
+      } else {
+        item.settled_cycle = 0;
+        if (shown & ~(first | second)) item.unsafe_cycles++;
+        if (shown && cycle >= item.jump_cycle + 2) item.open_cycles++;
+      }
+      if (cycle > item.jump_cycle + watch_cycles) item.active = false;
+    }
+  };
+
+  uint64_t    settle_max      = 0;
+  uint64_t    unsafe_total    = 0;
+  uint64_t    open_total      = 0;
+  int         unsafe_jumps    = 0;
+  int         late_jumps      = 0;
+  int         restarting_read = 0;
+  std::string first_bad;
+  for (int j = 0; j < jumps; j++) {
+    int64_t delta = 100 + j * 850 / (jumps - 1) + static_cast<int64_t>(env.rng() % 8);
+    delta         = std::min<int64_t>(delta, 950);
+    env.run(200 + env.rng() % 500);
+    env.time.step(delta);
+    for (int p : ports) trace[p] = JumpTrace{env.cycle, 0, 0, 0, true};
+    env.run(3);
+    for (int p : ports)
+      if (env.read_ok(RBT_SCH_LIST_STATUS(p)) & RBT_SCH_STATUS_RESTARTING) restarting_read++;
+    env.run_until([&] { return !trace[0].active && !trace[2].active; }, 4 * watch_cycles, "the end of the watch");
+
+    for (int p : ports) {
+      const JumpTrace& item   = trace[p];
+      uint64_t         settle = item.settled_cycle ? item.settled_cycle - item.jump_cycle : ~0ull;
+      settle_max              = std::max(settle_max, settle);
+      unsafe_total += item.unsafe_cycles;
+      open_total += item.open_cycles;
+      if (item.unsafe_cycles) unsafe_jumps++;
+      if (settle > GateChecker::RESTART_LIMIT + 2) late_jumps++;
+      if ((item.unsafe_cycles || item.open_cycles || settle > GateChecker::RESTART_LIMIT + 2) && first_bad.empty())
+        first_bad = format("port %d, jump of %lld ns: schedule followed again %lld cycles after the jump, %llu "
+                           "cycles with a class open that the schedule closed, %llu cycles open during the restart",
+                           p, (long long)delta, item.settled_cycle ? (long long)settle : -1ll,
+                           (unsigned long long)item.unsafe_cycles, (unsigned long long)item.open_cycles);
+    }
+  }
+  env.on_cycle_hook = nullptr;
+  uint32_t step_count = env.read_ok(RBT_SCH_STEP_COUNT);
+
+  open_all(env, ports, 4000);
+  env.finish();
+  report_gates(env);
+  env.figure("jumps", jumps, "jumps");
+  env.figure("jumps_seen_by_model", static_cast<double>(env.model.sched.jumps()), "jumps");
+  env.figure("restarts_seen", static_cast<double>(env.gate_checker.restarts), "ports");
+  env.figure("restart_cycles_max", static_cast<double>(env.gate_checker.restart_max), "cycles");
+  env.figure("schedule_followed_after_jump_max", static_cast<double>(settle_max), "cycles");
+  env.figure("cycles_open_where_schedule_closed", static_cast<double>(unsafe_total), "cycles");
+  env.figure("jumps_with_open_where_closed", unsafe_jumps, "port jumps");
+  env.figure("cycles_open_during_restart", static_cast<double>(open_total), "cycles");
+  env.figure("list_status_restarting_reads", restarting_read, "reads");
+  env.figure("step_count", step_count, "steps");
+  verdict.expect(first_bad.empty(), format("%d port jumps showed a class open that the schedule closed, %d took "
+                                           "more than %llu cycles, first: %s",
+                                           unsafe_jumps, late_jumps, (unsigned long long)GateChecker::RESTART_LIMIT,
+                                           first_bad.c_str()));
+  verdict.expect(step_count == 0, format("STEP_COUNT reads %u after jumps within TIME_STEP_THRESH, expected 0",
+                                         step_count));
   verdict.schedule(env);
   verdict.done();
 }
