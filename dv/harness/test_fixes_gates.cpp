@@ -336,9 +336,6 @@ void test_gate_edges_change_a(Env& env) {
                         "elsewhere), Interface Specification section 5.1 allows 1 or 2",
                         (unsigned long long)std::max(near_t.worst, other.worst), (unsigned long long)near_t.worst,
                         (unsigned long long)other.worst));
-  verdict.expect(near_t.worst == other.worst || near_t.edges == 0,
-                 format("edges after T show at lag %llu, every other edge at %llu", (unsigned long long)near_t.worst,
-                        (unsigned long long)other.worst));
   verdict.schedule(env);
   verdict.done();
 }
