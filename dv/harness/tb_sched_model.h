@@ -34,6 +34,7 @@ struct GateSegment {
   uint64_t start       = 0;
   uint64_t end         = 0;
   int      op          = -1;
+  int      index       = -1;
   bool     entry_start = false;
 };
 
@@ -75,8 +76,13 @@ class SchedModel {
   // The admission controller refused the change, so nothing is pending.
   void     refuse_change(int port) { ports_[port].pending = false; }
 
+  // forward advance above which a sample that is no step is a jump, ns
+  static constexpr uint64_t JUMP_NS = 3;
+
   // One sample of i_time_ns; returns true when it is a time step
   bool advance(uint64_t time_ns);
+  // The checker saw the restart of a port list end.
+  void restart_done(int port);
 
   // Pure schedule from the current configuration
   GateSegment segment(int port, uint64_t time_ns) const;
@@ -97,6 +103,7 @@ class SchedModel {
   uint32_t    qmax_sdu(int port, int cls) const { return ports_[port].qmax_sdu[cls]; }
   const ShaperConfig& shaper(int port, int index) const { return ports_[port].shaper[index]; }
   uint64_t    steps() const { return steps_; }
+  uint64_t    jumps() const { return jumps_; }
 
  private:
   struct Epoch {
@@ -131,6 +138,8 @@ class SchedModel {
 
     int          hold        = 0;
     bool         hold_known  = true;
+    // hold taken from the list position until the restart ends
+    bool         restart_hold = false;
 
     uint32_t     express_map = 0xFF;
     std::array<uint32_t, NUM_CLASSES> qmax_sdu{};
@@ -140,6 +149,8 @@ class SchedModel {
   GateSegment list_segment(const ScheduleList& list, uint64_t time_ns) const;
   GateSegment cycle_segment(const ScheduleList& list, uint64_t start, uint64_t length, uint64_t time_ns) const;
   GateSegment evaluate(const Epoch& epoch, uint64_t time_ns) const;
+  const ScheduleList* list_at(const Port& port, uint64_t time_ns) const;
+  int         position_hold(int port, uint64_t time_ns) const;
   void        apply_op(Port& port, int op);
   void        swap(Port& port);
 
@@ -148,6 +159,7 @@ class SchedModel {
   bool       have_time_      = false;
   uint64_t   last_time_      = 0;
   uint64_t   steps_          = 0;
+  uint64_t   jumps_          = 0;
   std::array<Port, NUM_PORTS>       ports_;
   std::array<PortExpect, NUM_PORTS> expect_;
 };
@@ -172,6 +184,15 @@ class GateChecker {
   uint64_t restarts       = 0;
   uint64_t restart_max    = 0;
   std::array<uint64_t, 4> edge_lag{};
+  // cycles from the first sample past an edge to the output change
+  uint64_t gate_lag_max   = 0;
+  uint64_t hold_lag_max   = 0;
+
+  // Set by a test that reports its own figures before it fails: mismatches
+  // are then counted and the first one kept instead of thrown.
+  bool        count_mismatches = false;
+  uint64_t    mismatches       = 0;
+  std::string first_mismatch;
 
   // A restarting list must show its gates again within this many cycles.
   static constexpr uint64_t RESTART_LIMIT = 1000;
@@ -191,6 +212,7 @@ class GateChecker {
   static constexpr uint64_t RECENT = 8;
 
   std::string describe(int port) const;
+  void        mismatch(const std::string& reason);
 
   SchedModel&                       model_;
   std::array<History, NUM_PORTS>    history_{};
@@ -200,6 +222,7 @@ class GateChecker {
   std::array<uint64_t, NUM_PORTS>   restart_from_{};
   std::array<uint64_t, NUM_PORTS>   grace_until_{};
   std::array<uint64_t, NUM_PORTS>   expect_changed_{};
+  std::array<uint64_t, NUM_PORTS>   hold_changed_{};
   std::vector<uint64_t>             times_;
   std::array<std::array<Recent, RECENT>, NUM_PORTS> recent_{};
   uint64_t                          recent_at_         = 0;

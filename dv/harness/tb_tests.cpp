@@ -910,6 +910,13 @@ void test_sdu_discard(Env& env);
 void test_admission_gate_off(Env& env);
 void test_admission_wide_bound(Env& env);
 void test_gate_enable_lock(Env& env);
+void test_list_bank_read(Env& env);
+void test_gate_edges_change_a(Env& env);
+void test_gate_edges_change_b(Env& env);
+void test_gate_edges_change_c(Env& env);
+void test_hold_cut_entry_a(Env& env);
+void test_hold_cut_entry_b(Env& env);
+void test_gate_jump(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1016,6 +1023,13 @@ const std::vector<TestInfo>& test_list() {
       {"admission_gate_off", 200000, test_admission_gate_off},
       {"admission_wide_bound", 100000, test_admission_wide_bound},
       {"gate_enable_lock", 200000, test_gate_enable_lock},
+      {"list_bank_read", 200000, test_list_bank_read},
+      {"gate_edges_change_a", 400000, test_gate_edges_change_a},
+      {"gate_edges_change_b", 400000, test_gate_edges_change_b},
+      {"gate_edges_change_c", 400000, test_gate_edges_change_c},
+      {"hold_cut_entry_a", 400000, test_hold_cut_entry_a},
+      {"hold_cut_entry_b", 200000, test_hold_cut_entry_b},
+      {"gate_jump", 200000, test_gate_jump},
   };
   return tests;
 }
