@@ -570,7 +570,9 @@ void test_hold_cut_entry_b(Env& env) {
   env.finish();
   report_gates(env);
   wire.report("wire");
-  verdict.expect(fall && fall <= change + 999 + TOLERANCE_NS,
+  // The first sample at or after the start comes at most 3 ns later, and
+  // o_mm_hold may follow in the second cycle after that sample.
+  verdict.expect(fall && fall <= change + 999 + TOLERANCE_NS + 5,
                  fall ? format("o_mm_hold fell %llu ns after the change, the release entry starts at 999 ns",
                                (unsigned long long)(fall - change))
                       : "o_mm_hold never fell within 25 us of a list whose cut release entry holds no sample");

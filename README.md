@@ -223,7 +223,3 @@ test covers the issue yet.
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
 | `sdu_discard` | Stored frames longer than QMAX_SDU of their class are sent whole and SDU_DROPS is not implemented, so an admitted stream behind them exceeds its bound (14,104 against 13,856). |
 | `gate_enable_lock` | A PORT_CTRL write that changes GATE_ENABLE on a port that holds reservations is accepted. |
-| `list_bank_read` | A register read of OPER_ENTRY or ADMIN_ENTRY can return another entry of the bank (Interface Specification, section 6.7). 13 of 500 OPER_ENTRY reads of running lists and 2 of 300 ADMIN_ENTRY reads during list analysis were wrong. |
-| `gate_edges_change_a`, `gate_edges_change_b`, `gate_edges_change_c` | Some port gate edges show at lag 3, one cycle later than the Gate Control Lists section allows. The cycle start just after T of a list change was late in 4 of 21 changes with T 6 to 25 ns before it, one entry end was late among the 5,875 edges around 60 changes that extend the cycle before them, and entry 0 after a cut last entry that a sample fell in was late in 24 of 31 cycles (14 other edges of those lists too), on o_gate_state and on o_mm_hold. |
-| `hold_cut_entry_a`, `hold_cut_entry_b` | The hold or release operation of an entry in which no sample falls is lost. o_mm_hold kept its value after each of the 4 changes that cut such an entry to 1 ns, and a SetAndReleaseMAC entry cut to 1 ns by the cycle end never lowered it, so a preemptable frame waited until the test released the hold. |
-| `gate_jump` | A forward jump of the time within TIME_STEP_THRESH does not restart the port lists. After each of 12 jumps of 100 to 950 ns the gates walked through the entries that the jump passed for up to 212 cycles and showed classes open that the schedule had closed (2,125 cycles over 24 port jumps). The test follows the rule that such a jump restarts every running port list as a step does, without a count in STEP_COUNT, which the Interface Specification (sections 3.4 and 5.5) does not state yet. |
