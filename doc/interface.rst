@@ -968,7 +968,10 @@ Writing CONFIG_CHANGE with an admin cycle time below 16 ns, an admin length
 of 0 or above 128, an interval below 16 ns in one of the first ADMIN_LEN
 admin entries, or while a change is pending, answers SLVERR. A write to
 EXPRESS_MAP, QMAX_SDU or the CBS settings of a port that holds admitted
-reservations answers SLVERR. The CBS slopes are given per core cycle, so for
+reservations answers SLVERR, and so does a PORT_CTRL write that changes
+GATE_ENABLE on such a port, with or without CONFIG_CHANGE. A refused write
+changes nothing. A PORT_CTRL write that leaves GATE_ENABLE as it is follows
+the rules above. The CBS slopes are given per core cycle, so for
 a rate R in bit/s the idle slope is R x 2^12 / 480e6.
 
 6.8 Editor

@@ -319,8 +319,11 @@ module rbt_sched_regs
             casez (offset)
               12'h000: begin
                 rsp_data_r <= {16'd0, admin_gates_r[port], 7'd0, gate_enable_r[port]};
+                // GATE_ENABLE moves every admitted bound of the port
                 if (req_r.write) begin
-                  if (frozen && (req_r.wdata[1] || req_r.wdata[15:8] != admin_gates_r[port])) begin
+                  if (i_port_reserved[port] && (req_r.wdata[0] != gate_enable_r[port])) begin
+                    rsp_err_r <= 1'b1;
+                  end else if (frozen && (req_r.wdata[1] || req_r.wdata[15:8] != admin_gates_r[port])) begin
                     rsp_err_r <= 1'b1;
                   end else if (req_r.wdata[1]) begin
                     acc_r <= ACC_CHANGE;

@@ -830,6 +830,7 @@ module tb_sched
     wr(padr(3, 'h080), 32'h105);
     `CHECK(shaped_map[3] == 8'h20, ("shaped map %h", shaped_map[3]))
     wr(padr(3, 'h080), 32'h0);
+    test_gate_enable_lock();
     // entry readback
     wr(padr(6, 'h808), 32'h2A5);
     wr(padr(6, 'h80C), 32'd4321);
@@ -837,6 +838,40 @@ module tb_sched
     rd_check(padr(6, 'h80C), 32'd4321);
     wr(padr(6, 'h80C), 32'd99);
     rd_check(padr(6, 'h808), 32'h2A5);
+  endtask
+
+  // A port with reservations refuses every PORT_CTRL write that changes
+  // GATE_ENABLE, with or without CONFIG_CHANGE, and takes the others.
+  task automatic test_gate_enable_lock();
+    logic [31:0] data;
+    $display("[%0d] GATE_ENABLE locked by reservations on port 3", cycles);
+    wr(padr(3, 'h800), 32'hFF);
+    wr(padr(3, 'h804), 32'd1000);
+    wr(padr(3, 'h00C), 32'd1000);
+    wr(padr(3, 'h014), 32'd1);
+    port_reserved[3] = 1'b1;
+    wr(padr(3, 'h000), 32'hFF01, 1'b1);
+    rd_check(padr(3, 'h000), 32'hFF00);
+    `CHECK(gate_state[3] == 8'hFF, ("port 3 gates %h after a refused write", gate_state[3]))
+    wr(padr(3, 'h000), 32'hFF03, 1'b1);
+    rd(padr(3, 'h018), data);
+    `CHECK(data[0] == 1'b0, ("change pending after a refused CONFIG_CHANGE"))
+    rd_check(padr(3, 'h000), 32'hFF00);
+    wr(padr(3, 'h000), 32'h7F00);
+    rd_check(padr(3, 'h000), 32'h7F00);
+    wr(padr(3, 'h000), 32'h7F01, 1'b1);
+    rd_check(padr(3, 'h000), 32'h7F00);
+    wr(padr(3, 'h000), 32'hFF00);
+    port_reserved[3] = 1'b0;
+    wr(padr(3, 'h000), 32'hFF01);
+    rd_check(padr(3, 'h000), 32'hFF01);
+    port_reserved[3] = 1'b1;
+    wr(padr(3, 'h000), 32'hFF00, 1'b1);
+    rd_check(padr(3, 'h000), 32'hFF01);
+    port_reserved[3] = 1'b0;
+    wr(padr(3, 'h000), 32'hFF00);
+    wr(padr(3, 'h014), 32'd0);
+    wr(padr(3, 'h00C), 32'd0);
   endtask
 
   task automatic test_priority();
