@@ -199,6 +199,7 @@
 #define RBT_SCH_CHANGE_MIN_LO(p)     (RBT_SCH_PORT(p) + 0x038u)
 #define RBT_SCH_CHANGE_MIN_HI(p)     (RBT_SCH_PORT(p) + 0x03Cu)
 #define RBT_SCH_EXPRESS_MAP(p)       (RBT_SCH_PORT(p) + 0x040u)
+#define RBT_SCH_SDU_DROPS(p)         (RBT_SCH_PORT(p) + 0x044u)
 #define RBT_SCH_QMAX_SDU(p, c)       (RBT_SCH_PORT(p) + 0x060u + (c) * 4u)
 #define RBT_SCH_CBS_CFG(p, s)        (RBT_SCH_PORT(p) + 0x080u + (s) * 0x20u)
 #define RBT_SCH_CBS_IDLE(p, s)       (RBT_SCH_PORT(p) + 0x084u + (s) * 0x20u)

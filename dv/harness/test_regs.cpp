@@ -153,6 +153,7 @@ std::vector<Register> register_map(const Env& env) {
       {"CHANGE_MIN_LO", RBT_SCH_CHANGE_MIN_LO(0), Kind::ro, 0, ALL_ONES, 8, 0x1000},
       {"CHANGE_MIN_HI", RBT_SCH_CHANGE_MIN_HI(0), Kind::ro, 0, ALL_ONES, 8, 0x1000},
       {"EXPRESS_MAP", RBT_SCH_EXPRESS_MAP(0), Kind::rw, 0xFF, 0xFF, 8, 0x1000},
+      {"SDU_DROPS", RBT_SCH_SDU_DROPS(0), Kind::ro, 0, ALL_ONES, 8, 0x1000},
       {"QMAX_SDU", RBT_SCH_QMAX_SDU(0, 0), Kind::rw, 1518, 0x7FF, 8, 0x1000, 8, 4},
       {"CBS_CFG", RBT_SCH_CBS_CFG(0, 0), Kind::rw, 0, 0x107, 8, 0x1000, 2, 0x20},
       {"CBS_IDLE", RBT_SCH_CBS_IDLE(0, 0), Kind::rw, 0, ALL_ONES, 8, 0x1000, 2, 0x20},

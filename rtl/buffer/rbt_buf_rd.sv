@@ -10,8 +10,9 @@ module rbt_buf_rd
     input logic i_clk,
     input logic i_rst_n,
 
-    // dequeue from the scheduler
+    // dequeue from the scheduler, or a copy to free without a beat
     input  logic               i_deq_valid,
+    input  logic               i_deq_discard,
     input  logic [CLASS_W-1:0] i_deq_class,
     input  logic [ CELL_W-1:0] i_deq_frame,
     input  logic [ NODE_W-1:0] i_deq_node,
@@ -225,8 +226,9 @@ module rbt_buf_rd
   assign o_link_req = (state_r == ST_READ) && need_link_r && !link_wait_r && link_ok_r;
   assign o_link_cell = cell_r;
 
-  // The descriptor is asked for in the dequeue cycle itself.
-  assign o_desc_req = (state_r == ST_LOOKUP) || ((state_r == ST_IDLE) && i_deq_valid);
+  // The descriptor is asked for in the dequeue cycle itself. A copy that the
+  // scheduler discards needs none, and goes straight to its release.
+  assign o_desc_req = (state_r == ST_LOOKUP) || ((state_r == ST_IDLE) && i_deq_valid && !i_deq_discard);
   assign o_desc_frame = (state_r == ST_IDLE) ? i_deq_frame : frame_r;
 
   // A copy opens as its descriptor arrives, or later if the editor still
@@ -325,7 +327,11 @@ module rbt_buf_rd
       case (state_r)
         ST_IDLE: begin
           if (i_deq_valid) begin
-            state_r <= i_desc_grant ? ST_DESC : ST_LOOKUP;
+            if (i_deq_discard) begin
+              state_r <= ST_DONE;
+            end else begin
+              state_r <= i_desc_grant ? ST_DESC : ST_LOOKUP;
+            end
             frame_r <= i_deq_frame;
             node_r  <= i_deq_node;
             class_r <= i_deq_class;
@@ -586,6 +592,11 @@ module rbt_buf_rd
 `ifndef SYNTHESIS
   a_deq_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_valid |-> (state_r == ST_IDLE));
+  a_discard_deq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_deq_discard |-> i_deq_valid);
+  a_discard_no_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     i_deq_discard |=> (state_r == ST_DONE) && !o_rd_req && !o_desc_req);
   a_line_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) line_push |-> !line_full);
   a_grant_credit :

@@ -17,6 +17,7 @@ module rbt_sched
     // queues and readers
     input  head_t [  NUM_QUEUES-1:0]              i_head,
     output logic  [NUM_CHANNELS-1:0]              o_deq_valid,
+    output logic  [NUM_CHANNELS-1:0]              o_deq_discard,
     output logic  [NUM_CHANNELS-1:0][CLASS_W-1:0] o_deq_class,
     input  logic  [NUM_CHANNELS-1:0]              i_rd_busy,
     input  logic  [NUM_CHANNELS-1:0]              i_tx_done,
@@ -75,6 +76,8 @@ module rbt_sched
   logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_send;
   logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_hi;
   logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_lo;
+
+  logic      [  NUM_PORTS-1:0][            1:0]                                  sdu_drop;
 
   logic      [  NUM_PORTS-1:0]                                                   mem_req;
   logic                                                                          mem_write;
@@ -150,6 +153,7 @@ module rbt_sched
       .o_cbs_hi       (cbs_hi),
       .o_cbs_lo       (cbs_lo),
       .i_port_reserved(i_port_reserved),
+      .i_sdu_drop     (sdu_drop),
       .o_mem_req      (mem_req),
       .o_mem_write    (mem_write),
       .o_mem_bank     (mem_bank),
@@ -196,6 +200,7 @@ module rbt_sched
     logic [1:0] rd_busy;
     logic [1:0] tx_done;
     logic [1:0] deq_valid;
+    logic [1:0] deq_discard;
     logic [1:0][CLASS_W-1:0] deq_class;
     logic [1:0] chan_idle;
     logic [1:0] cut_len_valid;
@@ -236,6 +241,7 @@ module rbt_sched
         .i_rd_busy      (rd_busy),
         .i_tx_done      (tx_done),
         .o_deq_valid    (deq_valid),
+        .o_deq_discard  (deq_discard),
         .o_deq_class    (deq_class),
         .o_chan_idle    (chan_idle),
         .o_gate_state   (o_gate_state[p]),
@@ -275,12 +281,15 @@ module rbt_sched
         .o_trail_closed (trail_closed[p])
     );
 
-    assign o_deq_valid[p]           = deq_valid[0];
-    assign o_deq_valid[NUM_PORTS+p] = deq_valid[1];
-    assign o_deq_class[p]           = deq_class[0];
-    assign o_deq_class[NUM_PORTS+p] = deq_class[1];
-    assign o_chan_idle[p]           = chan_idle[0];
-    assign o_chan_idle[NUM_PORTS+p] = chan_idle[1];
+    assign o_deq_valid[p]             = deq_valid[0];
+    assign o_deq_valid[NUM_PORTS+p]   = deq_valid[1];
+    assign o_deq_discard[p]           = deq_discard[0];
+    assign o_deq_discard[NUM_PORTS+p] = deq_discard[1];
+    assign sdu_drop[p]                = deq_discard;
+    assign o_deq_class[p]             = deq_class[0];
+    assign o_deq_class[NUM_PORTS+p]   = deq_class[1];
+    assign o_chan_idle[p]             = chan_idle[0];
+    assign o_chan_idle[NUM_PORTS+p]   = chan_idle[1];
   end
 
   // --------------------------------------------------------------------------

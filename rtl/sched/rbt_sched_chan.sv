@@ -12,11 +12,13 @@ module rbt_sched_chan
     input  logic                              i_rst_n,
     input  logic [NUM_CLASSES-1:0]            i_eligible,
     input  logic [NUM_CLASSES-1:0]            i_blocking,
+    input  logic [NUM_CLASSES-1:0]            i_discard,
     input  logic [NUM_CLASSES-1:0][OCC_W-1:0] i_wire_units,
     input  logic [      OCC_W-1:0]            i_start_units,
     input  logic                              i_rd_busy,
     input  logic                              i_tx_done,
     output logic                              o_deq_valid,
+    output logic                              o_deq_discard,
     output logic [    CLASS_W-1:0]            o_deq_class,
     output logic [      OCC_W-1:0]            o_deq_units,
     output logic [      OCC_W-1:0]            o_deq_wait,
@@ -36,6 +38,11 @@ module rbt_sched_chan
 
   logic               deq_r;
   logic               deq_nxt;
+  logic               discard_r;
+  logic               discard_nxt;
+  logic               send_r;
+  logic               take;
+  logic               send_ok;
   logic [CLASS_W-1:0] class_r;
   logic [CLASS_W-1:0] class_nxt;
   logic [  OCC_W-1:0] units_r;
@@ -82,18 +89,33 @@ module rbt_sched_chan
   // a later frame of a higher class is not stuck behind a run of lower ones.
   // A cut-through copy that has not passed its first word holds the channel,
   // because the occupancy only bounds the wire once the copy has started.
+  //
+  // A head to be discarded keeps its place in the priority order and holds
+  // back the lower classes, but it takes no wire time, so it does not wait
+  // for the occupancy. An eligible class that cannot be sent yet still holds
+  // back a lower discard.
+  assign take    = !i_rd_busy && !deq_r;
+  assign send_ok = !cut_wait_r && occ_low;
+
   always_comb begin
-    deq_nxt   = 1'b0;
-    class_nxt = class_r;
-    units_nxt = units_r;
-    if (!i_rd_busy && !deq_r && !cut_wait_r && occ_low) begin
+    deq_nxt     = 1'b0;
+    discard_nxt = 1'b0;
+    class_nxt   = class_r;
+    units_nxt   = units_r;
+    if (take) begin
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (i_eligible[c]) begin
-          deq_nxt   = 1'b1;
-          class_nxt = CLASS_W'(c);
-          units_nxt = i_wire_units[c];
-        end else if (i_blocking[c]) begin
-          deq_nxt = 1'b0;
+        if (i_eligible[c] && send_ok) begin
+          deq_nxt     = 1'b1;
+          discard_nxt = 1'b0;
+          class_nxt   = CLASS_W'(c);
+          units_nxt   = i_wire_units[c];
+        end else if (i_discard[c]) begin
+          deq_nxt     = 1'b1;
+          discard_nxt = 1'b1;
+          class_nxt   = CLASS_W'(c);
+        end else if (i_eligible[c] || i_blocking[c]) begin
+          deq_nxt     = 1'b0;
+          discard_nxt = 1'b0;
         end
       end
     end
@@ -118,7 +140,7 @@ module rbt_sched_chan
       corr_cycle_r   <= '0;
       charge_floor_r <= '0;
     end else begin
-      if (deq_r && i_deq_cut) begin
+      if (send_r && i_deq_cut) begin
         cut_open_r  <= 1'b1;
         cut_wait_r  <= 1'b1;
         cut_units_r <= units_r;
@@ -141,7 +163,7 @@ module rbt_sched_chan
         corr_r         <= cut_units_r - i_true_units;
         corr_cycle_r   <= floor_r - i_true_units;
         charge_floor_r <= floor_r;
-      end else if (!deq_r) begin
+      end else if (!send_r) begin
         corr_valid_r <= 1'b0;
       end
     end
@@ -151,6 +173,7 @@ module rbt_sched_chan
   // Wire occupancy
   // --------------------------------------------------------------------------
   // A frame dequeued to an idle wire starts after the read and edit latency.
+  // A discarded head leaves the occupancy and the frame count as they are.
   // A correction waits out a dequeue cycle. It skips that cycle's decrement
   // only where the decrement would take the occupancy below a copy that has
   // not started, so that a run of corrections does not drift.
@@ -178,7 +201,7 @@ module rbt_sched_chan
   assign one_left = OCC_W'(fast_diff(SUM_W'(occ_r), SUM_W'(CYCLE_UNITS)));
 
   always_comb begin
-    if (deq_r) begin
+    if (send_r) begin
       occ_nxt = deq_occ;
     end else if (corr_valid_r) begin
       if (use_corr) begin
@@ -193,31 +216,36 @@ module rbt_sched_chan
     end else begin
       occ_nxt = '0;
     end
-    out_nxt = out_r + OUT_W'(deq_r) - OUT_W'(i_tx_done);
+    out_nxt = out_r + OUT_W'(send_r) - OUT_W'(i_tx_done);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deq_r   <= 1'b0;
-      class_r <= '0;
-      units_r <= '0;
-      occ_r   <= '0;
-      out_r   <= '0;
+      deq_r     <= 1'b0;
+      discard_r <= 1'b0;
+      send_r    <= 1'b0;
+      class_r   <= '0;
+      units_r   <= '0;
+      occ_r     <= '0;
+      out_r     <= '0;
     end else begin
-      deq_r   <= deq_nxt;
-      class_r <= class_nxt;
-      units_r <= units_nxt;
-      occ_r   <= occ_nxt;
-      out_r   <= out_nxt;
+      deq_r     <= deq_nxt;
+      discard_r <= discard_nxt;
+      send_r    <= deq_nxt && !discard_nxt;
+      class_r   <= class_nxt;
+      units_r   <= units_nxt;
+      occ_r     <= occ_nxt;
+      out_r     <= out_nxt;
     end
   end
 
-  assign o_deq_valid = deq_r;
-  assign o_deq_class = class_r;
-  assign o_deq_units = units_r;
-  assign o_deq_wait  = occ_base;
-  assign o_occupancy = occ_r;
-  assign o_idle      = (out_r == '0) && !deq_r && !cut_wait_r && occ_low;
+  assign o_deq_valid   = deq_r;
+  assign o_deq_discard = discard_r;
+  assign o_deq_class   = class_r;
+  assign o_deq_units   = units_r;
+  assign o_deq_wait    = occ_base;
+  assign o_occupancy   = occ_r;
+  assign o_idle        = (out_r == '0) && !deq_r && !cut_wait_r && occ_low;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -228,7 +256,11 @@ module rbt_sched_chan
   a_deq_spaced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_r |=> !deq_r);
   a_done_matched :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_done |-> out_r != '0 || deq_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_done |-> out_r != '0 || send_r);
+  a_send_or_discard :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_r == (send_r || discard_r));
+  a_discard_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_r && discard_r));
   a_out_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_r != '1);
   a_cut_floor :

@@ -36,6 +36,7 @@ module rbt_sched_port
     input  logic  [            1:0]              i_rd_busy,
     input  logic  [            1:0]              i_tx_done,
     output logic  [            1:0]              o_deq_valid,
+    output logic  [            1:0]              o_deq_discard,
     output logic  [            1:0][CLASS_W-1:0] o_deq_class,
     output logic  [            1:0]              o_chan_idle,
     output logic  [NUM_CLASSES-1:0]              o_gate_state,
@@ -174,7 +175,12 @@ module rbt_sched_port
   logic [NUM_CLASSES-1:0]                  checking;
   logic [            1:0][NUM_CLASSES-1:0] blocking;
   logic [            1:0]                  deq_valid;
+  logic [            1:0]                  deq_discard;
+  logic [            1:0]                  deq_send;
   logic [            1:0][    CLASS_W-1:0] deq_class;
+  logic [NUM_CLASSES-1:0]                  oversize_r;
+  logic [NUM_CLASSES-1:0]                  discard;
+  logic [            1:0][NUM_CLASSES-1:0] dropping;
   logic [            1:0][      OCC_W-1:0] deq_units;
   logic [            1:0][      OCC_W-1:0] deq_wait;
   logic [            1:0][      OCC_W-1:0] occupancy;
@@ -508,8 +514,8 @@ module rbt_sched_port
 
     assign cls = cbs_class_r[s];
     assign on_express = on_express_r[s];
-    assign shaped_deq = on_express ? (deq_valid[0] && deq_class[0] == cls)
-                                   : (deq_valid[1] && deq_class[1] == cls);
+    assign shaped_deq = on_express ? (deq_send[0] && deq_class[0] == cls)
+                                   : (deq_send[1] && deq_class[1] == cls);
 
     rbt_sched_cbs #(
         .OCC_W(OCC_W)
@@ -527,7 +533,7 @@ module rbt_sched_port
         .i_deq_wait  (on_express ? deq_wait[0] : deq_wait[1]),
         .i_deq_units (on_express ? deq_units[0] : deq_units[1]),
         .o_credit_ok (shaper_ok[s]),
-        .i_chan_deq  (on_express ? deq_valid[0] : deq_valid[1]),
+        .i_chan_deq  (on_express ? deq_send[0] : deq_send[1]),
         .i_deq_cut   (on_express ? deq_cut[0] : deq_cut[1]),
         .i_true_valid(on_express ? true_3_r[0] : true_3_r[1]),
         .i_true_units(on_express ? true_units_r[0] : true_units_r[1])
@@ -546,13 +552,30 @@ module rbt_sched_port
   end
 
   // --------------------------------------------------------------------------
+  // Stored heads above QMAX_SDU
+  // --------------------------------------------------------------------------
+  // The flag is registered from the head and the limit, and it is used only
+  // once the head has aged, which covers a change of either.
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      oversize_r[c] <= stored[c] && (i_head[c].length > i_qmax_sdu[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      discard[c] = stored[c] && aged[c] && !just_deq[c] && oversize_r[c];
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Selection per channel
   // --------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
       ready[c] = i_head[c].valid && aged[c] && !just_deq[c] && !list_moved
                && !(express[c] ? occ_moved_express : occ_moved_preempt)
-               && gates[c] && guard_ok[c] && credit_ok[c];
+               && gates[c] && guard_ok[c] && credit_ok[c] && !oversize_r[c];
     end
     for (int c = 0; c < NUM_CLASSES; c++) begin
       checking[c] = i_head[c].valid && !aged[c] && gates[c];
@@ -561,6 +584,8 @@ module rbt_sched_port
     eligible[1] = PREEMPT_EN ? (ready & ~express) : '0;
     blocking[0] = checking & express;
     blocking[1] = checking & ~express;
+    dropping[0] = discard & express;
+    dropping[1] = PREEMPT_EN ? (discard & ~express) : '0;
   end
 
   for (genvar ch = 0; ch < 2; ch++) begin : g_chan
@@ -571,11 +596,13 @@ module rbt_sched_port
         .i_rst_n      (i_rst_n),
         .i_eligible   (eligible[ch]),
         .i_blocking   (blocking[ch]),
+        .i_discard    (dropping[ch]),
         .i_wire_units (wire_units_r),
         .i_start_units(START_UNITS),
         .i_rd_busy    (i_rd_busy[ch]),
         .i_tx_done    (i_tx_done[ch]),
         .o_deq_valid  (deq_valid[ch]),
+        .o_deq_discard(deq_discard[ch]),
         .o_deq_class  (deq_class[ch]),
         .o_deq_units  (deq_units[ch]),
         .o_deq_wait   (deq_wait[ch]),
@@ -591,7 +618,9 @@ module rbt_sched_port
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
+  assign deq_send       = deq_valid & ~deq_discard;
   assign o_deq_valid    = deq_valid;
+  assign o_deq_discard  = deq_discard;
   assign o_deq_class    = deq_class;
   assign o_chan_idle    = chan_idle;
   assign o_gate_state   = gates;
@@ -612,6 +641,12 @@ module rbt_sched_port
   a_deq_one_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       deq_valid[0] && deq_valid[1] |-> deq_class[0] != deq_class[1]);
+  a_discard_stored :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      deq_discard[0] |-> stored[deq_class[0]] && oversize_r[deq_class[0]]);
+  a_discard_stored_pre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                      deq_discard[1] |-> stored[deq_class[1]] && oversize_r[deq_class[1]]);
   a_deq_pre_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       deq_valid[1] |-> i_head[deq_class[1]].valid && !express[deq_class[1]]);

@@ -31,6 +31,7 @@ module rbt_sched_regs
     output logic [NUM_PORTS-1:0][            1:0][       31:0] o_cbs_hi,
     output logic [NUM_PORTS-1:0][            1:0][       31:0] o_cbs_lo,
     input  logic [NUM_PORTS-1:0]                               i_port_reserved,
+    input  logic [NUM_PORTS-1:0][            1:0]              i_sdu_drop,
 
     // list access per port
     output logic  [ NUM_PORTS-1:0]                 o_mem_req,
@@ -123,6 +124,8 @@ module rbt_sched_regs
   logic     [    PORT_W-1:0]                               swap_port_r;
   logic                                                    irq_r;
   logic     [ NUM_PORTS-1:0][   LIST_LEN-1:0]              short_r;
+  logic     [ NUM_PORTS-1:0][            1:0]              sdu_inc_r;
+  logic     [ NUM_PORTS-1:0][           31:0]              sdu_drops_r;
   logic     [  LIST_LEN-1:0]                               short_in_list;
   logic                                                    short_found_r;
 
@@ -428,6 +431,10 @@ module rbt_sched_regs
                   express_map_r[port] <= req_r.wdata[7:0];
                 end
               end
+              12'h044: begin
+                rsp_err_r  <= req_r.write;
+                rsp_data_r <= sdu_drops_r[port];
+              end
               12'b0000_011?_??00: begin
                 rsp_data_r <= 32'(qmax_r[port][offset[4:2]]);
                 if (req_r.write && i_port_reserved[port]) begin
@@ -540,6 +547,23 @@ module rbt_sched_regs
           acc_r       <= ACC_IDLE;
         end
       endcase
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Copies discarded above QMAX_SDU
+  // --------------------------------------------------------------------------
+  // Both channels of a port can discard in one cycle. The increment is
+  // registered, so the count trails the dequeue by two cycles.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sdu_inc_r   <= '0;
+      sdu_drops_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        sdu_inc_r[p] <= {i_sdu_drop[p][0] && i_sdu_drop[p][1], i_sdu_drop[p][0] ^ i_sdu_drop[p][1]};
+        sdu_drops_r[p] <= sdu_drops_r[p] + 32'(sdu_inc_r[p]);
+      end
     end
   end
 

@@ -106,6 +106,7 @@ module rbt_top
 
   head_t     [  NUM_QUEUES-1:0]                             head;
   logic      [NUM_CHANNELS-1:0]                             deq_valid;
+  logic      [NUM_CHANNELS-1:0]                             deq_discard;
   logic      [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
   logic      [NUM_CHANNELS-1:0]                             rd_busy;
   logic      [NUM_CHANNELS-1:0]                             chan_idle;
@@ -266,6 +267,7 @@ module rbt_top
       .i_qmax_sdu        (qmax_sdu),
       .o_head            (head),
       .i_deq_valid       (deq_valid),
+      .i_deq_discard     (deq_discard),
       .i_deq_class       (deq_class),
       .o_rd_busy         (rd_busy),
       .o_cut_len_valid   (cut_len_valid),
@@ -295,6 +297,7 @@ module rbt_top
       .o_time_step    (time_step),
       .i_head         (head),
       .o_deq_valid    (deq_valid),
+      .o_deq_discard  (deq_discard),
       .o_deq_class    (deq_class),
       .i_rd_busy      (rd_busy),
       .i_tx_done      (tx_done),

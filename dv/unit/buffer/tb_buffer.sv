@@ -30,6 +30,8 @@ module tb_buffer;
   localparam int R_DROPS = 'h0308;
   localparam int R_DEPTH = 'h0400;
   localparam int R_QUEUE_DROPS = 'h0500;
+  localparam int R_READ_WAIT_MAX = 'h020C;
+  localparam int READ_WAIT_LIMIT = 341;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -60,6 +62,7 @@ module tb_buffer;
   logic     [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
   head_t    [  NUM_QUEUES-1:0]                             head;
   logic     [NUM_CHANNELS-1:0]                             deq_valid;
+  logic     [NUM_CHANNELS-1:0]                             deq_discard;
   logic     [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
   logic     [NUM_CHANNELS-1:0]                             rd_busy;
   logic     [NUM_CHANNELS-1:0]                             cut_len_valid;
@@ -97,6 +100,7 @@ module tb_buffer;
       .i_qmax_sdu        (qmax_sdu),
       .o_head            (head),
       .i_deq_valid       (deq_valid),
+      .i_deq_discard     (deq_discard),
       .i_deq_class       (deq_class),
       .o_rd_busy         (rd_busy),
       .o_cut_len_valid   (cut_len_valid),
@@ -139,6 +143,7 @@ module tb_buffer;
     int           frame_cell;
     int           qclass                                          [NUM_PORTS];
     int           copies_left;
+    bit           dequeued                                        [NUM_PORTS];
     int           first_in;
     int           enqueued;  // cycle of the enqueue event
   endclass
@@ -237,6 +242,13 @@ module tb_buffer;
   // stored lengths reported by the readers, and started pulses without a word
   int len_reports[NUM_CHANNELS][$];
   int started_alone;
+  // stored copies above QMAX_SDU, discarded by the scheduler model
+  bit sdu_mode;
+  int sdu_discards;
+  int sdu_discards_sending;
+  int sdu_discards_held;
+  int sdu_discards_demoted;
+  int sdu_discards_multicast;
 
   // buffer settings mirrored by the model
   int cfg_cell_res[NUM_CLASSES];
@@ -438,6 +450,54 @@ module tb_buffer;
     if (f.copies_left == 0) cell_owner[f.frame_cell] = -1;
   endtask
 
+  // The copy at the head of queue q is the first one not yet dequeued.
+  function automatic int head_index(int q);
+    foreach (exp_q[q][i]) begin
+      if (!frames[exp_q[q][i]].dequeued[q/NUM_CLASSES]) return i;
+    end
+    return -1;
+  endfunction
+
+  // Interface Specification 4.6: a stored copy longer than QMAX_SDU of its
+  // queue class on its port is discarded at the head of its queue.
+  function automatic bit head_above_qmax(int port, int c);
+    int     q;
+    int     i;
+    frame_c f;
+    q = port * NUM_CLASSES + c;
+    i = head_index(q);
+    if (!sdu_mode || i < 0) return 1'b0;
+    f = frames[exp_q[q][i]];
+    return !f.cut && (f.len > int'(qmax_sdu[port][c]));
+  endfunction
+
+  task automatic dequeue_model(int ch, int c, bit discard);
+    int     port;
+    int     q;
+    int     i;
+    frame_c f;
+    port = ch % NUM_PORTS;
+    q    = port * NUM_CLASSES + c;
+    i    = head_index(q);
+    if (i < 0) return;
+    f = frames[exp_q[q][i]];
+    f.dequeued[port] = 1'b1;
+    if (!discard) return;
+    if (head[q].cut || (int'(head[q].length) != f.len)) begin
+      $error("queue %0d: head of %0d bytes, cut %0d, where frame %0d of %0d bytes was expected", q,
+             head[q].length, head[q].cut, f.id, f.len);
+      errors++;
+    end
+    exp_q[q].delete(i);
+    sdu_discards++;
+    if (ed_busy[ch]) sdu_discards_sending++;
+    if (f.held) sdu_discards_held++;
+    if (c != f.tclass) sdu_discards_demoted++;
+    if ($countones(f.out_mask) > 1) sdu_discards_multicast++;
+    f.copies_left--;
+    if (f.copies_left == 0) cell_owner[f.frame_cell] = -1;
+  endtask
+
   task automatic check_frame(int ch);
     int     port;
     int     q;
@@ -502,9 +562,12 @@ module tb_buffer;
       errors++;
     end
     // an aborted cut-through copy reports the bytes it let go, abort word
-    // included, and a good one its stored length before its last word
+    // included, and a good one its stored length before its last word. A
+    // copy stopped at QMAX_SDU after its frame ended good reports the stored
+    // length, which came first.
     if (f.cut && abort) begin
-      if (len_reports[ch].size() == 0 || len_reports[ch][0] != ed_data[ch].size()) begin
+      if (len_reports[ch].size() == 0 || (len_reports[ch][0] != ed_data[ch].size()
+          && !(f.end_drop == DROP_NONE && len_reports[ch][0] == f.len))) begin
         $error("frame %0d on channel %0d: %0d bytes sent before the abort not reported", id, ch,
                ed_data[ch].size());
         errors++;
@@ -544,6 +607,7 @@ module tb_buffer;
       enq_valid    <= 1'b0;
       rel_rd_valid <= 1'b0;
       deq_valid    <= '0;
+      deq_discard  <= '0;
     end else begin
       // ---------------- ingress words and events ----------------
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -777,19 +841,26 @@ module tb_buffer;
         express = (ch < NUM_PORTS);
         found   = 1'b0;
         pick    = 0;
-        deq_valid[ch] <= 1'b0;
+        deq_valid[ch]   <= 1'b0;
+        deq_discard[ch] <= 1'b0;
         if (deq_block[ch]) begin
           deq_block[ch] = 1'b0;
-        end else if (!rd_busy[ch] && gate_open[port]) begin
+        end else if (!rd_busy[ch] && (gate_open[port] || sdu_mode)) begin
+          // a copy to be discarded does not wait for its gate
           for (int c = 0; c < NUM_CLASSES; c++) begin
-            if (head[port*NUM_CLASSES+c].valid && (express_map[port][c] == express)) begin
+            if (head[port*NUM_CLASSES+c].valid && (express_map[port][c] == express)
+                && (gate_open[port] || head_above_qmax(port, c))) begin
               found = 1'b1;
               pick  = c;
             end
           end
           if (found) begin
-            deq_valid[ch] <= 1'b1;
-            deq_class[ch] <= CLASS_W'(pick);
+            bit discard;
+            discard = head_above_qmax(port, pick);
+            dequeue_model(ch, pick, discard);
+            deq_valid[ch]   <= 1'b1;
+            deq_discard[ch] <= discard;
+            deq_class[ch]   <= CLASS_W'(pick);
             deq_block[ch] = 1'b1;
             deq_cycle[ch] = cycle;
             // every line of the frame is long written by then
@@ -799,6 +870,7 @@ module tb_buffer;
             for (int other = 0; other < NUM_CHANNELS; other++) begin
               if (ed_busy[other] || (other != ch && deq_block[other])) deq_alone[ch] = 1'b0;
             end
+            if (discard) deq_alone[ch] = 1'b0;
           end
         end
         chan_idle[ch] <= !rd_busy[ch] && !deq_block[ch] && !ed_busy[ch] && !rd_valid[ch];
@@ -963,6 +1035,7 @@ module tb_buffer;
       port_gap[p]     = 0;
     end
     cfg_cut_en   = 1'b1;
+    sdu_mode     = 1'b0;
     model_limits = 1'b0;
     allow_drops  = 1'b0;
     serial_mode  = 1'b0;
@@ -1107,6 +1180,7 @@ module tb_buffer;
     frames_aborted     = 0;
     frames_vanished    = 0;
     cut_frames         = 0;
+    sdu_discards       = 0;
     dry_events         = 0;
     dry_cut            = 0;
     cut_latency_max    = 0;
@@ -1127,6 +1201,7 @@ module tb_buffer;
     rel_rd_valid       = 1'b0;
     rel_rd_frame       = '0;
     deq_valid          = '0;
+    deq_discard        = '0;
     deq_class          = '0;
     rd_ready           = '0;
     chan_idle          = '1;
@@ -1670,6 +1745,104 @@ module tb_buffer;
     end
     edit_fifo = 1'b0;
     check_idle("stored frames against cut-through floods");
+
+    // ---------------- stored copies above QMAX_SDU ----------------
+    // The scheduler model discards each stored copy whose length exceeds
+    // QMAX_SDU of its queue class on its port, demoted copies, released
+    // parked frames and copies of multicast frames among them. The copies
+    // behind keep their order, cut-through copies stop at QMAX_SDU, no copy
+    // runs dry or waits past the read slot bound, and every cell comes back.
+    apply_reset(3);
+    set_cut(1'b1);
+    sdu_mode             = 1'b1;
+    sdu_discards           = 0;
+    sdu_discards_sending   = 0;
+    sdu_discards_held      = 0;
+    sdu_discards_demoted   = 0;
+    sdu_discards_multicast = 0;
+    ready_pct              = 0;
+    dry_events           = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_gap[p] = (p < NUM_FAST_PORTS) ? 5 : 25;
+      pace[p]     = (p < NUM_FAST_PORTS) ? 5 : 25;
+      pace_cnt[p] = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        express_map[p][c] = (c >= 4);
+        qmax_sdu[p][c]    = LEN_W'(200 + 150 * ((p + 3 * c) % 9));
+      end
+    end
+    for (int p = 2; p < 5; p++) begin
+      cfg_reserved[p] = 8'hC0;
+      cfg_be[p]       = 1;
+      cfg_write(R_RESERVED + 16 * p, 'hC0);
+      cfg_write(R_BE_CLASS + 16 * p, 1);
+    end
+    admitted_ports[3] = 8'b0000_1100;
+    admitted_ports[4] = 8'b0001_0000;
+    cfg_write(R_READ_WAIT_MAX, 0);
+    allow_drops    = 1'b1;
+    overload_drops = 0;
+    for (int n = 0; n < 160; n++) begin
+      frame_c f;
+      int port;
+      port = $urandom_range(0, NUM_PORTS - 1);
+      f = make_frame(port, rand_len(), $urandom_range(0, 7), 8'($urandom_range(1, 255)),
+                     $urandom_range(2, 7), 1'($urandom_range(0, 1)));
+      if (f.mask == 0) f.mask = (port == 0) ? 8'h02 : 8'h01;
+      case (n % 9)
+        1: f.frer_drop = 1'b1;
+        4: f.held = 1'b1;
+        7: f.end_drop = DROP_RX_ERR;
+        default: ;
+      endcase
+      port_q[port].push_back(f);
+    end
+    drain("above QMAX_SDU");
+    allow_drops = 1'b0;
+    check_idle("above QMAX_SDU");
+    $display("above QMAX_SDU: %0d copies discarded, %0d beside a frame in transmission",
+             sdu_discards, sdu_discards_sending);
+    $display("above QMAX_SDU: %0d discarded copies parked, %0d demoted, %0d of multicast frames",
+             sdu_discards_held, sdu_discards_demoted, sdu_discards_multicast);
+    if (sdu_discards < 50 || sdu_discards_sending == 0 || sdu_discards_held == 0
+        || sdu_discards_demoted == 0 || sdu_discards_multicast == 0) begin
+      $error("above QMAX_SDU: too few discards of some kind");
+      errors++;
+    end
+    if (dry_events != 0) begin
+      $error("the editor found no word inside a stored frame %0d times", dry_events);
+      errors++;
+    end
+    cfg_read(R_READ_WAIT_MAX, rdata);
+    if (rdata > READ_WAIT_LIMIT) begin
+      $error("READ_WAIT_MAX %0d with discards, limit %0d", rdata, READ_WAIT_LIMIT);
+      errors++;
+    end
+
+    // closed gates: the copies above the limit leave, the others wait
+    ready_pct    = 100;
+    sdu_discards = 0;
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b0;
+    for (int n = 0; n < 24; n++) begin
+      frame_c f;
+      f = make_frame(0, (n < 12) ? 1000 : 100, 2, 8'h3C, 0, 1'b0);
+      port_q[0].push_back(f);
+    end
+    while (port_q[0].size() != 0 || drv_frame[0] != null || evt_q.size() != 0) @(posedge clk);
+    repeat (400) @(posedge clk);
+    for (int p = 2; p < 6; p++) begin
+      int q;
+      q = p * NUM_CLASSES + 2;
+      if (exp_q[q].size() != ((int'(qmax_sdu[p][2]) < 1000) ? 12 : 24)) begin
+        $error("closed gate on port %0d: %0d copies left, limit %0d", p, exp_q[q].size(),
+               qmax_sdu[p][2]);
+        errors++;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) gate_open[p] = 1'b1;
+    drain("above QMAX_SDU, closed gates");
+    check_idle("above QMAX_SDU, closed gates");
+    sdu_mode = 1'b0;
 
     if (errors == 0) begin
       $display("TEST PASSED");

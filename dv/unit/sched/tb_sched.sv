@@ -24,6 +24,7 @@ module tb_sched
   logic                                                     time_step;
   head_t     [  NUM_QUEUES-1:0]                             head;
   logic      [NUM_CHANNELS-1:0]                             deq_valid;
+  logic      [NUM_CHANNELS-1:0]                             deq_discard;
   logic      [NUM_CHANNELS-1:0][    CLASS_W-1:0]            deq_class;
   logic      [NUM_CHANNELS-1:0]                             rd_busy;
   logic      [NUM_CHANNELS-1:0]                             tx_done;
@@ -65,6 +66,7 @@ module tb_sched
       .o_time_step    (time_step),
       .i_head         (head),
       .o_deq_valid    (deq_valid),
+      .o_deq_discard  (deq_discard),
       .o_deq_class    (deq_class),
       .i_rd_busy      (rd_busy),
       .i_tx_done      (tx_done),
@@ -438,6 +440,17 @@ module tb_sched
   int     next_id;
   bit     valid_d            [  NUM_QUEUES];
   int     order_last         [  NUM_QUEUES];
+  // copies discarded above QMAX_SDU, and whether the wire was still busy
+  int     discards           [   NUM_PORTS] [NUM_CLASSES];
+  int     discard_cycle      [   NUM_PORTS] [NUM_CLASSES];
+  bit     discard_busy       [   NUM_PORTS] [NUM_CLASSES];
+  int     sdu_drops_m        [   NUM_PORTS];
+
+  // Interface Specification 4.6: a stored copy longer than QMAX_SDU of its
+  // class is discarded at the head of its queue.
+  function automatic bit above_qmax(input int p, input int c, input frame_t f);
+    return !f.cut && f.length > int'(qmax_sdu[p][c]);
+  endfunction
 
   function automatic longint wire_bytes(input int p, input frame_t f, input int c);
     longint n;
@@ -478,7 +491,29 @@ module tb_sched
       foreach (len_cnt[ch]) len_cnt[ch] = 0;
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        if (deq_valid[ch]) begin
+        if (deq_valid[ch] && deq_discard[ch]) begin
+          automatic int     p = ch % NUM_PORTS;
+          automatic int     c = deq_class[ch];
+          automatic int     q = p * NUM_CLASSES + c;
+          automatic frame_t f;
+          `CHECK(!rd_busy[ch], ("discard on busy channel %0d", ch))
+          `CHECK(head[q].valid && queue_m[q].size() > 0, ("discard of empty queue %0d", q))
+          `CHECK(express_map[p][c] == (ch < NUM_PORTS), ("class %0d on wrong channel %0d", c, ch))
+          if (queue_m[q].size() > 0) begin
+            f = queue_m[q].pop_front();
+            `CHECK(f.id > order_last[q], ("queue %0d out of order", q))
+            order_last[q] = f.id;
+            `CHECK(above_qmax(p, c, f), ("port %0d class %0d discarded a frame of %0d bytes%s", p, c,
+                                         f.length, f.cut ? ", cut through" : ""))
+          end
+          discards[p][c]++;
+          sdu_drops_m[p]++;
+          discard_cycle[p][c] = cycles;
+          discard_busy[p][c]  = wire_free[ch] > now() * 1000;
+          reload[q]           = 2;
+          busy_cnt[ch]        = 2;
+        end
+        if (deq_valid[ch] && !deq_discard[ch]) begin
           automatic int     p = ch % NUM_PORTS;
           automatic int     c = deq_class[ch];
           automatic int     q = p * NUM_CLASSES + c;
@@ -506,6 +541,8 @@ module tb_sched
             f = queue_m[q].pop_front();
             `CHECK(f.id > order_last[q], ("queue %0d out of order", q))
             order_last[q] = f.id;
+            `CHECK(!above_qmax(p, c, f), ("port %0d class %0d sent a stored frame of %0d bytes", p, c,
+                                          f.length))
             bytes    = wire_bytes(p, f, c);
             start_ps = (now() + START_LAT_NS) * 1000;
             if (wire_free[ch] > start_ps) start_ps = wire_free[ch];
@@ -788,6 +825,8 @@ module tb_sched
     rd_check(padr(0, 'h000), 32'hFF00);
     rd_check(padr(3, 'h018), 32'hFF00);
     rd_check(padr(5, 'h040), 32'hFF);
+    rd_check(padr(6, 'h044), 32'd0);
+    wr(padr(6, 'h044), 32'd1, 1'b1);
     rd_check(padr(7, 'h07C), 32'd1518);
     rd_check('h8000, 32'd1000);
     rd_check('h800C, 32'd0);
@@ -872,6 +911,101 @@ module tb_sched
     wr(padr(3, 'h000), 32'hFF00);
     wr(padr(3, 'h014), 32'd0);
     wr(padr(3, 'h00C), 32'd0);
+  endtask
+
+  // Stored copies longer than QMAX_SDU leave the head of their queue without
+  // waiting for their gate, the wire or the shaper, and are charged nothing.
+  // A frame of exactly QMAX_SDU and a cut-through head are sent.
+  task automatic test_sdu_discard();
+    int q;
+    int expected;
+    int sent;
+    $display("[%0d] stored frames above QMAX_SDU", cycles);
+
+    // closed gates on port 7
+    q = 7 * NUM_CLASSES + 3;
+    sent = deq_count[7][3];
+    wr(padr(7, 'h06C), 32'd200);
+    wr(padr(7, 'h000), 32'h0001);
+    push_frame(7, 3, 500);
+    push_frame(7, 3, 201);
+    push_frame(7, 3, 200);
+    wait_ns(100);
+    `CHECK(deq_latency[q] == 6, ("first copy discarded %0d cycles after its head", deq_latency[q]))
+    wait_ns(400);
+    `CHECK(discards[7][3] == 2 && deq_count[7][3] == sent && queue_m[q].size() == 1,
+           ("closed gate: %0d discarded, %0d sent, %0d left", discards[7][3],
+            deq_count[7][3] - sent, queue_m[q].size()))
+    rd_check(padr(7, 'h044), 32'd2);
+    wr(padr(7, 'h044), 32'd0, 1'b1);
+    wr(padr(7, 'h000), 32'hFF00);
+    wait_ns(3000);
+    `CHECK(deq_count[7][3] == sent + 1 && queue_m[q].size() == 0,
+           ("frame of QMAX_SDU bytes not sent"))
+    wr(padr(7, 'h06C), 32'd1518);
+
+    // a discard behind a frame on the wire is not charged, so the frame
+    // behind it follows without a gap
+    q = 0 * NUM_CLASSES + 5;
+    wr(padr(0, 'h000), 32'hFF00);
+    wr(padr(0, 'h074), 32'd300);
+    gaps[0] = 0;
+    push_frame(0, 5, 300);
+    push_frame(0, 5, 1000);
+    push_frame(0, 5, 120);
+    while (queue_m[q].size() > 2) @(posedge clk);
+    gap_check_en[0] = 1'b1;
+    while (queue_m[q].size() > 0) @(posedge clk);
+    gap_check_en[0] = 1'b0;
+    `CHECK(discards[0][5] == 1 && gaps[0] == 0,
+           ("discard on a busy wire: %0d discarded, %0d gaps", discards[0][5], gaps[0]))
+    `CHECK(discard_busy[0][5], ("discard waited for the wire"))
+    wait_ns(3000);
+
+    // no shaper charge: the frame behind the discarded one finds credit 0
+    wr(padr(0, 'h078), 32'd200);
+    wr(padr(0, 'h084), 32'd8533);
+    wr(padr(0, 'h088), 32'd76800);
+    wr(padr(0, 'h08C), 32'd4_000_000);
+    wr(padr(0, 'h090), -32'sd50_000_000);
+    wr(padr(0, 'h080), 32'h106);
+    wait_ns(200);
+    sent = deq_count[0][6];
+    push_frame(0, 6, 1000);
+    push_frame(0, 6, 100);
+    wait_ns(200);
+    `CHECK(discards[0][6] == 1 && deq_count[0][6] == sent + 1,
+           ("shaped class: %0d discarded, %0d sent", discards[0][6], deq_count[0][6] - sent))
+    wr(padr(0, 'h080), 32'h0);
+    wr(padr(0, 'h078), 32'd1518);
+    wr(padr(0, 'h074), 32'd1518);
+    wait_ns(3000);
+
+    // order on the preemptable channel, with a cut-through head above the
+    // limit first and an express class beside it
+    q = 5 * NUM_CLASSES + 2;
+    sent = deq_count[5][2];
+    wr(padr(5, 'h040), 32'hC0);
+    wr(padr(5, 'h068), 32'd500);
+    expected = 0;
+    push_frame(5, 2, 0, 12'd1, 1'b0, 1'b1, 900);
+    for (int i = 0; i < 30; i++) begin
+      automatic int length = 60 + (i * 137) % 941;
+      push_frame(5, 2, length, 12'd1, 1'(i % 2));
+      if (length > 500) expected++;
+      if (i % 3 == 0) push_frame(5, 7, 1518);
+    end
+    while (queue_m[q].size() > 0 || queue_m[5*NUM_CLASSES+7].size() > 0) @(posedge clk);
+    wait_ns(20_000);
+    `CHECK(discards[5][2] == expected && deq_count[5][2] - sent == 31 - expected,
+           ("port 5: %0d discarded, %0d sent, expected %0d and %0d", discards[5][2],
+            deq_count[5][2] - sent, expected, 31 - expected))
+    rd_check(padr(5, 'h044), 32'(sdu_drops_m[5]));
+    rd_check(padr(0, 'h044), 32'(sdu_drops_m[0]));
+    rd_check(padr(7, 'h044), 32'(sdu_drops_m[7]));
+    rd_check(padr(1, 'h044), 32'd0);
+    wr(padr(5, 'h068), 32'd1518);
+    wr(padr(5, 'h040), 32'hFF);
   endtask
 
   task automatic test_priority();
@@ -1394,6 +1528,7 @@ module tb_sched
     cfg_req.valid = 1'b0;
     rd_check(padr(1, 'h02C), 32'd0);
     rd_check('h800C, 32'd0);
+    rd_check(padr(5, 'h044), 32'd0);
     `CHECK(chan_idle == '1 && gate_state == '1, ("state after reset"))
   endtask
 
@@ -1445,6 +1580,7 @@ module tb_sched
     test_cbs_cut(0, 45);
     test_cbs_cut(6, 12);
     test_cbs_cut(6, 200);
+    test_sdu_discard();
     test_random();
 
     `CHECK(swap_reqs >= 10, ("only %0d swap requests", swap_reqs))
