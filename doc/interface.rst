@@ -358,6 +358,14 @@ list change is pending, the remaining open time is bounded by the first entry
 of the new list. The head of a cut-through frame is checked at its class
 QMAX_SDU.
 
+A copy of a store-and-forward frame whose stored length exceeds QMAX_SDU of
+its queue class on its egress port (the class after demotion) is discarded
+when it reaches the head of its queue. It is not sent, takes no wire time
+and no guard band time, is charged to no shaper and does not wait for its
+gate. It is counted in SDU_DROPS of the port and not in the transmit
+counters. A frame of QMAX_SDU bytes or fewer is sent. A cut-through copy is
+never discarded this way and stops at QMAX_SDU as section 4.7 gives.
+
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
 at SEND_SLOPE while it transmits, is limited to HI_CREDIT and LO_CREDIT, and
@@ -934,6 +942,8 @@ Port p registers start at 0x0000 + p x 0x1000.
                                               computed, bits 31:0
    0x03C   CHANGE_MIN_HI    RO    0           bits 63:32
    0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
+   0x044   SDU_DROPS        RO    0           copies discarded above QMAX_SDU
+                                              (section 4.6), wraps
    0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes
    0x080   CBS0_CFG         RW    0           [2:0] class, [8] enable
    0x084   CBS0_IDLE        RW    0           idle slope, 2^-12 bits per cycle

@@ -290,6 +290,14 @@ below 8 is the express channel of port ch, and channel ch from 8 up is the
 preemptable channel of port ch - 8. Only one channel dequeues a given queue in
 a cycle.
 
+When i_deq_discard[ch] is high with i_deq_valid[ch], the head copy is
+discarded. The reader then asks for no descriptor and no line and passes
+nothing to the editor, but hands the copy to the release at once, which
+frees its node and its reference to the cells as for a sent copy. Its
+o_rd_busy[ch] is high from the next cycle until the release has taken the
+copy, and the words of an earlier copy that the reader still passes to the
+editor are not disturbed.
+
 The guard band needs the wire time of a head five cycles before its result
 is valid. A stored head is timed at its length and tags. An empty queue and a
 cut-through head are timed at QMAX_SDU of the class with both tags, which
@@ -325,6 +333,7 @@ channel with no event of the table in the window.
    ===========================================  ======================
    cut-through head into an empty queue         1 cycle
    stored head                                  6 cycles
+   stored head above QMAX_SDU, discarded        6 cycles
    ===========================================  ======================
 
 Each channel keeps a wire occupancy in units of 1/60 ns. A dequeue adds the
@@ -333,6 +342,18 @@ of the frame before, and the occupancy falls by one cycle per cycle. The next
 frame is dequeued once the occupancy is at most 64 ns plus 50 ns.
 o_chan_idle[ch] is high while the channel has no frame dequeued, read or in
 transmission and the occupancy is at most that same value.
+
+A stored head longer than QMAX_SDU of its class is flagged from the head
+record and QMAX_SDU one cycle after it turns valid, and the flag is used
+once the head has aged as above, so a change of either is covered. Such a
+head keeps its place in the strict priority order of its channel and holds
+back the lower classes, but it waits for no gate, guard band, credit or
+occupancy. It is dequeued with o_deq_discard[ch] once the reader is free and
+no higher class of the channel is eligible or being checked. The discard adds nothing to the occupancy, to the frames counted
+for o_chan_idle or to a shaper, and a shaper does not take it as a dequeue
+of its channel. The decision is taken once, at the dequeue, so a later
+QMAX_SDU write cannot split it. SDU_DROPS of the port counts the discard two
+cycles after the dequeue.
 
 A cut-through copy is charged at its class limit with both tags. The reader
 passes a length to the scheduler (o_cut_len_valid, o_cut_len) once per copy,
@@ -370,6 +391,8 @@ run ahead of its slope.
                                   that stops, in bytes, without tags
    o_cut_started     out  16      first word of a cut-through copy taken by
                                   the editor, or the copy discarded
+   i_deq_discard     in   16      the copy dequeued with i_deq_valid is
+                                  discarded without a word
    ================  ===  ======  ==========================================
 
 A reader passes rd_word_t words to rbt_edit, the first with the descriptor
