@@ -19,6 +19,7 @@ module rbt_sched_chan
     input  logic                              i_tx_done,
     output logic                              o_deq_valid,
     output logic                              o_deq_discard,
+    output logic                              o_deq_send,
     output logic [    CLASS_W-1:0]            o_deq_class,
     output logic [      OCC_W-1:0]            o_deq_units,
     output logic [      OCC_W-1:0]            o_deq_wait,
@@ -241,6 +242,7 @@ module rbt_sched_chan
 
   assign o_deq_valid   = deq_r;
   assign o_deq_discard = discard_r;
+  assign o_deq_send    = send_r;
   assign o_deq_class   = class_r;
   assign o_deq_units   = units_r;
   assign o_deq_wait    = occ_base;

@@ -603,6 +603,7 @@ module rbt_sched_port
         .i_tx_done    (i_tx_done[ch]),
         .o_deq_valid  (deq_valid[ch]),
         .o_deq_discard(deq_discard[ch]),
+        .o_deq_send   (deq_send[ch]),
         .o_deq_class  (deq_class[ch]),
         .o_deq_units  (deq_units[ch]),
         .o_deq_wait   (deq_wait[ch]),
@@ -618,7 +619,6 @@ module rbt_sched_port
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
-  assign deq_send       = deq_valid & ~deq_discard;
   assign o_deq_valid    = deq_valid;
   assign o_deq_discard  = deq_discard;
   assign o_deq_class    = deq_class;
