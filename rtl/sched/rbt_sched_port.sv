@@ -555,16 +555,18 @@ module rbt_sched_port
   // Stored heads above QMAX_SDU
   // --------------------------------------------------------------------------
   // The flag is registered from the head and the limit, and it is used only
-  // once the head has aged, which covers a change of either.
+  // once the head has aged, which covers a change of either. A cut-through
+  // head is never flagged, even once its length is known, because its copy
+  // stops at QMAX_SDU in the reader.
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      oversize_r[c] <= stored[c] && (i_head[c].length > i_qmax_sdu[c]);
+      oversize_r[c] <= i_head[c].valid && !i_head[c].cut && (i_head[c].length > i_qmax_sdu[c]);
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      discard[c] = stored[c] && aged[c] && !just_deq[c] && oversize_r[c];
+      discard[c] = i_head[c].valid && !i_head[c].cut && aged[c] && !just_deq[c] && oversize_r[c];
     end
   end
 
@@ -643,10 +645,10 @@ module rbt_sched_port
                                       deq_valid[0] && deq_valid[1] |-> deq_class[0] != deq_class[1]);
   a_discard_stored :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      deq_discard[0] |-> stored[deq_class[0]] && oversize_r[deq_class[0]]);
+                                      deq_discard[0] |-> !i_head[deq_class[0]].cut && oversize_r[deq_class[0]]);
   a_discard_stored_pre :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                      deq_discard[1] |-> stored[deq_class[1]] && oversize_r[deq_class[1]]);
+                                      deq_discard[1] |-> !i_head[deq_class[1]].cut && oversize_r[deq_class[1]]);
   a_deq_pre_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       deq_valid[1] |-> i_head[deq_class[1]].valid && !express[deq_class[1]]);
