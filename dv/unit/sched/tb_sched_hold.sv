@@ -9,6 +9,7 @@ module tb_sched_hold;
   localparam int WATCHDOG = 3_000_000;
   localparam int CASE_LIMIT = 40_000;
   localparam int MAX_SEGS = 256;
+  localparam int MAX_LEN = 64;
   localparam int RESTART_LIMIT = 1000;
   localparam logic [7:0] ADMIN_GATES = 8'hFF;
 
@@ -21,8 +22,11 @@ module tb_sched_hold;
   logic                                                     rst_n;
   logic  [     TIME_W-1:0]                                  time_ns;
   logic                                                     time_step;
+  logic                                                     time_jump;
+  logic                                                     list_restart;
   logic  [     TIME_W-1:0]                                  admin_base;
   logic  [ INTERVAL_W-1:0]                                  admin_cycle;
+  logic  [ INTERVAL_W-1:0]                                  admin_ext;
   logic  [   LIST_IDX_W:0]                                  admin_len;
   logic                                                     commit;
   logic                                                     mem_req;
@@ -74,8 +78,12 @@ module tb_sched_hold;
       .i_step_thresh(32'd1000),
       .o_time_ns    (time_sampled),
       .o_time_step  (time_step),
+      .o_time_jump  (time_jump),
       .o_step_count (step_count)
   );
+
+  // The port lists restart on a step or a jump, as in the scheduler.
+  assign list_restart = time_step || time_jump;
 
   rbt_sched_port #(
       .PREEMPT_EN(1'b1),
@@ -84,12 +92,12 @@ module tb_sched_hold;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_time_raw     (time_ns),
-      .i_time_step    (time_step),
+      .i_time_step    (list_restart),
       .i_gate_enable  (1'b1),
       .i_admin_gates  (ADMIN_GATES),
       .i_admin_base   (admin_base),
       .i_admin_cycle  (admin_cycle),
-      .i_admin_ext    ('0),
+      .i_admin_ext    (admin_ext),
       .i_admin_len    (admin_len),
       .i_express_map  (8'hFE),
       .i_qmax_sdu     ({NUM_CLASSES{LEN_W'(1518)}}),
@@ -150,6 +158,9 @@ module tb_sched_hold;
   longint unsigned time_fs;
   longint unsigned step_to_ns;
   bit              step_req;
+  longint unsigned align_fs;
+  bit              align_req;
+  longint unsigned gap_fs;
   int              cycles;
 
   always @(posedge clk) begin
@@ -160,6 +171,13 @@ module tb_sched_hold;
       step_req = 1'b0;
     end else begin
       time_fs = time_fs + CYCLE_FS;
+      // Some later sample is made to equal align_fs. The sample where the
+      // phase moves advances by 0 to 2 ns, which is neither a step nor a jump.
+      if (align_req && time_fs + 64'd40_000_000 >= align_fs) begin
+        gap_fs = (align_fs - time_fs) % CYCLE_FS;
+        if (gap_fs != 0) time_fs = time_fs + gap_fs - CYCLE_FS;
+        align_req = 1'b0;
+      end
     end
     time_ns <= time_fs / 1_000_000;
   end
@@ -173,10 +191,11 @@ module tb_sched_hold;
   typedef struct {
     longint     base;
     longint     cycle;
+    longint     ext;
     int         len;
-    logic [7:0] gates[8];
-    logic [1:0] op[8];
-    longint     intv[8];
+    logic [7:0] gates[MAX_LEN];
+    logic [1:0] op[MAX_LEN];
+    longint     intv[MAX_LEN];
   } list_t;
 
   list_t        seg_list  [MAX_SEGS];
@@ -186,6 +205,7 @@ module tb_sched_hold;
   longint       cyc_start;
   int           next_idx;
   longint       next_at;
+  bit           next_is_cycle;
   logic   [7:0] gates_m;
   bit           hold_m;
 
@@ -201,15 +221,32 @@ module tb_sched_hold;
     if (op == OP_RELEASE) hold_m = 1'b0;
   endfunction
 
+  // Length of the running cycle. Interface Specification, List Change: the
+  // cycle before the one that contains a pending change time is extended to
+  // it when that cycle would begin less than OPER_CYCLE_EXT before it.
+  function automatic longint run_len();
+    list_t  l;
+    longint nominal_end;
+    l = seg_list[cur_seg];
+    nominal_end = cyc_start + l.cycle;
+    if (cur_seg + 1 < num_segs && seg_time[cur_seg+1] > nominal_end
+        && seg_time[cur_seg+1] - nominal_end < l.ext)
+      return seg_time[cur_seg+1] - cyc_start;
+    return l.cycle;
+  endfunction
+
   // start of the next entry of the running cycle, or of the next cycle
   function automatic void plan_next();
     list_t  l;
     longint acc;
+    longint len;
     l   = seg_list[cur_seg];
+    len = run_len();
     acc = 0;
     for (int i = 0; i < next_idx; i++) acc += l.intv[i];
-    if (next_idx < l.len && acc < l.cycle) next_at = cyc_start + acc;
-    else next_at = cyc_start + l.cycle;
+    next_is_cycle = !(next_idx < l.len && acc < len);
+    if (next_is_cycle) next_at = cyc_start + len;
+    else next_at = cyc_start + acc;
   endfunction
 
   function automatic void advance(longint t);
@@ -221,10 +258,11 @@ module tb_sched_hold;
         next_idx  = 0;
         next_at   = cyc_start;
       end else if (cur_seg > 0 && next_at <= t) begin
-        if (next_at == cyc_start + seg_list[cur_seg].cycle) begin
+        if (next_is_cycle) begin
           cyc_start = next_at;
           next_idx  = 0;
         end
+        next_is_cycle = 1'b0;
         gates_m = seg_list[cur_seg].gates[next_idx];
         apply_op(seg_list[cur_seg].op[next_idx]);
         next_idx++;
@@ -246,15 +284,24 @@ module tb_sched_hold;
     int     found;
     int     last_in_cycle;
     bit     seen;
+    longint len;
+    while (cur_seg + 1 < num_segs && seg_time[cur_seg+1] <= t) cur_seg++;
     if (cur_seg == 0) return;
     l         = seg_list[cur_seg];
     pos       = modulo(t - l.base, l.cycle);
     cyc_start = t - pos;
-    acc       = 0;
-    found     = l.len - 1;
+    // a time in the extension belongs to the extended cycle
+    if (cur_seg + 1 < num_segs && seg_time[cur_seg+1] > cyc_start
+        && seg_time[cur_seg+1] - cyc_start < l.ext) begin
+      cyc_start -= l.cycle;
+      pos += l.cycle;
+    end
+    len   = run_len();
+    acc   = 0;
+    found = l.len - 1;
     for (int i = 0; i < l.len; i++) begin
       acc += l.intv[i];
-      if (pos < acc || acc >= l.cycle) begin
+      if (pos < acc || acc >= len) begin
         found = i;
         break;
       end
@@ -315,10 +362,11 @@ module tb_sched_hold;
     if (check_en && rst_n && init_done) begin
       if (step_seen && !restarting) begin
         errors++;
-        $error("%s: gates not closed at the first sample after the step", case_name);
+        case_errors++;
+        $error("%s: gates not closed at the first sample after the step or jump", case_name);
       end
-      step_seen = time_step;
-      if (time_step) begin
+      step_seen = list_restart;
+      if (list_restart) begin
         in_restart  = 1'b1;
         restart_age = 0;
         restarts++;
@@ -332,6 +380,7 @@ module tb_sched_hold;
       end
       if (in_restart && restarting && gate_state !== '0) begin
         errors++;
+        case_errors++;
         $error("%s: gates %h open while the list restarts", case_name, gate_state);
       end
       if (!in_restart && settle > 0) begin
@@ -392,6 +441,7 @@ module tb_sched_hold;
     while (copying || change_valid) @(posedge clk);
     admin_m.len   = ops.size();
     admin_m.cycle = cyc;
+    admin_m.ext   = longint'(admin_ext);
     for (int i = 0; i < admin_m.len; i++) begin
       admin_m.op[i]    = ops[i];
       admin_m.gates[i] = gates[i];
@@ -401,7 +451,7 @@ module tb_sched_hold;
   endtask
 
   // A base at least 256 ns after the commit is the change time itself.
-  task automatic commit_list(input longint base);
+  task automatic request_change(input longint base);
     int waited;
     @(negedge clk);
     admin_m.base = base;
@@ -423,10 +473,49 @@ module tb_sched_hold;
       errors++;
       $error("%s: change time %0d, expected %0d", case_name, change_time, base);
     end
+  endtask
+
+  task automatic wait_change_done();
+    int waited;
+    waited = 0;
     while (change_valid) begin
       @(posedge clk);
       if (++waited > CASE_LIMIT) $fatal(1, "%s: change never done", case_name);
     end
+  endtask
+
+  task automatic commit_list(input longint base);
+    request_change(base);
+    wait_change_done();
+  endtask
+
+  // The next sample lies delta_ns from the current one.
+  task automatic move_time(input longint delta_ns);
+    @(negedge clk);
+    step_to_ns = longint'(time_ns) + delta_ns;
+    step_req   = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  task automatic reset_port();
+    check_en = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    num_segs   = 1;
+    cur_seg    = 0;
+    gates_m    = ADMIN_GATES;
+    hold_m     = 1'b0;
+    hold_seen  = 1'b0;
+    in_restart = 1'b0;
+    step_seen  = 1'b0;
+    settle     = 0;
+    repeat (3) @(posedge clk);
+    check_en = 1'b1;
   endtask
 
   task automatic wait_until(input longint t);
@@ -513,16 +602,178 @@ module tb_sched_hold;
       @(negedge clk);
       wait_until(longint'(time_ns) + 3000);
     end
+    expected_restarts += count;
+  endtask
+
+  // Interface Specification, Gate Control Lists: one sample meets the start
+  // of a last entry that the cycle end cuts to 1 ns and the start of entry 0
+  // of the next cycle, which a change at X + 1 cuts to 1 ns. The samples are
+  // placed around the cycle start X, and the hold must end at the value of
+  // the later operation.
+  task automatic two_entries_one_sample();
+    static logic [1:0] orders[4][3] = '{
+        '{OP_HOLD, OP_SET, OP_RELEASE},
+        '{OP_RELEASE, OP_SET, OP_HOLD},
+        '{OP_SET, OP_HOLD, OP_RELEASE},
+        '{OP_SET, OP_RELEASE, OP_HOLD}
+    };
+    static logic [7:0] gates[$] = '{8'h7F, 8'hF0, 8'hFF};
+    static longint intvs[$] = '{500, 499, 16};
+    static logic [1:0] next_op[$] = '{OP_SET};
+    static logic [7:0] next_gates[$] = '{8'h3C};
+    static longint next_intv[$] = '{500};
+    // first sample relative to X in fs, and the next one 2.083 ns later
+    static longint phases[$] = '{-1_050_000, -2_050_000, -1_000_000, -50_000};
+    logic [1:0] ops[$];
+    longint x;
+    case_name = "two entries one sample";
+    foreach (orders[k]) begin
+      foreach (phases[f]) begin
+        ops = '{orders[k][0], orders[k][1], orders[k][2]};
+        load_list(ops, gates, intvs, 1000);
+        commit_list(oper_start_after(longint'(time_ns) + 400));
+        wait_until(seg_time[num_segs-1] + 1500);
+        load_list(next_op, next_gates, next_intv, 500);
+        x = oper_start_after(longint'(time_ns) + 400);
+        align_fs  = longint'(x * 1_000_000 + phases[f]);
+        align_req = 1'b1;
+        commit_list(x + 1);
+        wait_until(x + 1000);
+      end
+    end
+  endtask
+
+  // Interface Specification, Time Steps: the third entry starts at the cycle
+  // end and never runs, so steps into the first entry keep the hold high.
+  task automatic entry_at_cycle_end(input int count);
+    static logic [1:0] ops[$] = '{OP_SET, OP_HOLD, OP_RELEASE};
+    static logic [7:0] gates[$] = '{8'h0F, 8'hF0, 8'h3C};
+    static longint intvs[$] = '{300, 300, 400};
+    case_name = "entry at cycle end";
+    load_list(ops, gates, intvs, 600);
+    commit_list(oper_start_after(longint'(time_ns) + 400));
+    wait_until(seg_time[num_segs-1] + 1300);
+    for (int n = 0; n < count; n++) begin
+      wait_until(oper_start_after(longint'(time_ns)) + $urandom_range(0, 599));
+      move_time(((n % 2 == 0) ? $urandom_range(4, 999) : -$urandom_range(1, 999)));
+      wait_until(longint'(time_ns) + 2000);
+    end
+    expected_restarts += count;
+  endtask
+
+  // Interface Specification, List Change: a change 350 ns after a cycle
+  // start extends the cycle before it, whose entries 3 and 4 then run past
+  // its nominal end. Jumps place the restart target at points of the cycle
+  // before, in and after the extension.
+  task automatic restart_in_extension();
+    static logic [1:0] ops[$] = '{OP_SET, OP_HOLD, OP_SET, OP_RELEASE, OP_SET};
+    static logic [7:0] gates[$] = '{8'h01, 8'h02, 8'h04, 8'h08, 8'h10};
+    static longint intvs[$] = '{300, 300, 300, 300, 200};
+    static logic [1:0] next_op[$] = '{OP_SET, OP_HOLD};
+    static logic [7:0] next_gates[$] = '{8'h3C, 8'hC3};
+    static longint next_intv[$] = '{250, 250};
+    static longint aims[$] = '{-200, -20, 10, 100, 250, 330, 360, 500};
+    longint e;
+    case_name = "restart in extension";
+    foreach (aims[k]) begin
+      admin_ext = INTERVAL_W'(400);
+      load_list(ops, gates, intvs, 1000);
+      commit_list(oper_start_after(longint'(time_ns) + 400));
+      wait_until(seg_time[num_segs-1] + 1200);
+      load_list(next_op, next_gates, next_intv, 500);
+      e = oper_start_after(longint'(time_ns) + 1200);
+      request_change(e + 350);
+      // Interface Specification, Time Steps: the restart finds the entry
+      // that holds the time 640 ns after the first sample of the jump.
+      wait_until(e + aims[k] - 640 - 4);
+      move_time(4);
+      wait_change_done();
+      wait_until(longint'(time_ns) + 2000);
+      expected_restarts++;
+    end
+    admin_ext = '0;
+  endtask
+
+  // A list of 40 entries of 16 to 40 ns with some hold and release entries
+  list_t long_m;
+  logic [1:0] long_ops[$];
+  logic [7:0] long_gates[$];
+  longint long_intvs[$];
+  longint long_cycle;
+
+  function automatic void make_long_list();
+    long_ops   = {};
+    long_gates = {};
+    long_intvs = {};
+    long_cycle = 0;
+    for (int i = 0; i < 40; i++) begin
+      long_ops.push_back((i % 5 == 0) ? OP_HOLD : (i % 5 == 3) ? OP_RELEASE : OP_SET);
+      long_gates.push_back(8'($urandom_range(1, 255)));
+      long_intvs.push_back($urandom_range(16, 40));
+      long_cycle += long_intvs[i];
+    end
+  endfunction
+
+  // Interface Specification, Time Steps: a jump that reaches the change time
+  // of the first list, while no list runs
+  task automatic jump_to_first_list();
+    static longint jumps[$] = '{950, 300, 20, 12};
+    longint c;
+    case_name = "jump to first list";
+    foreach (jumps[k]) begin
+      for (int n = 0; n < 3; n++) begin
+        reset_port();
+        make_long_list();
+        load_list(long_ops, long_gates, long_intvs, long_cycle);
+        c = longint'(time_ns) + 1000;
+        request_change(c);
+        wait_until(c - 10 + n);
+        move_time(jumps[k]);
+        wait_until(longint'(time_ns) + 3000);
+        expected_restarts++;
+      end
+    end
+  endtask
+
+  // Interface Specification, Time Steps: a 4 ns jump before a pending change,
+  // with the restart target before or past the change time
+  task automatic jump_before_change();
+    static longint leads[$] = '{100, 300, 500, 620, 700, 900};
+    longint c;
+    case_name = "jump before change";
+    foreach (leads[k]) begin
+      for (int n = 0; n < 3; n++) begin
+        make_long_list();
+        load_list(long_ops, long_gates, long_intvs, long_cycle);
+        commit_list(oper_start_after(longint'(time_ns) + 400));
+        wait_until(seg_time[num_segs-1] + 2000);
+        make_long_list();
+        load_list(long_ops, long_gates, long_intvs, long_cycle);
+        c = longint'(time_ns) + 1200 + 17 * n;
+        request_change(c);
+        wait_until(c - leads[k]);
+        move_time(4);
+        wait_change_done();
+        wait_until(longint'(time_ns) + 3000);
+        expected_restarts++;
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   int case_totals[string];
+  int expected_restarts;
+
+  int case_restarts[string];
+  int restarts_before;
 
   task automatic close_case(input string name);
     case_totals[name] = case_errors;
+    case_restarts[name] = restarts - restarts_before;
     case_errors = 0;
+    restarts_before = restarts;
   endtask
 
   initial begin
@@ -533,6 +784,7 @@ module tb_sched_hold;
     commit        = 1'b0;
     admin_base    = '0;
     admin_cycle   = '0;
+    admin_ext     = '0;
     admin_len     = '0;
     mem_req       = 1'b0;
     mem_write     = 1'b0;
@@ -550,6 +802,8 @@ module tb_sched_hold;
     settle        = 0;
     cycles        = 0;
     case_errors   = 0;
+    align_req     = 1'b0;
+    expected_restarts = 0;
     num_segs      = 1;
     cur_seg       = 0;
     seg_time[0]   = 0;
@@ -569,11 +823,22 @@ module tb_sched_hold;
     close_case("release cut by cycle end");
     steps_into_entries(60);
     close_case("steps");
+    two_entries_one_sample();
+    close_case("two entries one sample");
+    entry_at_cycle_end(40);
+    close_case("entry at cycle end");
+    jump_before_change();
+    close_case("jump before change");
+    restart_in_extension();
+    close_case("restart in extension");
+    jump_to_first_list();
+    close_case("jump to first list");
 
-    foreach (case_totals[name]) $display("  %-26s %0d errors", name, case_totals[name]);
+    foreach (case_totals[name])
+      $display("  %-26s %0d errors, %0d restarts", name, case_totals[name], case_restarts[name]);
     $display("%0d cycles checked, %0d hold edges, %0d restarts, %0d errors", checked, hold_edges,
              restarts, errors);
-    if (errors == 0 && checked > 100_000 && hold_edges > 100 && restarts == 60)
+    if (errors == 0 && checked > 100_000 && hold_edges > 100 && restarts == expected_restarts)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
