@@ -26,6 +26,7 @@ module rbt_gcl_calc
     input logic [     NUM_W-1:0] i_oper_len,
     input logic [    TIME_W-1:0] i_pend_base,
     input logic [INTERVAL_W-1:0] i_pend_cycle,
+    input logic                  i_prior_extended,
 
     // walk reads of the oper bank, data one cycle after the read
     output logic                  o_walk_rd,
@@ -41,6 +42,7 @@ module rbt_gcl_calc
     output logic [ PAYLOAD_W-1:0] o_restart_payload,
     output logic [INTERVAL_W-1:0] o_restart_interval,
     output logic [     OFF_W-1:0] o_restart_offset,
+    output logic                  o_restart_extended,
     output logic                  o_restart_lead_valid,
     output logic [      OP_W-1:0] o_restart_lead,
     output logic [    TIME_W-1:0] o_restart_time,
@@ -53,9 +55,9 @@ module rbt_gcl_calc
     output logic [TIME_W-1:0] o_change_min
 );
 
-  // The restart takes at most about 216 cycles (450 ns) with 128 entries:
-  // the snapshot, 66 for the division and one per entry walked. The list
-  // needs a few more to set up its edges.
+  // The restart takes at most about 220 cycles (460 ns) with 128 entries:
+  // the snapshot, 66 for the division, 3 for the extension test and one per
+  // entry walked. The list needs a few more to set up its edges.
   localparam int unsigned AIM_LEAD_NS = 640;
   // A change time is valid at most 74 cycles (154 ns) after its sample and
   // is compared from the cycle after, so a time this far ahead of the sample
@@ -71,6 +73,9 @@ module rbt_gcl_calc
     CALC_RS_POS,
     CALC_RS_CS_LO,
     CALC_RS_CS_HI,
+    CALC_RS_EXT_A,
+    CALC_RS_EXT_B,
+    CALC_RS_EXT,
     CALC_RS_WALK,
     CALC_RS_DONE,
     CALC_CH_SUB,
@@ -105,6 +110,18 @@ module rbt_gcl_calc
   logic  [INTERVAL_W-1:0] pos_nxt;
   logic  [INTERVAL_W-1:0] wrap_pos_r;
   logic                   rem_zero_r;
+
+  // restart target in the extension of the cycle before a pending change
+  logic                   ext_r;
+  logic                   ext_nxt;
+  logic  [     OFF_W-1:0] walk_pos_r;
+  logic  [     OFF_W-1:0] walk_pos_nxt;
+  logic  [     OFF_W-1:0] pos_plus_r;
+  logic  [    TIME_W-1:0] start_norm;
+  logic  [    TIME_W-1:0] start_ext;
+  logic  [    TIME_W-1:0] e_r;
+  logic  [      HALF_W:0] e_back_lo_r;
+  logic  [    HALF_W-1:0] e_hi_dec_r;
 
   // restart walk: read, data, sum and test stages
   logic                   walking;
@@ -228,6 +245,10 @@ module rbt_gcl_calc
     rem_zero_r <= (div_remainder == '0);
     ch_fwd_r <= (HALF_W + 1)'(fast_sum(SUM_W'(change_r[HALF_W-1:0]), SUM_W'(i_pend_cycle), 1'b0));
     change_hi_inc_r <= increment(change_r[TIME_W-1:HALF_W]);
+    pos_plus_r <= OFF_W'(fast_sum(SUM_W'(pos_r), SUM_W'(i_oper_cycle), 1'b0));
+    e_r <= start_norm;
+    e_back_lo_r <= (HALF_W + 1)'(fast_diff(SUM_W'(e_r[HALF_W-1:0]), SUM_W'(i_oper_cycle)));
+    e_hi_dec_r <= decrement(e_r[TIME_W-1:HALF_W]);
   end
 
   // --------------------------------------------------------------------------
@@ -281,9 +302,13 @@ module rbt_gcl_calc
     end
   end
 
+  // In the extension the walk ends at the entry found, and the entries past
+  // the nominal cycle end count.
   always_ff @(posedge i_clk) begin
-    test_tail_r  <= sum_last_r || sum_end_r >= OFF_W'(i_oper_cycle);
-    test_hit_r   <= sum_end_r > OFF_W'(pos_r) || sum_last_r || sum_end_r >= OFF_W'(i_oper_cycle);
+    test_tail_r <= sum_last_r
+        || (ext_r ? sum_end_r > walk_pos_r : sum_end_r >= OFF_W'(i_oper_cycle));
+    test_hit_r <= sum_end_r > walk_pos_r || sum_last_r
+        || (!ext_r && sum_end_r >= OFF_W'(i_oper_cycle));
     test_last_r  <= sum_last_r;
     test_idx_r   <= sum_idx_r;
     test_pay_r   <= sum_pay_r;
@@ -356,6 +381,8 @@ module rbt_gcl_calc
   // --------------------------------------------------------------------------
   always_comb begin
     calc_nxt       = calc_r;
+    ext_nxt        = ext_r;
+    walk_pos_nxt   = walk_pos_r;
     ch_req_nxt     = ch_req_r;
     rs_req_nxt     = rs_req_r;
     change_nxt     = change_r;
@@ -384,6 +411,7 @@ module rbt_gcl_calc
 
       // restart: position = (now - base) mod cycle
       CALC_RS_SUB: begin
+        ext_nxt  = 1'b0;
         calc_nxt = CALC_RS_SUB_HI;
       end
       CALC_RS_SUB_HI: begin
@@ -413,7 +441,26 @@ module rbt_gcl_calc
       end
       CALC_RS_CS_HI: begin
         o_start_load = 1'b1;
-        calc_nxt     = CALC_RS_WALK;
+        walk_pos_nxt = OFF_W'(pos_r);
+        calc_nxt     = CALC_RS_EXT_A;
+      end
+
+      // A target in the extension of the cycle before a pending change
+      // belongs to that cycle. Its start moves back one cycle, and its
+      // position forward by one.
+      CALC_RS_EXT_A: begin
+        calc_nxt = CALC_RS_EXT_B;
+      end
+      CALC_RS_EXT_B: begin
+        calc_nxt = CALC_RS_EXT;
+      end
+      CALC_RS_EXT: begin
+        if (i_pending && i_prior_extended) begin
+          o_start_load = 1'b1;
+          ext_nxt      = 1'b1;
+          walk_pos_nxt = pos_plus_r;
+        end
+        calc_nxt = CALC_RS_WALK;
       end
       CALC_RS_WALK: begin
         if (walk_done) begin
@@ -498,12 +545,14 @@ module rbt_gcl_calc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       calc_r   <= CALC_IDLE;
+      ext_r    <= 1'b0;
       ch_req_r <= 1'b0;
       rs_req_r <= 1'b0;
       change_r <= '0;
       min_r    <= '0;
     end else begin
       calc_r   <= calc_nxt;
+      ext_r    <= ext_nxt;
       ch_req_r <= ch_req_nxt;
       rs_req_r <= rs_req_nxt;
       change_r <= change_nxt;
@@ -515,9 +564,10 @@ module rbt_gcl_calc
 
   // Datapath registers need no reset: every use is qualified by reset state.
   always_ff @(posedge i_clk) begin
-    snap_r <= snap_nxt;
-    neg_r  <= neg_nxt;
-    pos_r  <= pos_nxt;
+    snap_r     <= snap_nxt;
+    neg_r      <= neg_nxt;
+    pos_r      <= pos_nxt;
+    walk_pos_r <= walk_pos_nxt;
   end
 
   // --------------------------------------------------------------------------
@@ -525,13 +575,18 @@ module rbt_gcl_calc
   // --------------------------------------------------------------------------
   assign o_walk_rd = walk_rd;
   assign o_walk_idx = walk_idx_r;
-  assign o_start = {
+  assign start_norm = {
     cs_back_r[HALF_W] ? snap_hi_dec_r : snap_r[TIME_W-1:HALF_W], cs_back_r[HALF_W-1:0]
   };
+  assign start_ext = {
+    e_back_lo_r[HALF_W] ? e_hi_dec_r : e_r[TIME_W-1:HALF_W], e_back_lo_r[HALF_W-1:0]
+  };
+  assign o_start = ext_nxt ? start_ext : start_norm;
   assign o_restart_idx = found_idx_r;
   assign o_restart_payload = found_pay_r;
   assign o_restart_interval = found_intv_r;
   assign o_restart_offset = found_start_r;
+  assign o_restart_extended = ext_r;
   assign o_restart_lead_valid = before_vld_r || cycle_vld_r;
   assign o_restart_lead = before_vld_r ? before_op_r : cycle_op_r;
   assign o_restart_time = snap_r;

@@ -30,7 +30,10 @@ module rbt_gcl_cycle
     output logic              o_flush,
     output logic              o_extend,
     output logic [HALF_W-1:0] o_extend_len,
-    output logic              o_refuse
+    output logic              o_refuse,
+
+    // the change lies inside the cycle at i_cycle_start and extends the one before
+    output logic o_prior_extended
 );
 
   typedef enum logic [2:0] {
@@ -103,6 +106,10 @@ module rbt_gcl_cycle
 
   assign start_early = start_hi_lt_r || (start_hi_eq_r && start_lo_lt_r);
   assign norm_early  = norm_hi_lt_r || (norm_hi_eq_r && norm_lo_lt_r);
+
+  // Valid three cycles after the cycle start is loaded
+  assign o_prior_extended = !dhi_r[HALF_W] && dhi_r[HALF_W-1:0] == '0 && in_cycle_r && in_ext_r
+                          && !at_end_r && !at_start_r && !start_early;
 
   // --------------------------------------------------------------------------
   // Sequencer

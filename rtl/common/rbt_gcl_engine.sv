@@ -227,6 +227,7 @@ module rbt_gcl_engine
   logic                   calc_restart_lead_valid;
   logic  [      OP_W-1:0] calc_restart_lead;
   logic  [     OFF_W-1:0] calc_restart_off;
+  logic                   calc_restart_ext;
   logic  [    TIME_W-1:0] calc_restart_time;
   logic                   calc_computing;
   logic                   calc_pending_set;
@@ -234,6 +235,7 @@ module rbt_gcl_engine
   logic  [    TIME_W-1:0] change_nxt;
   logic  [    TIME_W-1:0] change_min;
   logic                   ce_refuse;
+  logic                   ce_prior_extended;
   logic                   refused_r;
 
   // --------------------------------------------------------------------------
@@ -363,6 +365,7 @@ module rbt_gcl_engine
       .i_oper_len          (oper_len_r),
       .i_pend_base         (pend_base_r),
       .i_pend_cycle        (pend_cycle_r),
+      .i_prior_extended    (ce_prior_extended),
       .o_walk_rd           (calc_walk_rd),
       .o_walk_idx          (calc_walk_idx),
       .i_oper_payload      (oper_rpay),
@@ -376,6 +379,7 @@ module rbt_gcl_engine
       .o_restart_lead_valid(calc_restart_lead_valid),
       .o_restart_lead      (calc_restart_lead),
       .o_restart_offset    (calc_restart_off),
+      .o_restart_extended  (calc_restart_ext),
       .o_restart_time      (calc_restart_time),
       .o_computing         (calc_computing),
       .o_pending_set       (calc_pending_set),
@@ -407,7 +411,8 @@ module rbt_gcl_engine
       .o_flush             (ce_flush),
       .o_extend            (ce_extend),
       .o_extend_len        (ce_extend_len),
-      .o_refuse            (ce_refuse)
+      .o_refuse            (ce_refuse),
+      .o_prior_extended    (ce_prior_extended)
   );
 
   // --------------------------------------------------------------------------
@@ -625,8 +630,10 @@ module rbt_gcl_engine
     if (calc_start_load) begin
       cs_nxt = calc_start;
     end
+    // A restart into the extension leaves the entry unclipped until the
+    // placement of the change extends the cycle.
     if (calc_restart_done) begin
-      cycle_len_nxt   = OFF_W'(oper_cycle_r);
+      cycle_len_nxt   = calc_restart_ext ? '1 : OFF_W'(oper_cycle_r);
       idx_nxt         = calc_restart_idx;
       payload_nxt     = calc_restart_pay;
       cur_intv_nxt    = calc_restart_intv;
