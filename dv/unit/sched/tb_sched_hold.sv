@@ -350,6 +350,8 @@ module tb_sched_hold;
   logic            [7:0] gates_prev;
   bit                    hold_prev;
   bit                    hold_seen;
+  bit                    hold_kept;
+  int                    hold_moves;
   string                 case_name;
   int                    case_errors;
 
@@ -369,6 +371,7 @@ module tb_sched_hold;
       if (list_restart) begin
         in_restart  = 1'b1;
         restart_age = 0;
+        hold_kept   = mm_hold;
         restarts++;
       end else if (in_restart) begin
         restart_age++;
@@ -382,6 +385,14 @@ module tb_sched_hold;
         errors++;
         case_errors++;
         $error("%s: gates %h open while the list restarts", case_name, gate_state);
+      end
+      // Interface Specification, Time Steps: the hold keeps its value
+      // during a restart
+      if (in_restart && restarting && mm_hold !== hold_kept) begin
+        errors++;
+        case_errors++;
+        hold_moves++;
+        hold_kept = mm_hold;
       end
       if (!in_restart && settle > 0) begin
         settle--;
@@ -797,6 +808,7 @@ module tb_sched_hold;
     checked       = 0;
     hold_edges    = 0;
     restarts      = 0;
+    hold_moves    = 0;
     in_restart    = 1'b0;
     step_seen     = 1'b0;
     settle        = 0;
@@ -836,8 +848,8 @@ module tb_sched_hold;
 
     foreach (case_totals[name])
       $display("  %-26s %0d errors, %0d restarts", name, case_totals[name], case_restarts[name]);
-    $display("%0d cycles checked, %0d hold edges, %0d restarts, %0d errors", checked, hold_edges,
-             restarts, errors);
+    $display("%0d cycles checked, %0d hold edges, %0d restarts, %0d hold moves in restarts, %0d errors",
+             checked, hold_edges, restarts, hold_moves, errors);
     if (errors == 0 && checked > 100_000 && hold_edges > 100 && restarts == expected_restarts)
       $display("TEST PASSED");
     else $display("TEST FAILED");
