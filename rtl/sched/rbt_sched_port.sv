@@ -136,6 +136,7 @@ module rbt_sched_port
   logic [NUM_CLASSES-1:0]                  express;
   logic                                    hold_r;
   logic                                    hold;
+  logic                                    hold_kept_r;
   logic [NUM_CLASSES-1:0][    BYTES_W-1:0] frame_bytes_r;
   logic [NUM_CLASSES-1:0][    BYTES_W-1:0] wire_bytes_r;
   logic [NUM_CLASSES-1:0][      OCC_W-1:0] wire_units_r;
@@ -304,11 +305,18 @@ module rbt_sched_port
     end
   end
 
+  // The output keeps its value while the list restarts, through the swaps
+  // and walks of that time, and shows the hold of the list when the gates
+  // open again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_r <= 1'b0;
+      hold_r      <= 1'b0;
+      hold_kept_r <= 1'b0;
     end else begin
       hold_r <= hold;
+      if (!restarting) begin
+        hold_kept_r <= hold;
+      end
     end
   end
 
@@ -606,7 +614,7 @@ module rbt_sched_port
   assign o_deq_class    = deq_class;
   assign o_chan_idle    = chan_idle;
   assign o_gate_state   = gates;
-  assign o_mm_hold      = PREEMPT_EN && i_gate_enable && hold;
+  assign o_mm_hold      = PREEMPT_EN && i_gate_enable && (restarting ? hold_kept_r : hold);
   assign o_running      = running;
   assign o_restarting   = restarting;
   assign o_change_valid = pending;
