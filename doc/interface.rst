@@ -161,6 +161,15 @@ jump. A jump restarts every port list in the same way, but it is not
 counted in STEP_COUNT, and the stream gates follow their own rule for it
 (section 5.3).
 
+TIME_STEP_THRESH must be at least 3. With a lower value the normal advance
+of 3 ns is a step (below 2, the advance of 2 ns as well), so the lists
+restart every few cycles, their gates stay closed and no jump can occur.
+The gate rules of section 5 also need a time that advances by exactly 2 or
+3 ns from one sample to the next, apart from steps and jumps. A time unit
+with a coarser tick, for example advances of 0 and 4 ns that average
+2.083 ns, is outside this specification, because each 4 ns advance is a
+jump that restarts the port lists.
+
 4 Frame Processing
 ==================
 
@@ -472,12 +481,18 @@ This is a limit of this specification, and a list change that breaks it is
 refused (section 6.7).
 
 o_mm_hold[p] rises at the start of a SetAndHoldMAC entry and falls at the
-start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged. This
-holds also for an entry that no sample falls in, which happens when the cycle
-end or a list change cuts the entry to less than one cycle. Its operation
-takes effect with the first sample after its start, ahead of the operation
-of the entry shown from that sample. An entry that would start at or after
-the change time never runs, and its operation is not applied.
+start of a SetAndReleaseMAC entry. SetGateStates leaves it unchanged. Each
+sample applies, in list order, the operations of every entry that starts
+after the previous sample and at or before this one. This includes an entry
+that no sample falls in, which happens when the cycle end or a list change
+cuts the entry to less than one cycle. o_mm_hold changes in the same cycle
+as the gate states of the entry shown from that sample and shows only the
+net value of these operations, never a one-cycle pulse of the earlier one.
+Under the limits of this section at most two such entries can arise: the
+last entry of a cycle, cut short by the cycle end, and entry 0 of the next
+cycle, cut short by a change time 1 or 2 ns after its start. An entry that
+would start at or after the change time never runs, and its operation is
+not applied.
 
 5.2 List Change
 ---------------
@@ -494,7 +509,11 @@ If the list is restarting (section 5.5) when the change is approved, or a
 time step or jump comes before the change time is valid, the calculation is
 made again once any restart has found its entry, and T is sampled at that
 point. At the change time the admin list becomes the oper list. If no oper list
-runs, the gates hold ADMIN_GATE_STATES until the change time.
+runs, the gates hold ADMIN_GATE_STATES until the change time. A step or
+jump whose first sample lies at or after the change time of a port that
+runs no list yet makes the admin list the oper list in the same cycle and
+restarts it (section 5.5), so that it opens at the entry that holds the
+time and not at entry 0.
 
 LIST_STATUS bit 0 (pending) is set by the CONFIG_CHANGE write and cleared
 when the change happens or is refused. While it is set the admin registers
@@ -546,8 +565,12 @@ until bit 3 is set or bit 0 is clear. The table and the refusal deadline hold
 when no time step or jump falls between T and the change time. A step or
 jump in that time restarts the list (section 5.5), the change keeps its
 change time and its T, and it is placed again by the same table against the
-restarted list. A change time that passes during the restart takes effect
-when the restart ends.
+restarted list. When the change time passes before the restart ends, the
+restart first finds its entry in the old list. The admin list then becomes
+the oper list with the first sample at or after the change time and
+restarts in turn. The gates stay closed throughout and open with the entry
+of the new list that holds the time, so no entry that the schedule has left
+is shown.
 
 5.3 Stream Gates
 ----------------
@@ -619,21 +642,29 @@ summaries read 0 while no change is pending.
 --------------
 
 After a step every running list restarts, and so does every running port
-list after a jump (section 3.4). It finds its position in the cycle from the
-new time, which takes a few hundred cycles, and then continues from the
-entry that holds that position. A restarting port list keeps every gate of
-the port closed and sets LIST_STATUS bit 1. The gates close at the first
-sample after the step or jump, in place of any edge that this sample
-reaches, and they open again with the entry that holds the time at which the
-restart ends, which may lie in a later cycle than the one the restart began
-in. A pending change keeps its change time. The restart of a port list ends
-at most 1,000 cycles after the step or jump.
+list after a jump (section 3.4). A step or jump that reaches the change time
+of a port that runs no list yet restarts the new list in the same way
+(section 5.2). The list finds its position in the cycle from the new time,
+which takes a few hundred cycles, and then continues from the entry that
+holds that position. A time that lies in the extension of a cycle before a
+pending change (section 5.2) belongs to the extended cycle, so the list
+continues from an entry of that cycle, one that starts past its nominal
+end included. A restarting port list keeps every gate of the port closed and
+sets LIST_STATUS bit 1. The gates close at the first sample after the step
+or jump, in place of any edge that this sample reaches, and they open again
+with the entry that holds the time at which the restart ends, which may lie
+in a later cycle than the one the restart began in. A pending change keeps
+its change time. A step or jump during a restart starts it again, and the
+restart of a port list ends at most 1,000 cycles after the last step or
+jump.
 
-When the restart has found its entry, o_mm_hold[p] takes the operation of
-the last SetAndHoldMAC or SetAndReleaseMAC entry at or before that entry.
-If there is none, it takes the operation of the last such entry that starts
-within the cycle, and a list without such entries leaves it unchanged. This
-happens before the gates open again.
+o_mm_hold[p] keeps its value while the list restarts (LIST_STATUS bit 1
+set), also when a change time passes in that time. It changes in the cycle
+in which the gates open again, to the operation of the last SetAndHoldMAC or
+SetAndReleaseMAC entry at or before the entry found in its cycle. If there
+is none, it takes the operation of the last such entry that starts before
+OPER_CYCLE_TIME, that is the last one that runs in a cycle that no change
+cuts short or extends, and a list without such entries leaves it unchanged.
 
 Let S be the cycle of the first sample after a step, so that the step is
 declared in cycle S + 1. A running stream gate restarts and keeps the state
@@ -1182,6 +1213,11 @@ GATE_ENABLE set and 10 x OPEN_MIN[c] < B + K, or when no n from 2 to 8
 satisfies the Bursts rule. When GATE_ENABLE is clear, Gate is 0. A port
 whose gates are off and whose UNGATED_CYCLE is 0 has no cycle to count FPI
 in, so every add on it is refused as INFINITE.
+
+The bound assumes a time without steps or jumps (section 3.4). Each of them
+closes every gate of the port until its restart ends, for up to 1,000
+cycles (section 5.5), and a frame that waits across a restart can exceed
+the bound.
 
 The example below is a 1 Gb/s port with an 18 us cycle, QMAX_SDU 1518 on
 every class and class 6 never closed. Class 7 holds FPI 4 of 201 bytes and
