@@ -21,7 +21,9 @@ that tests found after the reviews. Rows G come from the review of the
 change that shows stream gate edges in one cycle with a next-edge pipeline,
 and rows GT from the failures that its tests found. Rows AB come from the
 review of the charge of an aborted cut-through copy and rows LC from the
-review of a list change close to its approval. The last column names the test that covers the
+review of a list change close to its approval. Rows J and H come from the
+review of the restart on a time jump and of the operations of entries that
+no sample falls in. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -226,4 +228,28 @@ in dv/README.rst and to the unit documents.
    LC5   A change refused at its placement shows     medium    Interface 5.2: poll until bit 3 is     ``tb_gcl_extend`` (refusal
          bit 3 for a few cycles, so a driver that              set or bit 0 is clear.                 pulse and pending)
          waits for bit 3 alone can hang.
+   J2    A step or jump reaches the change time of   high      Already met: the swap and the restart  ``tb_sched_hold`` (jump to
+         the first list of a port that runs no                 come in the same cycle. Interface 5.2  first list)
+         list.                                                 and 5.5 state it.
+   J3    A 4 ns jump 100 ns before a pending change  high      Already met for the gates: the swap    ``tb_sched_hold`` (jump before
+         puts the restart target past the change               during the wait for the target         change)
+         time.                                                 restarts the new list. Interface 5.2
+                                                               states it.
+   J4    The bound of 7.2 does not count the gates   high      Interface 7.2 states that the bound    review
+         closed by a restart.                                  assumes a time without steps or
+                                                               jumps.
+   J5    A TIME_STEP_THRESH below 3, a second step   low       Interface 3.4 gives the outcome of a   review
+         during a restart and a time unit with a               low threshold and excludes a coarse
+         coarse tick were not covered.                         tick. Section 5.5 counts 1,000 cycles
+                                                               from the last step or jump.
+   H1    One sample meets a release that the cycle   medium    Already met: the later operation is    ``tb_sched_hold`` (two entries
+         end cuts to 1 ns and entry 0 of the next              passed as the lead. Interface 5.1      one sample)
+         cycle, which a change cuts to 1 ns.                   states the net value.
+   H2    A restart counts a hold or release entry    medium    The walk takes entries that start      ``tb_sched_hold`` (entry at
+         that never runs, and a target in the                  before the cycle time and, in an       cycle end, restart in
+         extension of a cycle found entry 0 of a               extension, the entries of the          extension)
+         new cycle.                                            extended cycle. Interface 5.5.
+   H3    o_mm_hold moved during a restart and        low       The port keeps o_mm_hold during a      ``tb_sched_hold`` (hold moves
+         showed the old list past a change time met            restart. Interface 5.5.                in restarts)
+         by it.
    ====  ==========================================  ========  =====================================  ==============================

@@ -704,15 +704,31 @@ cycle, 64 cycles) and walks the oper list one entry per cycle. The walk sums
 an entry in one stage and tests it in the next, so it may sum one entry past
 the one found, which is dropped. It aims at the time 640 ns after its sample
 rather than at the sample itself. The longest restart, with 128 entries,
-takes about 216 cycles (450 ns), so the walk always ends before that time,
+takes about 220 cycles (460 ns), so the walk always ends before that time,
 and the gates stay closed until it comes. The list
 then continues from the entry found, without catching up through entries
 that passed meanwhile. The gates therefore open 640 ns (307 cycles) plus the
 few cycles of step detection and compare after the step. The walk goes on
-past the entry found to the last entry that starts in the cycle, and keeps
-the last hold or release operation at or before the entry found and the
-last one of the cycle. The longest walk reads the whole list in any case, so
-this adds only the result cycle.
+past the entry found to the last entry that starts before the cycle time,
+and keeps the last hold or release operation at or before the entry found
+and the last one of those entries. The longest walk reads the whole list in
+any case, so this adds only the result cycle.
+
+A target in the extension of the cycle before a pending change belongs to
+that extended cycle. Once the start of the target cycle is loaded,
+rbt_gcl_cycle tells from its free-running compares, three cycles later,
+whether the change lies after that start, less than OPER_CYCLE_EXT and less
+than a cycle after it, and the start not before the earliest change time.
+The walk then starts one cycle earlier, at the position plus the cycle
+time, counts the entries past the nominal end and ends at the entry found.
+The engine leaves that entry unclipped until the placement of the change
+extends the cycle. A change time that the restart meets is handled after
+the walk: the list waits for its target with the change compare armed, and
+a swap in that time restarts the new list at once. A step or jump whose
+first sample reaches the change time of a port that runs no list swaps and
+restarts in the same cycle, because the swap makes the list run. The port
+keeps o_mm_hold at its value from before the restart and shows the hold of
+the list again when the restart ends.
 
 The port scheduler applies the operation of each entry in the cycle the
 entry starts (o_entry_start). An entry that no sample falls in never starts
@@ -725,6 +741,13 @@ that the change cut, if that entry starts before the change time. The entry
 end is compared with the change time in halves every cycle, ready for that
 test. After a restart the lead carries the operation kept by the walk. Only
 hold and release are passed as a lead.
+
+One sample can meet two such entries: a last entry that the cycle end cut
+and entry 0 of the next cycle, which a change 1 or 2 ns after its start
+cuts. The swap then passes the operation of entry 0 when it moves the hold,
+and else that of the cut entry. Hold and release each set the hold to a
+fixed value, so the later of the two is their net value and no pulse of the
+earlier one is shown.
 
 4 Storage and Timing
 ====================
