@@ -309,10 +309,10 @@ module rbt_gcl_calc
         || (ext_r ? sum_end_r > walk_pos_r : sum_end_r >= OFF_W'(i_oper_cycle));
     test_hit_r <= sum_end_r > walk_pos_r || sum_last_r
         || (!ext_r && sum_end_r >= OFF_W'(i_oper_cycle));
-    test_last_r  <= sum_last_r;
-    test_idx_r   <= sum_idx_r;
-    test_pay_r   <= sum_pay_r;
-    test_intv_r  <= sum_intv_r;
+    test_last_r <= sum_last_r;
+    test_idx_r <= sum_idx_r;
+    test_pay_r <= sum_pay_r;
+    test_intv_r <= sum_intv_r;
     test_start_r <= sum_start_r;
   end
 
@@ -607,6 +607,8 @@ module rbt_gcl_calc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_rd |-> NUM_W'(walk_idx_r) < i_oper_len);
   a_walk_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) test_vld_r && test_last_r |-> walk_done);
+  a_extension_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walking && ext_r |-> i_pending);
   a_found_by_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_restart_done |-> found_r);
   a_change_ahead :

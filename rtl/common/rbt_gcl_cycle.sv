@@ -105,7 +105,7 @@ module rbt_gcl_cycle
   end
 
   assign start_early = start_hi_lt_r || (start_hi_eq_r && start_lo_lt_r);
-  assign norm_early  = norm_hi_lt_r || (norm_hi_eq_r && norm_lo_lt_r);
+  assign norm_early = norm_hi_lt_r || (norm_hi_eq_r && norm_lo_lt_r);
 
   // Valid three cycles after the cycle start is loaded
   assign o_prior_extended = !dhi_r[HALF_W] && dhi_r[HALF_W-1:0] == '0 && in_cycle_r && in_ext_r

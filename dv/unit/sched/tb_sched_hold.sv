@@ -198,8 +198,8 @@ module tb_sched_hold;
     longint     intv[MAX_LEN];
   } list_t;
 
-  list_t        seg_list  [MAX_SEGS];
-  longint       seg_time  [MAX_SEGS];
+  list_t        seg_list      [MAX_SEGS];
+  longint       seg_time      [MAX_SEGS];
   int           num_segs;
   int           cur_seg;
   longint       cyc_start;
@@ -622,12 +622,6 @@ module tb_sched_hold;
   // placed around the cycle start X, and the hold must end at the value of
   // the later operation.
   task automatic two_entries_one_sample();
-    static logic [1:0] orders[4][3] = '{
-        '{OP_HOLD, OP_SET, OP_RELEASE},
-        '{OP_RELEASE, OP_SET, OP_HOLD},
-        '{OP_SET, OP_HOLD, OP_RELEASE},
-        '{OP_SET, OP_RELEASE, OP_HOLD}
-    };
     static logic [7:0] gates[$] = '{8'h7F, 8'hF0, 8'hFF};
     static longint intvs[$] = '{500, 499, 16};
     static logic [1:0] next_op[$] = '{OP_SET};
@@ -635,9 +629,16 @@ module tb_sched_hold;
     static longint next_intv[$] = '{500};
     // first sample relative to X in fs, and the next one 2.083 ns later
     static longint phases[$] = '{-1_050_000, -2_050_000, -1_000_000, -50_000};
+    logic [1:0] orders[4][3];
     logic [1:0] ops[$];
     longint x;
     case_name = "two entries one sample";
+    orders = '{
+        '{OP_HOLD, OP_SET, OP_RELEASE},
+        '{OP_RELEASE, OP_SET, OP_HOLD},
+        '{OP_SET, OP_HOLD, OP_RELEASE},
+        '{OP_SET, OP_RELEASE, OP_HOLD}
+    };
     foreach (orders[k]) begin
       foreach (phases[f]) begin
         ops = '{orders[k][0], orders[k][1], orders[k][2]};
@@ -646,7 +647,7 @@ module tb_sched_hold;
         wait_until(seg_time[num_segs-1] + 1500);
         load_list(next_op, next_gates, next_intv, 500);
         x = oper_start_after(longint'(time_ns) + 400);
-        align_fs  = longint'(x * 1_000_000 + phases[f]);
+        align_fs = longint'(x * 1_000_000 + phases[f]);
         align_req = 1'b1;
         commit_list(x + 1);
         wait_until(x + 1000);
@@ -788,41 +789,41 @@ module tb_sched_hold;
   endtask
 
   initial begin
-    time_fs       = 64'd20_000_000_000_000;
-    time_ns       = TIME_W'(time_fs / 1_000_000);
-    step_req      = 1'b0;
-    rst_n         = 1'b0;
-    commit        = 1'b0;
-    admin_base    = '0;
-    admin_cycle   = '0;
-    admin_ext     = '0;
-    admin_len     = '0;
-    mem_req       = 1'b0;
-    mem_write     = 1'b0;
-    mem_idx       = '0;
-    mem_wpayload  = '0;
-    mem_winterval = '0;
-    head          = '0;
-    check_en      = 1'b0;
-    errors        = 0;
-    checked       = 0;
-    hold_edges    = 0;
-    restarts      = 0;
-    hold_moves    = 0;
-    in_restart    = 1'b0;
-    step_seen     = 1'b0;
-    settle        = 0;
-    cycles        = 0;
-    case_errors   = 0;
-    align_req     = 1'b0;
+    time_fs           = 64'd20_000_000_000_000;
+    time_ns           = TIME_W'(time_fs / 1_000_000);
+    step_req          = 1'b0;
+    rst_n             = 1'b0;
+    commit            = 1'b0;
+    admin_base        = '0;
+    admin_cycle       = '0;
+    admin_ext         = '0;
+    admin_len         = '0;
+    mem_req           = 1'b0;
+    mem_write         = 1'b0;
+    mem_idx           = '0;
+    mem_wpayload      = '0;
+    mem_winterval     = '0;
+    head              = '0;
+    check_en          = 1'b0;
+    errors            = 0;
+    checked           = 0;
+    hold_edges        = 0;
+    restarts          = 0;
+    hold_moves        = 0;
+    in_restart        = 1'b0;
+    step_seen         = 1'b0;
+    settle            = 0;
+    cycles            = 0;
+    case_errors       = 0;
+    align_req         = 1'b0;
     expected_restarts = 0;
-    num_segs      = 1;
-    cur_seg       = 0;
-    seg_time[0]   = 0;
-    gates_m       = ADMIN_GATES;
-    hold_m        = 1'b0;
-    hold_seen     = 1'b0;
-    hist          = '{default: 0};
+    num_segs          = 1;
+    cur_seg           = 0;
+    seg_time[0]       = 0;
+    gates_m           = ADMIN_GATES;
+    hold_m            = 1'b0;
+    hold_seen         = 1'b0;
+    hist              = '{default: 0};
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
@@ -847,9 +848,10 @@ module tb_sched_hold;
     close_case("jump to first list");
 
     foreach (case_totals[name])
-      $display("  %-26s %0d errors, %0d restarts", name, case_totals[name], case_restarts[name]);
-    $display("%0d cycles checked, %0d hold edges, %0d restarts, %0d hold moves in restarts, %0d errors",
-             checked, hold_edges, restarts, hold_moves, errors);
+    $display("  %-26s %0d errors, %0d restarts", name, case_totals[name], case_restarts[name]);
+    $display(
+        "%0d cycles checked, %0d hold edges, %0d restarts, %0d hold moves in restarts, %0d errors",
+        checked, hold_edges, restarts, hold_moves, errors);
     if (errors == 0 && checked > 100_000 && hold_edges > 100 && restarts == expected_restarts)
       $display("TEST PASSED");
     else $display("TEST FAILED");
