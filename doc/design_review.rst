@@ -228,6 +228,11 @@ in dv/README.rst and to the unit documents.
    LC5   A change refused at its placement shows     medium    Interface 5.2: poll until bit 3 is     ``tb_gcl_extend`` (refusal
          bit 3 for a few cycles, so a driver that              set or bit 0 is clear.                 pulse and pending)
          waits for bit 3 alone can hang.
+   J1    Every cycle advances 3 ns, which is no      medium    Interface 5.1 holds the edge rule to   ``tb_gcl_edges`` (fast time)
+         jump, and an entry of 16 ns ends before               a time that advances at most 16 ns
+         its end is compared, so the edge shows                over any seven cycles, which the
+         in the third cycle.                                   480 MHz time meets. No check over
+                                                               several cycles is added.
    J2    A step or jump reaches the change time of   high      Already met: the swap and the restart  ``tb_sched_hold`` (jump to
          the first list of a port that runs no                 come in the same cycle. Interface 5.2  first list)
          list.                                                 and 5.5 state it.
@@ -235,9 +240,12 @@ in dv/README.rst and to the unit documents.
          puts the restart target past the change               during the wait for the target         change)
          time.                                                 restarts the new list. Interface 5.2
                                                                states it.
-   J4    The bound of 7.2 does not count the gates   high      Interface 7.2 states that the bound    review
-         closed by a restart.                                  assumes a time without steps or
-                                                               jumps.
+   J4    The bound of 7.2 does not count the gates   high      Not fixed: Interface 7.2 states that   ``gate_jump`` (gates closed
+         closed by a restart.                                  the bound assumes a time without       through each restart)
+                                                               steps or jumps. A catch-up walk
+                                                               from the current entry would shorten
+                                                               the closure. Listed in the known
+                                                               issues.
    J5    A TIME_STEP_THRESH below 3, a second step   low       Interface 3.4 gives the outcome of a   review
          during a restart and a time unit with a               low threshold and excludes a coarse
          coarse tick were not covered.                         tick. Section 5.5 counts 1,000 cycles
