@@ -517,8 +517,8 @@ when the change happens or is refused. While it is set the admin registers
 and entries are frozen, including the time the request waits in the
 admission queue, and a write to them answers SLVERR. A PORT_CTRL write that
 sets CONFIG_CHANGE or changes ADMIN_GATE_STATES answers SLVERR then, and one
-that changes only GATE_ENABLE is taken unless the port holds admitted
-reservations. LIST_STATUS bit 3
+that changes only GATE_ENABLE is taken unless the settings of the port are
+locked (section 6.9). LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
 is computed, and it is cleared when the change happens or is refused.
 CHANGE_LO and CHANGE_HI hold the change time while bit 3 is set and are
@@ -923,7 +923,8 @@ answers SLVERR.
 
 A write that would make the reserved cells of all classes exceed 2,048, or
 the reserved nodes exceed 4,096, answers SLVERR. A write to PORT_BE_CLASS or
-RESERVED_CLASSES while the port holds admitted reservations answers SLVERR.
+RESERVED_CLASSES while the settings of the port are locked (section 6.9)
+answers SLVERR.
 When the bridge is idle, FREE_CELLS reads 2,048 and FREE_NODES 4,096.
 
 READ_WAIT_MAX holds the longest time that a transmit channel has waited for
@@ -1024,8 +1025,8 @@ The global scheduler registers start at 0x8000.
 Writing CONFIG_CHANGE with an admin cycle time below 16 ns, an admin length
 of 0 or above 128, an interval below 16 ns in one of the first ADMIN_LEN
 admin entries, or while a change is pending, answers SLVERR. A write to
-EXPRESS_MAP, QMAX_SDU or the CBS settings of a port that holds admitted
-reservations answers SLVERR, and so does a PORT_CTRL write that changes
+EXPRESS_MAP, QMAX_SDU or the CBS settings of a port whose settings are locked
+(section 6.9) answers SLVERR, and so does a PORT_CTRL write that changes
 GATE_ENABLE on such a port, with or without CONFIG_CHANGE. A refused write
 changes nothing. A PORT_CTRL write that leaves GATE_ENABLE as it is follows
 the rules above. The CBS slopes are given per core cycle, so for
@@ -1109,9 +1110,7 @@ For an accepted removal both give the bounds of the class of the reservation
 removed. A finite bound above 0xFFFFFFFE reads as 0xFFFFFFFE here and in
 BOUND.
 REQ_PUSH answers SLVERR when four requests are already queued. List changes
-do not count among the four queued requests. A write to
-RESIDUE or UNGATED_CYCLE of a port that holds admitted reservations answers
-SLVERR. The result
+do not count among the four queued requests. The result
 FIFO holds eight results. A request is not taken from the queue while the
 result FIFO is full. RES_STATUS shows the oldest result.
 
@@ -1147,6 +1146,15 @@ them. A counter is incremented in the cycle in which its result is written
 to the result FIFO, so a result is counted by the time it shows in
 RES_STATUS. The counters therefore equal the counts of the results read so far whenever no
 request or list change is waiting for its result.
+
+The settings that the bounds of a port are computed from are locked while
+the port holds admitted reservations, and also from the REQ_PUSH write of an
+add on the port until the result of that add is written to the result FIFO,
+whether the add is accepted or refused. A removal or a list change does not
+lock the port. While the settings of a port are locked, a write to
+RESIDUE or UNGATED_CYCLE of the port answers SLVERR, as do the writes to its
+buffer settings (section 6.6) and to its scheduler settings (section 6.7)
+named there. A refused write changes nothing.
 
 7 Admission Arithmetic
 ======================

@@ -641,8 +641,13 @@ bit of the admin summaries is set from then until the change happens or is
 refused. A CONFIG_CHANGE write makes rbt_sched pulse
 o_swap_req with the port and freeze that admin list. rbt_admit answers in
 queue order with o_swap_ack, the port and o_swap_ok. o_port_reserved marks
-ports with reservations, on which rbt_sched refuses changes of EXPRESS_MAP,
-QMAX_SDU, the shaper settings and GATE_ENABLE.
+the ports whose settings are locked, on which rbt_sched refuses changes of
+EXPRESS_MAP, QMAX_SDU, the shaper settings and GATE_ENABLE, and rbt_buffer
+changes of PORT_BE_CLASS and RESERVED_CLASSES. A port is marked while it
+holds reservations and while an add for it waits in the queue or is being
+decided. The queue counts the adds of each port from the push to the result
+push, which covers the bound pipeline reading the port settings long after
+the pop.
 
 rbt_admit pulses o_flip only while i_table_busy is low. o_flip_pending is
 high from the push of a request with the flip flag until it is committed or

@@ -101,6 +101,8 @@ module rbt_admit
   logic      [   NUM_PORTS-1:0][      LEN_W-1:0]              residue;
   logic      [   NUM_PORTS-1:0][ INTERVAL_W-1:0]              ungated_cycle;
   logic      [   NUM_PORTS-1:0]                               reserved;
+  logic      [   NUM_PORTS-1:0]                               add_pending;
+  logic      [   NUM_PORTS-1:0]                               locked;
 
   // settings and tables of the request port
   logic      [ NUM_CLASSES-1:0][      LEN_W-1:0]              port_qmax_r;
@@ -197,7 +199,7 @@ module rbt_admit
       .i_mask           (mask_rd_data),
       .o_residue        (residue),
       .o_ungated_cycle  (ungated_cycle),
-      .i_reserved       (reserved),
+      .i_reserved       (locked),
       .i_bound          (bound_r),
       .i_headroom       (headroom)
   );
@@ -220,11 +222,14 @@ module rbt_admit
       .i_result_push (result_push),
       .i_result      (result_in),
       .i_flip_done   (result_push && cur_r.flip),
+      .i_add_done    (result_push && (cur_r.kind == KIND_ADD)),
+      .i_add_port    (cur_r.port),
       .o_result_full (result_full),
       .i_result_pop  (cfg_pop),
       .o_result_head (result_head),
       .o_result_empty(result_empty),
-      .o_flip_pending(o_flip_pending)
+      .o_flip_pending(o_flip_pending),
+      .o_add_pending (add_pending)
   );
 
   assign queue_pop = (ctrl_r == CT_IDLE) && !queue_empty && !result_full;
@@ -674,7 +679,10 @@ module rbt_admit
   assign o_swap_ack      = (ctrl_r == CT_RESULT) && (cur_r.kind == KIND_SWAP);
   assign o_swap_ack_port = cur_r.port;
   assign o_swap_ok       = accepted_r;
-  assign o_port_reserved = reserved;
+  // The settings that a bound reads stay locked from the push of an add on
+  // the port until its result, because the bound pipeline reads them late.
+  assign locked          = reserved | add_pending;
+  assign o_port_reserved = locked;
   assign o_irq_admit     = result_push;
   assign o_init_done     = (ctrl_r != CT_INIT);
   assign result_push     = (ctrl_r == CT_RESULT) && (ctrl_nxt == CT_IDLE);

@@ -23,27 +23,35 @@ module rbt_admit_queue
     input  logic                    i_result_push,
     input  result_t                 i_result,
     input  logic                    i_flip_done,
+    input  logic                    i_add_done,
+    input  logic     [  PORT_W-1:0] i_add_port,
     output logic                    o_result_full,
 
     // results read by the registers
     input  logic    i_result_pop,
     output result_t o_result_head,
     output logic    o_result_empty,
-    output logic    o_flip_pending
+    output logic    o_flip_pending,
+
+    // ports with an add between its push and its result
+    output logic [NUM_PORTS-1:0] o_add_pending
 );
 
   localparam int unsigned REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam int unsigned ADD_COUNT_W = $clog2(REQ_DEPTH + 2);
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  logic                       queue_push;
-  request_t                   queue_in;
-  logic                       queue_full;
-  logic                       result_pop;
-  logic     [   RCOUNT_W-1:0] result_count;
-  logic     [REQ_COUNT_W-1:0] req_count_r;
-  logic     [   QCOUNT_W-1:0] flip_count_r;
+  logic                                        queue_push;
+  request_t                                    queue_in;
+  logic                                        queue_full;
+  logic                                        result_pop;
+  logic     [   RCOUNT_W-1:0]                  result_count;
+  logic     [REQ_COUNT_W-1:0]                  req_count_r;
+  logic     [   QCOUNT_W-1:0]                  flip_count_r;
+  logic     [  NUM_PORTS-1:0][ADD_COUNT_W-1:0] add_count_r;
+  logic                                        add_push;
 
   // --------------------------------------------------------------------------
   // Request queue
@@ -113,6 +121,30 @@ module rbt_admit_queue
   assign o_flip_pending = (flip_count_r != '0);
 
   // --------------------------------------------------------------------------
+  // Adds outstanding per port
+  // --------------------------------------------------------------------------
+  // At most REQ_DEPTH adds wait in the queue and one more is being decided.
+  assign add_push       = i_push && !i_swap_req && (i_request.kind == KIND_ADD);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      add_count_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        add_count_r[p] <= add_count_r[p]
+                        + ADD_COUNT_W'(add_push && (i_request.port == PORT_W'(p)))
+                        - ADD_COUNT_W'(i_add_done && (i_add_port == PORT_W'(p)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_add_pending[p] = (add_count_r[p] != '0);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
@@ -126,6 +158,9 @@ module rbt_admit_queue
       i_result_push |-> 32'(result_count) < RES_DEPTH);
   a_pop_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty);
+  a_add_done_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_add_done |-> add_count_r[i_add_port] != '0);
 `endif
 
 endmodule

@@ -528,6 +528,110 @@ module tb_admit;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Locks held by an add from its push to its result
+  // --------------------------------------------------------------------------
+  task automatic expect_locked(input int port, input bit locked, input string tag);
+    logic [31:0] value;
+    if (port_reserved[port] != locked) begin
+      $error("%s: port_reserved %0d, expected %0d", tag, port_reserved[port], locked);
+      errors++;
+    end
+    wr(16'h0140 + 16'(4 * port), 32'd10000, locked);
+    if (!locked) wr(16'h0140 + 16'(4 * port), 32'(ungated_cycle[port]));
+    rd(16'h0140 + 16'(4 * port), value);
+    if (longint'(value) != ungated_cycle[port]) begin
+      $error("%s: UNGATED_CYCLE[%0d] %0d, expected %0d", tag, port, value, ungated_cycle[port]);
+      errors++;
+    end
+    wr(16'h0100 + 16'(4 * port), 32'd300, locked);
+    if (!locked) wr(16'h0100 + 16'(4 * port), 32'(residue[port]));
+    rd(16'h0100 + 16'(4 * port), value);
+    if (longint'(value) != residue[port]) begin
+      $error("%s: RESIDUE[%0d] %0d, expected %0d", tag, port, value, residue[port]);
+      errors++;
+    end
+  endtask
+
+  task automatic push_add(input int handle, input int port, input int tclass, input int max_frame,
+                          input int fpi, input longint budget, input bit flip_table);
+    wr(A_HANDLE, 32'(handle));
+    wr(A_CTRL, 32'(port) | (32'(tclass) << 4) | (32'(flip_table) << 9));
+    wr(A_MAXF, 32'(max_frame));
+    wr(A_FPI, 32'(fpi));
+    wr(A_ACC, 32'd0);
+    wr(A_BUDGET, 32'(budget));
+    wr(A_PUSH, 32'd1);
+  endtask
+
+  task automatic pop_result(input int handle, input int expect_reason, input string tag,
+                            input longint expect_oper = -1);
+    logic [31:0] status;
+    logic [31:0] bound_oper;
+    do rd(A_STATUS, status); while (!status[0]);
+    rd(A_BOPER, bound_oper);
+    wr(A_POP, 32'd1);
+    if (int'(status[7:4]) != expect_reason || status[1] != (expect_reason == 0)
+        || status[21:12] != 10'(handle)) begin
+      $error("%s: status %h, expected handle %0d reason %0d", tag, status, handle, expect_reason);
+      errors++;
+    end
+    if (expect_oper >= 0 && longint'(bound_oper) != expect_oper) begin
+      $error("%s: RES_BOUND_OPER %0d, expected %0d", tag, bound_oper, expect_oper);
+      errors++;
+    end
+    reason_seen[expect_reason]++;
+    checked++;
+  endtask
+
+  // Port 7 holds no reservation and has its gates off with UNGATED_CYCLE
+  // 30,000 ns. A class 7 add of two 200-byte frames has the bound 205,840
+  // (0.1 ns) under that cycle. The settings that its bound reads must stay
+  // locked from its push on, or the add commits a bound for settings that no
+  // longer hold.
+  task automatic test_add_lock();
+    $display("settings locked from the push of an add to its result");
+    wr(16'h0140 + 16'(4 * 7), 32'd30000);
+    ungated_cycle[7] = 30000;
+    expect_locked(7, 1'b0, "free port before the add");
+
+    push_add(21, 7, 7, 200, 2, 1000000, 1'b0);
+    expect_locked(7, 1'b1, "add being decided");
+    pop_result(21, 0, "add under the lock", 205840);
+    model[21] = '{
+        used: 1'b1,
+        ports: 8'h80,
+        tclass: 7,
+        max_frame: 200,
+        fpi: 2,
+        acc: 0,
+        budget: 1000000
+    };
+    accepted_count++;
+    update_bound_model(7);
+    check_bounds(7, "add under the lock");
+    expect_locked(7, 1'b1, "add committed");
+    request(21, 7, 7, 1, 0, 0, 0, 0, 1'b0, "removal after the lock", 0);
+    expect_locked(7, 1'b0, "last reservation removed");
+
+    // The second add waits in the queue behind a refused flipping request
+    // that cannot restore the table while the copy runs. Both are refused,
+    // and the port is free again once the second result is written.
+    table_busy = 1'b1;
+    push_add(22, 0, 2, 100, 1, 1000000, 1'b1);
+    push_add(23, 7, 2, 100, 1, 1000000, 1'b0);
+    repeat (200) @(posedge clk);
+    expect_locked(7, 1'b1, "add queued");
+    table_busy = 1'b0;
+    pop_result(22, 8, "flipping add ahead");
+    pop_result(23, 8, "queued add refused");
+    repeat (2) @(posedge clk);
+    expect_locked(7, 1'b0, "refused add written");
+    restore_count = 0;
+    wr(16'h0140 + 16'(4 * 7), 32'd1000000);
+    ungated_cycle[7] = 1000000;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Test sequence
   // --------------------------------------------------------------------------
   initial begin
@@ -725,6 +829,8 @@ module tb_admit;
     end
     wr(16'h0140 + 16'(4 * 7), 32'd1000000);
     ungated_cycle[7] = 1000000;
+
+    test_add_lock();
 
     // request queue full answers SLVERR; refused flipping requests wait for the table
     wr(A_CTRL, 32'd0 | (32'd2 << 4) | (32'd1 << 9));
