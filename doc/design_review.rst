@@ -181,12 +181,15 @@ in dv/README.rst and to the unit documents.
    G5    The request and the filtering document      low       The filtering document gives the hold  none (documents)
          gave different holds of a gate during its             and the wait of the recompute.
          own list change.
-   AB1   QMAX_SDU 512 and a 1,000-byte copy: 16      high      Not fixed in this landing. Stopping a  none yet
-         lines and the 8-byte abort word make 520              line earlier also cuts good frames
-         stored bytes against a charge of 512, so              within 8 bytes of the limit whose
-         the charge, kept as the shorter, runs 8               last line is read before the writer
-         bytes short of the wire. The overrun                  ends, so the reader must wait on such
-         predates the change.                                  a line. Listed in the known issues.
+   AB1   QMAX_SDU 512 and a 1,000-byte copy: 16      high      When QMAX_SDU modulo 32 is below 16,   ``tb_buffer`` (QMAX_SDU stop,
+         lines and the 8-byte abort word make 520              the reader marks the last line below   limits 60 to 1,518, frames of
+         stored bytes against a charge of 512, so              the limit and holds its upper word     the limit, 1 and 40 bytes
+         the charge, kept as the shorter, runs 8               until the next line shows whether the  longer, and dropped at the
+         bytes short of the wire. The overrun                  frame runs past QMAX_SDU. The copy     end)
+         predates the change.                                  then ends with tuser on that word, and
+                                                               a good frame of the limit is sent
+                                                               whole. The length reported is the
+                                                               bytes sent.
    AB2   The note put the shaper one cycle behind    high      None needed in the RTL: the shaper     ``tb_sched`` (test_cbs_cut);
          the channel, where a dequeue of another               takes the report in the same cycle as  no test of the other-class
          class would drop its correction.                      the channel and applies it in the      dequeue yet

@@ -377,8 +377,10 @@ its queue class on its egress port (the class after demotion) is discarded
 when it reaches the head of its queue. It is not sent, takes no wire time
 and no guard band time, is charged to no shaper and does not wait for its
 gate. It is counted in SDU_DROPS of the port and not in the transmit
-counters. A frame of QMAX_SDU bytes or fewer is sent. A cut-through copy is
-never discarded this way and stops at QMAX_SDU as section 4.7 gives.
+counters. A frame with a stored length of QMAX_SDU or less is sent. A
+cut-through copy is never discarded this way and stops at QMAX_SDU as
+section 4.7 gives. QMAX_SDU counts stored bytes (section 4.1), without the
+tags that the editor inserts, here and in section 4.7.
 
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
@@ -400,11 +402,13 @@ in when it comes from a 10 Gb/s port and no other cut-through frame competes.
 If the frame then fails at its end (receive error, SDU, meter), every copy
 ends with tuser set and is counted as aborted. A copy that has not sent its
 first beat by then is discarded without a beat and is not counted. A copy of a
-frame longer than QMAX_SDU of its class ends with tuser at the last 16-byte
-word of the stored frame that ends at or below QMAX_SDU bytes, so it never
-overruns its gate. The bytes of an aborted copy after its first 12 are
-undefined, and the copy may run past the length of its frame until the
-verdict, never past the QMAX_SDU stop.
+frame whose stored length exceeds QMAX_SDU of its class ends with tuser at
+the last 16-byte word of the stored frame that ends at or below byte
+QMAX_SDU, so it never overruns its gate. It sends floor(QMAX_SDU / 16) x 16
+stored bytes, for example 512 for a QMAX_SDU of 512 and 720 for one of 723.
+A frame with a stored length of QMAX_SDU or less is sent whole. The bytes of
+an aborted copy after its first 12 are undefined, and the copy may run past
+the length of its frame until the verdict, never past the QMAX_SDU stop.
 
 The length of a cut-through frame is not known while it runs, so the guard
 band checks its head at QMAX_SDU of its class with both the VLAN tag and the

@@ -383,8 +383,8 @@ passes a length to the scheduler (o_cut_len_valid, o_cut_len) once per copy,
 at the first of these: the frame has ended good with every line written (its
 stored length), the frame has ended with a drop after its last line was read
 (its stored length), or the copy stops in ST_READ on a drop or at QMAX_SDU
-(32 bytes per line read plus the 16-byte abort word, which is 16 for a copy
-discarded without a beat). It pulses o_cut_started
+(32 bytes per line read, plus the 16-byte abort word unless a held upper
+word ends the copy, which gives 16 for a copy discarded without a beat). It pulses o_cut_started
 when the first word of the copy is taken by the editor or the copy is
 discarded. The scheduler computes the true wire time from the length and the
 tags of the copy and, within six cycles, subtracts the charge minus the true
@@ -437,10 +437,19 @@ stage 6 event at the enqueue stage, because the meter color and the drop
 code of recovery join the event only there. A reader stays busy with a cut-through copy until its last word has
 gone to the editor. A copy aborted before its first line is read is
 discarded without a word. A cut-through reader whose next line would end past the class
-QMAX_SDU before the end of the frame reads no more lines and ends the copy
-with the abort word, which stands in for the first word of that line. The
-copy therefore ends at or below QMAX_SDU only when QMAX_SDU modulo 32 is 16
-or more.
+QMAX_SDU before the end of the frame reads no more lines. When QMAX_SDU
+modulo 32 is 16 or more, the copy ends with the abort word, which stands in
+for the first word of that line. Otherwise the copy must end on the upper
+word of the line before it, which was read before the reader could know
+whether the frame runs past QMAX_SDU. That line is marked in the line FIFO
+when it is granted, and its upper word waits at the editor port until the
+reader either reads the next line (the frame ends at or below QMAX_SDU, and
+the word goes on as usual) or stops, which makes the held word the last of
+the copy with its abort flag set. Either way the copy ends on the last
+16-byte word that ends at or below QMAX_SDU. The line index and the choice
+between the two cases are registered from qmax_r, so the read request keeps
+its inputs. The wait moves the upper word of that line by at most one line
+time of the writer.
 
 Both the write slot and the read slot serve requests in tiers, round robin
 within each tier. The first write tier holds cut-through writes of 10 Gb/s

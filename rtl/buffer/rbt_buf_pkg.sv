@@ -111,6 +111,7 @@ package rbt_buf_pkg;
     logic [WBYTES_W-1:0] bytes;    // valid bytes of the last word
     logic                aborted;
     logic                discard;  // copy ended before its first word, nothing sent
+    logic                hold;     // upper word waits for the QMAX_SDU decision
   } rd_line_t;
 
   // --------------------------------------------------------------------------

@@ -68,8 +68,9 @@ module rbt_buf_rd
   localparam int unsigned URGENT_LINES = 3;
   localparam int unsigned START_LINES = FAST ? 4 : 3;
   localparam int unsigned CUT_START_LINES = 2;
+  localparam int unsigned UPPER_BIT = $clog2(WORD_BYTES);  // byte offset bit of the upper word
   localparam int unsigned LCNT_W = 3;
-  localparam int unsigned META_W = 1 + 1 + 1 + WBYTES_W + 1;
+  localparam int unsigned META_W = 1 + 1 + 1 + WBYTES_W + 1 + 1;
   localparam int unsigned EDESC_W = $bits(edit_desc_t);
   localparam int unsigned LINE_BITS = $bits(rd_line_t);
 
@@ -138,6 +139,14 @@ module rbt_buf_rd
   logic                           credit_ok;
   logic                           open_now;
   logic                           cut_stop;
+
+  // QMAX_SDU stop inside a line
+  logic       [FRAME_LINES_W-1:0] stop_line_r;
+  logic                           stop_inside_r;
+  logic                           hold_line;
+  logic                           hold_out_r;
+  logic                           hold_end;
+  logic                           stop_word_r;
 
   // in-flight and buffered lines
   logic                           meta_empty;
@@ -238,14 +247,16 @@ module rbt_buf_rd
                   || ((state_r == ST_DESC) && i_desc_valid && (i_desc.cut || i_desc_written)));
 
   // The length of a cut-through copy goes to the scheduler once: the stored
-  // length when the frame has ended and every line was read, or the lines
-  // read plus the abort word when the copy is cut off.
+  // length when the frame has ended and every line was read, or else the
+  // bytes let go when the copy is cut off. Those are the lines read, plus
+  // the abort word unless the last line read ends the copy.
   assign cut_stop = (state_r == ST_READ) && !i_rd_grant && desc_r.cut && !need_link_r
                   && ((prog.ended && prog.drop) || over_sdu);
   assign o_cut_len_valid = desc_r.cut && !len_sent_r
                          && (((state_r == ST_READ) && prog.ended && prog.done && !prog.drop)
                              || ((state_r == ST_DRAIN) && prog.ended) || cut_stop);
-  assign o_cut_len = cut_stop ? line_start + LEN_W'(WORD_BYTES) : prog.bytes;
+  assign o_cut_len = !cut_stop ? prog.bytes
+                   : hold_out_r ? line_start : line_start + LEN_W'(WORD_BYTES);
 
   assign o_done_req = (state_r == ST_DONE);
   assign o_done = '{frame: frame_r, node: node_r, tclass: class_r};
@@ -255,6 +266,18 @@ module rbt_buf_rd
   always_ff @(posedge i_clk) begin
     qmax_r <= i_qmax_sdu[class_r];
   end
+
+  // When QMAX_SDU mod 32 is below 16, the copy of a longer frame must end on
+  // the upper word of the last line below the limit. That line is read as
+  // usual, and its upper word waits until the next line shows whether the
+  // frame runs past QMAX_SDU. The line index is taken from qmax_r a cycle
+  // ahead, so the grant only compares it.
+  always_ff @(posedge i_clk) begin
+    stop_line_r   <= qmax[LEN_W-1-:FRAME_LINES_W] - 1'b1;
+    stop_inside_r <= !qmax[UPPER_BIT] && (qmax[LEN_W-1-:FRAME_LINES_W] != '0);
+  end
+
+  assign hold_line = desc_r.cut && stop_inside_r && (line_r == stop_line_r) && !is_last;
 
   assign open_lines = i_prog[open_desc.port].lines;
 
@@ -299,6 +322,7 @@ module rbt_buf_rd
     is_last && (tail_bytes > LEN_W'(WORD_BYTES)) || !is_last,
     first_r,
     is_last,
+    hold_line,
     is_last ? WBYTES_W'((tail_bytes > LEN_W'(WORD_BYTES))
                                        ? tail_bytes - LEN_W'(WORD_BYTES) : tail_bytes)
                             : WBYTES_W'(WORD_BYTES),
@@ -387,9 +411,10 @@ module rbt_buf_rd
           end
         end
 
-        // The abort word goes behind every line already in flight.
+        // The abort word goes behind every line already in flight, unless
+        // a held upper word ends the copy.
         ST_ABORT: begin
-          if (meta_empty && !line_full) begin
+          if (abort_push || hold_end) begin
             state_r <= ST_DONE;
           end
         end
@@ -447,7 +472,11 @@ module rbt_buf_rd
 
   // An abort before any line was read leaves nothing for the editor to end,
   // so the copy is discarded instead of sending a frame of filler bytes.
-  assign abort_push = (state_r == ST_ABORT) && meta_empty && !line_full;
+  assign abort_push = (state_r == ST_ABORT) && !hold_out_r && meta_empty && !line_full;
+
+  // A held upper word is marked as the end of the copy once its line is in
+  // the FIFO. The end of an earlier copy marked this way must have left.
+  assign hold_end   = (state_r == ST_ABORT) && hold_out_r && meta_empty && !stop_word_r;
 
   always_comb begin
     if (abort_push) begin
@@ -459,7 +488,8 @@ module rbt_buf_rd
           last: 1'b1,
           bytes: WBYTES_W'(WORD_BYTES),
           aborted: 1'b1,
-          discard: first_r
+          discard: first_r,
+          hold: 1'b0
       };
     end else begin
       line_push = i_ret_valid;
@@ -470,7 +500,8 @@ module rbt_buf_rd
           last: meta_out[META_W-3],
           bytes: meta_out[WBYTES_W:1],
           aborted: meta_out[0],
-          discard: 1'b0
+          discard: 1'b0,
+          hold: meta_out[WBYTES_W+1]
       };
     end
   end
@@ -531,6 +562,10 @@ module rbt_buf_rd
   logic       discard;
   logic       cut_tail;
   logic       verdict_wait;
+  logic       held_word;
+  logic       stop_word;
+  logic       hold_wait;
+  logic       head_last;
   edit_desc_t edesc_head;
 
   // A stored frame starts toward the editor only with START_LINES lines in
@@ -554,11 +589,17 @@ module rbt_buf_rd
   assign cut_tail = (edesc_head.length == '0) && line_head.last && last_word && !line_head.aborted;
   assign verdict_wait = cut_tail && !prog.ended;
 
+  // upper word of the line below QMAX_SDU, and the copy ending on it
+  assign held_word = line_head.hold && word_hi_r;
+  assign stop_word = held_word && stop_word_r;
+  assign hold_wait = held_word && hold_out_r && !stop_word_r;
+  assign head_last = line_head.last || stop_word;
+
   assign o_rd_valid = !line_empty && !edesc_empty && !line_head.discard && !verdict_wait
-                    && (!line_head.first || word_hi_r || start_ok);
+                    && !hold_wait && (!line_head.first || word_hi_r || start_ok);
   assign accept = o_rd_valid && i_rd_ready;
   assign line_pop = (accept && last_word) || discard;
-  assign edesc_pop = (accept && last_word && line_head.last) || discard;
+  assign edesc_pop = (accept && last_word && head_last) || discard;
 
   // first word of a cut-through copy taken by the editor, or the copy dropped
   assign o_cut_started = (edesc_head.length == '0)
@@ -568,21 +609,37 @@ module rbt_buf_rd
     o_rd_word = '0;
     o_rd_word.data = word_hi_r ? line_head.data[LINE_W-1:WORD_W] : line_head.data[WORD_W-1:0];
     o_rd_word.first = line_head.first && !word_hi_r;
-    o_rd_word.last = line_head.last && last_word;
-    o_rd_word.bytes = (line_head.last && last_word) ? line_head.bytes : WBYTES_W'(WORD_BYTES);
-    o_rd_word.abort = (line_head.aborted || (cut_tail && prog.drop)) && line_head.last && last_word;
+    o_rd_word.last = head_last && last_word;
+    o_rd_word.bytes = (head_last && last_word) ? line_head.bytes : WBYTES_W'(WORD_BYTES);
+    o_rd_word.abort = (line_head.aborted || (cut_tail && prog.drop) || stop_word)
+                    && head_last && last_word;
     o_rd_word.desc = edesc_head;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      word_hi_r <= 1'b0;
-      whole_r   <= '0;
+      word_hi_r   <= 1'b0;
+      whole_r     <= '0;
+      hold_out_r  <= 1'b0;
+      stop_word_r <= 1'b0;
     end else begin
       if (accept) begin
         word_hi_r <= !last_word;
       end
-      whole_r <= whole_r + LCNT_W'(line_push && line_in.last) - LCNT_W'(edesc_pop);
+      whole_r <= whole_r + LCNT_W'(line_push && line_in.last) + LCNT_W'(hold_end)
+               - LCNT_W'(edesc_pop);
+
+      // The next grant sends a held word on, and the stop ends the copy on it.
+      if (i_rd_grant) begin
+        hold_out_r <= hold_line;
+      end else if (hold_end) begin
+        hold_out_r <= 1'b0;
+      end
+      if (hold_end) begin
+        stop_word_r <= 1'b1;
+      end else if (accept && stop_word) begin
+        stop_word_r <= 1'b0;
+      end
     end
   end
 
@@ -654,6 +711,14 @@ module rbt_buf_rd
                                      (state_r == ST_READ) |->
                                      ((line_r >= qmax[LEN_W-1-:FRAME_LINES_W])
                                      == ((32'(line_start) + LINE_BYTES) > 32'(qmax))));
+  a_hold_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     hold_out_r |-> desc_r.cut && ((state_r == ST_READ) || (state_r == ST_ABORT)));
+  a_hold_full_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                     i_rd_grant && hold_line |-> (meta_in[META_W-1] && !meta_in[0]));
+  a_stop_word_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stop_word_r |-> !line_empty);
   a_frame_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      i_rd_grant |-> (32'(line_r) < MAX_FRAME_LINES));

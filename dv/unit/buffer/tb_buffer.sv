@@ -15,6 +15,9 @@ module tb_buffer;
   localparam int EDGE_LENGTHS[8] = '{319, 320, 321, 352, 353, 800, 1000, 1518};
   localparam int UNALIGNED_LENGTHS[4] = '{288, 300, 301, 330};
   localparam int PAIR_LENGTHS[3] = '{200, 200, 1518};
+  localparam int STOP_LIMITS[7] = '{512, 500, 496, 723, 1000, 1518, 60};
+  localparam int STOP_EXTRAS[3] = '{0, 1, 40};
+  localparam int MAX_STORED = 1536;  // 12 cells
 
   localparam int R_CELL_RES = 'h0000;
   localparam int R_CELL_SHR = 'h0004;
@@ -239,6 +242,7 @@ module tb_buffer;
   int frames_aborted;
   int frames_vanished;
   int cut_frames;
+  int sdu_stops;
   // stored lengths reported by the readers, and started pulses without a word
   int len_reports[NUM_CHANNELS][$];
   int started_alone;
@@ -537,15 +541,24 @@ module tb_buffer;
       errors++;
     end
     if (abort) n = (n > WORD_BYTES) ? n - WORD_BYTES : 0;
-    // a copy cut at its class limit sends at most QMAX_SDU bytes, short of it
-    // by less than one 32-byte line
-    if (abort && f.end_drop == DROP_NONE) begin
+    // A copy cut at its class limit ends with tuser on the last 16-byte word
+    // that ends at or below QMAX_SDU.
+    // A copy that the END verdict aborts never runs past that word either,
+    // when its frame is longer.
+    if (abort && f.cut) begin
       int limit;
+      int stop;
+      bit wrong;
       limit = int'(qmax_sdu[port][f.qclass[port]]);
-      if (n > limit || n + 32 <= limit) begin
-        $error("frame %0d: %0d bytes sent before the abort, limit %0d", id, n, limit);
+      stop  = limit / WORD_BYTES * WORD_BYTES;
+      if (f.end_drop == DROP_NONE) wrong = (ed_data[ch].size() != stop);
+      else wrong = (f.len > limit) && (ed_data[ch].size() > stop);
+      if (wrong) begin
+        $error("frame %0d of %0d bytes: %0d bytes sent with tuser on the last, limit %0d", id,
+               f.len, ed_data[ch].size(), limit);
         errors++;
       end
+      if (f.end_drop == DROP_NONE) sdu_stops++;
     end
     if (n > f.len) n = f.len;
     for (int i = 0; i < n; i++) begin
@@ -561,15 +574,16 @@ module tb_buffer;
       $error("frame %0d on channel %0d: descriptor fields differ", id, ch);
       errors++;
     end
-    // an aborted cut-through copy reports the bytes it let go, abort word
-    // included, and a good one its stored length before its last word. A
-    // copy stopped at QMAX_SDU after its frame ended good reports the stored
-    // length, which came first.
+    // An aborted cut-through copy reports at least the bytes it let go, tuser
+    // word included, and at most 8 more, and a good one its stored length
+    // before its last word. A copy stopped at QMAX_SDU after its frame ended
+    // good reports the stored length, which came first.
     if (f.cut && abort) begin
-      if (len_reports[ch].size() == 0 || (len_reports[ch][0] != ed_data[ch].size()
+      if (len_reports[ch].size() == 0 || ((len_reports[ch][0] < ed_data[ch].size()
+          || len_reports[ch][0] > ed_data[ch].size() + 8)
           && !(f.end_drop == DROP_NONE && len_reports[ch][0] == f.len))) begin
-        $error("frame %0d on channel %0d: %0d bytes sent before the abort not reported", id, ch,
-               ed_data[ch].size());
+        $error("frame %0d on channel %0d: %0d bytes sent before the abort, %0d reported", id, ch,
+               ed_data[ch].size(), (len_reports[ch].size() != 0) ? len_reports[ch][0] : -1);
         errors++;
       end else begin
         void'(len_reports[ch].pop_front());
@@ -1070,6 +1084,65 @@ module tb_buffer;
     return 1'b0;
   endfunction
 
+  // A cut-through copy of a frame above QMAX_SDU ends with tuser on the
+  // last 16-byte word that ends at or below the limit, and a frame of the
+  // limit is sent whole (Interface Specification, Cut-Through). Each limit
+  // takes a frame of its own length and frames 1 and 40 bytes longer, where
+  // they fit in 12 cells, from 10 Gb/s port 0 to 1 Gb/s port 3 and to 10 Gb/s
+  // port 1.
+  task automatic test_sdu_stops();
+    int ids[$];
+    int stops_before;
+    int stops_expected;
+    stops_before   = sdu_stops;
+    stops_expected = 0;
+    foreach (STOP_LIMITS[i]) begin
+      int limit;
+      limit = STOP_LIMITS[i];
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        qmax_sdu[1][c] = LEN_W'(limit);
+        qmax_sdu[3][c] = LEN_W'(limit);
+      end
+      repeat (4) @(posedge clk);
+      foreach (STOP_EXTRAS[e]) begin
+        for (int dst = 0; dst < 2 && limit + STOP_EXTRAS[e] <= MAX_STORED; dst++) begin
+          frame_c f;
+          f = make_frame(0, limit + STOP_EXTRAS[e], 7, (dst == 0) ? 8'h08 : 8'h02, 0, 1'b0);
+          ids.push_back(f.id);
+          if (STOP_EXTRAS[e] != 0) stops_expected++;
+          port_q[0].push_back(f);
+          while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
+          repeat (600) @(posedge clk);
+        end
+      end
+      // a frame dropped at its end once the reader holds the stop line
+      if (limit + 40 <= MAX_STORED) begin
+        frame_c f;
+        f          = make_frame(0, limit + 40, 7, 8'h02, 0, 1'b0);
+        f.end_drop = DROP_SDU;
+        ids.push_back(f.id);
+        port_q[0].push_back(f);
+        while (port_q[0].size() != 0 || drv_frame[0] != null) @(posedge clk);
+        repeat (600) @(posedge clk);
+      end
+      drain($sformatf("cut-through stop at QMAX_SDU %0d", limit));
+    end
+    foreach (ids[i]) begin
+      if (!frames[ids[i]].cut) begin
+        $error("QMAX_SDU stop: frame %0d of %0d bytes was not cut through", ids[i],
+               frames[ids[i]].len);
+        errors++;
+      end
+    end
+    if (sdu_stops - stops_before != stops_expected) begin
+      $error("QMAX_SDU stop: %0d copies stopped, expected %0d", sdu_stops - stops_before,
+             stops_expected);
+      errors++;
+    end
+    $display("QMAX_SDU stop: %0d frames cut through, %0d copies stopped", ids.size(),
+             sdu_stops - stops_before);
+  endtask
+
   task automatic drain(string name);
     int limit;
     int quiet;
@@ -1180,6 +1253,7 @@ module tb_buffer;
     frames_aborted     = 0;
     frames_vanished    = 0;
     cut_frames         = 0;
+    sdu_stops          = 0;
     sdu_discards       = 0;
     dry_events         = 0;
     dry_cut            = 0;
@@ -1609,6 +1683,7 @@ module tb_buffer;
       repeat (600) @(posedge clk);
     end
     drain("cut-through oversize, unaligned limit");
+    test_sdu_stops();
     for (int c = 0; c < NUM_CLASSES; c++) qmax_sdu[3][c] = LEN_W'(1518);
 
     // A cut-through head that waits until its frame has ended shows the

@@ -211,7 +211,6 @@ test covers the issue yet.
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
 | - | Layout (`make pnr`) misses its targets on five of eight units. rbt_frer does not route (2,644 violations and unrouted nets). rbt_psfp, rbt_admit, rbt_ingress and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_psfp (51) and rbt_ingress (9) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
 | - | The netlist test runs `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
-| - | An aborted cut-through copy stopped at QMAX_SDU can send up to 8 bytes more than its charge when QMAX_SDU modulo 32 is below 8 (the abort word after the last full line), so it can run up to 64 ns past a gate close at 1 Gb/s and a shaper is charged 8 bytes short (review AB1). |
 | - | An admission request decided while an approved list change is pending is checked under that list even if the scheduler refuses the change later, so it can be refused needlessly (review LC3). |
 | - | The refusal of a list change whose extension is longer than its cycle (OPER_CYCLE_EXT above OPER_CYCLE) has no test. |
 | - | The read slot wait bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through copy is read beside it. Each such copy adds 19 cycles, so a 10 Gb/s frame cut through to several 1 Gb/s ports could make a stored 10 Gb/s frame on the other 10 Gb/s port run dry. `read_wait_fanout` does not build that case, and the stored 10 Gb/s lead covers its bound with 1 cycle to spare at a cell boundary. |
