@@ -380,7 +380,8 @@ gate. It is counted in SDU_DROPS of the port and not in the transmit
 counters. A frame with a stored length of QMAX_SDU or less is sent. A
 cut-through copy is never discarded this way and stops at QMAX_SDU as
 section 4.7 gives. QMAX_SDU counts stored bytes (section 4.1), without the
-tags that the editor inserts, here and in section 4.7.
+tags that the editor inserts, here and in section 4.7, and it lies between
+60 and 2,047 (section 6.7).
 
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
@@ -996,7 +997,8 @@ Port p registers start at 0x0000 + p x 0x1000.
    0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
    0x044   SDU_DROPS        RO    0           copies discarded above QMAX_SDU
                                               (section 4.6), wraps
-   0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes
+   0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] stored
+                                              bytes, 60 to 2,047
    0x080   CBS0_CFG         RW    0           [2:0] class, [8] enable
    0x084   CBS0_IDLE        RW    0           idle slope, 2^-12 bits per cycle
    0x088   CBS0_SEND        RW    0           send slope, 2^-12 bits per cycle
@@ -1028,7 +1030,8 @@ The global scheduler registers start at 0x8000.
 
 Writing CONFIG_CHANGE with an admin cycle time below 16 ns, an admin length
 of 0 or above 128, an interval below 16 ns in one of the first ADMIN_LEN
-admin entries, or while a change is pending, answers SLVERR. A write to
+admin entries, or while a change is pending, answers SLVERR. A QMAX_SDU
+write whose field is below 60 answers SLVERR. A write to
 EXPRESS_MAP, QMAX_SDU or the CBS settings of a port whose settings are locked
 (section 6.9) answers SLVERR, and so does a PORT_CTRL write that changes
 GATE_ENABLE on such a port, with or without CONFIG_CHANGE. A refused write

@@ -134,8 +134,8 @@ std::vector<Register> register_map(const Env& env) {
       {"QUEUE_DEPTH", RBT_BUF_QUEUE_DEPTH(0), Kind::ro, 0, ALL_ONES, 64, 4},
       {"QUEUE_DROPS", RBT_BUF_QUEUE_DROPS(0), Kind::ro, 0, ALL_ONES, 64, 4},
 
-      // scheduler: CONFIG_CHANGE is never set, and an entry operation stays
-      // within its three values
+      // scheduler: CONFIG_CHANGE is never set, an entry operation stays
+      // within its three values and QMAX_SDU at 60 or above
       {"PORT_CTRL", RBT_SCH_PORT_CTRL(0), Kind::rw, 0xFF00, 0xFF01, 8, 0x1000, 1, 0, {0xFFFFFFFD, 0x5A00}},
       {"ADMIN_BASE_LO", RBT_SCH_ADMIN_BASE_LO(0), Kind::rw, 0, ALL_ONES, 8, 0x1000},
       {"ADMIN_BASE_HI", RBT_SCH_ADMIN_BASE_HI(0), Kind::rw, 0, ALL_ONES, 8, 0x1000},
@@ -154,7 +154,8 @@ std::vector<Register> register_map(const Env& env) {
       {"CHANGE_MIN_HI", RBT_SCH_CHANGE_MIN_HI(0), Kind::ro, 0, ALL_ONES, 8, 0x1000},
       {"EXPRESS_MAP", RBT_SCH_EXPRESS_MAP(0), Kind::rw, 0xFF, 0xFF, 8, 0x1000},
       {"SDU_DROPS", RBT_SCH_SDU_DROPS(0), Kind::ro, 0, ALL_ONES, 8, 0x1000},
-      {"QMAX_SDU", RBT_SCH_QMAX_SDU(0, 0), Kind::rw, 1518, 0x7FF, 8, 0x1000, 8, 4},
+      {"QMAX_SDU", RBT_SCH_QMAX_SDU(0, 0), Kind::rw, 1518, 0x7FF, 8, 0x1000, 8, 4,
+       {ALL_ONES, 60, 0xA5A5A5A5u, 0x5A5A5A5Au}},
       {"CBS_CFG", RBT_SCH_CBS_CFG(0, 0), Kind::rw, 0, 0x107, 8, 0x1000, 2, 0x20},
       {"CBS_IDLE", RBT_SCH_CBS_IDLE(0, 0), Kind::rw, 0, ALL_ONES, 8, 0x1000, 2, 0x20},
       {"CBS_SEND", RBT_SCH_CBS_SEND(0, 0), Kind::rw, 0, ALL_ONES, 8, 0x1000, 2, 0x20},

@@ -78,6 +78,7 @@ module rbt_sched_regs
 );
 
   localparam logic [LEN_W-1:0] QMAX_RESET = LEN_W'(MAX_STORED_LEN);
+  localparam logic [LEN_W-1:0] QMAX_MIN = LEN_W'(MIN_TX_LEN);
   localparam logic [INTERVAL_W-1:0] MIN_INTERVAL_NS = INTERVAL_W'(16);
 
   typedef enum logic [2:0] {
@@ -437,7 +438,7 @@ module rbt_sched_regs
               end
               12'b0000_011?_??00: begin
                 rsp_data_r <= 32'(qmax_r[port][offset[4:2]]);
-                if (req_r.write && i_port_reserved[port]) begin
+                if (req_r.write && (i_port_reserved[port] || (req_r.wdata[LEN_W-1:0] < QMAX_MIN))) begin
                   rsp_err_r <= 1'b1;
                 end else if (req_r.write) begin
                   qmax_r[port][offset[4:2]] <= req_r.wdata[LEN_W-1:0];

@@ -851,6 +851,15 @@ module tb_sched
     wr(padr(4, 'h068), 32'd800);
     rd_check(padr(4, 'h068), 32'd800);
     `CHECK(qmax_sdu[4][2] == 800, ("QMAX_SDU not exported"))
+    // QMAX_SDU takes 60 to 2047 bytes, bits 31:11 ignored
+    wr(padr(4, 'h068), 32'd59, 1'b1);
+    wr(padr(4, 'h068), 32'd0, 1'b1);
+    wr(padr(4, 'h068), 32'h800, 1'b1);
+    rd_check(padr(4, 'h068), 32'd800);
+    wr(padr(4, 'h068), 32'd60);
+    rd_check(padr(4, 'h068), 32'd60);
+    wr(padr(4, 'h068), 32'hFFFF_F83C);
+    rd_check(padr(4, 'h068), 32'd60);
     wr(padr(4, 'h068), 32'd1518);
     // a change needs a cycle time and a length of 1 to 128
     wr(padr(6, 'h00C), 32'd0);
