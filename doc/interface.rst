@@ -523,7 +523,10 @@ and entries are frozen, including the time the request waits in the
 admission queue, and a write to them answers SLVERR. A PORT_CTRL write that
 sets CONFIG_CHANGE or changes ADMIN_GATE_STATES answers SLVERR then, and one
 that changes only GATE_ENABLE is taken unless the settings of the port are
-locked (section 6.9). LIST_STATUS bit 3
+locked (section 6.9). Such a change leaves the pending change as it is, so
+that change is approved, placed and made as if GATE_ENABLE had not changed,
+and GATE_ENABLE only selects whether the gates follow the lists (section
+5.1). LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
 is computed, and it is cleared when the change happens or is refused.
 CHANGE_LO and CHANGE_HI hold the change time while bit 3 is set and are
