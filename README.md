@@ -220,5 +220,3 @@ test covers the issue yet.
 | - | `make ci` takes 39.2 minutes on 8 cores, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take about 66 CPU-minutes, most of it compiling. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
-| `sdu_discard` | Stored frames longer than QMAX_SDU of their class are sent whole and SDU_DROPS is not implemented, so an admitted stream behind them exceeds its bound (14,104 against 13,856). |
-| `gate_enable_lock` | A PORT_CTRL write that changes GATE_ENABLE on a port that holds reservations is accepted. |
