@@ -386,8 +386,11 @@ its queue class on its egress port (the class after demotion) is discarded
 when it reaches the head of its queue. It is not sent, takes no wire time
 and no guard band time, is charged to no shaper and does not wait for its
 gate. It is counted in SDU_DROPS of the port and not in the transmit
-counters. A frame of QMAX_SDU bytes or fewer is sent. A cut-through copy is
-never discarded this way and stops at QMAX_SDU as section 4.7 gives.
+counters. A frame with a stored length of QMAX_SDU or less is sent. A
+cut-through copy is never discarded this way and stops at QMAX_SDU as
+section 4.7 gives. QMAX_SDU counts stored bytes (section 4.1), without the
+tags that the editor inserts, here and in section 4.7, and it lies between
+60 and 2,047 (section 6.7).
 
 Credit-based shapers follow 802.1Q clause 8.6.8.2. Credit rises at
 IDLE_SLOPE while the class has a frame waiting and is not transmitting, falls
@@ -409,11 +412,13 @@ in when it comes from a 10 Gb/s port and no other cut-through frame competes.
 If the frame then fails at its end (receive error, SDU, meter), every copy
 ends with tuser set and is counted as aborted. A copy that has not sent its
 first beat by then is discarded without a beat and is not counted. A copy of a
-frame longer than QMAX_SDU of its class ends with tuser at the last 16-byte
-word of the stored frame that ends at or below QMAX_SDU bytes, so it never
-overruns its gate. The bytes of an aborted copy after its first 12 are
-undefined, and the copy may run past the length of its frame until the
-verdict, never past the QMAX_SDU stop.
+frame whose stored length exceeds QMAX_SDU of its class ends with tuser at
+the last 16-byte word of the stored frame that ends at or below byte
+QMAX_SDU, so it never overruns its gate. It sends floor(QMAX_SDU / 16) x 16
+stored bytes, for example 512 for a QMAX_SDU of 512 and 720 for one of 723.
+A frame with a stored length of QMAX_SDU or less is sent whole. The bytes of
+an aborted copy after its first 12 are undefined, and the copy may run past
+the length of its frame until the verdict, never past the QMAX_SDU stop.
 
 The length of a cut-through frame is not known while it runs, so the guard
 band checks its head at QMAX_SDU of its class with both the VLAN tag and the
@@ -536,8 +541,11 @@ when the change happens or is refused. While it is set the admin registers
 and entries are frozen, including the time the request waits in the
 admission queue, and a write to them answers SLVERR. A PORT_CTRL write that
 sets CONFIG_CHANGE or changes ADMIN_GATE_STATES answers SLVERR then, and one
-that changes only GATE_ENABLE is taken unless the port holds admitted
-reservations. LIST_STATUS bit 3
+that changes only GATE_ENABLE is taken unless the settings of the port are
+locked (section 6.9). Such a change leaves the pending change as it is, so
+that change is approved, placed and made as if GATE_ENABLE had not changed,
+and GATE_ENABLE only selects whether the gates follow the lists (section
+5.1). LIST_STATUS bit 3
 (change time valid) is set once the change is approved and its change time
 is computed, and it is cleared when the change happens or is refused.
 CHANGE_LO and CHANGE_HI hold the change time while bit 3 is set and are
@@ -954,7 +962,8 @@ answers SLVERR.
 
 A write that would make the reserved cells of all classes exceed 2,048, or
 the reserved nodes exceed 4,096, answers SLVERR. A write to PORT_BE_CLASS or
-RESERVED_CLASSES while the port holds admitted reservations answers SLVERR.
+RESERVED_CLASSES while the settings of the port are locked (section 6.9)
+answers SLVERR.
 When the bridge is idle, FREE_CELLS reads 2,048 and FREE_NODES 4,096.
 
 READ_WAIT_MAX holds the longest time that a transmit channel has waited for
@@ -1022,7 +1031,8 @@ Port p registers start at 0x0000 + p x 0x1000.
    0x040   EXPRESS_MAP      RW    0xFF        [7:0] express classes
    0x044   SDU_DROPS        RO    0           copies discarded above QMAX_SDU
                                               (section 4.6), wraps
-   0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] bytes
+   0x060   QMAX_SDU[c]      RW    1518        class c at 0x60 + 4c: [10:0] stored
+                                              bytes, 60 to 2,047
    0x080   CBS0_CFG         RW    0           [2:0] class, [8] enable
    0x084   CBS0_IDLE        RW    0           idle slope, 2^-12 bits per cycle
    0x088   CBS0_SEND        RW    0           send slope, 2^-12 bits per cycle
@@ -1054,9 +1064,10 @@ The global scheduler registers start at 0x8000.
 
 Writing CONFIG_CHANGE with an admin cycle time below 16 ns, an admin length
 of 0 or above 128, an interval below 16 ns in one of the first ADMIN_LEN
-admin entries, or while a change is pending, answers SLVERR. A write to
-EXPRESS_MAP, QMAX_SDU or the CBS settings of a port that holds admitted
-reservations answers SLVERR, and so does a PORT_CTRL write that changes
+admin entries, or while a change is pending, answers SLVERR. A QMAX_SDU
+write whose field is below 60 answers SLVERR. A write to
+EXPRESS_MAP, QMAX_SDU or the CBS settings of a port whose settings are locked
+(section 6.9) answers SLVERR, and so does a PORT_CTRL write that changes
 GATE_ENABLE on such a port, with or without CONFIG_CHANGE. A refused write
 changes nothing. A PORT_CTRL write that leaves GATE_ENABLE as it is follows
 the rules above. The CBS slopes are given per core cycle, so for
@@ -1140,9 +1151,7 @@ For an accepted removal both give the bounds of the class of the reservation
 removed. A finite bound above 0xFFFFFFFE reads as 0xFFFFFFFE here and in
 BOUND.
 REQ_PUSH answers SLVERR when four requests are already queued. List changes
-do not count among the four queued requests. A write to
-RESIDUE or UNGATED_CYCLE of a port that holds admitted reservations answers
-SLVERR. The result
+do not count among the four queued requests. The result
 FIFO holds eight results. A request is not taken from the queue while the
 result FIFO is full. RES_STATUS shows the oldest result.
 
@@ -1178,6 +1187,15 @@ them. A counter is incremented in the cycle in which its result is written
 to the result FIFO, so a result is counted by the time it shows in
 RES_STATUS. The counters therefore equal the counts of the results read so far whenever no
 request or list change is waiting for its result.
+
+The settings that the bounds of a port are computed from are locked while
+the port holds admitted reservations, and also from the REQ_PUSH write of an
+add on the port until the result of that add is written to the result FIFO,
+whether the add is accepted or refused. A removal or a list change does not
+lock the port. While the settings of a port are locked, a write to
+RESIDUE or UNGATED_CYCLE of the port answers SLVERR, as do the writes to its
+buffer settings (section 6.6) and to its scheduler settings (section 6.7)
+named there. A refused write changes nothing.
 
 7 Admission Arithmetic
 ======================
