@@ -23,7 +23,8 @@ and rows GT from the failures that its tests found. Rows AB come from the
 review of the charge of an aborted cut-through copy and rows LC from the
 review of a list change close to its approval. Rows J and H come from the
 review of the restart on a time jump and of the operations of entries that
-no sample falls in. The last column names the test that covers the
+no sample falls in, and rows Q and GE from the review of the discard of
+stored frames above QMAX_SDU and of the GATE_ENABLE lock. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -263,4 +264,30 @@ in dv/README.rst and to the unit documents.
    H3    o_mm_hold moved during a restart and        low       The port keeps o_mm_hold during a      ``tb_sched_hold`` (hold moves
          showed the old list past a change time met            restart. Interface 5.5.                in restarts)
          by it.
+   Q1    A 1,000-byte frame cut through while its  high      An ended cut-through head above        ``tb_sched`` for ended heads
+         class is closed ends good above QMAX_SDU              QMAX_SDU keeps the QMAX_SDU charge,    at or below QMAX_SDU. The case
+         500 and is then timed at W(1,004), which              and the reader stops its copy there,   above it has no test yet.
+         never fits a 600 ns window.                           so no head is timed above W(QMAX_SDU
+                                                               plus its tags). Interface 4.6.
+   Q2    A discard holds the reader, so a frame     medium    The discard adds nothing to the        ``tb_sched`` (discard beside a
+         whose header completes meanwhile finds                frame count behind o_chan_idle and     frame on the wire)
+         the channel busy and is not cut through.              takes the reader straight to its
+                                                               release, without descriptor or line.
+   Q3    The reused discard path would pulse       low       A stored discard reports no length     ``tb_buffer`` (discard phase,
+         o_cut_started and report a length, and                and frees only its own copy, so the    multicast and demoted copies)
+         the release of multicast cells was not                cells of a multicast frame are freed
+         stated.                                               with its last copy. Microarchitecture
+                                                               2.4.
+   Q4    A QMAX_SDU of 0 or below 60 would discard  low       QMAX_SDU takes 60 to 2,047 bytes and   ``tb_sched`` (QMAX_SDU writes)
+         every frame of the class, and 4.6 and                 other writes answer SLVERR. Interface
+         4.7 measured frames differently.                      4.6, 4.7 and 6.7 count stored bytes.
+   GE1   An add queued or being decided when a     high      The port counts as holding             ``tb_admit`` (lock window),
+         PORT_CTRL write clears GATE_ENABLE commits            reservations for every lock from the   ``admission_lock_race``
+         with its ungated bound, and the same gap              REQ_PUSH of an add until its result.
+         exists for every setting locked by a                  Interface 6.9.
+         reservation.
+   GE2   A GATE_ENABLE change while a list change  low       Interface 5.2 states that the pending  review
+         is pending was not described.                         change is kept, because GATE_ENABLE
+                                                               only selects whether the gates follow
+                                                               the list.
    ====  ==========================================  ========  =====================================  ==============================
