@@ -189,8 +189,8 @@ in dv/README.rst and to the unit documents.
          stored bytes against a charge of 512, so              the limit and holds its upper word     the limit, 1 and 40 bytes
          the charge, kept as the shorter, runs 8               until the next line shows whether the  longer, and dropped at the
          bytes short of the wire. The overrun                  frame runs past QMAX_SDU. The copy     end)
-         predates the change.                                  then ends with tuser on that word, and
-                                                               a good frame of the limit is sent
+         predates the change.                                  then ends with tuser on that word.
+                                                               A good frame of the limit is sent
                                                                whole. The length reported is the
                                                                bytes sent.
    AB2   The note put the shaper one cycle behind    high      None needed in the RTL: the shaper     ``tb_sched`` (test_cbs_cut);
@@ -264,29 +264,29 @@ in dv/README.rst and to the unit documents.
    H3    o_mm_hold moved during a restart and        low       The port keeps o_mm_hold during a      ``tb_sched_hold`` (hold moves
          showed the old list past a change time met            restart. Interface 5.5.                in restarts)
          by it.
-   Q1    A 1,000-byte frame cut through while its  high      An ended cut-through head above        ``tb_sched`` for ended heads
+   Q1    A 1,000-byte frame cut through while its    high      An ended cut-through head above        ``tb_sched`` for ended heads
          class is closed ends good above QMAX_SDU              QMAX_SDU keeps the QMAX_SDU charge,    at or below QMAX_SDU. The case
          500 and is then timed at W(1,004), which              and the reader stops its copy there,   above it has no test yet.
          never fits a 600 ns window.                           so no head is timed above W(QMAX_SDU
                                                                plus its tags). Interface 4.6.
-   Q2    A discard holds the reader, so a frame     medium    The discard adds nothing to the        ``tb_sched`` (discard beside a
+   Q2    A discard holds the reader, so a frame      medium    The discard adds nothing to the        ``tb_sched`` (discard beside a
          whose header completes meanwhile finds                frame count behind o_chan_idle and     frame on the wire)
          the channel busy and is not cut through.              takes the reader straight to its
                                                                release, without descriptor or line.
-   Q3    The reused discard path would pulse       low       A stored discard reports no length     ``tb_buffer`` (discard phase,
+   Q3    The reused discard path would pulse         low       A stored discard reports no length     ``tb_buffer`` (discard phase,
          o_cut_started and report a length, and                and frees only its own copy, so the    multicast and demoted copies)
          the release of multicast cells was not                cells of a multicast frame are freed
          stated.                                               with its last copy. Microarchitecture
                                                                2.4.
-   Q4    A QMAX_SDU of 0 or below 60 would discard  low       QMAX_SDU takes 60 to 2,047 bytes and   ``tb_sched`` (QMAX_SDU writes)
+   Q4    A QMAX_SDU of 0 or below 60 would discard   low       QMAX_SDU takes 60 to 2,047 bytes and   ``tb_sched`` (QMAX_SDU writes)
          every frame of the class, and 4.6 and                 other writes answer SLVERR. Interface
          4.7 measured frames differently.                      4.6, 4.7 and 6.7 count stored bytes.
-   GE1   An add queued or being decided when a     high      The port counts as holding             ``tb_admit`` (lock window),
+   GE1   An add queued or being decided when a       high      The port counts as holding             ``tb_admit`` (lock window),
          PORT_CTRL write clears GATE_ENABLE commits            reservations for every lock from the   ``admission_lock_race``
          with its ungated bound, and the same gap              REQ_PUSH of an add until its result.
          exists for every setting locked by a                  Interface 6.9.
          reservation.
-   GE2   A GATE_ENABLE change while a list change  low       Interface 5.2 states that the pending  review
+   GE2   A GATE_ENABLE change while a list change    low       Interface 5.2 states that the pending  review
          is pending was not described.                         change is kept, because GATE_ENABLE
                                                                only selects whether the gates follow
                                                                the list.
