@@ -167,7 +167,7 @@ class AdmitBench {
   // that holds reservations must answer SLVERR and change nothing.
   int set_gate_enable(int port, bool enable, uint8_t admin_gates = 0xFF) {
     uint32_t value  = RBT_SCH_ADMIN_GATES(admin_gates) | (enable ? RBT_SCH_GATE_ENABLE : 0u);
-    bool     locked = model.locked(port) && enable != model.gate_enable(port);
+    bool     locked = model.write_locked(port) && enable != model.gate_enable(port);
     int      resp   = write(RBT_SCH_PORT_CTRL(port), value);
     if (resp == RESP_OKAY) model.set_gate_enable(port, enable);
     if (resp != (locked ? RESP_SLVERR : RESP_OKAY))
@@ -206,6 +206,7 @@ class AdmitBench {
   }
 
   void expect(const AdmitRequest& request) {
+    if (request.kind == AdmitKind::add) model.add_pushed(request.port);
     uint64_t burst = uint64_t(request.params.fpi) * model.wire(request.port, request.params.max_frame);
     explanations.push_back(request.kind == AdmitKind::add ? model.explain(request.port, request.params.cls, burst)
                                                           : std::string());
@@ -238,6 +239,7 @@ class AdmitBench {
 
     // bound registers are read only where the specification gives them
     uint32_t status = wait_result();
+    if (request.kind == AdmitKind::add) model.add_written(request.port);
     wait_by_kind[int(request.kind)] += last_wait;
     longest_wait = std::max(longest_wait, last_wait);
     uint32_t oper   = want.has_bounds ? read(RBT_AD_RES_BOUND_OPER) : 0;

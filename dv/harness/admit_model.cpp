@@ -115,6 +115,7 @@ void AdmitModel::reset() {
     be_class_[p]         = 0;
     shaper_class_[p]     = {-1, -1};
     gate_enable_[p]      = false;
+    adds_waiting_[p]     = 0;
     admin_[p]            = GateList{};
     oper_[p]             = GateList{};
     pending_list_[p]     = GateList{};

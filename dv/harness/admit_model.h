@@ -142,6 +142,12 @@ class AdmitModel {
   uint8_t reserved_classes(int port) const { return reserved_classes_[port]; }
   bool    locked(int port) const { return !reservations_[port].empty(); }
 
+  // An add locks the settings of its port from its REQ_PUSH until its result
+  // is written, as if the reservation were already held.
+  void add_pushed(int port) { adds_waiting_[port]++; }
+  void add_written(int port) { adds_waiting_[port] -= adds_waiting_[port] > 0; }
+  bool write_locked(int port) const { return locked(port) || adds_waiting_[port] > 0; }
+
   // list changes
   void set_admin_list(int port, const GateList& list) { admin_[port] = list; }
   bool pending(int port) const { return pending_[port]; }
@@ -192,6 +198,7 @@ class AdmitModel {
   std::array<int, NUM_PORTS>      be_class_{};
   std::array<std::array<int, 2>, NUM_PORTS> shaper_class_{};
   std::array<bool, NUM_PORTS>     gate_enable_{};
+  std::array<int, NUM_PORTS>      adds_waiting_{};
 
   std::array<GateList, NUM_PORTS>    admin_{};
   std::array<GateList, NUM_PORTS>    oper_{};
