@@ -917,6 +917,11 @@ void test_gate_edges_change_c(Env& env);
 void test_hold_cut_entry_a(Env& env);
 void test_hold_cut_entry_b(Env& env);
 void test_gate_jump(Env& env);
+void test_cut_through_stop_10g(Env& env);
+void test_cut_through_stop_1g_a(Env& env);
+void test_cut_through_stop_1g_b(Env& env);
+void test_admission_lock_race(Env& env);
+void test_cut_through_idle_after_drop(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1030,6 +1035,11 @@ const std::vector<TestInfo>& test_list() {
       {"hold_cut_entry_a", 400000, test_hold_cut_entry_a},
       {"hold_cut_entry_b", 200000, test_hold_cut_entry_b},
       {"gate_jump", 200000, test_gate_jump},
+      {"cut_through_stop_10g", 200000, test_cut_through_stop_10g},
+      {"cut_through_stop_1g_a", 200000, test_cut_through_stop_1g_a},
+      {"cut_through_stop_1g_b", 200000, test_cut_through_stop_1g_b},
+      {"admission_lock_race", 200000, test_admission_lock_race},
+      {"cut_through_idle_after_drop", 200000, test_cut_through_idle_after_drop},
   };
   return tests;
 }
