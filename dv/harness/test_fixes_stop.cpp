@@ -579,7 +579,6 @@ void test_cut_through_idle_after_drop(Env& env) {
   int      discarded     = 0;
   int64_t  latency_max   = 0;
   uint32_t cycle_ns      = DROP_CLOSED_NS + DROP_OPEN_NS;
-  int      stored_probes = 0;
 
   // A probe frame of 100 bytes from port 0, with the egress idle
   auto probe = [&](int egress, int cls, uint64_t at) {
@@ -593,7 +592,6 @@ void test_cut_through_idle_after_drop(Env& env) {
     uint32_t id = env.send(DROP_INGRESS, next);
     env.run_until([&] { return log.at(id).out && line_quiet(env, egress); }, 20000, "a probe frame");
     const Seen& seen = log.at(id);
-    stored_probes += seen.tx_first > seen.rx_last;
     return static_cast<int64_t>(seen.tx_first) - static_cast<int64_t>(seen.rx_first);
   };
   auto next_cycle = [&] {
@@ -671,7 +669,6 @@ void test_cut_through_idle_after_drop(Env& env) {
   }
   env.figure("drop_frames", rounds, "frames");
   env.figure("drop_copies_without_beat", discarded, "copies");
-  env.figure("probes_first_out_after_last_in", stored_probes, "frames");
   env.figure("first_beat_latency_max", static_cast<double>(latency_max), "cycles");
   faults.report();
   env.finish();
