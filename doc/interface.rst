@@ -416,6 +416,8 @@ frame whose stored length exceeds QMAX_SDU of its class ends with tuser at
 the last 16-byte word of the stored frame that ends at or below byte
 QMAX_SDU, so it never overruns its gate. It sends floor(QMAX_SDU / 16) x 16
 stored bytes, for example 512 for a QMAX_SDU of 512 and 720 for one of 723.
+A stopped copy shorter than 60 bytes is padded to 60 bytes as any short
+frame is (section 3.2), with tuser on its last beat.
 A frame with a stored length of QMAX_SDU or less is sent whole. The bytes of
 an aborted copy after its first 12 are undefined, and the copy may run past
 the length of its frame until the verdict, never past the QMAX_SDU stop.

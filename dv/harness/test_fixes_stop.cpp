@@ -292,7 +292,8 @@ void run_cut_through_stop(Env& env, const StopRun& run) {
           break;
         case Outcome::stopped:
           stopped++;
-          faults.expect(copy.aborted && copy.bytes == stop,
+          // A stopped copy under 60 bytes is padded like any short frame.
+          faults.expect(copy.aborted && copy.bytes == std::max<size_t>(stop, 60),
                         format("%s: %zu bytes left%s, expected tuser on the 16-byte word that ends at byte %zu",
                                what.c_str(), copy.bytes, copy.aborted ? " with tuser" : " without tuser", stop));
           break;

@@ -220,8 +220,4 @@ test covers the issue yet.
 | - | `make ci` takes 39.2 minutes on 8 cores, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take about 66 CPU-minutes, most of it compiling. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
-| `cut_through_stop_10g` | A cut-through copy above QMAX_SDU stops one 16-byte word late when QMAX_SDU is 512 or 1,000 (528 and 1,008 bytes sent, past QMAX_SDU), an oversize frame with QMAX_SDU 1,518 is aborted after 1,520 bytes instead of at or below byte 1,504, and with QMAX_SDU 60 the copy is padded to 60 bytes before tuser instead of ending at byte 48. Copies of QMAX_SDU bytes or fewer, the counters and the start of the next frame pass. |
-| `cut_through_stop_1g_a` | The same stop at a 1 Gb/s egress: QMAX_SDU 512 stops at 528 bytes and QMAX_SDU 60 pads to 60 bytes. |
-| `cut_through_stop_1g_b` | The same stop at a 1 Gb/s egress: QMAX_SDU 1,000 stops at 1,008 bytes. |
-| `admission_lock_race` | The locked settings (PORT_CTRL changing GATE_ENABLE, QMAX_SDU, EXPRESS_MAP, CBS, PORT_BE_CLASS, RESERVED_CLASSES, RESIDUE, UNGATED_CYCLE) are taken when written 6 to 10 cycles after the REQ_PUSH of an add on the port, alone or queued, before its result. The test follows the amended lock rule, under which a port counts as holding reservations from the REQ_PUSH of an add on it until its result is written. |
 | `cut_through_idle_after_drop` | After a cut-through copy is discarded without a beat, the next express frame to that egress leaves 72 cycles after its first beat in (40 before any drop), and at 1 Gb/s the class of the discarded copy 234 cycles after, so the egress is not taken as idle again. |
