@@ -53,10 +53,12 @@ module rbt_buf_rd
     output done_t o_done,
     input  logic  i_done_grant,
 
-    // cut-through copy: stored length once ended, first word passed
+    // cut-through copy: stored length once ended, first word passed, and
+    // the copy discarded without a beat
     output logic             o_cut_len_valid,
     output logic [LEN_W-1:0] o_cut_len,
     output logic             o_cut_started,
+    output logic             o_cut_drop,
 
     // editor
     output logic     o_rd_valid,
@@ -566,6 +568,7 @@ module rbt_buf_rd
   logic       stop_word;
   logic       hold_wait;
   logic       head_last;
+  logic       cut_drop_r;
   edit_desc_t edesc_head;
 
   // A stored frame starts toward the editor only with START_LINES lines in
@@ -605,6 +608,10 @@ module rbt_buf_rd
   assign o_cut_started = (edesc_head.length == '0)
                        && ((accept && line_head.first && !word_hi_r) || discard);
 
+  // The editor sends no done for a dropped copy, so the reader ends it toward
+  // the scheduler. The pulse is registered to match the editor's done.
+  assign o_cut_drop = cut_drop_r;
+
   always_comb begin
     o_rd_word = '0;
     o_rd_word.data = word_hi_r ? line_head.data[LINE_W-1:WORD_W] : line_head.data[WORD_W-1:0];
@@ -622,7 +629,9 @@ module rbt_buf_rd
       whole_r     <= '0;
       hold_out_r  <= 1'b0;
       stop_word_r <= 1'b0;
+      cut_drop_r  <= 1'b0;
     end else begin
+      cut_drop_r <= discard;
       if (accept) begin
         word_hi_r <= !last_word;
       end
@@ -674,6 +683,10 @@ module rbt_buf_rd
   a_discard_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      discard |-> line_head.first && line_head.last && !edesc_empty);
+  a_discard_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) discard |-> edesc_head.length == '0);
+  a_discard_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_drop_r |-> !$past(cut_drop_r));
   a_cut_len_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      o_cut_len_valid |-> (o_cut_len != '0) && !$past(

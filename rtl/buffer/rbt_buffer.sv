@@ -44,6 +44,7 @@ module rbt_buffer
     output logic  [NUM_CHANNELS-1:0]                             o_cut_len_valid,
     output logic  [NUM_CHANNELS-1:0][      LEN_W-1:0]            o_cut_len,
     output logic  [NUM_CHANNELS-1:0]                             o_cut_started,
+    output logic  [NUM_CHANNELS-1:0]                             o_cut_drop,
 
     // readers to the editor
     output logic     [NUM_CHANNELS-1:0] o_rd_valid,
@@ -706,6 +707,7 @@ module rbt_buffer
         .o_cut_len_valid(o_cut_len_valid[ch]),
         .o_cut_len      (o_cut_len[ch]),
         .o_cut_started  (o_cut_started[ch]),
+        .o_cut_drop     (o_cut_drop[ch]),
         .o_rd_valid     (o_rd_valid[ch]),
         .i_rd_ready     (i_rd_ready[ch]),
         .o_rd_word      (o_rd_word[ch])

@@ -25,6 +25,7 @@ module rbt_sched
     input  logic  [NUM_CHANNELS-1:0]              i_cut_len_valid,
     input  logic  [NUM_CHANNELS-1:0][  LEN_W-1:0] i_cut_len,
     input  logic  [NUM_CHANNELS-1:0]              i_cut_started,
+    input  logic  [NUM_CHANNELS-1:0]              i_cut_drop,
 
     // port configuration shared with other units
     output logic [NUM_PORTS-1:0][NUM_CLASSES-1:0]            o_express_map,
@@ -213,12 +214,14 @@ module rbt_sched
     logic [1:0] cut_len_valid;
     logic [1:0][LEN_W-1:0] cut_len;
     logic [1:0] cut_started;
+    logic [1:0] cut_drop;
 
     assign rd_busy = {i_rd_busy[NUM_PORTS+p], i_rd_busy[p]};
     assign tx_done = {i_tx_done[NUM_PORTS+p], i_tx_done[p]};
     assign cut_len_valid = {i_cut_len_valid[NUM_PORTS+p], i_cut_len_valid[p]};
     assign cut_len = {i_cut_len[NUM_PORTS+p], i_cut_len[p]};
     assign cut_started = {i_cut_started[NUM_PORTS+p], i_cut_started[p]};
+    assign cut_drop = {i_cut_drop[NUM_PORTS+p], i_cut_drop[p]};
 
     rbt_sched_port #(
         .PREEMPT_EN(PREEMPT_EN),
@@ -256,6 +259,7 @@ module rbt_sched
         .i_cut_len_valid(cut_len_valid),
         .i_cut_len      (cut_len),
         .i_cut_started  (cut_started),
+        .i_cut_drop     (cut_drop),
         .i_analyze      (analyze[p]),
         .o_analyze_done (analyze_done[p]),
         .i_commit       (commit[p]),

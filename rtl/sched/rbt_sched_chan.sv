@@ -26,11 +26,13 @@ module rbt_sched_chan
     output logic [      OCC_W-1:0]            o_occupancy,
     output logic                              o_idle,
 
-    // cut-through copy: head kind at the dequeue, true wire time, first word
+    // cut-through copy: head kind at the dequeue, true wire time, first
+    // word, and the copy discarded without a beat
     input logic             i_deq_cut,
     input logic             i_true_valid,
     input logic [OCC_W-1:0] i_true_units,
-    input logic             i_started
+    input logic             i_started,
+    input logic             i_dropped
 );
 
   // One core cycle is 125 units of 1/60 ns.
@@ -175,6 +177,9 @@ module rbt_sched_chan
   // --------------------------------------------------------------------------
   // A frame dequeued to an idle wire starts after the read and edit latency.
   // A discarded head leaves the occupancy and the frame count as they are.
+  // A cut-through copy that the reader drops before its first beat gets no
+  // transmit done, so the drop pulse ends it in the frame count instead. Its
+  // charge stays in the occupancy.
   // A correction waits out a dequeue cycle. It skips that cycle's decrement
   // only where the decrement would take the occupancy below a copy that has
   // not started, so that a run of corrections does not drift.
@@ -217,7 +222,7 @@ module rbt_sched_chan
     end else begin
       occ_nxt = '0;
     end
-    out_nxt = out_r + OUT_W'(send_r) - OUT_W'(i_tx_done);
+    out_nxt = out_r + OUT_W'(send_r) - OUT_W'(i_tx_done) - OUT_W'(i_dropped);
   end
 
   always_ff @(posedge i_clk) begin
@@ -259,6 +264,12 @@ module rbt_sched_chan
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_r |=> !deq_r);
   a_done_matched :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_done |-> out_r != '0 || send_r);
+  a_drop_matched :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                       i_dropped |-> out_r > OUT_W'(i_tx_done));
+  a_drop_started :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                       i_dropped |-> $past(i_started));
   a_send_or_discard :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deq_r == (send_r || discard_r));
   a_discard_alone :

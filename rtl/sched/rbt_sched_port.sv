@@ -42,10 +42,12 @@ module rbt_sched_port
     output logic  [NUM_CLASSES-1:0]              o_gate_state,
     output logic                                 o_mm_hold,
 
-    // cut-through copies: stored length once ended, first word passed
+    // cut-through copies: stored length once ended, first word passed, and
+    // the copy discarded without a beat
     input logic [1:0]            i_cut_len_valid,
     input logic [1:0][LEN_W-1:0] i_cut_len,
     input logic [1:0]            i_cut_started,
+    input logic [1:0]            i_cut_drop,
 
     // list control
     input  logic                   i_analyze,
@@ -639,7 +641,8 @@ module rbt_sched_port
         .i_deq_cut    (deq_cut[ch]),
         .i_true_valid (true_3_r[ch]),
         .i_true_units (true_units_r[ch]),
-        .i_started    (i_cut_started[ch])
+        .i_started    (i_cut_started[ch]),
+        .i_dropped    (i_cut_drop[ch])
     );
   end
 

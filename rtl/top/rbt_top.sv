@@ -114,6 +114,7 @@ module rbt_top
   logic      [NUM_CHANNELS-1:0]                             cut_len_valid;
   logic      [NUM_CHANNELS-1:0][      LEN_W-1:0]            cut_len;
   logic      [NUM_CHANNELS-1:0]                             cut_started;
+  logic      [NUM_CHANNELS-1:0]                             cut_drop;
 
   logic      [NUM_CHANNELS-1:0]                             rd_valid;
   logic      [NUM_CHANNELS-1:0]                             rd_ready;
@@ -273,6 +274,7 @@ module rbt_top
       .o_cut_len_valid   (cut_len_valid),
       .o_cut_len         (cut_len),
       .o_cut_started     (cut_started),
+      .o_cut_drop        (cut_drop),
       .o_rd_valid        (rd_valid),
       .i_rd_ready        (rd_ready),
       .o_rd_word         (rd_word),
@@ -305,6 +307,7 @@ module rbt_top
       .i_cut_len_valid(cut_len_valid),
       .i_cut_len      (cut_len),
       .i_cut_started  (cut_started),
+      .i_cut_drop     (cut_drop),
       .o_express_map  (express_map),
       .o_qmax_sdu     (qmax_sdu),
       .o_shaped_map   (shaped_map),

@@ -32,6 +32,7 @@ module tb_sched
   logic      [NUM_CHANNELS-1:0]                             cut_len_valid;
   logic      [NUM_CHANNELS-1:0][      LEN_W-1:0]            cut_len;
   logic      [NUM_CHANNELS-1:0]                             cut_started;
+  logic      [NUM_CHANNELS-1:0]                             cut_drop;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            express_map;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0][LEN_W-1:0] qmax_sdu;
   logic      [   NUM_PORTS-1:0][NUM_CLASSES-1:0]            shaped_map;
@@ -74,6 +75,7 @@ module tb_sched
       .i_cut_len_valid(cut_len_valid),
       .i_cut_len      (cut_len),
       .i_cut_started  (cut_started),
+      .i_cut_drop     (cut_drop),
       .o_express_map  (express_map),
       .o_qmax_sdu     (qmax_sdu),
       .o_shaped_map   (shaped_map),
@@ -448,6 +450,9 @@ module tb_sched
   int     discard_cycle      [   NUM_PORTS] [NUM_CLASSES];
   bit     discard_busy       [   NUM_PORTS] [NUM_CLASSES];
   int     sdu_drops_m        [   NUM_PORTS];
+  // next cut-through copy dropped by its reader before its first beat
+  bit     drop_next          [NUM_CHANNELS];
+  int     drop_cnt           [NUM_CHANNELS];
 
   // Interface Specification 4.6: a stored copy longer than QMAX_SDU of its
   // class is discarded at the head of its queue.
@@ -492,7 +497,9 @@ module tb_sched
       cut_len_valid <= '0;
       cut_len       <= '0;
       cut_started   <= '0;
+      cut_drop      <= '0;
       foreach (start_cnt[ch]) start_cnt[ch] = 0;
+      foreach (drop_cnt[ch]) drop_cnt[ch] = 0;
       foreach (len_cnt[ch]) len_cnt[ch] = 0;
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -565,7 +572,7 @@ module tb_sched
             wire_free[ch]     = end_ps;
             last_start_ps[ch] = start_ps;
             last_deq_id[ch]   = f.id;
-            done_at[ch].push_back(end_ps);
+            if (!(f.cut && drop_next[ch])) done_at[ch].push_back(end_ps);
             deq_count[p][c]++;
             deq_bytes[p][c] += bytes;
             if (guard_check_en[p] && ch < NUM_PORTS && cycles - last_step_cycle > 24) begin
@@ -591,6 +598,9 @@ module tb_sched
             len_cnt[ch]     = (f.stored > 0) ? cut_len_delay : 0;
             len_value[ch]   = f.stored;
             true_end_ps[ch] = end_ps;
+            // the drop pulse follows the started pulse of a dropped copy
+            drop_cnt[ch]    = drop_next[ch] ? 5 : 0;
+            drop_next[ch]   = 1'b0;
           end
         end
       end
@@ -620,6 +630,8 @@ module tb_sched
         end
         if (busy_cnt[ch] > 0) busy_cnt[ch]--;
         cut_started[ch]   <= (start_cnt[ch] == 1);
+        cut_drop[ch]      <= (drop_cnt[ch] == 1);
+        if (drop_cnt[ch] > 0) drop_cnt[ch]--;
         cut_len_valid[ch] <= (len_cnt[ch] == 1);
         cut_len[ch]       <= LEN_W'(len_value[ch]);
         if (start_cnt[ch] > 0) start_cnt[ch]--;
@@ -1114,6 +1126,39 @@ module tb_sched
     @(posedge clk);
     `CHECK(deq_latency[p*NUM_CLASSES+6] == 6,
            ("stored head dequeued %0d cycles after it was valid", deq_latency[p*NUM_CLASSES+6]))
+    wait_ns(5000);
+  endtask
+
+  // Interface Specification 4.7: a cut-through copy discarded before its
+  // first beat gets no transmit done. Its drop pulse ends it instead, so the
+  // channel turns idle once its charge has run out and the next head on it
+  // leaves as on an idle channel.
+  task automatic test_cut_drop(input int p);
+    int q;
+    int ch;
+    q  = p * NUM_CLASSES + 7;
+    ch = p;
+    $display("[%0d] cut-through copy dropped without a beat on port %0d", cycles, p);
+    `CHECK(chan_idle[ch], ("channel %0d not idle before the dropped copy", ch))
+
+    // The reader reports the one word it let go as the stored length.
+    drop_next[ch] = 1'b1;
+    push_frame(p, 7, 0, 12'd5, 1'b0, 1'b1, WORD_BYTES);
+    while (queue_m[q].size() > 0) @(posedge clk);
+    `CHECK(!chan_idle[ch], ("channel %0d idle with a cut-through copy in flight", ch))
+    while (now() * 1000 < wire_free[ch] + 100_000) @(posedge clk);
+    `CHECK(drop_cnt[ch] == 0 && done_at[ch].size() == 0, ("drop model of channel %0d", ch))
+    `CHECK(chan_idle[ch], ("channel %0d not idle after its copy was dropped", ch))
+
+    // a stored head behind it finds an idle channel
+    push_frame(p, 6, 300, 12'd5, 1'b0);
+    while (queue_m[p*NUM_CLASSES+6].size() > 0) @(posedge clk);
+    @(posedge clk);
+    `CHECK(deq_latency[p*NUM_CLASSES+6] == 6,
+           ("stored head dequeued %0d cycles after it was valid behind a dropped copy",
+            deq_latency[p*NUM_CLASSES+6]))
+    while (now() * 1000 < wire_free[ch] + 100_000) @(posedge clk);
+    `CHECK(chan_idle[ch], ("channel %0d not idle after the frame behind the dropped copy", ch))
     wait_ns(5000);
   endtask
 
@@ -1753,6 +1798,8 @@ module tb_sched
     test_priority();
     test_cut_charge(4);
     test_cut_charge(1);
+    test_cut_drop(4);
+    test_cut_drop(1);
     test_preempt();
     test_reader_busy();
     test_gates();

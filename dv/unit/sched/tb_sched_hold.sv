@@ -120,6 +120,7 @@ module tb_sched_hold;
       .i_cut_len_valid('0),
       .i_cut_len      ('0),
       .i_cut_started  ('0),
+      .i_cut_drop     ('0),
       .i_analyze      (1'b0),
       .o_analyze_done (analyze_done),
       .i_commit       (commit),
