@@ -71,6 +71,7 @@ module tb_buffer;
   logic     [NUM_CHANNELS-1:0]                             cut_len_valid;
   logic     [NUM_CHANNELS-1:0][      LEN_W-1:0]            cut_len;
   logic     [NUM_CHANNELS-1:0]                             cut_started;
+  logic     [NUM_CHANNELS-1:0]                             cut_drop;
   logic     [NUM_CHANNELS-1:0]                             rd_valid;
   logic     [NUM_CHANNELS-1:0]                             rd_ready;
   rd_word_t [NUM_CHANNELS-1:0]                             rd_word;
@@ -109,6 +110,7 @@ module tb_buffer;
       .o_cut_len_valid   (cut_len_valid),
       .o_cut_len         (cut_len),
       .o_cut_started     (cut_started),
+      .o_cut_drop        (cut_drop),
       .o_rd_valid        (rd_valid),
       .i_rd_ready        (rd_ready),
       .o_rd_word         (rd_word),
@@ -246,6 +248,9 @@ module tb_buffer;
   // stored lengths reported by the readers, and started pulses without a word
   int len_reports[NUM_CHANNELS][$];
   int started_alone;
+  // drop pulses, and started pulses without a word in the cycle before
+  int drop_pulses;
+  bit started_alone_d[NUM_CHANNELS];
   // stored copies above QMAX_SDU, discarded by the scheduler model
   bit sdu_mode;
   int sdu_discards;
@@ -622,6 +627,7 @@ module tb_buffer;
       rel_rd_valid <= 1'b0;
       deq_valid    <= '0;
       deq_discard  <= '0;
+      foreach (started_alone_d[ch]) started_alone_d[ch] = 1'b0;
     end else begin
       // ---------------- ingress words and events ----------------
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -912,6 +918,16 @@ module tb_buffer;
           errors++;
         end
         if (cut_started[ch] && !cut_first) started_alone++;
+
+        // A copy that left no word is dropped exactly once, one cycle after
+        // its started pulse.
+        if (cut_drop[ch] != started_alone_d[ch]) begin
+          $error("channel %0d: drop pulse %0d after a started pulse without a word %0d", ch,
+                 cut_drop[ch], started_alone_d[ch]);
+          errors++;
+        end
+        if (cut_drop[ch]) drop_pulses++;
+        started_alone_d[ch] = cut_started[ch] && !cut_first;
       end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (rd_valid[ch] && rd_ready[ch]) begin
@@ -1181,6 +1197,11 @@ module tb_buffer;
       errors++;
       started_alone = frames_vanished;
     end
+    if (drop_pulses != frames_vanished) begin
+      $error("%s: %0d drop pulses, %0d copies left nothing", name, drop_pulses, frames_vanished);
+      errors++;
+      drop_pulses = frames_vanished;
+    end
     if (traffic_left()) begin
       $error("%s: traffic did not drain", name);
       errors++;
@@ -1252,6 +1273,7 @@ module tb_buffer;
     frames_out         = 0;
     frames_aborted     = 0;
     frames_vanished    = 0;
+    drop_pulses        = 0;
     cut_frames         = 0;
     sdu_stops          = 0;
     sdu_discards       = 0;
