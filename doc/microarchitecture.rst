@@ -290,6 +290,10 @@ below 8 is the express channel of port ch, and channel ch from 8 up is the
 preemptable channel of port ch - 8. Only one channel dequeues a given queue in
 a cycle.
 
+For a cut-through copy discarded without a beat, o_rd_busy[ch] falls once
+the release has taken the copy. Its o_cut_drop[ch] is not tied to that cycle,
+because the pulse follows the abort word through the line FIFO.
+
 When i_deq_discard[ch] is high with i_deq_valid[ch], the head copy is
 discarded. The reader then asks for no descriptor and no line and passes
 nothing to the editor, but hands the copy to the release at once, which
@@ -363,8 +367,17 @@ Each channel keeps a wire occupancy in units of 1/60 ns. A dequeue adds the
 wire time of the head, counted from 64 ns after the dequeue or from the end
 of the frame before, and the occupancy falls by one cycle per cycle. The next
 frame is dequeued once the occupancy is at most 64 ns plus 50 ns.
-o_chan_idle[ch] is high while the channel has no frame dequeued, read or in
-transmission and the occupancy is at most that same value.
+
+Each channel also counts its frames in flight. A dequeue that sends adds one
+in the cycle after it, and the count falls by one for each o_tx_done[ch] of
+rbt_edit and for each o_cut_drop[ch] of the reader. The editor gives a done
+for every frame whose last beat leaves, an aborted copy among them, but none
+for a cut-through copy that the reader discards without a beat, so that copy
+is ended by o_cut_drop[ch] alone. Both pulses come from registers and join
+the count at the same depth. A reset clears the count with the readers and
+the editor. o_chan_idle[ch] is high while the count is 0, no dequeue is in
+its first cycle, no cut-through copy waits for its first beat and the
+occupancy is at most 64 ns plus 50 ns.
 
 A stored head longer than QMAX_SDU of its class is flagged from the head
 record and QMAX_SDU one cycle after it turns valid, and the flag is used
@@ -386,7 +399,10 @@ stored length), the frame has ended with a drop after its last line was read
 (32 bytes per line read, plus the 16-byte abort word unless a held upper
 word ends the copy, which gives 16 for a copy discarded without a beat). It pulses o_cut_started
 when the first word of the copy is taken by the editor or the copy is
-discarded. The scheduler computes the true wire time from the length and the
+discarded. A copy discarded without a beat also pulses o_cut_drop in the
+next cycle, once its abort word reaches the head of the line FIFO, because
+the editor sees nothing of it and gives no transmit done. Its charge stays
+in the occupancy. The scheduler computes the true wire time from the length and the
 tags of the copy and, within six cycles, subtracts the charge minus the true
 wire time from the occupancy. Until the copy has started, the occupancy
 does not fall below the wire time of the copy and the channel takes no other
@@ -414,6 +430,8 @@ run ahead of its slope.
                                   that stops, in bytes, without tags
    o_cut_started     out  16      first word of a cut-through copy taken by
                                   the editor, or the copy discarded
+   o_cut_drop        out  16      registered, the cut-through copy was
+                                  discarded without a beat, once per copy
    i_deq_discard     in   16      the copy dequeued with i_deq_valid is
                                   discarded without a word
    ================  ===  ======  ==========================================
@@ -571,7 +589,7 @@ adds 19 cycles to the bound, so a 10 Gb/s frame sent by cut-through to
 several 1 Gb/s ports can run a stored 10 Gb/s frame on another port dry.
 
 rbt_edit pulses o_tx_done[ch] when the last beat of a frame is accepted by
-the MAC.
+the MAC, also when that beat carries the abort flag.
 
 2.5 Cut-Through Latency
 -----------------------
