@@ -224,4 +224,4 @@ test covers the issue yet.
 | `cut_through_stop_1g_a` | The same stop at a 1 Gb/s egress: QMAX_SDU 512 stops at 528 bytes and QMAX_SDU 60 pads to 60 bytes. |
 | `cut_through_stop_1g_b` | The same stop at a 1 Gb/s egress: QMAX_SDU 1,000 stops at 1,008 bytes. |
 | `admission_lock_race` | The locked settings (PORT_CTRL changing GATE_ENABLE, QMAX_SDU, EXPRESS_MAP, CBS, PORT_BE_CLASS, RESERVED_CLASSES, RESIDUE, UNGATED_CYCLE) are taken when written 6 to 10 cycles after the REQ_PUSH of an add on the port, alone or queued, before its result. The test follows the amended lock rule, under which a port counts as holding reservations from the REQ_PUSH of an add on it until its result is written. |
-| `cut_through_idle_after_drop` | After a cut-through copy is discarded without a beat, the next express frame to that egress leaves 72 cycles after its first beat in (40 before any drop), and at 1 Gb/s the class of the discarded copy 234 cycles after, so the egress is not taken as idle again. |
+| `cut_through_idle_after_drop` | A class 0 frame sent while the discarded class 6 copy still waits in its queue for the closed gate leaves 72 cycles after its first beat in (40 before any drop) on every port. The class 6 frame sent once the gate has opened leaves after 40 cycles at 10 Gb/s but 234 at 1 Gb/s, behind the 60-byte charge of the discarded copy that Interface Specification section 4.7 gives. |
