@@ -220,4 +220,4 @@ test covers the issue yet.
 | - | `make ci` takes 39.2 minutes on 8 cores, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take about 66 CPU-minutes, most of it compiling. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
-| `cut_through_idle_after_drop` | After a cut-through copy is discarded without a beat, the next express frame to that egress leaves 72 cycles after its first beat in (40 before any drop), and at 1 Gb/s the class of the discarded copy 234 cycles after, so the egress is not taken as idle again. |
+| `cut_through_idle_after_drop` | A class 0 frame sent while the discarded class 6 copy still waits in its queue for the closed gate leaves 72 cycles after its first beat in (40 before any drop) on every port, so it is not cut through; the cause is not yet found. The class 6 frame sent once the gate has opened leaves after 40 cycles at 10 Gb/s but 234 at 1 Gb/s, behind the 60-byte charge of the discarded copy that Interface Specification section 4.7 gives, which the test does not yet allow for. |
