@@ -969,16 +969,16 @@ between the units.
    ===========  ========  =========
    Unit            Cells  Registers
    ===========  ========  =========
-   rbt_ingress    68,917     17,169
-   rbt_psfp       93,679     18,692
-   rbt_frer       38,321      8,791
-   rbt_buffer    246,119     66,170
-   rbt_sched     362,004     80,199
-   rbt_edit       66,230     15,610
-   rbt_admit      67,048     19,271
-   rbt_regs        1,351        258
-   rbt_top            40          0
-   total         943,709    226,160
+   rbt_ingress    68,668     17,169
+   rbt_psfp       92,545     18,692
+   rbt_frer       36,477      8,791
+   rbt_buffer    253,361     66,845
+   rbt_sched     382,072     85,530
+   rbt_edit       65,747     15,610
+   rbt_admit      66,891     19,433
+   rbt_regs        1,346        258
+   rbt_top            18          0
+   total         967,125    232,328
    ===========  ========  =========
 
 The block is far beyond the size that one layout run handles in reasonable

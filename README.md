@@ -112,9 +112,9 @@ the results, and a latency is the maximum over all samples of its test.
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -229.9 ps (stream gate divider), total negative slack -113,751 ps | `make synth` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -229.0 ps (guard band open time of a port scheduler), total negative slack -136,472 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 943,709 cells, of them 226,160 registers | `make synth` |
+| Cells and registers, full design | reported | 967,125 cells, of them 232,328 registers | `make synth` |
 | `make ci` run time on 8 cores | about 30 minutes | 39.2 minutes (known issue) | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
@@ -123,82 +123,88 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 67,048 | 19,271 | -15.5 |
-| rbt_buffer | 246,119 | 66,170 | -201.0 |
-| rbt_edit | 66,230 | 15,610 | -18.2 |
-| rbt_frer | 38,321 | 8,791 | -7.2 |
-| rbt_ingress | 68,917 | 17,169 | +90.2 |
-| rbt_psfp | 93,679 | 18,692 | -229.9 |
-| rbt_regs | 1,351 | 258 | met |
-| rbt_sched | 362,004 | 80,199 | -200.4 |
-| total | 943,709 | 226,160 | -229.9 |
+| rbt_admit | 66,891 | 19,433 | -3.9 |
+| rbt_buffer | 253,361 | 66,845 | -90.4 |
+| rbt_edit | 65,747 | 15,610 | -78.0 |
+| rbt_frer | 36,477 | 8,791 | -94.6 |
+| rbt_ingress | 68,668 | 17,169 | +127.2 |
+| rbt_psfp | 92,545 | 18,692 | -163.2 |
+| rbt_regs | 1,346 | 258 | met |
+| rbt_sched | 382,072 | 85,530 | -229.0 |
+| total | 967,125 | 232,328 | -229.0 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
-(17,152) and reader line FIFOs (17,024), the editor express and preemptable
+(17,152) and reader line FIFOs (17,088), the editor express and preemptable
 FIFOs (5,440 each), the stream gate next-edge times (4,096), the stream gate
 next-edge pipeline (3,537), the admission burst sums (2,624), the queue head
-cache (2,304) and the two halves of the queue job FIFO (2,176 each). The
+cache (2,496) and the two halves of the queue job FIFO (2,304 and 2,240). The
 twenty worst paths that `make synth` prints, one per pair of start and end
 groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -229.9 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
-| -201.0 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/g_rd.u_rd.drop_r` |
-| -200.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
-| -169.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -169.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -159.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -145.2 | rbt_sched | rbt_sched | `u_sched/u_regs.admin_cycle_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
-| -126.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -125.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -124.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.wait_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.send_r` |
-| -120.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
-| -118.2 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.o_product` | `u_psfp/u_meter.prep_r` |
-| -116.3 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.s6_r` | `u_psfp/u_meter.s6_r` |
-| -113.9 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.quot_r` |
-| -104.3 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.job_gate_r` | `u_psfp/u_gates.u_lists.gate_r` |
-| -102.1 | rbt_buffer | rbt_buffer | `u_buffer/g_wr.u_wr.closing_r` | `u_buffer/u_release.u_chain.g_macros.g_rows.g_cols.g_128x64.u_macro` |
-| -93.5 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.part_r` | `u_psfp/u_meter.u_mul_committed.o_product` |
-| -93.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
-| -92.1 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.elapsed_r` | `u_psfp/u_meter.u_mul_committed.part_r` |
-| -84.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.dur_r` |
+| -229.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -192.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -163.2 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
+| -145.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
+| -138.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.charge_floor_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -136.7 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.quot_r` |
+| -133.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -126.8 | rbt_buffer | rbt_sched | `u_buffer/g_rd.u_rd.desc_r` | `u_sched/g_port.u_port.true_bytes_r` |
+| -123.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
+| -116.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -115.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -115.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` |
+| -112.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -109.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.wait_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.send_r` |
+| -107.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.dhi_r` |
+| -103.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.dur_r` | `u_sched/g_port.u_port.u_analyzer.cur_plus_r` |
+| -95.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.end_sum_r` |
+| -94.6 | rbt_frer | rbt_frer | `g_frer.u_frer/seq5_copy_r` | `g_frer.u_frer/u_rcv.st4_r` |
+| -90.7 | rbt_sched | rbt_sched | `u_sched/u_regs.admin_cycle_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
+| -90.4 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/g_rd.u_rd.drop_r` |
 
 ### Layout
 
 `make pnr` synthesizes each unit alone with the unit constraints
 (syn/rbt_unit.sdc), lays it out through the stock OpenROAD flow from
-syn/config.mk at 480 MHz, times setup at the slow corner (WC) and hold at
-the fast corner (BC) with separate minimum and maximum port delays, and
-proves the routed netlist equal to the unit RTL with the macros compared at
-their pins. Six units are laid out whole. rbt_sched and rbt_buffer are laid
-out at reduced size from the same config and constraints, by one of the
-eight port schedulers (rbt_sched_port) and by the cell store with its 32
-data macros (rbt_buf_data), because a whole run of either was estimated at
-well over an hour (doc/microarchitecture.rst, section 4.4). Final timing uses
-global-route parasitics, because extraction refuses the shorts left at
-fakeram pins. The figures below are from `make pnr` and `make pnr-report`
-on this tree, power at the slow corner.
+syn/config.mk at 480 MHz, times setup and hold at the slow (WC) and the fast
+(BC) corner with separate minimum and maximum port delays, and proves the
+routed netlist equal to the unit RTL with the macros compared at their pins.
+The unit constraints give the input cone and the output cone of a unit half
+of the period each, so the paths between two units are bounded by their two
+layouts, and a combinational path from an input to an output keeps 40% of
+the period inside its unit. Six units are laid out whole. rbt_sched and
+rbt_buffer are laid out at reduced size from the same config and
+constraints, by one of the eight port schedulers (rbt_sched_port) and by the
+cell store with its 32 data macros (rbt_buf_data), because a whole run of
+either was estimated at well over an hour (doc/microarchitecture.rst,
+section 4.4). Final timing uses global-route parasitics, because extraction
+refuses the shorts left at fakeram pins. The figures below are from
+`make pnr` and `make pnr-report` on this tree, power at the slow corner.
 
-| Unit | Setup WS / TNS (ps) | Hold WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|
-| rbt_regs | 866.2 / 0 | 10.0 | 0 | 0 (0) | 416 / 604 | 49.7 % | 1,810 / 0 | 6,509 | 0.2 | proved |
-| rbt_frer | not routed | | | 2,644 left after nine rounds | | | | | | not run |
-| rbt_psfp | 118.3 / 0 | 9.7 | 0 | 6,870 (6,819) | 79,046 / 81,389 | 42.0 % | 112,402 / 71 | 1,067,779 | 205.0 | proved |
-| rbt_edit | 555.1 / 0 | 12.0 | 0 | 0 (0) | 23,619 / 24,908 | 43.4 % | 75,170 / 0 | 337,641 | 17.0 | proved |
-| rbt_admit | 203.0 / 0 | 10.0 | 0 | 1,106 (1,106) | 43,043 / 44,804 | 42.4 % | 80,725 / 24 | 496,111 | 78.8 | proved |
-| rbt_ingress | 465.3 / 0 | 10.3 | 0 | 6,025 (6,016) | 70,228 / 72,492 | 41.8 % | 81,919 / 64 | 713,313 | 189.0 | proved |
-| rbt_sched_port | 163.2 / 0 | 10.1 | 0 | 639 (639) | 19,080 / 20,274 | 43.4 % | 45,178 / 7 | 219,282 | 29.5 | proved |
-| rbt_buf_data | 109.6 / 0 | 10.8 | 0 | 0 (0) | 200,520 / 204,328 | 45.7 % | 23,677 / 32 | 1,986,266 | 52.1 | proved |
+| Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| rbt_regs | 435.9 / 0 | 634.1 | 25.6 | 10.0 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | proved |
+| rbt_frer | -125.3 / -2,162 | 311.4 | 30.1 | 10.0 | 0 | 2,493 (2,481) | 90,404 / 92,982 | 40.9 % | 47,212 / 94 | 426,662 | 180.0 | proved |
+| rbt_psfp | 58.6 / 0 | 474.5 | 24.3 | 9.9 | 0 | 7,344 (7,344) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 880,023 | 203.0 | proved |
+| rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
+| rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
+| rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
+| rbt_sched_port | 53.1 / 0 | 491.9 | 14.1 | 10.0 | 0 | 133 (133) | 20,047 / 21,252 | 43.1 % | 47,677 / 7 | 244,740 | 30.1 | proved |
+| rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
 
-rbt_regs, rbt_edit and rbt_buf_data meet every layout target. The others
-miss only on router violations, nearly all within the 2 um halo of the
-fakeram macros, and rbt_frer is left with unrouted nets. The synthesized
-netlist of the whole block (`make synth`) passes `smoke` on the netlist
-model (first beat 37 cycles from 10 Gb/s) and, started from unknown state,
-leaves reset with every control output known over 1,500 cycles
-(`make netlist-test`). `make pnr`, the equivalence checks and the netlist
-test run outside the per-landing CI.
+rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
+rbt_sched_port have positive setup and hold slack at both corners and every
+net routed, and miss on router violations, nearly all within the 2 um halo
+of the fakeram macros. rbt_frer routes every net but misses setup at the
+slow corner on the combinational path from its meter verdict input to its
+event output. rbt_ingress and rbt_buf_data do not route under these
+constraints (known issues). The synthesized netlist of the whole block
+(`make synth`) was last run through `make netlist-test` on an earlier tree,
+where it passed `smoke` and left reset with every control output known, and
+that test has not been rerun on this tree. `make pnr`, the equivalence checks
+and the netlist test run outside the per-landing CI.
 
 ## Known issues
 
@@ -207,10 +213,13 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst loops are the remainder step of the shared sequential divider (stream gate change times and gate list restarts), the recovery stage into the buffer reader drop flag, the credit of the credit-based shapers, the channel occupancy, the list analyzer room sum and the meter multiplier and bucket loop. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and unit synthesis moves by up to 150 ps between runs of nearly the same text. |
+| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the guard band open time of the port scheduler, the remainder step of the shared sequential divider (stream gate change times and gate list restarts), the recovery stage into the buffer reader drop flag, the credit of the credit-based shapers, the channel occupancy, the list analyzer room sum and the meter multiplier and bucket loop. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and unit synthesis moves by up to 150 ps between runs of nearly the same text. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | Layout (`make pnr`) misses its targets on five of eight units. rbt_frer does not route (2,644 violations and unrouted nets). rbt_psfp, rbt_admit, rbt_ingress and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_psfp (51) and rbt_ingress (9) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
-| - | The netlist test runs `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
+| - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
+| - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
+| - | A forward jump of the time by more than 3 ns that is not a step restarts every port list, which keeps the gates of the port closed for up to 1,000 cycles instead of showing the entry that holds the new time within two cycles. A position in a list held in RAM cannot be found in two cycles without a parallel compare of every entry start. Admitted bounds assume time without steps or jumps (Interface Specification, section 7.2). A catch-up walk from the current entry would shorten the closure (review J4). |
+| - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
+| - | The unit constraints bound a combinational path through three units only by the 40 % feedthrough budget of the middle unit, so such paths are timed as a whole only by full-size synthesis, where the recovery stage into the buffer reader drop flag misses (results table). |
 | - | An admission request decided while an approved list change is pending is checked under that list even if the scheduler refuses the change later, so it can be refused needlessly (review LC3). |
 | - | The refusal of a list change whose extension is longer than its cycle (OPER_CYCLE_EXT above OPER_CYCLE) has no test. |
 | - | The read slot wait bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through copy is read beside it. Each such copy adds 19 cycles, so a 10 Gb/s frame cut through to several 1 Gb/s ports could make a stored 10 Gb/s frame on the other 10 Gb/s port run dry. `read_wait_fanout` does not build that case, and the stored 10 Gb/s lead covers its bound with 1 cycle to spare at a cell boundary. |
