@@ -247,12 +247,20 @@ coverage-results: $(COVER_RESULTS)
 
 # Fails on a build failure, a failed or timed-out run, a run without a
 # coverage file, a folder or the total below target, or a missed cover point.
+# A failed run of a test in the README known issues is listed and does not
+# fail the target, as in the test summary, once it has left its coverage file.
 coverage-report:
 	@cd $(COVER_DIR) 2>/dev/null || { echo "coverage: no runs in $(COVER_DIR)"; exit 1; }; failed=0; \
+	known=" $$($(PYTHON) $(ROOT)/dv/test_summary.py --known $(README) | tr '\n' ' ') "; \
 	for result in $(COVER_RESULTS); do \
 	  name=$${result#$(COVER_DIR)/}; name=$${name%.result}; \
 	  words=$$(cat $$result 2>/dev/null || echo "fail no result"); \
-	  [ "$${words%% *}" = pass ] || { echo "$$name : $$words"; failed=$$((failed + 1)); }; \
+	  if [ "$${words%% *}" = pass ]; then continue; fi; \
+	  case "$$known" in \
+	    *" $${name##*/} "*) [ -f $${result%.result}/coverage.dat ] || [ -f model/runs/*/$${name##*/}/coverage.dat ] \
+	                          && { echo "$$name : $$words (known issue)"; continue; } ;; \
+	  esac; \
+	  echo "$$name : $$words"; failed=$$((failed + 1)); \
 	done; \
 	runs=$$(( $$(ls -d model/runs/*/* 2>/dev/null | wc -l) + $(words $(COVER_UNIT)) )); \
 	data=$$(ls model/runs/*/*/coverage.dat $(addsuffix /coverage.dat,$(basename $(COVER_UNIT))) 2>/dev/null | wc -l); \

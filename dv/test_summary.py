@@ -6,6 +6,7 @@
 
 A test named in the first column of the README's known issues table that
 fails is an expected failure. It is counted as skipped, not failed.
+With --known README, print only those test names, one a line.
 """
 
 import re
@@ -41,6 +42,10 @@ def known_issues(readme):
 
 
 def main():
+    if len(sys.argv) == 3 and sys.argv[1] == "--known":
+        for name in sorted(known_issues(Path(sys.argv[2]))):
+            print(name)
+        return 0
     results_dir = Path(sys.argv[1])
     readme = Path(sys.argv[2]) if len(sys.argv) > 2 else Path("README.rst")
     expected = known_issues(readme)

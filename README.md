@@ -101,6 +101,12 @@ the results, and a latency is the maximum over all samples of its test.
 | Stream gate edges as frames see them | within one cycle of the schedule | every probe read in the cycle of the first sample past the edge sees the old state and every probe read one cycle later the new one. 0 wrong verdicts: 320 frames at 40 edges, 64 gates switching together every 1,650 ns (64 probes) and every 500 ns (128 probes) beside 1,458 register accesses and 162 list changes, and 128 probes beside restarts after a time step | `make test` (`uc1_sgate_edges`, `psfp_gate_edges`, `sgate_edges_busy`, `sgate_edges_restart`) |
 | Next frame after an aborted cut-through copy | within the wire time of what was sent plus the usual gap | 10 Gb/s: 12 cycles past the wire time (15 after a good copy), 1 Gb/s: 0 (0 after a good copy) | `make test` (`cut_through_abort`) |
 | List change at the shortest lead with OPER_CYCLE_EXT set | extended at the lead, refused inside it (Interface Specification, section 5.2) | extended with its cycle end at T + 256 ns, refused with it 2 ns and 302 ns earlier | `make test` (`gate_change_lead`) |
+| Port gate edges near list changes, cut entries and extensions, and o_mm_hold at entries that no sample falls in | in the first or second cycle after the first sample at or after the edge (Interface Specification, section 5.1) | every one of 6,220 edges at 2 cycles or less, o_mm_hold right in 8 of 8 changes that cut an entry, a release cut to 1 ns by the cycle end taken 5 ns after its start | `make test` (`gate_edges_change_a` to `_c`, `hold_cut_entry_a`, `hold_cut_entry_b`) |
+| Forward time jumps of 100 to 950 ns within TIME_STEP_THRESH | the port lists restart, gates closed until the entry that holds the time, within 1,000 cycles | 12 jumps on 2 ports, 24 restarts seen, longest 311 cycles, gate outputs equal the schedule model in every cycle | `make test` (`gate_jump`) |
+| Frames released before a pending list change | no transmission past a close of either list | 0 ns past a close over 7 frames | `make test` (`guard_pending_change`) |
+| Admitted stream behind best-effort frames above QMAX_SDU | within its bound, oversize copies never sent | worst 1,437.5 against a bound of 13,856, 57 of 57 oversize copies discarded and counted in SDU_DROPS | `make test` (`sdu_discard`) |
+| Cut-through copies stopped at QMAX_SDU of 60 to 1,518 bytes | end at the last 16-byte word at or below QMAX_SDU, next frame within the window of section 4.7 | 24 of 42 copies stopped, each at its stop, every next frame inside its window | `make test` (`cut_through_stop_10g`, `_1g_a`, `_1g_b`) |
+| Register reads of list banks while the lists run | every read returns the entry addressed | 0 wrong of 800 reads | `make test` (`list_bank_read`) |
 | Largest read slot wait of a buffer reader, every egress busy, cut-through on both 10 Gb/s ports, and a 10 Gb/s port cut through to all six 1 Gb/s ports | no frame runs dry, wait within the 341-cycle bound of the microarchitecture | no frame ran dry, largest wait 21 and 43 cycles | `make test` (`read_wait`, `read_wait_fanout`) |
 | The tests of the four rows above on the builds without FRER and without preemption | pass | pass | `make test` (`*_nofrer`, `*_nopreempt`) |
 | Admission bounds and decisions over 10,000 random requests, in twenty parts | equal to the C++ model | equal, 10,000 requests | `make test` (`admission_random_0` to `_19`) |
