@@ -35,7 +35,9 @@ process is ASAP7.
   per-class reserved and shared limits, per-copy demotion of unadmitted
   traffic and reference-counted multicast.
 - 802.1Qbv gate control lists of 128 entries per port with live list change,
-  a length-aware guard band, two credit-based shapers per port, 802.1Qbu
+  a restart of the lists on a time step or jump, a length-aware guard band
+  that also covers a pending list change, the discard of stored frames
+  above QMAX_SDU, two credit-based shapers per port, 802.1Qbu
   express and preemptable channels with hold and release, and express
   cut-through whose aborted copies are charged for the bytes they sent.
 - Egress header rebuild with VLAN insertion or removal, PCP rewrite and
@@ -77,9 +79,10 @@ one runs.
 ## Release status
 
 This tree is not a release. It has every feature, but setup at 480 MHz is
-not met in synthesis, one unit does not route, four layouts keep router
-violations at the macro pins, and faults found by review and analysis are
-still open (known issues below).
+not met in synthesis, two units do not route and one misses setup in
+layout, four layouts keep router violations at the macro pins, a forward
+time jump closes the gates for a restart, and faults found by review, tests
+and analysis are still open (known issues below).
 
 ## Measured results
 
@@ -89,7 +92,7 @@ the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 135 passed, 0 failed | `make test` |
+| Unit and top-level tests | all pass | 155 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
 | Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.12 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
@@ -113,15 +116,15 @@ the results, and a latency is the maximum over all samples of its test.
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.46 | `make test` (`admission_latency_0` to `_2`) |
 | Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 5,636 admitted copies timed, 143 to 448 per part, worst latency to bound 0.80 (0.20 to 0.80 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
-| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,200 of 3,252 points), every folder at 97.1 % or more | `make coverage` (in `make ci`) |
-| Cover points of the test plan (dv/README.rst, section 7) | every one hit | 34 of 34 hit | `make coverage` (in `make ci`) |
+| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.3 % (3,295 of 3,351 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
+| Cover points of the test plan (dv/README.rst, section 7) | every one hit | 35 of 35 hit | `make coverage` (in `make ci`) |
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -229.0 ps (guard band open time of a port scheduler), total negative slack -136,472 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
 | Cells and registers, full design | reported | 967,125 cells, of them 232,328 registers | `make synth` |
-| `make ci` run time on 8 cores | about 30 minutes | 39.2 minutes (known issue) | `.ci/run` |
+| `make ci` run time on 8 cores | about 30 minutes | 55.9 minutes on a clean clone, with a synthesis run and layouts sharing the machine for part of it (known issue) | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -232,7 +235,7 @@ test covers the issue yet.
 | - | The formal proofs of buffer cell ownership (14 cycles) and queue order (10 cycles) are bounded checks from reset, because induction did not converge. Reference counts reaching zero exactly once are checked by assertions in simulation only. Replication and elimination, the guard band, progress and the read arbiter bound have no proof. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
 | - | `overload` runs about 154,000 cycles, past two minutes of wall time when every test runs side by side. Each part of a split would have to fill class 0 to its node limit and drain it at 1 Gb/s, so it is kept whole. |
-| - | `make ci` takes 39.2 minutes on 8 cores, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take about 66 CPU-minutes, most of it compiling. |
+| - | `make ci` took 55.9 minutes on 8 cores, with a synthesis run and layouts sharing the machine for part of it, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take much of the machine, most of it compiling (the tb_buffer build and run alone took 508 s). |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
 | `cut_through_idle_after_drop` | A class 0 frame sent while the discarded class 6 copy still waits in its queue for the closed gate leaves 72 cycles after its first beat in (40 before any drop) on every port, so it is not cut through; the cause is not yet found. The class 6 frame sent once the gate has opened leaves after 40 cycles at 10 Gb/s but 234 at 1 Gb/s, behind the 60-byte charge of the discarded copy that Interface Specification section 4.7 gives, which the test does not yet allow for. |
