@@ -119,7 +119,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.3 % (3,295 of 3,351 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
 | Cover points of the test plan (dv/README.rst, section 7) | every one hit | 35 of 35 hit | `make coverage` (in `make ci`) |
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
-| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns. Two rows whose lines this tree rewrote in the buffer reader left the table and two new draws for the buffer took their place | `make mutants` |
+| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns. Two rows whose lines this tree rewrote in the buffer reader left the table, and the two new draws for the buffer that took their place were run alone after the `make ci` run, which killed the other 27 | `make mutants` |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -229.0 ps (guard band open time of a port scheduler), total negative slack -136,472 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
