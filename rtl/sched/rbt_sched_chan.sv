@@ -237,6 +237,8 @@ module rbt_sched_chan
     end else begin
       deq_r     <= deq_nxt;
       discard_r <= discard_nxt;
+      // Equal to deq_r && !discard_r, kept as its own register so that the
+      // shapers and the occupancy take it without a gate in front.
       send_r    <= deq_nxt && !discard_nxt;
       class_r   <= class_nxt;
       units_r   <= units_nxt;
