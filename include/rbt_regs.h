@@ -218,6 +218,7 @@
 #define RBT_SCH_TIME_LO              (RBT_SCHED_BASE + 0x8004u)
 #define RBT_SCH_TIME_HI              (RBT_SCHED_BASE + 0x8008u)
 #define RBT_SCH_STEP_COUNT           (RBT_SCHED_BASE + 0x800Cu)
+#define RBT_SCH_STEP_THRESH_MAX      16u
 
 #define RBT_SCH_GATE_ENABLE          (1u << 0)
 #define RBT_SCH_CONFIG_CHANGE        (1u << 1)

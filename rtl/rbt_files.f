@@ -6,6 +6,7 @@ common/rbt_gcl_banks.sv
 common/rbt_gcl_calc.sv
 common/rbt_gcl_edges.sv
 common/rbt_gcl_cycle.sv
+common/rbt_gcl_show.sv
 common/rbt_gcl_engine.sv
 ingress/rbt_ingress_pkg.sv
 ingress/rbt_rr_arbiter.sv

@@ -73,6 +73,11 @@ module rbt_gcl_engine
 
   localparam int unsigned OFF_W = INTERVAL_W + 2;
 
+  // The list runs this far ahead of the time, and its display queue shows
+  // each edge when the time reaches it.
+  localparam int unsigned LEAD_NS = 48;
+  localparam int unsigned LANES = 3;
+
   typedef enum logic [2:0] {
     MODE_INIT,
     MODE_IDLE,
@@ -143,20 +148,10 @@ module rbt_gcl_engine
   logic  [    TIME_W-1:0] cs_nxt;
   logic  [    HALF_W-1:0] cs_hi_inc_r;
   logic                   next_in_cycle_r;
-  logic                   entry_start_r;
-  logic                   entry_start_nxt;
-  logic                   swap_r;
-  logic                   swap_nxt;
-  logic                   lead_valid_r;
-  logic                   lead_valid_nxt;
-  logic  [      OP_W-1:0] lead_op_r;
-  logic  [      OP_W-1:0] lead_op_nxt;
   logic                   ent_hi_lt_r;
   logic                   ent_hi_eq_r;
   logic                   ent_lo_lt_r;
   logic                   ent_early;
-  logic                   next_holds;
-  logic                   first_holds;
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
 
@@ -169,6 +164,20 @@ module rbt_gcl_engine
   logic                   open_lo_lt_r;
   logic                   open_early;
   logic                   at_cycle_end;
+
+  // time ahead of the sample, for every edge compare
+  logic  [      HALF_W:0] lead_lo;
+  logic  [    TIME_W-1:0] time_lead;
+
+  // edge records for the display queue
+  logic  [     LANES-1:0]                 rec_valid;
+  logic  [     LANES-1:0][    KIND_W-1:0] rec_kind;
+  logic  [     LANES-1:0][    TIME_W-1:0] rec_edge;
+  logic  [     LANES-1:0][ PAYLOAD_W-1:0] rec_payload;
+  logic  [     LANES-1:0][     IDX_W-1:0] rec_idx;
+  logic                                   show_idle;
+  logic  [ PAYLOAD_W-1:0]                 show_payload;
+  logic                                   swap_waiting;
 
   // edges and their compare pipeline
   logic  [    TIME_W-1:0] ent_edge_r;
@@ -254,12 +263,8 @@ module rbt_gcl_engine
   assign open_early = open_small_r && (open_hi_lt_r || (open_hi_eq_r && open_lo_lt_r));
   assign at_cycle_end = !(end_off_r < cycle_len_r);
 
-  // An entry that no sample falls in still applies its operation, ahead of
-  // that of the entry shown next. When a change is met by the same sample,
-  // the entry counts only if it starts before the change.
+  // An entry that a change meets at or before its start never runs.
   assign ent_early = ent_hi_lt_r || (ent_hi_eq_r && ent_lo_lt_r);
-  assign next_holds = moves_hold(next_pay_r[PAYLOAD_W-1-:OP_W]);
-  assign first_holds = moves_hold(e0_oper_pay[PAYLOAD_W-1-:OP_W]);
 
   always_ff @(posedge i_clk) begin
     ent_hi_lt_r <= ent_edge_r[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
@@ -278,10 +283,18 @@ module rbt_gcl_engine
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
+  // The compares take the time LEAD_NS ahead of the sample. The high half
+  // takes only the carry of the low half.
+  assign lead_lo = (HALF_W + 1)'(fast_sum(SUM_W'(i_time_ns[HALF_W-1:0]), SUM_W'(LEAD_NS), 1'b0));
+  assign time_lead = {
+    lead_lo[HALF_W] ? increment(i_time_ns[TIME_W-1:HALF_W]) : i_time_ns[TIME_W-1:HALF_W],
+    lead_lo[HALF_W-1:0]
+  };
+
   rbt_gcl_edges u_edges (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
-      .i_time_ns     (i_time_ns),
+      .i_time_ns     (time_lead),
       .i_entry_valid (ent_vld_r),
       .i_entry_keep  (!flush && ent_vld_nxt),
       .i_entry_edge  (ent_edge_r),
@@ -458,10 +471,6 @@ module rbt_gcl_engine
     end_off_nxt     = end_off_r;
     sum_nxt         = sum_r;
     cs_nxt          = cs_r;
-    entry_start_nxt = 1'b0;
-    swap_nxt        = 1'b0;
-    lead_valid_nxt  = 1'b0;
-    lead_op_nxt     = lead_op_r;
     ent_edge_nxt    = ent_edge_r;
     ent_vld_nxt     = ent_vld_r;
     cyc_edge_nxt    = cyc_edge_r;
@@ -500,25 +509,15 @@ module rbt_gcl_engine
       oper_len_nxt    = pend_len_r;
       cycle_len_nxt   = OFF_W'(pend_cycle_r);
       pending_nxt     = 1'b0;
-      swap_nxt        = 1'b1;
       cs_nxt          = change_r;
       idx_nxt         = '0;
       payload_nxt     = e0_admin_pay;
       cur_intv_nxt    = e0_admin_intv;
       start_off_nxt   = '0;
-      entry_start_nxt = 1'b1;
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
-      // an oper cycle start passed before the change, or an entry cut by it
-      if (walking && cyc_hit && !cyc_swap_r && first_holds) begin
-        lead_valid_nxt = 1'b1;
-        lead_op_nxt    = e0_oper_pay[PAYLOAD_W-1-:OP_W];
-      end else if (walking && ent_hit && ent_early && next_holds) begin
-        lead_valid_nxt = 1'b1;
-        lead_op_nxt    = next_pay_r[PAYLOAD_W-1-:OP_W];
-      end
     end else if (cyc_hit && walking && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
@@ -527,23 +526,16 @@ module rbt_gcl_engine
       payload_nxt     = e0_oper_pay;
       cur_intv_nxt    = e0_oper_intv;
       start_off_nxt   = '0;
-      entry_start_nxt = 1'b1;
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
-      // the last entry, cut by the cycle end
-      if (ent_hit && next_holds) begin
-        lead_valid_nxt = 1'b1;
-        lead_op_nxt    = next_pay_r[PAYLOAD_W-1-:OP_W];
-      end
     end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
       payload_nxt     = next_pay_r;
       cur_intv_nxt    = next_intv_r;
       start_off_nxt   = end_off_r;
-      entry_start_nxt = 1'b1;
       ent_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_hold         = 1'b1;
@@ -638,9 +630,6 @@ module rbt_gcl_engine
       payload_nxt     = calc_restart_pay;
       cur_intv_nxt    = calc_restart_intv;
       start_off_nxt   = calc_restart_off;
-      entry_start_nxt = 1'b1;
-      lead_valid_nxt  = calc_restart_lead_valid;
-      lead_op_nxt     = calc_restart_lead;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
@@ -685,6 +674,102 @@ module rbt_gcl_engine
   assign ce_abort = restart;
 
   // --------------------------------------------------------------------------
+  // Edge records
+  // --------------------------------------------------------------------------
+  // Every edge that an event passes gets its own record, in time order, so
+  // that the display queue can group the edges by the samples of the time
+  // itself. An entry that a change meets at or before its start never runs
+  // and gets none. A restart writes none, and the queue drops its records.
+  always_comb begin
+    logic [1:0] lane;
+    lane        = '0;
+    rec_valid   = '0;
+    rec_kind    = '0;
+    rec_edge    = '0;
+    rec_payload = '0;
+    rec_idx     = '0;
+    if (!restart) begin
+      if (calc_restart_done) begin
+        rec_valid[lane]   = 1'b1;
+        rec_kind[lane]    = KIND_FOUND;
+        rec_edge[lane]    = calc_restart_time;
+        rec_payload[lane] = calc_restart_pay;
+        rec_idx[lane]     = calc_restart_idx;
+        lane              = lane + 1'b1;
+      end
+      if (mode_r == MODE_ALIGN && aim_hit && !step) begin
+        rec_valid[lane]   = 1'b1;
+        rec_kind[lane]    = KIND_OPEN;
+        rec_edge[lane]    = aim_r;
+        rec_payload[lane] = payload_r;
+        rec_idx[lane]     = idx_r;
+        lane              = lane + 1'b1;
+      end
+      if (walking && ent_hit && !step && (!swap_event || ent_early)) begin
+        rec_valid[lane]   = 1'b1;
+        rec_kind[lane]    = KIND_ENTRY;
+        rec_edge[lane]    = ent_edge_r;
+        rec_payload[lane] = next_pay_r;
+        rec_idx[lane]     = idx_r + 1'b1;
+        lane              = lane + 1'b1;
+      end
+      if (walking && cyc_hit && !cyc_swap_r && !step) begin
+        rec_valid[lane]   = 1'b1;
+        rec_kind[lane]    = KIND_CYCLE;
+        rec_edge[lane]    = cyc_edge_r;
+        rec_payload[lane] = e0_oper_pay;
+        rec_idx[lane]     = '0;
+        lane              = lane + 1'b1;
+      end
+      if (swap_event) begin
+        rec_valid[lane]   = 1'b1;
+        rec_kind[lane]    = KIND_SWAP;
+        rec_edge[lane]    = change_r;
+        rec_payload[lane] = e0_admin_pay;
+        rec_idx[lane]     = '0;
+      end
+    end
+  end
+
+  rbt_gcl_show #(
+      .PAYLOAD_W(PAYLOAD_W),
+      .IDX_W    (IDX_W),
+      .LANES    (LANES)
+  ) u_show (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_time_ns         (i_time_ns),
+      .i_rec_valid       (rec_valid),
+      .i_rec_kind        (rec_kind),
+      .i_rec_edge        (rec_edge),
+      .i_rec_payload     (rec_payload),
+      .i_rec_idx         (rec_idx),
+      .i_found_lead_valid(calc_restart_lead_valid),
+      .i_found_lead      (calc_restart_lead),
+      .i_flush           (restart),
+      .i_flush_swap      (swap_event),
+      .i_entry_end_valid (ent_vld_r && (mode_r == MODE_RUN)),
+      .i_entry_end       (ent_edge_r),
+      .i_cycle_end_valid (cyc_vld_r),
+      .i_cycle_end       (cyc_edge_r),
+      .i_cycle_end_swap  (cyc_swap_r),
+      .o_idle            (show_idle),
+      .o_restarting      (o_restarting),
+      .o_payload         (show_payload),
+      .o_entry_idx       (o_entry_idx),
+      .o_entry_start     (o_entry_start),
+      .o_lead_valid      (o_lead_valid),
+      .o_lead_operation  (o_lead_operation),
+      .o_swap            (o_swap),
+      .o_swap_waiting    (swap_waiting),
+      .o_entry_end_valid (o_entry_end_valid),
+      .o_entry_end       (o_entry_end),
+      .o_cycle_end_valid (o_cycle_end_valid),
+      .o_cycle_end       (o_cycle_end),
+      .o_cycle_end_swap  (o_cycle_end_swap)
+  );
+
+  // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -700,9 +785,6 @@ module rbt_gcl_engine
       idx_r         <= '0;
       payload_r     <= '0;
       has_next_r    <= 1'b0;
-      entry_start_r <= 1'b0;
-      swap_r        <= 1'b0;
-      lead_valid_r  <= 1'b0;
       refused_r     <= 1'b0;
       ent_vld_r     <= 1'b0;
       cyc_vld_r     <= 1'b0;
@@ -719,9 +801,6 @@ module rbt_gcl_engine
       idx_r         <= idx_nxt;
       payload_r     <= payload_nxt;
       has_next_r    <= has_next_nxt;
-      entry_start_r <= entry_start_nxt;
-      swap_r        <= swap_nxt;
-      lead_valid_r  <= lead_valid_nxt;
       refused_r     <= ce_refuse;
       ent_vld_r     <= ent_vld_nxt;
       cyc_vld_r     <= cyc_vld_nxt;
@@ -746,7 +825,6 @@ module rbt_gcl_engine
     ent_edge_r   <= ent_edge_nxt;
     cyc_edge_r   <= cyc_edge_nxt;
     su_lo_r      <= su_lo_nxt;
-    lead_op_r    <= lead_op_nxt;
     if (calc_restart_done) begin
       aim_r <= calc_restart_time;
     end
@@ -755,29 +833,20 @@ module rbt_gcl_engine
   // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
+  // The list state seen outside is that of the display queue. The change
+  // time, its calculation and the oper parameters are those of the engine.
   assign o_init_done = (mode_r != MODE_INIT);
-  assign o_payload = (mode_r == MODE_INIT || mode_r == MODE_IDLE) ? i_idle_payload : payload_r;
-  assign o_entry_idx = idx_r;
-  assign o_entry_start = entry_start_r;
-  assign o_lead_valid = lead_valid_r;
-  assign o_lead_operation = lead_op_r;
-  assign o_running = walking || (mode_r == MODE_RESTART);
-  assign o_restarting = (mode_r == MODE_RESTART) || (mode_r == MODE_ALIGN);
+  assign o_payload = show_idle ? i_idle_payload : show_payload;
+  assign o_running = !show_idle;
   assign o_computing = calc_computing;
-  assign o_pending = pending_r;
+  assign o_pending = pending_r || swap_waiting;
   assign o_change_time = change_r;
   assign o_change_min = change_min;
   assign o_refused = refused_r;
-  assign o_swap = swap_r;
   assign o_oper_base = oper_base_r;
   assign o_oper_cycle = oper_cycle_r;
   assign o_oper_ext = oper_ext_r;
   assign o_oper_len = oper_len_r;
-  assign o_entry_end_valid = ent_vld_r && (mode_r == MODE_RUN);
-  assign o_entry_end = ent_edge_r;
-  assign o_cycle_end_valid = cyc_vld_r;
-  assign o_cycle_end = cyc_edge_r;
-  assign o_cycle_end_swap = cyc_swap_r;
 
   // --------------------------------------------------------------------------
   // Assertions
@@ -802,8 +871,9 @@ module rbt_gcl_engine
   a_end_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     su_r == SU_ADD_LO |-> end_off_r <= cycle_len_r);
-  a_lead_with_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_valid_r |-> entry_start_r);
+  a_records_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                       restart |-> rec_valid == '0);
   a_reload_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ce_load && !ce_flush && cyc_vld_r |-> ce_edge == cyc_edge_r && !ce_edge_swap);

@@ -10,6 +10,14 @@ package rbt_gcl_pkg;
   // and release (2) move the MAC hold, and the other values leave it.
   localparam int unsigned OP_W = 2;
 
+  // Kinds of the edge records that the engine passes to its display queue
+  localparam int unsigned KIND_W = 3;
+  localparam logic [KIND_W-1:0] KIND_ENTRY = 3'd0;
+  localparam logic [KIND_W-1:0] KIND_CYCLE = 3'd1;
+  localparam logic [KIND_W-1:0] KIND_SWAP = 3'd2;
+  localparam logic [KIND_W-1:0] KIND_OPEN = 3'd3;
+  localparam logic [KIND_W-1:0] KIND_FOUND = 3'd4;
+
   function automatic logic moves_hold(input logic [OP_W-1:0] operation);
     return (operation == OP_W'(1)) || (operation == OP_W'(2));
   endfunction

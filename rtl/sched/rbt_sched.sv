@@ -61,8 +61,6 @@ module rbt_sched
   // --------------------------------------------------------------------------
   logic      [     TIME_W-1:0]                                                   time_ns;
   logic                                                                          time_step;
-  logic                                                                          time_jump;
-  logic                                                                          list_restart;
   logic      [           31:0]                                                   step_thresh;
   logic      [           31:0]                                                   step_count;
 
@@ -126,13 +124,8 @@ module rbt_sched
       .i_step_thresh(step_thresh),
       .o_time_ns    (time_ns),
       .o_time_step  (time_step),
-      .o_time_jump  (time_jump),
       .o_step_count (step_count)
   );
-
-  // The port lists restart on a step or a jump. Stream gates take steps
-  // alone and keep their own rule for jumps.
-  assign list_restart = time_step || time_jump;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -230,7 +223,7 @@ module rbt_sched
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_time_raw     (i_time_ns),
-        .i_time_step    (list_restart),
+        .i_time_step    (time_step),
         .i_gate_enable  (gate_enable[p]),
         .i_admin_gates  (admin_gates[p]),
         .i_admin_base   (admin_base[p]),

@@ -80,6 +80,9 @@ module rbt_sched_regs
   localparam logic [LEN_W-1:0] QMAX_RESET = LEN_W'(MAX_STORED_LEN);
   localparam logic [LEN_W-1:0] QMAX_MIN = LEN_W'(MIN_TX_LEN);
   localparam logic [INTERVAL_W-1:0] MIN_INTERVAL_NS = INTERVAL_W'(16);
+  // The gate lists run 48 ns ahead of the time, which covers a forward move
+  // of up to 16 ns. A larger move must be a step.
+  localparam logic [31:0] THRESH_MAX = 32'd16;
 
   typedef enum logic [2:0] {
     CHG_NONE,
@@ -218,7 +221,7 @@ module rbt_sched_regs
       cbs_send_r   <= '0;
       cbs_hi_r     <= '0;
       cbs_lo_r     <= '0;
-      thresh_r     <= 32'd1000;
+      thresh_r     <= THRESH_MAX;
       time_hi_r    <= '0;
       chg_r        <= {NUM_PORTS{CHG_NONE}};
       refused_r    <= '0;
@@ -290,7 +293,8 @@ module rbt_sched_regs
               port, offset
             })
               15'h0000: begin
-                if (req_r.write) thresh_r <= req_r.wdata;
+                if (req_r.write && req_r.wdata <= THRESH_MAX) thresh_r <= req_r.wdata;
+                rsp_err_r  <= req_r.write && req_r.wdata > THRESH_MAX;
                 rsp_data_r <= thresh_r;
               end
               15'h0004: begin

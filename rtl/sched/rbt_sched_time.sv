@@ -11,23 +11,13 @@ module rbt_sched_time
     input  logic [      31:0] i_step_thresh,
     output logic [TIME_W-1:0] o_time_ns,
     output logic              o_time_step,
-    output logic              o_time_jump,
     output logic [      31:0] o_step_count
 );
-
-  // The time normally advances by 2 or 3 ns per cycle.
-  localparam logic [TIME_W-1:0] JUMP_NS = TIME_W'(3);
 
   logic [TIME_W-1:0] time_r;
   logic [TIME_W-1:0] thresh_ext;
   logic [TIME_W-1:0] far_sum;
   logic [  TIME_W:0] far_carry;
-  logic [TIME_W-1:0] near_sum;
-  logic [  TIME_W:0] near_carry;
-  logic              near_top_r;
-  logic              near_lo_carry_r;
-  logic              near_hi_carry0_r;
-  logic              near_hi_carry1_r;
   logic              back_hi_lt_r;
   logic              back_hi_eq_r;
   logic              back_lo_lt_r;
@@ -37,8 +27,6 @@ module rbt_sched_time
   logic              far_hi_carry1_r;
   logic [       1:0] warm_r;
   logic              step;
-  logic              far;
-  logic              jump;
   logic [      31:0] count_r;
 
   // --------------------------------------------------------------------------
@@ -70,26 +58,6 @@ module rbt_sched_time
   end
 
   // --------------------------------------------------------------------------
-  // Jump test
-  // --------------------------------------------------------------------------
-  // The same test against JUMP_NS in place of the threshold
-  always_comb begin
-    near_carry[0] = 1'b1;
-    for (int i = 0; i < TIME_W; i++) begin
-      near_sum[i] = i_time_ns[i] ^ ~time_r[i] ^ ~JUMP_NS[i];
-      near_carry[i+1] = (i_time_ns[i] & ~time_r[i]) | (i_time_ns[i] & ~JUMP_NS[i])
-                      | (~time_r[i] & ~JUMP_NS[i]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    near_top_r       <= near_carry[TIME_W];
-    near_lo_carry_r  <= carry_out(near_sum[HALF_W-1:0], near_carry[HALF_W-1:0], 1'b0);
-    near_hi_carry0_r <= carry_out(near_sum[TIME_W-1:HALF_W], near_carry[TIME_W-1:HALF_W], 1'b0);
-    near_hi_carry1_r <= carry_out(near_sum[TIME_W-1:HALF_W], near_carry[TIME_W-1:HALF_W], 1'b1);
-  end
-
-  // --------------------------------------------------------------------------
   // Backward step test
   // --------------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
@@ -104,12 +72,10 @@ module rbt_sched_time
   // The step is combined from registers in the cycle that holds the new
   // sample in o_time_ns, which is also the cycle in which the list engines
   // act on their own compare of that sample. The first compares after reset
-  // meet stale registers and are ignored. A jump is a forward move beyond
-  // JUMP_NS that is not a step, and is not counted.
-  assign far = far_top_r && (far_lo_carry_r ? far_hi_carry1_r : far_hi_carry0_r);
-  assign step = (warm_r == 2'd3) && (back_hi_lt_r || (back_hi_eq_r && back_lo_lt_r) || far);
-  assign jump = (warm_r == 2'd3) && !far
-              && near_top_r && (near_lo_carry_r ? near_hi_carry1_r : near_hi_carry0_r);
+  // meet stale registers and are ignored.
+  assign step = (warm_r == 2'd3)
+              && (back_hi_lt_r || (back_hi_eq_r && back_lo_lt_r)
+                  || (far_top_r && (far_lo_carry_r ? far_hi_carry1_r : far_hi_carry0_r)));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,14 +93,11 @@ module rbt_sched_time
 
   assign o_time_ns    = time_r;
   assign o_time_step  = step;
-  assign o_time_jump  = jump;
   assign o_step_count = count_r;
 
 `ifndef SYNTHESIS
   a_step_warm :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step |-> warm_r == 2'd3);
-  a_step_or_jump :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(step && jump));
 `endif
 
 endmodule

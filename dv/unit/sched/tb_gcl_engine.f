@@ -6,6 +6,7 @@ rtl/common/rbt_gcl_banks.sv
 rtl/common/rbt_gcl_calc.sv
 rtl/common/rbt_gcl_edges.sv
 rtl/common/rbt_gcl_cycle.sv
+rtl/common/rbt_gcl_show.sv
 rtl/common/rbt_gcl_engine.sv
 rtl/sched/rbt_sched_time.sv
 dv/unit/sched/tb_gcl_engine.sv
