@@ -155,20 +155,15 @@ i_time_ns is the 802.1AS time in nanoseconds from the time unit. It is
 sampled every cycle and normally advances by about 2.083 ns per cycle, that
 is by 2 or 3 ns from one sample to the next. A step is declared when the
 sampled time goes backward, or forward by more than TIME_STEP_THRESH ns in
-one cycle. After a step every gate list restarts as described in section
-5.5. A forward move of more than 3 ns in one cycle that is not a step is a
-jump. A jump restarts every port list in the same way, but it is not
-counted in STEP_COUNT, and the stream gates follow their own rule for it
-(section 5.3).
+one cycle. Only a step restarts the gate lists (section 5.5), and each step
+counts in STEP_COUNT. Every forward move of at most TIME_STEP_THRESH ns is
+ordinary time, which the gate lists follow by the rules of sections 5.1 and
+5.3.
 
-TIME_STEP_THRESH must be at least 3. With a lower value the normal advance
-of 3 ns is a step (below 2, the advance of 2 ns as well), so the lists
-restart every few cycles, their gates stay closed and no jump can occur.
-The gate rules of section 5 also need a time that advances by exactly 2 or
-3 ns from one sample to the next, apart from steps and jumps. A time unit
-with a coarser tick, for example advances of 0 and 4 ns that average
-2.083 ns, is outside this specification, because each 4 ns advance is a
-jump that restarts the port lists.
+TIME_STEP_THRESH takes values from 0 to 16, and a write of a larger value
+answers SLVERR. It must be at least 3 for the lists to run. With a lower
+value the normal advance of 3 ns is a step (below 2, the advance of 2 ns as
+well), so the lists restart every few cycles and their gates stay closed.
 
 4 Frame Processing
 ==================
@@ -491,13 +486,19 @@ Entry i starts at the sum of the intervals of entries before it. The last
 entry is cut short at the cycle end, and if the intervals end before the
 cycle end the last entry state holds until then. o_gate_state[p] shows the
 gate states of the current entry. It changes in the first or second cycle
-whose sampled time is at or after the edge. This holds while the sampled
-time advances by at most 16 ns over any seven consecutive cycles, which the
-time of a 480 MHz clock (14 or 15 ns) meets. A time that advances by 3 ns in
-every cycle does not, although it makes no jump. After a step or a jump the
-list restarts instead (section 5.5). Cycle n begins at the rising edge that
-samples i_time_ns, and an output that changes in cycle n takes its new value
-at that edge.
+whose sampled time is at or after the edge. Cycle n begins at the rising
+edge that samples i_time_ns, and an output that changes in cycle n takes its
+new value at that edge.
+
+The edge rule holds for either of two kinds of time. The first advances by
+at most 16 ns over any seven consecutive cycles, for example a time unit
+with a tick of 4 or 8 ns. The second is the time of a 480 MHz clock with
+phase corrections. Let a sample that advances the time by more than 3 ns be
+a move. Such a time advances by at most 15 ns over any seven consecutive
+cycles when each move is counted as 3 ns, and its moves lie at least 256
+cycles apart. A time that advances by 3 ns in every cycle is of neither
+kind. A move of more than TIME_STEP_THRESH ns is a step, after which the
+list restarts instead (section 5.5).
 
 Every entry interval of a port list and its cycle time are at least 16 ns.
 This is a limit of this specification, and a list change that breaks it is
@@ -529,11 +530,11 @@ It is ADMIN_BASE_TIME when the base lies at least 256 ns after T, and a base
 less than 256 ns ahead of T is handled as one in the past. The 256 ns cover
 the calculation, so the change time still lies ahead when it becomes valid.
 If the list is restarting (section 5.5) when the change is approved, or a
-time step or jump comes before the change time is valid, the calculation is
+time step comes before the change time is valid, the calculation is
 made again once any restart has found its entry, and T is sampled at that
 point. At the change time the admin list becomes the oper list. If no oper list
-runs, the gates hold ADMIN_GATE_STATES until the change time. A step or
-jump whose first sample lies at or after the change time of a port that
+runs, the gates hold ADMIN_GATE_STATES until the change time. A step
+whose first sample lies at or after the change time of a port that
 runs no list yet makes the admin list the oper list in the same cycle and
 restarts it (section 5.5), so that it opens at the entry that holds the
 time and not at entry 0.
@@ -588,15 +589,24 @@ hold T + 256 ns of the last change time computed on the port.
 A change that is refused at its placement can show bit 3 for a few cycles
 before bits 0 and 3 clear, so software that waits for the change time polls
 until bit 3 is set or bit 0 is clear. The table and the refusal deadline hold
-when no time step or jump falls between T and the change time. A step or
-jump in that time restarts the list (section 5.5), the change keeps its
+when no time step falls between T and the change time. A step in that
+time restarts the list (section 5.5), the change keeps its
 change time and its T, and it is placed again by the same table against the
 restarted list. When the change time passes before the restart ends, the
 restart first finds its entry in the old list. The admin list then becomes
-the oper list with the first sample at or after the change time and
-restarts in turn. The gates stay closed throughout and open with the entry
-of the new list that holds the time, so no entry that the schedule has left
-is shown.
+the oper list and restarts in turn, at the first sample that lies less than
+48 ns before the change time or after it. The gates stay closed throughout
+and open with the entry of the new list that holds the time, so no entry
+that the schedule has left is shown.
+
+The list engine runs 48 ns ahead of the sampled time, so it makes a change
+at the first sample that lies less than 48 ns before the change time.
+OPER_BASE_LO, OPER_BASE_HI, OPER_CYCLE, OPER_EXT, OPER_LEN and reads of
+OPER_ENTRY can show the new list from that sample on. The gates, o_mm_hold,
+LIST_STATUS and IRQ_STATUS.SWAP change at the change time as described
+above. A step in those 48 ns keeps the change made. LIST_STATUS bit 0 then
+clears and IRQ_STATUS.SWAP is set in the cycle after the first sample of
+the step, and the new list restarts (section 5.5).
 
 5.3 Stream Gates
 ----------------
@@ -643,11 +653,9 @@ E1 + 1, or at the latest 150 cycles after the cycle E1 of the edge before
 it.
 
 An edge is applied from a sample only when the sample before it lies at
-most 64 ns before the edge. When the time jumps by more than that without a
-step (section 3.4), the first edge that the jump passes changes the state in
-cycle E1 + 2, and the n-th edge that the same jump passes at the latest
-137 x n cycles after E1. If the jump is a time step, the gate restarts
-instead (section 5.5).
+most 64 ns before the edge. Because TIME_STEP_THRESH is at most 16, a
+forward move of more than 64 ns is always a step, after which the gate
+restarts (section 5.5).
 
 5.4 List Analysis
 -----------------
@@ -667,8 +675,7 @@ summaries read 0 while no change is pending.
 5.5 Time Steps
 --------------
 
-After a step every running list restarts, and so does every running port
-list after a jump (section 3.4). A step or jump that reaches the change time
+After a step every running list restarts. A step that reaches the change time
 of a port that runs no list yet restarts the new list in the same way
 (section 5.2). The list finds its position in the cycle from the new time,
 which takes a few hundred cycles, and then continues from the entry that
@@ -676,13 +683,12 @@ holds that position. A time that lies in the extension of a cycle before a
 pending change (section 5.2) belongs to the extended cycle, so the list
 continues from an entry of that cycle, one that starts past its nominal
 end included. A restarting port list keeps every gate of the port closed and
-sets LIST_STATUS bit 1. The gates close at the first sample after the step
-or jump, in place of any edge that this sample reaches, and they open again
+sets LIST_STATUS bit 1. The gates close at the first sample after the step,
+in place of any edge that this sample reaches, and they open again
 with the entry that holds the time at which the restart ends, which may lie
 in a later cycle than the one the restart began in. A pending change keeps
-its change time. A step or jump during a restart starts it again, and the
-restart of a port list ends at most 1,000 cycles after the last step or
-jump.
+its change time. A step during a restart starts it again, and the restart
+of a port list ends at most 1,000 cycles after the last step.
 
 o_mm_hold[p] keeps its value while the list restarts (LIST_STATUS bit 1
 set), also when a change time passes in that time. It changes in the cycle
@@ -1058,7 +1064,7 @@ The global scheduler registers start at 0x8000.
    ======  ================  ====  =====  ==========================================
    Offset  Name              Type  Reset  Fields
    ======  ================  ====  =====  ==========================================
-   0x8000  TIME_STEP_THRESH  RW    1000   ns
+   0x8000  TIME_STEP_THRESH  RW    16     ns, 0 to 16
    0x8004  TIME_LO           RO    --     sampled time, bits 31:0
    0x8008  TIME_HI           RO    --     bits 63:32 (latched by TIME_LO)
    0x800C  STEP_COUNT        RO    0      steps declared
@@ -1256,8 +1262,8 @@ satisfies the Bursts rule. When GATE_ENABLE is clear, Gate is 0. A port
 whose gates are off and whose UNGATED_CYCLE is 0 has no cycle to count FPI
 in, so every add on it is refused as INFINITE.
 
-The bound assumes a time without steps or jumps (section 3.4). Each of them
-closes every gate of the port until its restart ends, for up to 1,000
+The bound assumes a time without steps (section 3.4). Each step closes
+every gate of the port until its restart ends, for up to 1,000
 cycles (section 5.5), and a frame that waits across a restart can exceed
 the bound.
 

@@ -706,7 +706,29 @@ modules below.
    rbt_gcl_cycle   end of the running cycle and placement of a pending change,
                    which cuts the cycle short or extends it
    rbt_gcl_calc    change time, restart position and restart walk
+   rbt_gcl_show    queue of edge records, each shown when the sampled time
+                   reaches its edge, and the edges of the entry shown
    ==============  ============================================================
+
+The engine runs 48 ns ahead of the time. Its edge compares take the sampled
+time plus 48 ns, formed in the same cycle from the low half and the carry
+into the high half. Every edge that an engine event passes is written into
+rbt_gcl_show as a record: the edge time, the gates and operation of the
+entry that starts there, its index and its kind (entry end, cycle start,
+change, restart target, or the entry a restart walk found). An event that
+passes several edges writes one record for each, in time order and up to
+three in a cycle, so that the queue groups edges by the samples of the time
+itself and not by those of the lead time. An entry that a change meets at or
+before its start gets no record. The queue holds eight records and compares
+each slot with the sampled time in two stages, like the engine. In one
+cycle it takes every record at its head whose edge the sample has reached,
+shows the gates and index of the last one, passes the hold operations of the
+others as the lead operation, and gives the swap when one of them was a
+change. A found entry is taken at once, because the port stays closed until
+the record of the restart target is taken. The list state seen by the port,
+the registers and the guard band is that of the queue. The change time, its
+calculation and the oper parameters are those of the engine, which is why
+the OPER registers show a new list up to 48 ns early.
 
 An entry is compared against its own end six cycles after the edge that
 started it: four cycles set up its end time from the bank and two compare it.
@@ -716,34 +738,30 @@ An event keeps every compare whose edge it does not replace. An entry end
 retires only the entry compare, and the placement of a change loads the
 cycle end again without a flush unless it moves that end to the change time.
 
-These figures also bound the advance of the time that the lists follow. Let
-the sample of cycle k be the first at or after an edge E, so the sample of
-cycle k - 1 lies before E. The next edge lies at least 16 ns after E, and
-its compare takes the sample of cycle k + 6 first (k + 7 for a cycle end
-with a pending change). It is met in time if the samples of cycles k + 5
-(k + 6) still lie before it, which holds whenever the time advances by at
-most 16 ns from cycle k - 1 to cycle k + 6, over seven cycles. The 480 MHz
-time advances by 14 or 15 ns in seven cycles. A time that advances by 3 ns
-in every cycle reaches 18 ns in six, so the absence of a jump (more than
-3 ns in one cycle) is not enough. The gate list edge testbench runs its
-change and cut cases also on a time that advances by 16 ns in every seven
-cycles.
+These figures bound the advance of the time that the lists follow. A
+record must be in the queue in the cycle before the first sample that
+reaches its edge, and the engine writes it in the cycle after its event.
+When the engine is in time, its event comes with the first sample whose time
+plus 48 ns reaches the edge, so the record is ready unless the two following
+samples advance the time by more than 48 ns. After a move of up to 16 ns
+the engine can be late by up to one edge. Each later edge lies at least
+16 ns after the one before and is compared at most seven cycles after it,
+so the engine passes at least 16 ns of edges in seven cycles and catches up
+as long as the time advances less. Let E be the last edge that the engine
+passed in time, in cycle k, so the sample of cycle k - 1 lies more than
+48 ns before E. The next edge lies at least 16 ns after E, and its record is
+ready for the sample of cycle k + 8 (k + 9 after a cycle end with a pending
+change). The time may therefore advance by up to 64 ns from the sample of
+cycle k - 1 to that of cycle k + 7 (k + 8). A 480 MHz time with one move of
+16 ns advances by at most 33 ns in those nine samples. With a time that advances
+by 15 ns over seven cycles besides its moves, the engine gains 1 ns in every
+seven cycles and has made up a lag of 16 ns within 112 cycles, which the
+256 cycles between moves of the Interface Specification cover. A time that
+advances by 16 ns over every seven cycles keeps the engine in time, as it did
+before the lead. The queue waits for edges at most 48 ns plus two samples
+ahead, at most 67 ns: five edges of entries of 16 ns or more and the two
+short entries that a cycle end and a change can cut, seven records.
 
-An extension changes only an entry whose end reaches the nominal cycle end.
-When the change is placed, that end lies about 90 ns ahead or more (the
-nominal end at or after T + 256 ns, the placement within about 165 ns of T),
-and the entry is clipped again against the new length. When the cycle start
-itself is extended, the first entry has already been set up, and its new end
-is loaded at once from the unclipped end, which is summed from the cycle
-start and compared with the change time in halves every cycle. Both stay
-within the seven cycles above.
-
-A jump past k edges would leave the list about 6k cycles behind, because it
-applies one edge per event. rbt_sched_time therefore gives o_time_jump for a
-forward move of more than 3 ns that is not a step, from the same carry-save
-test as the step with the constant 3 in place of the threshold, and
-rbt_sched restarts the port lists on a step or a jump. The OR of the two
-adds one gate ahead of the step decode of each engine.
 While a change is pending, its time is also compared on its own, so that a
 change a few cycles after a cycle start does not wait for the placement of
 that cycle end.
@@ -803,30 +821,23 @@ time, counts the entries past the nominal end and ends at the entry found.
 The engine leaves that entry unclipped until the placement of the change
 extends the cycle. A change time that the restart meets is handled after
 the walk: the list waits for its target with the change compare armed, and
-a swap in that time restarts the new list at once. A step or jump whose
+a swap in that time restarts the new list at once. A step whose
 first sample reaches the change time of a port that runs no list swaps and
 restarts in the same cycle, because the swap makes the list run. The port
 keeps o_mm_hold at its value from before the restart and shows the hold of
 the list again when the restart ends.
 
 The port scheduler applies the operation of each entry in the cycle the
-entry starts (o_entry_start). An entry that no sample falls in never starts
-in this sense, because the cycle end or the swap is taken ahead of an entry
-end met by the same sample. The engine therefore gives, with the entry
-start, a lead operation that the port applies first. It is the operation of
-the entry that the cycle end cut. At a swap it is that of the first entry of
-an oper cycle that started before the change time, or else that of the entry
-that the change cut, if that entry starts before the change time. The entry
-end is compared with the change time in halves every cycle, ready for that
-test. After a restart the lead carries the operation kept by the walk. Only
-hold and release are passed as a lead.
-
-One sample can meet two such entries: a last entry that the cycle end cut
-and entry 0 of the next cycle, which a change 1 or 2 ns after its start
-cuts. The swap then passes the operation of entry 0 when it moves the hold,
-and else that of the cut entry. Hold and release each set the hold to a
-fixed value, so the later of the two is their net value and no pulse of the
-earlier one is shown.
+entry is shown (o_entry_start). When one sample reaches several records,
+the entries of the earlier ones are never shown, and the queue passes the
+last hold or release among their operations as the lead operation, which
+the port applies first. This covers a last entry that the cycle end cut, and
+entry 0 of a cycle that a change 1 or 2 ns after its start cut. A record of
+an entry that a change meets at or before its start is never written. After
+a restart, the record of the entry found carries the operation kept by the
+walk as its lead. Hold and release each set the hold to a fixed value, so
+the later of two is their net value and no pulse of the earlier one is
+shown.
 
 4 Storage and Timing
 ====================
