@@ -77,6 +77,7 @@ class Env {
   void     set_reset(bool asserted);
   uint64_t wait_init();
   void     reset(int cycles = 16);
+  void     move_time(int64_t advance_ns);
 
   // registers
   void     start_write(uint32_t address, uint32_t data, uint8_t strobes = 0xF);

@@ -123,18 +123,29 @@ class TxMac {
 };
 
 // ----------------------------------------------------------------------------
-// Time unit: about 2.083 ns per cycle, can step
+// Time unit: about 2.083 ns per cycle, can step and move
 // ----------------------------------------------------------------------------
 class TimeUnit {
  public:
-  explicit TimeUnit(uint64_t start_ns = 1000000000ull) : units_(start_ns * 3000) {}
+  explicit TimeUnit(uint64_t start_ns = 1000000000ull) : units_(start_ns * 3000), sampled_(start_ns) {}
   uint64_t ns() const { return units_ / 3000; }
   uint64_t units() const { return units_; }
-  void     advance() { units_ += UNITS_PER_CYCLE; }
+  void     advance() {
+    sampled_ = ns();
+    units_ += UNITS_PER_CYCLE;
+  }
   void     step(int64_t delta_ns) { units_ += static_cast<uint64_t>(delta_ns * 3000); }
+
+  // the time sampled in the last cycle, and the advance of the next sample
+  uint64_t last_sample() const { return sampled_; }
+  int64_t  next_advance() const { return static_cast<int64_t>(ns() - sampled_); }
+  // The next sample lies advance_ns after the last one, and the samples
+  // after it keep their place on the 480 MHz grid.
+  void     move(int64_t advance_ns) { step(advance_ns - next_advance()); }
 
  private:
   uint64_t units_;
+  uint64_t sampled_;
 };
 
 }  // namespace tb

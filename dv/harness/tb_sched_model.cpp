@@ -21,17 +21,20 @@ void SchedModel::reset() {
     port.qmax_sdu.fill(1518);
   }
   expect_.fill(PortExpect{});
-  step_threshold_ = 1000;
+  step_threshold_ = STEP_THRESH_RESET;
   have_time_      = false;
   last_time_      = 0;
   steps_          = 0;
-  jumps_          = 0;
 }
 
 void SchedModel::on_write(uint32_t address, uint32_t data) {
   if ((address & 0xF0000u) != RBT_SCHED_BASE) return;
   uint32_t offset = address & 0xFFFFu;
   if (offset == (RBT_SCH_TIME_STEP_THRESH & 0xFFFFu)) {
+    if (data > STEP_THRESH_MAX)
+      throw Failure(format("TIME_STEP_THRESH answered OKAY to a write of %u, above its limit of %u ns (Interface "
+                           "Specification, section 6.7)",
+                           data, STEP_THRESH_MAX));
     step_threshold_ = data;
     return;
   }
@@ -318,20 +321,23 @@ void SchedModel::restart_done(int index) {
   port.hold_known   = expect_[index].hold >= 0;
 }
 
-// A step (backward, or forward past the threshold) and a jump (forward past
-// JUMP_NS within the threshold) both restart every running port list, and
-// the ops of the entries they pass are not applied. Only steps are counted.
+// A step (backward, or forward past the threshold) restarts every running
+// port list, and the ops of the entries it passes are not applied. A
+// forward advance up to the threshold is ordinary time.
 bool SchedModel::advance(uint64_t time_ns) {
   bool step = have_time_ && (time_ns < last_time_ || time_ns - last_time_ > step_threshold_);
-  bool jump = have_time_ && !step && time_ns - last_time_ > JUMP_NS;
   if (step) steps_++;
-  if (jump) jumps_++;
 
   for (int p = 0; p < NUM_PORTS; p++) {
     Port& port = ports_[p];
+    if (step && port.enable && port.pending && time_ns < port.change && last_time_ < port.change &&
+        port.change - last_time_ < CHANGE_MADE_NS)
+      throw Failure(format("not modelled: a time step %llu ns before the change time of port %d, which the step "
+                           "keeps made (List Change)",
+                           (unsigned long long)(port.change - last_time_), p));
 
     // entry starts in (last, now], the change included
-    if (have_time_ && !step && !jump && port.enable && !port.restart_hold) {
+    if (have_time_ && !step && port.enable && !port.restart_hold) {
       uint64_t time = last_time_ + 1;
       while (time <= time_ns) {
         GateSegment part = segment(p, time);
@@ -342,7 +348,7 @@ bool SchedModel::advance(uint64_t time_ns) {
     }
     if (port.enable && port.pending && time_ns >= port.change) swap(port);
 
-    bool restarting = (step || jump) && port.enable && port.running;
+    bool restarting = step && port.enable && port.running;
     if (restarting) {
       port.restart_hold = preempt_en_;
       port.has_previous = false;
@@ -384,8 +390,7 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
   if (times_.size() != TIME_RING) times_.assign(TIME_RING, 0);
   times_[cycle & (TIME_RING - 1)] = time_ns;
   checked_cycles_at_               = cycle;
-  uint64_t jumps = model_.jumps();
-  bool     step  = model_.advance(time_ns) || model_.jumps() != jumps;
+  bool step = model_.advance(time_ns);
   if (!model_.any_seen()) return;
   checked_cycles++;
 
@@ -437,7 +442,7 @@ void GateChecker::sample(uint64_t cycle, uint64_t time_ns, uint64_t gate_bits, u
       uint64_t elapsed = cycle - restart_from_[p];
       if (gates == 0 || (elapsed < 3 && match)) {
         if (elapsed > RESTART_LIMIT && (first.gates | second.gates)) {
-          mismatch(format("port %d: gates still closed %llu cycles after a time step or jump (expected 0x%02x, "
+          mismatch(format("port %d: gates still closed %llu cycles after a time step (expected 0x%02x, "
                           "restart limit %llu cycles, Time Steps)",
                           p, (unsigned long long)elapsed, first.gates, (unsigned long long)RESTART_LIMIT));
           restarting_[p] = false;
@@ -467,7 +472,7 @@ void GateChecker::mismatch(const std::string& reason) {
 std::string GateChecker::describe(int p) const {
   const ScheduleList& oper = model_.oper(p);
   std::string text = format(" (list running %d, base %llu, cycle %u, ext %u, %zu entries, pending %d at %llu, "
-                            "swaps %llu, last step or jump %lld cycles ago)",
+                            "swaps %llu, last step %lld cycles ago)",
                             model_.running(p), (unsigned long long)oper.base, oper.cycle, oper.ext,
                             oper.entries.size(), model_.pending(p), (unsigned long long)model_.pending_time(p),
                             (unsigned long long)model_.swap_count(p),

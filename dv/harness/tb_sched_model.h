@@ -76,8 +76,12 @@ class SchedModel {
   // The admission controller refused the change, so nothing is pending.
   void     refuse_change(int port) { ports_[port].pending = false; }
 
-  // forward advance above which a sample that is no step is a jump, ns
-  static constexpr uint64_t JUMP_NS = 3;
+  // TIME_STEP_THRESH after reset and the largest value it takes, ns
+  static constexpr uint32_t STEP_THRESH_RESET = 16;
+  static constexpr uint32_t STEP_THRESH_MAX   = 16;
+  // A list change is made once a sample lies less than this before its
+  // change time, and a step after that keeps it made, ns.
+  static constexpr uint64_t CHANGE_MADE_NS    = 48;
 
   // One sample of i_time_ns; returns true when it is a time step
   bool advance(uint64_t time_ns);
@@ -103,7 +107,6 @@ class SchedModel {
   uint32_t    qmax_sdu(int port, int cls) const { return ports_[port].qmax_sdu[cls]; }
   const ShaperConfig& shaper(int port, int index) const { return ports_[port].shaper[index]; }
   uint64_t    steps() const { return steps_; }
-  uint64_t    jumps() const { return jumps_; }
 
  private:
   struct Epoch {
@@ -155,11 +158,10 @@ class SchedModel {
   void        swap(Port& port);
 
   bool       preempt_en_;
-  uint32_t   step_threshold_ = 1000;
+  uint32_t   step_threshold_ = STEP_THRESH_RESET;
   bool       have_time_      = false;
   uint64_t   last_time_      = 0;
   uint64_t   steps_          = 0;
-  uint64_t   jumps_          = 0;
   std::array<Port, NUM_PORTS>       ports_;
   std::array<PortExpect, NUM_PORTS> expect_;
 };

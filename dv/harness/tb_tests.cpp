@@ -832,26 +832,28 @@ static void test_time_step(Env& env) {
         format("TIME reads %llu ns, outside the %llu to %llu ns of the access", (unsigned long long)seen,
                (unsigned long long)before, (unsigned long long)after));
 
-  // steps under traffic, the threshold decides
+  // Steps and moves under traffic, the threshold decides. The advance is
+  // that of the sample, so the moves meet the threshold exactly.
   struct Step {
-    int64_t  delta;
+    int64_t  advance;
     uint32_t threshold;
     bool     declared;
   };
   const Step steps[] = {
-      {-5000, 1000, true}, {2000, 1000, true}, {500, 1000, false}, {5000, 10000, false}, {20000, 10000, true},
+      {-5000, 16, true}, {2000, 16, true}, {16, 16, false}, {17, 16, true},
+      {9, 8, true},      {8, 8, false},    {4, 3, true},    {14, 16, false},
   };
   uint32_t expected = 0;
   for (const Step& step : steps) {
     env.write_ok(RBT_SCH_TIME_STEP_THRESH, step.threshold);
     for (int i = 0; i < 4; i++) env.send(i % 2, random_spec(env.rng, i % 2, i));
     env.run(300 + env.rng() % 500);
-    env.time.step(step.delta);
+    env.move_time(step.advance);
     env.run(50);
     if (step.declared) expected++;
     uint32_t count = env.read_ok(RBT_SCH_STEP_COUNT);
-    check(count == expected, format("STEP_COUNT reads %u after a step of %lld ns with threshold %u, expected %u",
-                                    count, (long long)step.delta, step.threshold, expected));
+    check(count == expected, format("STEP_COUNT reads %u after an advance of %lld ns with threshold %u, expected %u",
+                                    count, (long long)step.advance, step.threshold, expected));
   }
   env.finish();
 }

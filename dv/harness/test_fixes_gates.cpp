@@ -1,5 +1,5 @@
 // ============================================================================
-// test_fixes_gates.cpp : list bank reads, gate edges, hold entries, jumps
+// test_fixes_gates.cpp : list bank reads, gate edges, hold entries, steps
 // ============================================================================
 #include <algorithm>
 #include <array>
@@ -588,9 +588,9 @@ void test_hold_cut_entry_b(Env& env) {
 // ----------------------------------------------------------------------------
 namespace {
 
-// What one port showed after a jump
-struct JumpTrace {
-  uint64_t jump_cycle    = 0;
+// What one port showed after a step
+struct StepTrace {
+  uint64_t step_cycle    = 0;
   uint64_t settled_cycle = 0;
   uint64_t unsafe_cycles = 0;
   uint64_t open_cycles   = 0;
@@ -600,13 +600,14 @@ struct JumpTrace {
 }  // namespace
 
 // Lists of 40 entries of 16 to 40 ns on a 10 Gb/s and a 1 Gb/s port, the
-// second with hold and release entries, and forward jumps of 100 to 950 ns
-// within TIME_STEP_THRESH. Every jump restarts both lists.
+// second with hold and release entries, and forward steps of 100 to 950 ns,
+// far above TIME_STEP_THRESH at its reset value. Every step restarts both
+// lists and counts in STEP_COUNT.
 void test_gate_jump(Env& env) {
   begin(env);
   Verdict                 verdict;
   const std::vector<int>  ports = {0, 2};
-  const int               jumps = 12;
+  const int               steps = 12;
   const uint64_t          watch_cycles = GateChecker::RESTART_LIMIT + 50;
 
   std::vector<uint64_t> changes;
@@ -619,61 +620,73 @@ void test_gate_jump(Env& env) {
   for (size_t i = 0; i < ports.size(); i++) finish_change(env, ports[i], changes[i]);
   env.run(2000);
 
-  // Follows each port from the jump: cycles that show a class open which
+  // Follows each port from the step: cycles that show a class open which
   // the schedule closed at both allowed lags, cycles that show anything
   // but closed gates before the port follows the schedule again, and the
   // first cycle from which it does.
-  std::array<JumpTrace, NUM_PORTS> trace{};
+  std::array<StepTrace, NUM_PORTS> trace{};
   env.on_cycle_hook = [&] {
     uint64_t cycle = env.cycle;
     for (int p : ports) {
-      JumpTrace& item = trace[p];
-      if (!item.active || cycle < item.jump_cycle + 1) continue;
+      StepTrace& item = trace[p];
+      if (!item.active || cycle < item.step_cycle + 1) continue;
       uint8_t shown  = port_gates(env, p);
       uint8_t first  = env.model.sched.segment(p, env.gate_checker.time_at(cycle - 1)).gates;
       uint8_t second = env.model.sched.segment(p, env.gate_checker.time_at(cycle - 2)).gates;
-      bool    match  = shown == first || (cycle >= item.jump_cycle + 2 && shown == second);
+      bool    match  = shown == first || (cycle >= item.step_cycle + 2 && shown == second);
       if (match) {
         if (!item.settled_cycle) item.settled_cycle = cycle;
       } else {
         item.settled_cycle = 0;
         if (shown & ~(first | second)) item.unsafe_cycles++;
-        if (shown && cycle >= item.jump_cycle + 2) item.open_cycles++;
+        if (shown && cycle >= item.step_cycle + 2) item.open_cycles++;
       }
-      if (cycle > item.jump_cycle + watch_cycles) item.active = false;
+      if (cycle > item.step_cycle + watch_cycles) item.active = false;
     }
   };
 
   uint64_t    settle_max      = 0;
   uint64_t    unsafe_total    = 0;
   uint64_t    open_total      = 0;
-  int         unsafe_jumps    = 0;
-  int         late_jumps      = 0;
+  int         unsafe_steps    = 0;
+  int         late_steps      = 0;
   int         restarting_read = 0;
+  int         restarting_miss = 0;
   std::string first_bad;
-  for (int j = 0; j < jumps; j++) {
-    int64_t delta = 100 + j * 850 / (jumps - 1) + static_cast<int64_t>(env.rng() % 8);
-    delta         = std::min<int64_t>(delta, 950);
+  std::string first_miss;
+  for (int j = 0; j < steps; j++) {
+    int64_t advance = 100 + j * 850 / (steps - 1) + static_cast<int64_t>(env.rng() % 8);
+    advance         = std::min<int64_t>(advance, 950);
     env.run(200 + env.rng() % 500);
-    env.time.step(delta);
-    for (int p : ports) trace[p] = JumpTrace{env.cycle, 0, 0, 0, true};
+    env.move_time(advance);
+    for (int p : ports) trace[p] = StepTrace{env.cycle, 0, 0, 0, true};
     env.run(3);
-    for (int p : ports)
-      if (env.read_ok(RBT_SCH_LIST_STATUS(p)) & RBT_SCH_STATUS_RESTARTING) restarting_read++;
+
+    // LIST_STATUS must show the restart while the port still keeps its gates closed.
+    for (int p : ports) {
+      uint32_t status = env.read_ok(RBT_SCH_LIST_STATUS(p));
+      if (status & RBT_SCH_STATUS_RESTARTING) {
+        restarting_read++;
+      } else if (!trace[p].settled_cycle && restarting_miss++ == 0) {
+        first_miss = format("port %d: LIST_STATUS 0x%08x %llu cycles after a step of %lld ns, before the port "
+                            "followed its schedule again",
+                            p, status, (unsigned long long)(env.cycle - trace[p].step_cycle), (long long)advance);
+      }
+    }
     env.run_until([&] { return !trace[0].active && !trace[2].active; }, 4 * watch_cycles, "the end of the watch");
 
     for (int p : ports) {
-      const JumpTrace& item   = trace[p];
-      uint64_t         settle = item.settled_cycle ? item.settled_cycle - item.jump_cycle : ~0ull;
+      const StepTrace& item   = trace[p];
+      uint64_t         settle = item.settled_cycle ? item.settled_cycle - item.step_cycle : ~0ull;
       settle_max              = std::max(settle_max, settle);
       unsafe_total += item.unsafe_cycles;
       open_total += item.open_cycles;
-      if (item.unsafe_cycles) unsafe_jumps++;
-      if (settle > GateChecker::RESTART_LIMIT + 2) late_jumps++;
+      if (item.unsafe_cycles) unsafe_steps++;
+      if (settle > GateChecker::RESTART_LIMIT + 2) late_steps++;
       if ((item.unsafe_cycles || item.open_cycles || settle > GateChecker::RESTART_LIMIT + 2) && first_bad.empty())
-        first_bad = format("port %d, jump of %lld ns: schedule followed again %lld cycles after the jump, %llu "
+        first_bad = format("port %d, step of %lld ns: schedule followed again %lld cycles after the step, %llu "
                            "cycles with a class open that the schedule closed, %llu cycles open during the restart",
-                           p, (long long)delta, item.settled_cycle ? (long long)settle : -1ll,
+                           p, (long long)advance, item.settled_cycle ? (long long)settle : -1ll,
                            (unsigned long long)item.unsafe_cycles, (unsigned long long)item.open_cycles);
     }
   }
@@ -683,22 +696,30 @@ void test_gate_jump(Env& env) {
   open_all(env, ports, 4000);
   env.finish();
   report_gates(env);
-  env.figure("jumps", jumps, "jumps");
-  env.figure("jumps_seen_by_model", static_cast<double>(env.model.sched.jumps()), "jumps");
+  env.figure("steps", steps, "steps");
+  env.figure("steps_seen_by_model", static_cast<double>(env.model.sched.steps()), "steps");
   env.figure("restarts_seen", static_cast<double>(env.gate_checker.restarts), "ports");
   env.figure("restart_cycles_max", static_cast<double>(env.gate_checker.restart_max), "cycles");
-  env.figure("schedule_followed_after_jump_max", static_cast<double>(settle_max), "cycles");
+  env.figure("schedule_followed_after_step_max", static_cast<double>(settle_max), "cycles");
   env.figure("cycles_open_where_schedule_closed", static_cast<double>(unsafe_total), "cycles");
-  env.figure("jumps_with_open_where_closed", unsafe_jumps, "port jumps");
+  env.figure("steps_with_open_where_closed", unsafe_steps, "port steps");
   env.figure("cycles_open_during_restart", static_cast<double>(open_total), "cycles");
   env.figure("list_status_restarting_reads", restarting_read, "reads");
+  env.figure("list_status_restarting_missed", restarting_miss, "reads");
   env.figure("step_count", step_count, "steps");
-  verdict.expect(first_bad.empty(), format("%d port jumps showed a class open that the schedule closed, %d took "
+  verdict.expect(env.model.sched.steps() == static_cast<uint64_t>(steps),
+                 format("testbench: the model declared %llu steps, %d were made",
+                        (unsigned long long)env.model.sched.steps(), steps));
+  verdict.expect(first_bad.empty(), format("%d port steps showed a class open that the schedule closed, %d took "
                                            "more than %llu cycles, first: %s",
-                                           unsafe_jumps, late_jumps, (unsigned long long)GateChecker::RESTART_LIMIT,
+                                           unsafe_steps, late_steps, (unsigned long long)GateChecker::RESTART_LIMIT,
                                            first_bad.c_str()));
-  verdict.expect(step_count == 0, format("STEP_COUNT reads %u after jumps within TIME_STEP_THRESH, expected 0",
-                                         step_count));
+  verdict.expect(restarting_miss == 0, format("%d LIST_STATUS reads without bit 1 (restarting) during a restart, "
+                                              "first: %s",
+                                              restarting_miss, first_miss.c_str()));
+  verdict.expect(step_count == static_cast<uint32_t>(steps),
+                 format("STEP_COUNT reads %u after %d steps above TIME_STEP_THRESH, expected %d", step_count, steps,
+                        steps));
   verdict.schedule(env);
   verdict.done();
 }

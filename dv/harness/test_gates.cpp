@@ -542,13 +542,14 @@ void test_gate_time_step(Env& env) {
   finish_change(env, 0, fast_change);
   finish_change(env, 2, slow_change);
 
-  // The advance of 600 ns lies within TIME_STEP_THRESH, so it is a jump: the
-  // lists restart as on a step, but STEP_COUNT does not count it.
+  // Every advance is that of one sample. Above TIME_STEP_THRESH (16 ns at
+  // reset) the lists restart and STEP_COUNT counts, and the move of 12 ns
+  // within it is ordinary time that the gates follow without a restart.
   struct Step {
-    int64_t delta;
+    int64_t advance;
     bool    declared;
   };
-  const Step steps[] = {{2300, true}, {-3700, true}, {600, false}, {-5, true}, {47000, true}, {-900, true}};
+  const Step steps[] = {{2300, true}, {-3700, true}, {600, true}, {12, false}, {-5, true}, {47000, true}, {-900, true}};
   int        index   = 0;
   uint64_t   declared = 0;
   for (const Step& step : steps) {
@@ -557,14 +558,14 @@ void test_gate_time_step(Env& env) {
 
     // frames on the wire at the step keep the schedule they started under
     uint64_t before = env.time.ns();
-    env.time.step(step.delta);
+    env.move_time(step.advance);
     uint64_t after = env.time.ns();
     wire.exempt_spans.push_back({std::min(before, after) - 20000, std::max(before, after) + 2000});
     if (step.declared) declared++;
     env.run(3000);
     uint32_t count = env.read_ok(RBT_SCH_STEP_COUNT);
-    check(count == declared, format("STEP_COUNT reads %u after a step of %lld ns, expected %llu", count,
-                                    (long long)step.delta, (unsigned long long)declared));
+    check(count == declared, format("STEP_COUNT reads %u after an advance of %lld ns, expected %llu", count,
+                                    (long long)step.advance, (unsigned long long)declared));
   }
 
   // A step back while a change is pending keeps its change time.
@@ -584,7 +585,6 @@ void test_gate_time_step(Env& env) {
   env.finish();
   report_gates(env);
   env.figure("steps_declared", static_cast<double>(env.model.sched.steps()), "steps");
-  env.figure("jumps", static_cast<double>(env.model.sched.jumps()), "jumps");
   env.figure("restarts_seen", static_cast<double>(env.gate_checker.restarts), "ports");
   env.figure("restart_cycles_max", static_cast<double>(env.gate_checker.restart_max), "cycles");
   wire.report("wire");
