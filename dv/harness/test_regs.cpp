@@ -26,8 +26,8 @@ enum class Kind { ro, rw, wo, w1c };
 
 // One register, repeated count times at stride and, inside that, inner
 // times at inner_stride. Patterns replace the default write values where the
-// field has a legal range. A read-only register with an unknown reset value
-// has known_reset false.
+// field has a legal range, and refused values lie outside it. A read-only
+// register with an unknown reset value has known_reset false.
 struct Register {
   const char*           name;
   uint32_t              address;
@@ -41,6 +41,7 @@ struct Register {
   std::vector<uint32_t> patterns     = {};
   bool                  known_reset  = true;
   bool                  no_write     = false;
+  std::vector<uint32_t> refused      = {};
 };
 
 // ----------------------------------------------------------------------------
@@ -167,8 +168,8 @@ std::vector<Register> register_map(const Env& env) {
       {"ADMIN_INTERVAL", RBT_SCH_ADMIN_ENTRY(0, 0) + 4, Kind::rw, 0, ALL_ONES, 8, 0x1000, 128, 8},
       {"OPER_ENTRY", RBT_SCH_OPER_ENTRY(0, 0), Kind::ro, 0, ALL_ONES, 8, 0x1000, 128, 8},
       {"OPER_INTERVAL", RBT_SCH_OPER_ENTRY(0, 0) + 4, Kind::ro, 0, ALL_ONES, 8, 0x1000, 128, 8},
-      {"TIME_STEP_THRESH", RBT_SCH_TIME_STEP_THRESH, Kind::rw, 1000, ALL_ONES, 1, 0, 1, 0,
-       {0xFFFFFFFF, 0x5A5A5A5A, 0xA5A5A5A5}},
+      {"TIME_STEP_THRESH", RBT_SCH_TIME_STEP_THRESH, Kind::rw, 16, ALL_ONES, 1, 0, 1, 0, {16, 0, 3, 10}, true, false,
+       {17, 1000, ALL_ONES}},
       {"TIME_LO", RBT_SCH_TIME_LO, Kind::ro, 0, ALL_ONES, 1, 0, 1, 0, {}, false},
       {"TIME_HI", RBT_SCH_TIME_HI, Kind::ro, 0, ALL_ONES, 1, 0, 1, 0, {}, false},
       {"STEP_COUNT", RBT_SCH_STEP_COUNT, Kind::ro, 0, ALL_ONES},
@@ -316,6 +317,17 @@ class RegisterBench {
           if (value != (pattern & reg.mask))
             fail(format("%s[%d]: reads 0x%08x after a write of 0x%08x, expected 0x%08x", reg.name, index, value,
                         pattern, pattern & reg.mask));
+        }
+
+        // values out of range answer SLVERR and change nothing
+        for (uint32_t value : reg.refused) {
+          uint32_t before = read(address, resp);
+          resp            = write(address, value);
+          if (resp != RESP_SLVERR)
+            fail(format("%s[%d]: write of 0x%08x answered %d, expected SLVERR", reg.name, index, value, resp));
+          uint32_t after = read(address, resp);
+          if (after != before)
+            fail(format("%s[%d]: write of 0x%08x changed 0x%08x to 0x%08x", reg.name, index, value, before, after));
         }
 
         // partial strobes change nothing
