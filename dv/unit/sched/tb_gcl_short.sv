@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_gcl_short.sv : gate list restarts with short entries and jumps
+// tb_gcl_short.sv : gate list restarts with short entries and steps
 // ============================================================================
 `timescale 1ns / 1ps
 module tb_gcl_short;
@@ -14,14 +14,15 @@ module tb_gcl_short;
   localparam int RESTART_LIMIT = 1000;
   localparam int MIN_INTERVAL_NS = 16;
   localparam int STEPS_PER_LIST = 8;
-  localparam int JUMPS_PER_LIST = 16;
+  localparam int FAR_STEPS_PER_LIST = 16;
+
+  // Interface Specification, Time: TIME_STEP_THRESH at reset
+  localparam int STEP_THRESH = 16;
 
   logic                  clk = 1'b0;
   logic                  rst_n;
   logic [    TIME_W-1:0] time_ns;
   logic                  time_step;
-  logic                  time_jump;
-  logic                  list_restart;
   logic [    TIME_W-1:0] admin_base;
   logic [INTERVAL_W-1:0] admin_cycle;
   logic [     NUM_W-1:0] admin_len;
@@ -69,15 +70,11 @@ module tb_gcl_short;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_time_ns    (time_ns),
-      .i_step_thresh(32'd1000),
+      .i_step_thresh(32'(STEP_THRESH)),
       .o_time_ns    (time_sampled),
       .o_time_step  (time_step),
-      .o_time_jump  (time_jump),
       .o_step_count (step_count)
   );
-
-  // Interface Specification, Time: a port list restarts on a step or a jump.
-  assign list_restart = time_step || time_jump;
 
   rbt_gcl_engine #(
       .LEN      (LEN),
@@ -86,7 +83,7 @@ module tb_gcl_short;
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_time_ns        (time_ns),
-      .i_time_step      (list_restart),
+      .i_time_step      (time_step),
       .i_admin_base     (admin_base),
       .i_admin_cycle    (admin_cycle),
       .i_admin_ext      ('0),
@@ -135,9 +132,9 @@ module tb_gcl_short;
   longint unsigned step_to_ns;
   bit              step_req;
   int              steps_sent;
-  longint unsigned jump_ns;
-  bit              jump_req;
-  int              jumps_sent;
+  longint unsigned far_ns;
+  bit              far_req;
+  int              far_sent;
   int              cycles;
 
   always @(posedge clk) begin
@@ -147,10 +144,10 @@ module tb_gcl_short;
       time_fs  = step_to_ns * 1_000_000;
       step_req = 1'b0;
       steps_sent++;
-    end else if (jump_req) begin
-      time_fs  = time_fs + jump_ns * 1_000_000;
-      jump_req = 1'b0;
-      jumps_sent++;
+    end else if (far_req) begin
+      time_fs = time_fs + far_ns * 1_000_000;
+      far_req = 1'b0;
+      far_sent++;
     end else begin
       time_fs = time_fs + CYCLE_FS;
     end
@@ -225,8 +222,8 @@ module tb_gcl_short;
         errors++;
         $error("gates not closed at the first sample after the step");
       end
-      step_seen = list_restart;
-      if (list_restart) begin
+      step_seen = time_step;
+      if (time_step) begin
         in_restart  = 1'b1;
         restart_age = 0;
         restarts++;
@@ -286,7 +283,7 @@ module tb_gcl_short;
     KIND_RANDOM,
     KIND_MINIMUM,
     KIND_ABOVE,
-    KIND_JUMP
+    KIND_FAR
   } kind_e;
 
   task automatic load_list(input int n, input kind_e kind);
@@ -300,7 +297,7 @@ module tb_gcl_short;
         KIND_ONE:     admin_m.intv[i] = cycles_ns(1);
         KIND_RANDOM:  admin_m.intv[i] = cycles_ns($urandom_range(1, 6));
         KIND_MINIMUM: admin_m.intv[i] = MIN_INTERVAL_NS;
-        KIND_JUMP:    admin_m.intv[i] = $urandom_range(MIN_INTERVAL_NS, 40);
+        KIND_FAR:     admin_m.intv[i] = $urandom_range(MIN_INTERVAL_NS, 40);
         default:      admin_m.intv[i] = $urandom_range(MIN_INTERVAL_NS, 3 * MIN_INTERVAL_NS);
       endcase
       admin_m.pay[i] = PAYLOAD_W'($urandom_range(0, 255));
@@ -342,26 +339,26 @@ module tb_gcl_short;
     wait_ns(3000);
   endtask
 
-  task automatic jump_by(input longint delta);
-    jump_ns  = delta;
-    jump_req = 1'b1;
+  task automatic far_step_by(input longint delta);
+    far_ns  = delta;
+    far_req = 1'b1;
     @(posedge clk);
     wait_ns(3000);
   endtask
 
-  // Forward moves below the step threshold that pass many entries
-  task automatic run_jumps(input int n);
+  // Forward steps of a few hundred ns that pass many entries
+  task automatic run_far_steps(input int n);
     full_check = 1'b0;
-    load_list(n, KIND_JUMP);
+    load_list(n, KIND_FAR);
     do_commit();
     full_check = 1'b1;
     wait_ns(2000);
-    for (int s = 0; s < JUMPS_PER_LIST; s++) jump_by(longint'($urandom_range(100, 950)));
+    for (int s = 0; s < FAR_STEPS_PER_LIST; s++) far_step_by(longint'($urandom_range(100, 950)));
   endtask
 
   task automatic run_list(input int n, input kind_e kind);
     bit compliant;
-    compliant  = (kind == KIND_MINIMUM || kind == KIND_ABOVE || kind == KIND_JUMP);
+    compliant  = (kind == KIND_MINIMUM || kind == KIND_ABOVE || kind == KIND_FAR);
     full_check = full_check && compliant;
     load_list(n, kind);
     do_commit();
@@ -381,8 +378,8 @@ module tb_gcl_short;
     time_ns      = 10_000_000;
     step_req     = 1'b0;
     steps_sent   = 0;
-    jump_req     = 1'b0;
-    jumps_sent   = 0;
+    far_req      = 1'b0;
+    far_sent     = 0;
     rst_n        = 1'b0;
     commit       = 1'b0;
     mem_req      = 1'b0;
@@ -418,18 +415,18 @@ module tb_gcl_short;
     run_list(20, KIND_ABOVE);
     run_list(LEN, KIND_ABOVE);
 
-    // jumps of 100 to 950 ns through a list of 40 entries of 16 to 40 ns
-    run_jumps(40);
-    run_jumps(40);
+    // steps of 100 to 950 ns through a list of 40 entries of 16 to 40 ns
+    run_far_steps(40);
+    run_far_steps(40);
 
-    if (step_count != steps_sent) begin
+    if (step_count != steps_sent + far_sent) begin
       errors++;
-      $error("%0d steps declared, expected %0d", step_count, steps_sent);
+      $error("%0d steps declared, expected %0d", step_count, steps_sent + far_sent);
     end
     $display(
-        "checked %0d cycles, %0d restarts (%0d steps, %0d jumps), longest %0d cycles, %0d errors",
-        checked, restarts, steps_sent, jumps_sent, restart_max, errors);
-    if (errors == 0 && checked > 10000 && restarts == steps_sent + jumps_sent)
+        "checked %0d cycles, %0d restarts (%0d steps, %0d far steps), longest %0d cycles, %0d errors",
+        checked, restarts, steps_sent, far_sent, restart_max, errors);
+    if (errors == 0 && checked > 10000 && restarts == steps_sent + far_sent)
       $display("TEST PASSED");
     else $error("TEST FAILED");
     $finish;

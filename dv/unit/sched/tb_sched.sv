@@ -117,6 +117,11 @@ module tb_sched
   int              steps_driven;
   int              step_pulses;
   int              last_step_cycle;
+  longint          move_ns;
+  bit              move_req;
+  bit              moved;
+  int              moves_driven;
+  longint          sent            [           7];
 
   always @(posedge clk) begin
     cycles <= cycles + 1;
@@ -125,17 +130,30 @@ module tb_sched
     raw_hist[2] = raw_hist[1];
     raw_hist[1] = raw_hist[0];
     raw_hist[0] = longint'(time_ns);
-    if (step_req) begin
+    for (int k = 6; k > 0; k--) sent[k] = sent[k-1];
+    sent[0] = longint'(time_ns);
+    // A move below the threshold waits for six advances of 2 ns before it,
+    // so that it counts as 3 ns in a window of 15 ns.
+    moved   = 1'b0;
+    if (move_req && sent[0] - sent[6] <= 12) begin
+      step_to_ns = sent[0] + move_ns;
+      move_req   = 1'b0;
+      moved      = 1'b1;
+      moves_driven++;
+    end
+    if (step_req || moved) begin
       // frames on the wire keep their place relative to the new time
       automatic longint delta_ps = longint'(step_to_ns) * 1000 - longint'(time_fs / 1000);
       foreach (wire_free[ch]) begin
         wire_free[ch] += delta_ps;
         foreach (done_at[ch][i]) done_at[ch][i] += delta_ps;
       end
-      time_fs  = longint'(step_to_ns) * 1_000_000;
+      time_fs = longint'(step_to_ns) * 1_000_000;
+      if (step_req) begin
+        steps_driven++;
+        last_step_cycle = cycles;
+      end
       step_req = 1'b0;
-      steps_driven++;
-      last_step_cycle = cycles;
     end else begin
       time_fs = time_fs + CYCLE_FS;
     end
@@ -757,6 +775,13 @@ module tb_sched
     repeat (2) @(posedge clk);
   endtask
 
+  task automatic do_move(input longint ns);
+    move_ns  = ns;
+    move_req = 1'b1;
+    while (move_req) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
+
   task automatic wait_ns(input longint ns);
     longint t_end;
     t_end = now() + ns;
@@ -852,8 +877,16 @@ module tb_sched
     rd_check(padr(6, 'h044), 32'd0);
     wr(padr(6, 'h044), 32'd1, 1'b1);
     rd_check(padr(7, 'h07C), 32'd1518);
-    rd_check('h8000, 32'd1000);
+    rd_check('h8000, 32'd16);
     rd_check('h800C, 32'd0);
+    // TIME_STEP_THRESH takes 0 to 16
+    wr('h8000, 32'd17, 1'b1);
+    wr('h8000, 32'hFFFF_FFFF, 1'b1);
+    rd_check('h8000, 32'd16);
+    wr('h8000, 32'd3);
+    rd_check('h8000, 32'd3);
+    wr('h8000, 32'd16);
+    rd_check('h8000, 32'd16);
     rd(padr(2, 'h050), data, 1'b1);
     rd('h8010, data, 1'b1);
     rd('h9000, data, 1'b1);
@@ -1341,14 +1374,23 @@ module tb_sched
     wait_ns(20_000);
     do_step(now() - 1_234_567);
     wait_ns(20_000);
-    // a forward jump below the threshold is no step, but the list restarts
-    // from the first sample of the jump
+    // a forward step of 700 ns closes the gates from its first sample
     do_step(now() + 700);
     repeat (3) @(posedge clk);
-    `CHECK(gate_state[6] === 8'h00, ("gates %h after a jump, closed expected", gate_state[6]))
+    `CHECK(gate_state[6] === 8'h00,
+           ("gates %h after a step of 700 ns, closed expected", gate_state[6]))
     rd(padr(6, 'h018), status);
-    `CHECK(status[1], ("LIST_STATUS %h after a jump, restarting expected", status))
+    `CHECK(status[1], ("LIST_STATUS %h after a step of 700 ns, restarting expected", status))
     wait_ns(20_000);
+    // a forward move of exactly the threshold is ordinary time, which the
+    // gate checker follows without a restart
+    do_move(16);
+    rd(padr(6, 'h018), status);
+    `CHECK(!status[1], ("LIST_STATUS %h after a move of 16 ns, running expected", status))
+    rd('h800C, count);
+    `CHECK(count == 3 && step_pulses == 3 && moves_driven == 1,
+           ("steps counted %0d, pulses %0d after a move of 16 ns", count, step_pulses))
+    wait_ns(5_000);
     // a pending change keeps its time across a step
     write_list(6, now() + 30_000, 10_000, 0, 4, g1, i1);
     commit_list(6, 1'b1);
@@ -1357,7 +1399,7 @@ module tb_sched
     wait_swap(6);
     wait_ns(20_000);
     rd('h800C, count);
-    `CHECK(count == 3 && step_pulses == 3, ("steps counted %0d, pulses %0d", count, step_pulses))
+    `CHECK(count == 4 && step_pulses == 4, ("steps counted %0d, pulses %0d", count, step_pulses))
   endtask
 
   task automatic test_cbs();
@@ -1768,6 +1810,9 @@ module tb_sched
     time_fs         = 64'd5_000_000_000;
     time_ns         = 5000;
     step_req        = 1'b0;
+    move_req        = 1'b0;
+    moves_driven    = 0;
+    sent            = '{default: 0};
     rst_n           = 1'b0;
     cfg_req         = '0;
     sum_req         = 1'b0;
