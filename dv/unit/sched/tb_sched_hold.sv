@@ -13,6 +13,15 @@ module tb_sched_hold;
   localparam int RESTART_LIMIT = 1000;
   localparam logic [7:0] ADMIN_GATES = 8'hFF;
 
+  // Interface Specification, Time and Gate Control Lists: TIME_STEP_THRESH
+  // at reset, and the time of a 480 MHz clock whose moves count as 3 ns
+  localparam longint STEP_THRESH = 16;
+  localparam longint MOVE_MIN_NS = 4;
+  localparam longint MOVE_COUNTED_NS = 3;
+  localparam longint TIGHT_WINDOW_NS = 15;
+  localparam int WINDOW = 7;
+  localparam int MOVE_SPACING = 256;
+
   // Interface Specification, Gate Control Lists: operation codes
   localparam logic [1:0] OP_SET = 2'd0;
   localparam logic [1:0] OP_HOLD = 2'd1;
@@ -22,8 +31,6 @@ module tb_sched_hold;
   logic                                                     rst_n;
   logic  [     TIME_W-1:0]                                  time_ns;
   logic                                                     time_step;
-  logic                                                     time_jump;
-  logic                                                     list_restart;
   logic  [     TIME_W-1:0]                                  admin_base;
   logic  [ INTERVAL_W-1:0]                                  admin_cycle;
   logic  [ INTERVAL_W-1:0]                                  admin_ext;
@@ -75,15 +82,11 @@ module tb_sched_hold;
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_time_ns    (time_ns),
-      .i_step_thresh(32'd1000),
+      .i_step_thresh(32'(STEP_THRESH)),
       .o_time_ns    (time_sampled),
       .o_time_step  (time_step),
-      .o_time_jump  (time_jump),
       .o_step_count (step_count)
   );
-
-  // The port lists restart on a step or a jump, as in the scheduler.
-  assign list_restart = time_step || time_jump;
 
   rbt_sched_port #(
       .PREEMPT_EN(1'b1),
@@ -92,7 +95,7 @@ module tb_sched_hold;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_time_raw     (time_ns),
-      .i_time_step    (list_restart),
+      .i_time_step    (time_step),
       .i_gate_enable  (1'b1),
       .i_admin_gates  (ADMIN_GATES),
       .i_admin_base   (admin_base),
@@ -162,25 +165,57 @@ module tb_sched_hold;
   longint unsigned align_fs;
   bit              align_req;
   longint unsigned gap_fs;
+  bit              move_armed;
+  longint          move_target;
+  longint          move_most;
+  int              moves_done;
+  int              last_big_cycle;
+  longint          sent           [WINDOW];
   int              cycles;
 
+  // A move lands on its target from the first sample that lies move_most ns
+  // or less before it and follows six advances of 2 ns, so that the move
+  // counts as 3 ns in a window of 15 ns. The clock phase starts again at the
+  // target, which puts the next 3 ns advance 13 cycles after the move.
+  function automatic bit move_fits(longint now_ns);
+    longint distance;
+    distance = move_target - now_ns;
+    return distance >= MOVE_MIN_NS && distance <= move_most
+        && cycles - last_big_cycle >= MOVE_SPACING
+        && now_ns - sent[WINDOW-1] + MOVE_COUNTED_NS <= TIGHT_WINDOW_NS;
+  endfunction
+
   always @(posedge clk) begin
+    longint now_ns;
+    longint next_ns;
     cycles <= cycles + 1;
     if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
+    now_ns = longint'(time_ns);
+    for (int k = WINDOW - 1; k > 0; k--) sent[k] = sent[k-1];
+    sent[0] = now_ns;
+
     if (step_req) begin
       time_fs  = step_to_ns * 1_000_000;
       step_req = 1'b0;
+    end else if (move_armed && move_fits(now_ns)) begin
+      time_fs    = longint'(move_target) * 1_000_000;
+      move_armed = 1'b0;
+      moves_done++;
     end else begin
       time_fs = time_fs + CYCLE_FS;
       // Some later sample is made to equal align_fs. The sample where the
-      // phase moves advances by 0 to 2 ns, which is neither a step nor a jump.
+      // phase moves advances by 0 to 2 ns.
       if (align_req && time_fs + 64'd40_000_000 >= align_fs) begin
         gap_fs = (align_fs - time_fs) % CYCLE_FS;
         if (gap_fs != 0) time_fs = time_fs + gap_fs - CYCLE_FS;
         align_req = 1'b0;
       end
     end
-    time_ns <= time_fs / 1_000_000;
+
+    next_ns = longint'(time_fs / 1_000_000);
+    if (next_ns - now_ns >= MOVE_MIN_NS || next_ns < now_ns) last_big_cycle = cycles;
+    if (move_armed && move_target - next_ns < MOVE_MIN_NS) move_armed = 1'b0;
+    time_ns <= TIME_W'(next_ns);
   end
 
   // --------------------------------------------------------------------------
@@ -250,7 +285,16 @@ module tb_sched_hold;
     else next_at = cyc_start + acc;
   endfunction
 
+  // An operation entry that ends at or before the sample that applies it
+  // holds no sample. A sample that applies two operations shows their net.
+  int hidden_ops;
+  int net_samples;
+
   function automatic void advance(longint t);
+    int           ops;
+    longint       entry_end;
+    logic   [1:0] op;
+    ops = 0;
     forever begin
       if (cur_seg + 1 < num_segs && seg_time[cur_seg+1] <= t
           && (cur_seg == 0 || seg_time[cur_seg+1] <= next_at)) begin
@@ -265,13 +309,22 @@ module tb_sched_hold;
         end
         next_is_cycle = 1'b0;
         gates_m = seg_list[cur_seg].gates[next_idx];
-        apply_op(seg_list[cur_seg].op[next_idx]);
+        op = seg_list[cur_seg].op[next_idx];
+        apply_op(op);
         next_idx++;
         plan_next();
+        entry_end = next_at;
+        if (cur_seg + 1 < num_segs && seg_time[cur_seg+1] < entry_end)
+          entry_end = seg_time[cur_seg+1];
+        if (op == OP_HOLD || op == OP_RELEASE) begin
+          ops++;
+          if (entry_end <= t) hidden_ops++;
+        end
       end else begin
         break;
       end
     end
+    if (ops >= 2) net_samples++;
   endfunction
 
   // Interface Specification, Time Steps: after a restart the list continues
@@ -355,6 +408,7 @@ module tb_sched_hold;
   int                    hold_moves;
   string                 case_name;
   int                    case_errors;
+  bit                    pair_check;
 
   always @(posedge clk) begin
     hist[2]    = hist[1];
@@ -366,10 +420,10 @@ module tb_sched_hold;
       if (step_seen && !restarting) begin
         errors++;
         case_errors++;
-        $error("%s: gates not closed at the first sample after the step or jump", case_name);
+        $error("%s: gates not closed at the first sample after the step", case_name);
       end
-      step_seen = list_restart;
-      if (list_restart) begin
+      step_seen = time_step;
+      if (time_step) begin
         in_restart  = 1'b1;
         restart_age = 0;
         hold_kept   = mm_hold;
@@ -423,11 +477,61 @@ module tb_sched_hold;
           if (errors < 40)
             $error("%s: t=%0d hold %b expected %b", case_name, hist[1], mm_hold, hold_m);
         end
+        // Interface Specification, Gate Control Lists: the hold changes in
+        // the same cycle as the gates of the entry shown
+        if (pair_check && !(gate_state === gates_m && mm_hold === hold_m)
+            && !(gate_state === gates_prev && mm_hold === hold_prev)) begin
+          errors++;
+          case_errors++;
+          if (errors < 40)
+            $error(
+                "%s: t=%0d gates %h and hold %b not of one sample, expected %h %b or %h %b",
+                case_name,
+                hist[1],
+                gate_state,
+                mm_hold,
+                gates_m,
+                hold_m,
+                gates_prev,
+                hold_prev
+            );
+        end
         if (hold_m != hold_seen) hold_edges++;
         hold_seen = hold_m;
         checked++;
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Time rule
+  // --------------------------------------------------------------------------
+  // While rule_on is set the time must advance by at most 15 ns over any
+  // seven cycles with each move counted as 3 ns, its moves 256 cycles
+  // apart. A broken rule is an error of the stimulus and fails the test.
+  bit     rule_on;
+  int     rule_errors;
+  longint rule_prev;
+  longint rule_counted   [WINDOW];
+  int     rule_last_move;
+
+  always @(posedge clk) begin
+    longint advance;
+    longint counted_sum;
+    advance   = longint'(time_ns) - rule_prev;
+    rule_prev = longint'(time_ns);
+    for (int k = WINDOW - 1; k > 0; k--) rule_counted[k] = rule_counted[k-1];
+    rule_counted[0] = (advance >= MOVE_MIN_NS) ? MOVE_COUNTED_NS : advance;
+    counted_sum     = 0;
+    for (int k = 0; k < WINDOW; k++) counted_sum += rule_counted[k];
+    if (rule_on && (advance < 0 || advance > STEP_THRESH || counted_sum > TIGHT_WINDOW_NS
+        || (advance >= MOVE_MIN_NS && cycles - rule_last_move < MOVE_SPACING))) begin
+      rule_errors++;
+      errors++;
+      $error("cycle %0d: time rule broken, advance %0d, seven cycles %0d counted", cycles, advance,
+             counted_sum);
+    end
+    if (advance >= MOVE_MIN_NS || advance < 0) rule_last_move = cycles;
   end
 
   // --------------------------------------------------------------------------
@@ -668,7 +772,7 @@ module tb_sched_hold;
     wait_until(seg_time[num_segs-1] + 1300);
     for (int n = 0; n < count; n++) begin
       wait_until(oper_start_after(longint'(time_ns)) + $urandom_range(0, 599));
-      move_time(((n % 2 == 0) ? $urandom_range(4, 999) : -$urandom_range(1, 999)));
+      move_time(((n % 2 == 0) ? $urandom_range(STEP_THRESH + 1, 999) : -$urandom_range(1, 999)));
       wait_until(longint'(time_ns) + 2000);
     end
     expected_restarts += count;
@@ -676,8 +780,8 @@ module tb_sched_hold;
 
   // Interface Specification, List Change: a change 350 ns after a cycle
   // start extends the cycle before it, whose entries 3 and 4 then run past
-  // its nominal end. Jumps place the restart target at points of the cycle
-  // before, in and after the extension.
+  // its nominal end. The smallest forward steps place the restart target at
+  // points of the cycle before, in and after the extension.
   task automatic restart_in_extension();
     static logic [1:0] ops[$] = '{OP_SET, OP_HOLD, OP_SET, OP_RELEASE, OP_SET};
     static logic [7:0] gates[$] = '{8'h01, 8'h02, 8'h04, 8'h08, 8'h10};
@@ -697,9 +801,9 @@ module tb_sched_hold;
       e = oper_start_after(longint'(time_ns) + 1200);
       request_change(e + 350);
       // Interface Specification, Time Steps: the restart finds the entry
-      // that holds the time 640 ns after the first sample of the jump.
-      wait_until(e + aims[k] - 640 - 4);
-      move_time(4);
+      // that holds the time 640 ns after the first sample of the step.
+      wait_until(e + aims[k] - 640 - (STEP_THRESH + 1));
+      move_time(STEP_THRESH + 1);
       wait_change_done();
       wait_until(longint'(time_ns) + 2000);
       expected_restarts++;
@@ -727,13 +831,13 @@ module tb_sched_hold;
     end
   endfunction
 
-  // Interface Specification, Time Steps: a jump that reaches the change time
+  // Interface Specification, Time Steps: a step that reaches the change time
   // of the first list, while no list runs
-  task automatic jump_to_first_list();
-    static longint jumps[$] = '{950, 300, 20, 12};
+  task automatic step_to_first_list();
+    static longint sizes[$] = '{950, 300, 20, STEP_THRESH + 1};
     longint c;
-    case_name = "jump to first list";
-    foreach (jumps[k]) begin
+    case_name = "step to first list";
+    foreach (sizes[k]) begin
       for (int n = 0; n < 3; n++) begin
         reset_port();
         make_long_list();
@@ -741,19 +845,43 @@ module tb_sched_hold;
         c = longint'(time_ns) + 1000;
         request_change(c);
         wait_until(c - 10 + n);
-        move_time(jumps[k]);
+        move_time(sizes[k]);
         wait_until(longint'(time_ns) + 3000);
         expected_restarts++;
       end
     end
   endtask
 
-  // Interface Specification, Time Steps: a 4 ns jump before a pending change,
-  // with the restart target before or past the change time
-  task automatic jump_before_change();
+  // A move onto the change time of the first list, while no list runs,
+  // starts it at entry 0 without a restart. The move lands 1 ns before, on
+  // or 1 ns after the change time.
+  task automatic move_to_first_list();
+    static longint sizes[$] = '{STEP_THRESH, 12, MOVE_MIN_NS + 2};
+    longint        c;
+    bit            made;
+    case_name = "move to first list";
+    rule_on   = 1'b1;
+    foreach (sizes[k]) begin
+      for (int n = 0; n < 6; n++) begin
+        reset_port();
+        make_long_list();
+        load_list(long_ops, long_gates, long_intvs, long_cycle);
+        c = longint'(time_ns) + 1000;
+        request_change(c);
+        move_onto(c + n % 3 - 1, sizes[k], made);
+        wait_until(longint'(time_ns) + 3000);
+      end
+    end
+    rule_on = 1'b0;
+  endtask
+
+  // Interface Specification, Time Steps: the smallest forward step before a
+  // pending change, with the restart target before or past the change time.
+  // The step starts 4 ns after c - lead.
+  task automatic step_before_change();
     static longint leads[$] = '{100, 300, 500, 620, 700, 900};
     longint c;
-    case_name = "jump before change";
+    case_name = "step before change";
     foreach (leads[k]) begin
       for (int n = 0; n < 3; n++) begin
         make_long_list();
@@ -764,13 +892,130 @@ module tb_sched_hold;
         load_list(long_ops, long_gates, long_intvs, long_cycle);
         c = longint'(time_ns) + 1200 + 17 * n;
         request_change(c);
-        wait_until(c - leads[k]);
-        move_time(4);
+        wait_until(c - leads[k] + MOVE_MIN_NS - (STEP_THRESH + 1));
+        move_time(STEP_THRESH + 1);
         wait_change_done();
         wait_until(longint'(time_ns) + 3000);
         expected_restarts++;
       end
     end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Moves
+  // --------------------------------------------------------------------------
+  int moves_missed;
+
+  task automatic move_onto(input longint target, input longint most, output bit made);
+    int done_before;
+    while (cycles - last_big_cycle < MOVE_SPACING) @(posedge clk);
+    @(negedge clk);
+    move_target = target;
+    move_most   = most;
+    move_armed  = 1'b1;
+    done_before = moves_done;
+    while (move_armed) @(posedge clk);
+    made = (moves_done != done_before);
+    if (!made) moves_missed++;
+  endtask
+
+  function automatic longint entry_offset(list_t l, int i);
+    longint acc;
+    acc = 0;
+    for (int k = 0; k < i; k++) acc += l.intv[k];
+    return acc;
+  endfunction
+
+  // next start of entry i of the running list after t
+  function automatic longint entry_start_after(int i, longint t);
+    list_t  l;
+    longint start;
+    l     = seg_list[num_segs-1];
+    start = t - modulo(t - l.base, l.cycle) + entry_offset(l, i);
+    while (start <= t) start += l.cycle;
+    return start;
+  endfunction
+
+  logic   [1:0] op_ops   [$];
+  logic   [7:0] op_gates [$];
+  longint       op_intvs [$];
+  longint       op_cycle;
+  longint       op_cut;
+
+  // 8 to 16 entries, half of them 16 ns, and in every other list the four
+  // before the cycle end. The last entry holds or releases, and the cycle
+  // end cuts it to 1 to 5 ns.
+  function automatic void make_op_list();
+    int     n;
+    bit     run;
+    longint intv;
+    longint sum;
+    op_ops   = {};
+    op_gates = {};
+    op_intvs = {};
+    n        = $urandom_range(8, 16);
+    run      = $urandom_range(0, 1);
+    sum      = 0;
+    for (int i = 0; i < n; i++) begin
+      if (i == n - 1) op_ops.push_back($urandom_range(0, 1) ? OP_HOLD : OP_RELEASE);
+      else op_ops.push_back(2'($urandom_range(0, 2)));
+      op_gates.push_back(8'($urandom_range(1, 255)));
+      if (i > 0 && op_gates[i] == op_gates[i-1]) op_gates[i] = ~op_gates[i];
+      intv = $urandom_range(17, 60);
+      if ($urandom_range(0, 1) || (run && i >= n - 4)) intv = 16;
+      op_intvs.push_back(intv);
+      sum += op_intvs[i];
+    end
+    op_cut   = $urandom_range(1, 5);
+    op_cycle = sum - op_intvs[n-1] + op_cut;
+  endfunction
+
+  // Moves of 4 to 16 ns onto the start of 16 ns hold and release entries,
+  // past or up to the end of a cycle whose last entry is cut to a few ns,
+  // and onto a change time 1 or 2 ns after a cycle start, which cuts entry 0
+  // to that length. Entries that no sample falls in are passed in this way,
+  // and the hold must show the net operation of each sample.
+  task automatic moves_across_operations(input int lists, input int count);
+    list_t  l;
+    longint c;
+    longint target;
+    int     pick   [$];
+    int     i;
+    int     aim;
+    bit     made;
+    case_name  = "moves across operations";
+    pair_check = 1'b1;
+    rule_on    = 1'b1;
+    for (int k = 0; k < lists; k++) begin
+      make_op_list();
+      load_list(op_ops, op_gates, op_intvs, op_cycle);
+      if (k % 2 == 0) c = oper_start_after(longint'(time_ns) + 1200) + $urandom_range(1, 2);
+      else c = longint'(time_ns) + 1200 + $urandom_range(0, 999);
+      request_change(c);
+      move_onto(c + $urandom_range(0, 4) - 2, STEP_THRESH, made);
+      wait_change_done();
+      l    = seg_list[num_segs-1];
+      pick = {};
+      for (int e = 0; e < l.len; e++) begin
+        if (l.op[e] != OP_SET && l.intv[e] == 16 && entry_offset(l, e) + 16 <= l.cycle)
+          pick.push_back(e);
+      end
+      for (int m = 0; m < count; m++) begin
+        aim = $urandom_range(0, 2);
+        case (aim)
+          0: begin
+            i      = (pick.size() > 0) ? pick[$urandom_range(0, pick.size()-1)] : 0;
+            target = entry_start_after(i, longint'(time_ns) + 24) + $urandom_range(0, 2);
+          end
+          1: target = oper_start_after(longint'(time_ns) + 32) + $urandom_range(0, 2);
+          default:
+          target = oper_start_after(longint'(time_ns) + 32) - $urandom_range(1, op_cut + 2);
+        endcase
+        move_onto(target, $urandom_range(MOVE_MIN_NS, STEP_THRESH), made);
+      end
+    end
+    pair_check = 1'b0;
+    rule_on    = 1'b0;
   endtask
 
   // --------------------------------------------------------------------------
@@ -781,6 +1026,9 @@ module tb_sched_hold;
 
   int case_restarts[string];
   int restarts_before;
+  int moves_before;
+  int hidden_before;
+  int net_before;
 
   task automatic close_case(input string name);
     case_totals[name] = case_errors;
@@ -817,6 +1065,19 @@ module tb_sched_hold;
     cycles            = 0;
     case_errors       = 0;
     align_req         = 1'b0;
+    move_armed        = 1'b0;
+    moves_done        = 0;
+    moves_missed      = 0;
+    last_big_cycle    = 0;
+    sent              = '{default: 0};
+    rule_on           = 1'b0;
+    rule_errors       = 0;
+    rule_prev         = longint'(time_ns);
+    rule_counted      = '{default: 0};
+    rule_last_move    = 0;
+    pair_check        = 1'b0;
+    hidden_ops        = 0;
+    net_samples       = 0;
     expected_restarts = 0;
     num_segs          = 1;
     cur_seg           = 0;
@@ -841,19 +1102,33 @@ module tb_sched_hold;
     close_case("two entries one sample");
     entry_at_cycle_end(40);
     close_case("entry at cycle end");
-    jump_before_change();
-    close_case("jump before change");
+    step_before_change();
+    close_case("step before change");
     restart_in_extension();
     close_case("restart in extension");
-    jump_to_first_list();
-    close_case("jump to first list");
+    step_to_first_list();
+    close_case("step to first list");
+    move_to_first_list();
+    close_case("move to first list");
+    moves_before  = moves_done;
+    hidden_before = hidden_ops;
+    net_before    = net_samples;
+    moves_across_operations(30, 40);
+    close_case("moves across operations");
 
     foreach (case_totals[name])
     $display("  %-26s %0d errors, %0d restarts", name, case_totals[name], case_restarts[name]);
     $display(
         "%0d cycles checked, %0d hold edges, %0d restarts, %0d hold moves in restarts, %0d errors",
         checked, hold_edges, restarts, hold_moves, errors);
-    if (errors == 0 && checked > 100_000 && hold_edges > 100 && restarts == expected_restarts)
+    $display("%0d moves made, %0d missed", moves_done, moves_missed);
+    $display("across operations: %0d moves, %0d hidden operations, %0d net samples",
+             moves_done - moves_before, hidden_ops - hidden_before, net_samples - net_before);
+    $display("%0d hidden operations and %0d net samples in all cases, %0d time rule errors",
+             hidden_ops, net_samples, rule_errors);
+    if (errors == 0 && checked > 100_000 && hold_edges > 100 && restarts == expected_restarts
+        && moves_done - moves_before > 200 && hidden_ops - hidden_before > 0
+        && net_samples - net_before > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
