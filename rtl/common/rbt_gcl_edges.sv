@@ -16,6 +16,7 @@ module rbt_gcl_edges
     input  logic              i_entry_keep,
     input  logic [TIME_W-1:0] i_entry_edge,
     output logic              o_entry_hit,
+    output logic              o_entry_compared,
 
     // cycle end or change
     input  logic              i_cycle_valid,
@@ -101,6 +102,7 @@ module rbt_gcl_edges
   // --------------------------------------------------------------------------
   assign o_entry_hit = entry_compared_r && i_entry_valid
                      && (entry_hi_gt_r || (entry_hi_eq_r && entry_lo_ge_r));
+  assign o_entry_compared = entry_compared_r && i_entry_valid;
   assign o_cycle_hit = cycle_compared_r && i_cycle_valid
                      && (cycle_hi_gt_r || (cycle_hi_eq_r && cycle_lo_ge_r));
   assign o_change_hit = change_compared_r && i_change_valid

@@ -203,6 +203,8 @@ module rbt_gcl_engine
   logic                   flush;
   logic                   cyc_flush;
   logic                   ent_hit;
+  logic                   ent_compared;
+  logic                   ent_settled;
   logic                   cyc_hit;
   logic                   swap_event;
   logic                   walking;
@@ -299,6 +301,7 @@ module rbt_gcl_engine
       .i_entry_keep  (!flush && ent_vld_nxt),
       .i_entry_edge  (ent_edge_r),
       .o_entry_hit   (ent_hit),
+      .o_entry_compared(ent_compared),
       .i_cycle_valid (cyc_vld_r),
       .i_cycle_keep  (!cyc_flush && cyc_vld_nxt),
       .i_cycle_edge  (cyc_edge_r),
@@ -315,9 +318,17 @@ module rbt_gcl_engine
 
   assign walking = (mode_r == MODE_RUN) || (mode_r == MODE_ALIGN);
   assign step = i_time_step && (mode_r != MODE_INIT);
+
+  // A cycle end or change waits until the end of the current entry is set up
+  // and compared. After a move the lead time can pass both that entry end
+  // and a cycle end just behind it before the entry end is known, and the
+  // entry between them would get no record.
+  assign ent_settled = (su_r == SU_IDLE) && (!ent_vld_r || ent_compared);
+
   // The change time is compared on its own as well, so that a change soon
   // after a cycle start is not held up by the placement of the cycle end.
-  assign swap_event = ((cyc_hit && cyc_swap_r) || change_hit) && (walking || mode_r == MODE_IDLE);
+  assign swap_event = ((cyc_hit && cyc_swap_r) || change_hit)
+                    && ((walking && ent_settled) || mode_r == MODE_IDLE);
 
   // --------------------------------------------------------------------------
   // Banks
@@ -518,7 +529,7 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
-    end else if (cyc_hit && walking && !step) begin
+    end else if (cyc_hit && walking && ent_settled && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
       cs_nxt          = cyc_edge_r;
@@ -713,7 +724,7 @@ module rbt_gcl_engine
         rec_idx[lane]     = idx_r + 1'b1;
         lane              = lane + 1'b1;
       end
-      if (walking && cyc_hit && !cyc_swap_r && !step) begin
+      if (walking && ent_settled && cyc_hit && !cyc_swap_r && !step) begin
         rec_valid[lane]   = 1'b1;
         rec_kind[lane]    = KIND_CYCLE;
         rec_edge[lane]    = cyc_edge_r;
