@@ -137,7 +137,7 @@ module rbt_cover
   logic [TIME_W-1:0] time_before_r;
   logic step_forward;
   logic step_backward;
-  logic jump_forward;
+  logic move_forward;
 
   always_ff @(posedge i_clk) begin
     time_before_r <= i_time_ns;
@@ -145,7 +145,7 @@ module rbt_cover
 
   assign step_forward  = i_time_step && (i_time_ns > time_before_r) && (i_list_running != '0);
   assign step_backward = i_time_step && (i_time_ns < time_before_r) && (i_list_running != '0);
-  assign jump_forward  = !i_time_step && (i_time_ns > time_before_r + TIME_W'(3)) && (i_list_running != '0);
+  assign move_forward  = !i_time_step && (i_time_ns > time_before_r + TIME_W'(3)) && (i_list_running != '0);
 
   // --------------------------------------------------------------------------
   // Frames in progress on the client buses
@@ -385,8 +385,8 @@ module rbt_cover
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_forward);
   c_step_backward :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) step_backward);
-  c_jump_forward :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) jump_forward);
+  c_move_forward :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) move_forward);
   c_step_sgate :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_time_step && sgate_listed_r != '0);
   c_swap_guard :
