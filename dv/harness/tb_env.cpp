@@ -317,8 +317,9 @@ void Env::reset(int cycles) {
   wait_init();
 }
 
-// A move takes the place of an advance of 3 ns, so that the time still
-// advances by at most 15 ns over seven cycles when the move counts as 3 ns.
+// A move takes the place of an advance of 3 ns, and the next one comes
+// twelve cycles later, so that the time still advances by at most 15 ns over
+// seven cycles when the move counts as 3 ns.
 void Env::move_time(int64_t advance_ns) {
   run_until([&] { return time.next_advance() == 3; }, 16, "a 3 ns advance of the time");
   time.move(advance_ns);

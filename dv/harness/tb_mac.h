@@ -139,9 +139,9 @@ class TimeUnit {
   // the time sampled in the last cycle, and the advance of the next sample
   uint64_t last_sample() const { return sampled_; }
   int64_t  next_advance() const { return static_cast<int64_t>(ns() - sampled_); }
-  // The next sample lies advance_ns after the last one, and the samples
-  // after it keep their place on the 480 MHz grid.
-  void     move(int64_t advance_ns) { step(advance_ns - next_advance()); }
+  // The next sample lies advance_ns after the last one on a whole ns, so
+  // the next advance of 3 ns comes twelve cycles later.
+  void     move(int64_t advance_ns) { units_ = (sampled_ + static_cast<uint64_t>(advance_ns)) * 3000; }
 
  private:
   uint64_t units_;

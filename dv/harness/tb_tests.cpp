@@ -924,6 +924,7 @@ void test_cut_through_stop_1g_a(Env& env);
 void test_cut_through_stop_1g_b(Env& env);
 void test_admission_lock_race(Env& env);
 void test_cut_through_idle_after_drop(Env& env);
+void test_gate_move(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1042,6 +1043,10 @@ const std::vector<TestInfo>& test_list() {
       {"cut_through_stop_1g_b", 200000, test_cut_through_stop_1g_b},
       {"admission_lock_race", 200000, test_admission_lock_race},
       {"cut_through_idle_after_drop", 200000, test_cut_through_idle_after_drop},
+      {"gate_move_a", 400000, test_gate_move},
+      {"gate_move_b", 400000, test_gate_move},
+      {"gate_move_c", 400000, test_gate_move},
+      {"gate_move_d", 400000, test_gate_move},
   };
   return tests;
 }
