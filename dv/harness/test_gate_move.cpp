@@ -342,6 +342,7 @@ struct EdgeWatch {
     uint8_t  before   = 0xFF;
     uint64_t since    = 0;
     uint64_t wrong    = 0;
+    uint64_t settled  = 0;
     bool     waiting  = false;
     bool     near     = false;
   };
@@ -392,10 +393,18 @@ struct EdgeWatch {
   void on_cycle() {
     if (!active || env.cycle < 2) return;
     for (int p = 0; p < NUM_PORTS; p++) {
-      if (!env.model.sched.enabled(p)) continue;
       Port&   port  = ports[p];
       uint8_t model = env.model.sched.expect(p).gates;
       uint8_t gates = static_cast<uint8_t>(env.top->o_gate_state >> (8 * p));
+
+      // The write that sets GATE_ENABLE may take effect in any of its cycles.
+      if (!env.model.sched.enabled(p)) port.settled = env.cycle + 3;
+      if (env.cycle <= port.settled) {
+        port.expected = model;
+        port.before   = model;
+        continue;
+      }
+
       if (port.waiting && gates == port.expected) record(p, env.cycle - port.since, true);
       if (model != port.expected) {
         if (port.waiting) {
