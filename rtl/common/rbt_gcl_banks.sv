@@ -11,10 +11,13 @@ module rbt_gcl_banks
     input logic i_clk,
     input logic i_rst_n,
 
-    // initialization sweep and list swap
+    // initialization sweep and list swap, which is undone or shown later
     input  logic i_init,
     output logic o_init_last,
     input  logic i_swap,
+    input  logic i_revert,
+    input  logic i_shown,
+    input  logic i_swap_waiting,
     output logic o_copying,
 
     // entry access, request held until ready
@@ -54,6 +57,8 @@ module rbt_gcl_banks
   // --------------------------------------------------------------------------
   logic                  oper_bank_r;
   logic                  oper_bank_nxt;
+  logic                  shown_bank;
+  logic                  mem_on_walk;
   logic [     IDX_W-1:0] init_idx_r;
   logic [     IDX_W-1:0] init_idx_nxt;
   logic [ PAYLOAD_W-1:0] e0_oper_pay_r;
@@ -64,6 +69,8 @@ module rbt_gcl_banks
   logic [ PAYLOAD_W-1:0] e0_admin_pay_nxt;
   logic [INTERVAL_W-1:0] e0_admin_intv_r;
   logic [INTERVAL_W-1:0] e0_admin_intv_nxt;
+  logic [ PAYLOAD_W-1:0] e0_prev_pay_r;
+  logic [INTERVAL_W-1:0] e0_prev_intv_r;
 
   // copy of the new oper list into the admin bank after a change
   logic                  copy_r;
@@ -118,9 +125,13 @@ module rbt_gcl_banks
     );
   end
 
-  assign admin_phys = !oper_bank_r;
-  assign oper_rdata = ram_rdata[oper_bank_r];
-  assign mem_phys   = (i_mem_bank == BANK_OPER) ? oper_bank_r : admin_phys;
+  // Register accesses see the banks as the port shows them, so a change that
+  // is made but not yet shown leaves both lists where they were.
+  assign admin_phys  = !oper_bank_r;
+  assign oper_rdata  = ram_rdata[oper_bank_r];
+  assign shown_bank  = oper_bank_r ^ i_swap_waiting;
+  assign mem_phys    = (i_mem_bank == BANK_OPER) ? shown_bank : !shown_bank;
+  assign mem_on_walk = (mem_phys == oper_bank_r);
 
   // Port use: the walker owns the oper read port when it needs it, then the
   // copy, then register reads. The scan owns the admin read port, and the
@@ -130,8 +141,8 @@ module rbt_gcl_banks
     mem_grant = 1'b0;
     if (i_mem_req && !mem_busy_r && !mem_ready_r && !i_init) begin
       if (i_mem_write) begin
-        mem_grant = (i_mem_bank == BANK_ADMIN) && !copy_r && !copy_wr_r;
-      end else if (i_mem_bank == BANK_OPER) begin
+        mem_grant = (i_mem_bank == BANK_ADMIN) && !copy_r && !copy_wr_r && !i_swap_waiting;
+      end else if (mem_on_walk) begin
         mem_grant = !i_walk_rd && !copy_rd;
       end else begin
         mem_grant = !i_scan_rd;
@@ -168,7 +179,7 @@ module rbt_gcl_banks
     end else if (copy_rd) begin
       ram_re[oper_bank_r]    = 1'b1;
       ram_raddr[oper_bank_r] = copy_idx_r;
-    end else if (mem_grant && !i_mem_write && i_mem_bank == BANK_OPER) begin
+    end else if (mem_grant && !i_mem_write && mem_on_walk) begin
       ram_re[oper_bank_r] = 1'b1;
     end
 
@@ -176,7 +187,7 @@ module rbt_gcl_banks
     if (i_scan_rd) begin
       ram_re[admin_phys]    = 1'b1;
       ram_raddr[admin_phys] = i_scan_idx;
-    end else if (mem_grant && !i_mem_write && i_mem_bank == BANK_ADMIN) begin
+    end else if (mem_grant && !i_mem_write && !mem_on_walk) begin
       ram_re[admin_phys] = 1'b1;
     end
   end
@@ -215,13 +226,22 @@ module rbt_gcl_banks
       end
     end
 
-    // the admin list becomes the oper list, then is refilled from it
+    // The admin list becomes the oper list, and is refilled from it once the
+    // change is shown. Until then the old list stays in the admin bank, so
+    // that the change can be undone.
     if (i_swap) begin
       oper_bank_nxt    = !oper_bank_r;
       e0_oper_pay_nxt  = e0_admin_pay_r;
       e0_oper_intv_nxt = e0_admin_intv_r;
-      copy_nxt         = 1'b1;
-      copy_idx_nxt     = '0;
+    end
+    if (i_revert) begin
+      oper_bank_nxt    = !oper_bank_r;
+      e0_oper_pay_nxt  = e0_prev_pay_r;
+      e0_oper_intv_nxt = e0_prev_intv_r;
+    end
+    if (i_shown) begin
+      copy_nxt     = 1'b1;
+      copy_idx_nxt = '0;
     end
   end
 
@@ -260,6 +280,10 @@ module rbt_gcl_banks
 
   always_ff @(posedge i_clk) begin
     copy_wr_idx_r <= copy_wr_idx_nxt;
+    if (i_swap) begin
+      e0_prev_pay_r  <= e0_oper_pay_r;
+      e0_prev_intv_r <= e0_oper_intv_r;
+    end
     mem_rd_bank_r <= mem_rd_bank_nxt;
     scan_phys_r   <= admin_phys;
   end
@@ -299,6 +323,10 @@ module rbt_gcl_banks
   a_no_oper_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                       i_mem_req && i_mem_write |-> i_mem_bank == BANK_ADMIN);
+  a_swap_or_revert :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_swap && i_revert));
+  a_revert_before_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_revert |-> !copy_r && !copy_wr_r);
   a_one_admin_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                          copy_wr_r |-> !(mem_grant && i_mem_write));

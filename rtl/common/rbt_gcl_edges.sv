@@ -8,8 +8,9 @@ module rbt_gcl_edges
     input logic i_clk,
     input logic i_rst_n,
 
-    // raw time, the value sampled at this clock edge
+    // time compared with the edges, and the raw time sampled at this edge
     input logic [TIME_W-1:0] i_time_ns,
+    input logic [TIME_W-1:0] i_time_raw,
 
     // entry end
     input  logic              i_entry_valid,
@@ -29,6 +30,7 @@ module rbt_gcl_edges
     input  logic              i_change_keep,
     input  logic [TIME_W-1:0] i_change,
     output logic              o_change_hit,
+    output logic              o_change_raw_hit,
 
     // end of a restart
     input  logic              i_aim_valid,
@@ -49,6 +51,9 @@ module rbt_gcl_edges
   logic change_hi_gt_r;
   logic change_hi_eq_r;
   logic change_lo_ge_r;
+  logic raw_hi_gt_r;
+  logic raw_hi_eq_r;
+  logic raw_lo_ge_r;
   logic aim_compared_r;
   logic aim_hi_gt_r;
   logic aim_hi_eq_r;
@@ -73,6 +78,9 @@ module rbt_gcl_edges
       change_hi_gt_r    <= 1'b0;
       change_hi_eq_r    <= 1'b0;
       change_lo_ge_r    <= 1'b0;
+      raw_hi_gt_r       <= 1'b0;
+      raw_hi_eq_r       <= 1'b0;
+      raw_lo_ge_r       <= 1'b0;
       aim_compared_r    <= 1'b0;
       aim_hi_gt_r       <= 1'b0;
       aim_hi_eq_r       <= 1'b0;
@@ -90,6 +98,9 @@ module rbt_gcl_edges
       change_hi_gt_r    <= i_time_ns[TIME_W-1:HALF_W] > i_change[TIME_W-1:HALF_W];
       change_hi_eq_r    <= i_time_ns[TIME_W-1:HALF_W] == i_change[TIME_W-1:HALF_W];
       change_lo_ge_r    <= i_time_ns[HALF_W-1:0] >= i_change[HALF_W-1:0];
+      raw_hi_gt_r       <= i_time_raw[TIME_W-1:HALF_W] > i_change[TIME_W-1:HALF_W];
+      raw_hi_eq_r       <= i_time_raw[TIME_W-1:HALF_W] == i_change[TIME_W-1:HALF_W];
+      raw_lo_ge_r       <= i_time_raw[HALF_W-1:0] >= i_change[HALF_W-1:0];
       aim_compared_r    <= i_aim_valid && i_aim_keep;
       aim_hi_gt_r       <= i_time_ns[TIME_W-1:HALF_W] > i_aim[TIME_W-1:HALF_W];
       aim_hi_eq_r       <= i_time_ns[TIME_W-1:HALF_W] == i_aim[TIME_W-1:HALF_W];
@@ -107,6 +118,8 @@ module rbt_gcl_edges
                      && (cycle_hi_gt_r || (cycle_hi_eq_r && cycle_lo_ge_r));
   assign o_change_hit = change_compared_r && i_change_valid
                       && (change_hi_gt_r || (change_hi_eq_r && change_lo_ge_r));
+  assign o_change_raw_hit = change_compared_r && i_change_valid
+                          && (raw_hi_gt_r || (raw_hi_eq_r && raw_lo_ge_r));
   assign o_aim_hit = aim_compared_r && i_aim_valid && (aim_hi_gt_r || (aim_hi_eq_r && aim_lo_ge_r));
 
 endmodule

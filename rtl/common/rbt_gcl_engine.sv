@@ -125,6 +125,13 @@ module rbt_gcl_engine
   logic                   pending_r;
   logic                   pending_nxt;
 
+  // oper list before a change, kept until the change is shown
+  logic  [    TIME_W-1:0] prev_base_r;
+  logic  [INTERVAL_W-1:0] prev_cycle_r;
+  logic  [INTERVAL_W-1:0] prev_ext_r;
+  logic  [     NUM_W-1:0] prev_len_r;
+  logic                   prev_idle_r;
+
   // walker
   logic  [     IDX_W-1:0] idx_r;
   logic  [     IDX_W-1:0] idx_nxt;
@@ -178,6 +185,11 @@ module rbt_gcl_engine
   logic                                   show_idle;
   logic  [ PAYLOAD_W-1:0]                 show_payload;
   logic                                   swap_waiting;
+  logic                                   swap_taken;
+  logic                                   show_swap;
+  logic                                   revert;
+  logic                                   show_flush;
+  logic                                   swap_made;
 
   // edges and their compare pipeline
   logic  [    TIME_W-1:0] ent_edge_r;
@@ -211,7 +223,12 @@ module rbt_gcl_engine
   logic                   step;
   logic                   aim_hit;
   logic                   change_hit;
+  logic                   change_raw_hit;
+  logic                   early_swap;
+  logic                   now_swap;
   logic  [    TIME_W-1:0] aim_r;
+  logic                   change_first_r;
+  logic                   aim_reached;
   logic                   restart;
 
   // banks
@@ -297,6 +314,7 @@ module rbt_gcl_engine
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_time_ns     (time_lead),
+      .i_time_raw    (i_time_ns),
       .i_entry_valid (ent_vld_r),
       .i_entry_keep  (!flush && ent_vld_nxt),
       .i_entry_edge  (ent_edge_r),
@@ -310,6 +328,7 @@ module rbt_gcl_engine
       .i_change_keep (pending_nxt),
       .i_change      (change_r),
       .o_change_hit  (change_hit),
+      .o_change_raw_hit(change_raw_hit),
       .i_aim_valid   (mode_r == MODE_ALIGN),
       .i_aim_keep    (mode_nxt == MODE_ALIGN),
       .i_aim         (aim_r),
@@ -327,8 +346,26 @@ module rbt_gcl_engine
 
   // The change time is compared on its own as well, so that a change soon
   // after a cycle start is not held up by the placement of the cycle end.
-  assign swap_event = ((cyc_hit && cyc_swap_r) || change_hit)
-                    && ((walking && ent_settled) || mode_r == MODE_IDLE);
+  // A running or idle list makes the change ahead of the time, and undoes it
+  // if a step comes before the change is shown. With a step, or while a
+  // restart waits for its target, the change is made only once the sampled
+  // time itself has reached it, because the list restarts at once.
+  assign early_swap = !step && ((cyc_hit && cyc_swap_r) || change_hit)
+                    && ((mode_r == MODE_RUN && ent_settled) || mode_r == MODE_IDLE);
+  assign now_swap = change_raw_hit && (step || mode_r == MODE_ALIGN)
+                  && (walking || mode_r == MODE_IDLE);
+  assign swap_event = early_swap || now_swap;
+
+  // The target of a restart is compared ahead of the time, and a change is
+  // made ahead only from a running list. A change at or before the target
+  // therefore keeps the list aligning until the time itself reaches the
+  // change, which then restarts the new list.
+  always_ff @(posedge i_clk) begin
+    change_first_r <= !(aim_r < change_r);
+  end
+
+  assign aim_reached = (mode_r == MODE_ALIGN) && aim_hit && !step
+                     && !(pending_r && change_first_r);
 
   // --------------------------------------------------------------------------
   // Banks
@@ -343,6 +380,9 @@ module rbt_gcl_engine
       .i_init                (mode_r == MODE_INIT),
       .o_init_last           (init_last),
       .i_swap                (swap_event),
+      .i_revert              (revert),
+      .i_shown               (show_swap),
+      .i_swap_waiting        (swap_waiting),
       .o_copying             (o_copying),
       .i_mem_req             (i_mem_req),
       .i_mem_write           (i_mem_write),
@@ -529,7 +569,7 @@ module rbt_gcl_engine
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
       ce_start        = 1'b1;
-    end else if (cyc_hit && walking && ent_settled && !step) begin
+    end else if (cyc_hit && !cyc_swap_r && walking && ent_settled && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
       cs_nxt          = cyc_edge_r;
@@ -647,7 +687,7 @@ module rbt_gcl_engine
     end
     // A restart aims at a time ahead of its sample and keeps the gates closed
     // until that time comes.
-    if (mode_r == MODE_ALIGN && aim_hit && !step) begin
+    if (aim_reached) begin
       mode_nxt = MODE_RUN;
     end
     if (calc_pending_set) begin
@@ -663,6 +703,29 @@ module rbt_gcl_engine
         cyc_flush    = 1'b1;
       end else begin
         ce_place = walking;
+      end
+    end
+
+    // ---- change undone --------------------------------------------------
+    // A step before the change is shown brings back the old list with the
+    // change pending, as if it had not been made. A port that ran no list
+    // goes back to waiting for the change time.
+    if (revert) begin
+      oper_base_nxt  = prev_base_r;
+      oper_cycle_nxt = prev_cycle_r;
+      oper_ext_nxt   = prev_ext_r;
+      oper_len_nxt   = prev_len_r;
+      pending_nxt    = 1'b1;
+      if (prev_idle_r) begin
+        mode_nxt     = MODE_IDLE;
+        su_nxt       = SU_IDLE;
+        ent_vld_nxt  = 1'b0;
+        flush        = 1'b1;
+        cyc_edge_nxt = change_r;
+        cyc_swap_nxt = 1'b1;
+        cyc_vld_nxt  = 1'b1;
+        cyc_flush    = 1'b1;
+        ce_place     = 1'b0;
       end
     end
 
@@ -683,6 +746,27 @@ module rbt_gcl_engine
   end
 
   assign ce_abort = restart;
+
+  // A step undoes a change that is made but not shown, unless this sample
+  // shows it.
+  assign revert = step && swap_waiting && !swap_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (swap_event) begin
+      prev_base_r  <= oper_base_r;
+      prev_cycle_r <= oper_cycle_r;
+      prev_ext_r   <= oper_ext_r;
+      prev_len_r   <= oper_len_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_idle_r <= 1'b0;
+    end else if (swap_event) begin
+      prev_idle_r <= (mode_r == MODE_IDLE);
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Edge records
@@ -708,7 +792,7 @@ module rbt_gcl_engine
         rec_idx[lane]     = calc_restart_idx;
         lane              = lane + 1'b1;
       end
-      if (mode_r == MODE_ALIGN && aim_hit && !step) begin
+      if (aim_reached) begin
         rec_valid[lane]   = 1'b1;
         rec_kind[lane]    = KIND_OPEN;
         rec_edge[lane]    = aim_r;
@@ -742,6 +826,11 @@ module rbt_gcl_engine
     end
   end
 
+  // A restart or an undone change drops every record. A change made in the
+  // cycle of a restart, or shown by the sample of the step, is given at once.
+  assign show_flush = restart || revert;
+  assign swap_made  = restart && (swap_event || (swap_waiting && !revert));
+
   rbt_gcl_show #(
       .PAYLOAD_W(PAYLOAD_W),
       .IDX_W    (IDX_W),
@@ -757,8 +846,9 @@ module rbt_gcl_engine
       .i_rec_idx         (rec_idx),
       .i_found_lead_valid(calc_restart_lead_valid),
       .i_found_lead      (calc_restart_lead),
-      .i_flush           (restart),
-      .i_flush_swap      (swap_event),
+      .i_flush           (show_flush),
+      .i_restart         (restart),
+      .i_swap_made       (swap_made),
       .i_entry_end_valid (ent_vld_r && (mode_r == MODE_RUN)),
       .i_entry_end       (ent_edge_r),
       .i_cycle_end_valid (cyc_vld_r),
@@ -771,8 +861,9 @@ module rbt_gcl_engine
       .o_entry_start     (o_entry_start),
       .o_lead_valid      (o_lead_valid),
       .o_lead_operation  (o_lead_operation),
-      .o_swap            (o_swap),
+      .o_swap            (show_swap),
       .o_swap_waiting    (swap_waiting),
+      .o_swap_taken      (swap_taken),
       .o_entry_end_valid (o_entry_end_valid),
       .o_entry_end       (o_entry_end),
       .o_cycle_end_valid (o_cycle_end_valid),
@@ -854,10 +945,11 @@ module rbt_gcl_engine
   assign o_change_time = change_r;
   assign o_change_min = change_min;
   assign o_refused = refused_r;
-  assign o_oper_base = oper_base_r;
-  assign o_oper_cycle = oper_cycle_r;
-  assign o_oper_ext = oper_ext_r;
-  assign o_oper_len = oper_len_r;
+  assign o_swap = show_swap;
+  assign o_oper_base = swap_waiting ? prev_base_r : oper_base_r;
+  assign o_oper_cycle = swap_waiting ? prev_cycle_r : oper_cycle_r;
+  assign o_oper_ext = swap_waiting ? prev_ext_r : oper_ext_r;
+  assign o_oper_len = swap_waiting ? prev_len_r : oper_len_r;
 
   // --------------------------------------------------------------------------
   // Assertions

@@ -7,7 +7,7 @@ module rbt_gcl_show
 #(
     parameter int unsigned PAYLOAD_W = 10,
     parameter int unsigned IDX_W     = 7,
-    parameter int unsigned DEPTH     = 8,
+    parameter int unsigned DEPTH     = 16,
     parameter int unsigned LANES     = 3
 ) (
     input logic i_clk,
@@ -25,9 +25,10 @@ module rbt_gcl_show
     input logic                            i_found_lead_valid,
     input logic [     OP_W-1:0]            i_found_lead,
 
-    // restart of the engine, with a change it made in the same cycle
+    // records dropped, by a restart of the engine or an undone change
     input logic i_flush,
-    input logic i_flush_swap,
+    input logic i_restart,
+    input logic i_swap_made,
 
     // engine edges, which belong to the entry shown while no record waits
     input logic              i_entry_end_valid,
@@ -46,6 +47,7 @@ module rbt_gcl_show
     output logic [     OP_W-1:0] o_lead_operation,
     output logic                 o_swap,
     output logic                 o_swap_waiting,
+    output logic                 o_swap_taken,
 
     // edges of the entry and cycle shown, one cycle behind the queue
     output logic              o_entry_end_valid,
@@ -278,8 +280,8 @@ module rbt_gcl_show
   // State shown
   // --------------------------------------------------------------------------
   // After a restart the port stays closed until the record of its target is
-  // taken. A change that the engine made before the restart is given at the
-  // restart, because its record is dropped.
+  // taken. A change made with the restart is given at once, because its
+  // record is dropped.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       idle_r        <= 1'b1;
@@ -288,11 +290,13 @@ module rbt_gcl_show
       lead_valid_r  <= 1'b0;
       swap_r        <= 1'b0;
     end else if (i_flush) begin
-      idle_r        <= 1'b0;
-      restart_r     <= 1'b1;
+      if (i_restart) begin
+        idle_r    <= 1'b0;
+        restart_r <= 1'b1;
+      end
       entry_start_r <= 1'b0;
       lead_valid_r  <= 1'b0;
-      swap_r        <= i_flush_swap || swap_waiting;
+      swap_r        <= i_swap_made;
     end else begin
       if (swaps) begin
         idle_r <= 1'b0;
@@ -375,6 +379,7 @@ module rbt_gcl_show
   assign o_lead_operation  = lead_op_r;
   assign o_swap            = swap_r;
   assign o_swap_waiting    = swap_waiting;
+  assign o_swap_taken      = swaps;
   assign o_entry_end_valid = ent_vld_r;
   assign o_entry_end       = ent_edge_r;
   assign o_cycle_end_valid = cyc_vld_r;
@@ -412,6 +417,9 @@ module rbt_gcl_show
   a_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    count == '0 || valid_r[rd_r]);
+  a_flush_with_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_restart || i_swap_made) |-> i_flush);
   a_lead_with_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_valid_r |-> entry_start_r);
   a_in_order :
