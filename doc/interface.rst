@@ -153,15 +153,16 @@ discards every frame in flight when reset is asserted.
 
 i_time_ns is the 802.1AS time in nanoseconds from the time unit. It is
 sampled every cycle and normally advances by about 2.083 ns per cycle, that
-is by 2 or 3 ns from one sample to the next. A step is declared when the
-sampled time goes backward, or forward by more than TIME_STEP_THRESH ns in
-one cycle. Only a step restarts the gate lists (section 5.5), and each step
-counts in STEP_COUNT. Every forward move of at most TIME_STEP_THRESH ns is
-ordinary time, which the gate lists follow by the rules of sections 5.1 and
-5.3.
+is by 2 or 3 ns from one sample to the next. A sample that advances the
+time by more than 3 ns is a move. A step is declared when the sampled time
+goes backward, or forward by more than TIME_STEP_THRESH ns in one cycle.
+Only a step restarts the gate lists (section 5.5), and each step counts in
+STEP_COUNT. Every other move is ordinary time, which the gate lists follow
+by the rules of sections 5.1 and 5.3.
 
 TIME_STEP_THRESH takes values from 0 to 16, and a write of a larger value
-answers SLVERR. It must be at least 3 for the lists to run. With a lower
+answers SLVERR. A forward move of more than 16 ns is therefore always a
+step. TIME_STEP_THRESH must be at least 3 for the lists to run. With a lower
 value the normal advance of 3 ns is a step (below 2, the advance of 2 ns as
 well), so the lists restart every few cycles and their gates stay closed.
 
@@ -490,15 +491,15 @@ whose sampled time is at or after the edge. Cycle n begins at the rising
 edge that samples i_time_ns, and an output that changes in cycle n takes its
 new value at that edge.
 
-The edge rule holds for either of two kinds of time. The first advances by
-at most 16 ns over any seven consecutive cycles, for example a time unit
-with a tick of 4 or 8 ns. The second is the time of a 480 MHz clock with
-phase corrections. Let a sample that advances the time by more than 3 ns be
-a move. Such a time advances by at most 15 ns over any seven consecutive
-cycles when each move is counted as 3 ns, and its moves lie at least 256
-cycles apart. A time that advances by 3 ns in every cycle is of neither
-kind. A move of more than TIME_STEP_THRESH ns is a step, after which the
-list restarts instead (section 5.5).
+The edge rule holds for either of two kinds of time between steps. The
+first advances by at most 16 ns over any seven consecutive cycles, for
+example a time unit with a tick of 4 or 8 ns. The second is the time of a
+480 MHz clock with phase corrections. Its moves (section 3.4) lie at least
+256 cycles apart, and with each move counted as 3 ns it advances by at most
+17 ns over any seven consecutive cycles and by at most 240 ns over any 112.
+A time that advances by 3 ns in every cycle is of neither kind. Under a time
+of neither kind the gate states still follow the list in order and no entry
+is lost, but an edge can show later than the rule allows.
 
 Every entry interval of a port list and its cycle time are at least 16 ns.
 This is a limit of this specification, and a list change that breaks it is
@@ -514,7 +515,7 @@ as the gate states of the entry shown from that sample and shows only the
 net value of these operations, never a one-cycle pulse of the earlier one.
 Under the limits of this section at most two such entries can arise: the
 last entry of a cycle, cut short by the cycle end, and entry 0 of the next
-cycle, cut short by a change time 1 or 2 ns after its start. An entry that
+cycle, cut short by a change time less than 16 ns after its start. An entry that
 would start at or after the change time never runs, and its operation is
 not applied.
 
@@ -594,19 +595,10 @@ time restarts the list (section 5.5), the change keeps its
 change time and its T, and it is placed again by the same table against the
 restarted list. When the change time passes before the restart ends, the
 restart first finds its entry in the old list. The admin list then becomes
-the oper list and restarts in turn, at the first sample that lies less than
-48 ns before the change time or after it. The gates stay closed throughout
-and open with the entry of the new list that holds the time, so no entry
-that the schedule has left is shown.
-
-The list engine runs 48 ns ahead of the sampled time, so it makes a change
-at the first sample that lies less than 48 ns before the change time.
-OPER_BASE_LO, OPER_BASE_HI, OPER_CYCLE, OPER_EXT, OPER_LEN and reads of
-OPER_ENTRY can show the new list from that sample on. The gates, o_mm_hold,
-LIST_STATUS and IRQ_STATUS.SWAP change at the change time as described
-above. A step in those 48 ns keeps the change made. LIST_STATUS bit 0 then
-clears and IRQ_STATUS.SWAP is set in the cycle after the first sample of
-the step, and the new list restarts (section 5.5).
+the oper list with the first sample at or after the change time and
+restarts in turn. The gates stay closed throughout and open with the entry
+of the new list that holds the time, so no entry that the schedule has left
+is shown.
 
 5.3 Stream Gates
 ----------------

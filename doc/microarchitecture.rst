@@ -719,16 +719,31 @@ change, restart target, or the entry a restart walk found). An event that
 passes several edges writes one record for each, in time order and up to
 three in a cycle, so that the queue groups edges by the samples of the time
 itself and not by those of the lead time. An entry that a change meets at or
-before its start gets no record. The queue holds eight records and compares
+before its start gets no record. The queue holds 16 records and compares
 each slot with the sampled time in two stages, like the engine. In one
 cycle it takes every record at its head whose edge the sample has reached,
 shows the gates and index of the last one, passes the hold operations of the
 others as the lead operation, and gives the swap when one of them was a
 change. A found entry is taken at once, because the port stays closed until
 the record of the restart target is taken. The list state seen by the port,
-the registers and the guard band is that of the queue. The change time, its
-calculation and the oper parameters are those of the engine, which is why
-the OPER registers show a new list up to 48 ns early.
+the registers and the guard band is that of the queue.
+
+A running or idle list makes a change 48 ns ahead like any other edge, but
+the change stays undoable until its record is taken. rbt_gcl_banks flips
+the oper bank at once and starts the copy of the new list into the admin
+bank only when the change is shown, and the engine keeps the old oper
+parameters beside the new ones. Register reads of both banks and of the
+OPER registers see the lists as shown. A step before the change is shown
+brings back the old bank, the old parameters and the pending flag, and the
+old list restarts, or a port that ran no list waits again for the change
+time. When the list is restarting, or a step comes in the cycle of the
+change, the change is made only once the sampled time itself reaches it,
+from a compare of the change time with the sampled time beside the lead
+compare, because the new list then restarts at once. A restart target at or
+after a pending change time is therefore not taken from the lead compare,
+and the list keeps aligning until the change. A cycle end or change is taken
+only once the entry setup is idle and the entry end, when it lies in the
+cycle, is compared, so that an entry between the two always gets its record.
 
 An entry is compared against its own end six cycles after the edge that
 started it: four cycles set up its end time from the bank and two compare it.
@@ -744,23 +759,23 @@ reaches its edge, and the engine writes it in the cycle after its event.
 When the engine is in time, its event comes with the first sample whose time
 plus 48 ns reaches the edge, so the record is ready unless the two following
 samples advance the time by more than 48 ns. After a move of up to 16 ns
-the engine can be late by up to one edge. Each later edge lies at least
-16 ns after the one before and is compared at most seven cycles after it,
-so the engine passes at least 16 ns of edges in seven cycles and catches up
-as long as the time advances less. Let E be the last edge that the engine
-passed in time, in cycle k, so the sample of cycle k - 1 lies more than
-48 ns before E. The next edge lies at least 16 ns after E, and its record is
-ready for the sample of cycle k + 8 (k + 9 after a cycle end with a pending
-change). The time may therefore advance by up to 64 ns from the sample of
-cycle k - 1 to that of cycle k + 7 (k + 8). A 480 MHz time with one move of
-16 ns advances by at most 33 ns in those nine samples. With a time that advances
-by 15 ns over seven cycles besides its moves, the engine gains 1 ns in every
-seven cycles and has made up a lag of 16 ns within 112 cycles, which the
-256 cycles between moves of the Interface Specification cover. A time that
-advances by 16 ns over every seven cycles keeps the engine in time, as it did
-before the lead. The queue waits for edges at most 48 ns plus two samples
-ahead, at most 67 ns: five edges of entries of 16 ns or more and the two
-short entries that a cycle end and a change can cut, seven records.
+the engine can be late by up to one edge. Let E be the last edge that the
+engine passed in time, in cycle k, so the sample of cycle k - 1 lies more
+than 48 ns before E. The next edge lies at least 16 ns after E, and its
+record is ready for the sample of cycle k + 8 (k + 9 after a cycle end with
+a pending change). The time may therefore advance by up to 64 ns from the
+sample of cycle k - 1 to that of cycle k + 7 (k + 8). A 480 MHz time with one
+move of 16 ns advances by at most 33 ns in those nine samples. Each later
+edge lies at least 16 ns after the one before and is compared at most seven
+cycles after it, so the engine passes at least 16 ns of edges in seven
+cycles and makes up a lag while the time advances less. The rule of the
+Interface Specification (section 5.1) limits the time to 240 ns over 112
+cycles besides its moves, which gains the engine at least 16 ns back before
+the next move. A time that advances by 16 ns over every seven cycles keeps
+the engine in time, as it did before the lead. The queue holds records whose
+edges lie up to 48 ns plus two samples ahead, at most 67 ns. A cycle of
+17 ns with a last entry cut to 1 ns puts two edges in every 17 ns, so at
+most eight such edges and a change wait, nine records.
 
 While a change is pending, its time is also compared on its own, so that a
 change a few cycles after a cycle start does not wait for the placement of
