@@ -8,7 +8,8 @@ module rbt_gcl_show
     parameter int unsigned PAYLOAD_W = 10,
     parameter int unsigned IDX_W     = 7,
     parameter int unsigned DEPTH     = 16,
-    parameter int unsigned LANES     = 3
+    parameter int unsigned LANES     = 3,
+    parameter int unsigned TAKE      = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,7 +18,7 @@ module rbt_gcl_show
     input logic [TIME_W-1:0] i_time_ns,
 
     // records of the engine, in time order from lane 0
-    input logic [LANES-1:0]                 i_rec_valid,
+    input logic [LANES-1:0]                i_rec_valid,
     input logic [LANES-1:0][   KIND_W-1:0] i_rec_kind,
     input logic [LANES-1:0][   TIME_W-1:0] i_rec_edge,
     input logic [LANES-1:0][PAYLOAD_W-1:0] i_rec_payload,
@@ -57,99 +58,135 @@ module rbt_gcl_show
     output logic              o_cycle_end_swap
 );
 
-  localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned TAKE_W = $clog2(TAKE + 1);
+  localparam int unsigned ALL = DEPTH + LANES;
 
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  logic [DEPTH-1:0]                valid_r;
-  logic [DEPTH-1:0]                valid_nxt;
-  logic [DEPTH-1:0][   KIND_W-1:0] kind_r;
-  logic [DEPTH-1:0][   TIME_W-1:0] edge_r;
-  logic [DEPTH-1:0][PAYLOAD_W-1:0] payload_r;
-  logic [DEPTH-1:0][    IDX_W-1:0] idx_r;
-  logic                            found_lead_valid_r;
-  logic [     OP_W-1:0]            found_lead_r;
-  logic [    PTR_W-1:0]            rd_r;
-  logic [    PTR_W-1:0]            rd_nxt;
-  logic [    PTR_W-1:0]            wr_r;
-  logic [    PTR_W-1:0]            wr_nxt;
-  logic [DEPTH-1:0]                written;
-  logic [DEPTH-1:0]                written_r;
+  // Slot 0 is the head. The input stage holds the records of the last engine
+  // event, which join the queue behind its last record in the next cycle.
+  logic [LANES-1:0]                  in_valid_r;
+  logic [LANES-1:0][   KIND_W-1:0]   in_kind_r;
+  logic [LANES-1:0][   TIME_W-1:0]   in_edge_r;
+  logic [LANES-1:0][PAYLOAD_W-1:0]   in_payload_r;
+  logic [LANES-1:0][    IDX_W-1:0]   in_idx_r;
+  logic                              found_lead_valid_r;
+  logic [     OP_W-1:0]              found_lead_r;
 
-  logic [DEPTH-1:0]                hi_gt_r;
-  logic [DEPTH-1:0]                hi_eq_r;
-  logic [DEPTH-1:0]                lo_ge_r;
-  logic [DEPTH-1:0]                reached;
+  logic [DEPTH-1:0]                  valid_r;
+  logic [DEPTH-1:0][   KIND_W-1:0]   kind_r;
+  logic [DEPTH-1:0][   TIME_W-1:0]   edge_r;
+  logic [DEPTH-1:0][PAYLOAD_W-1:0]   payload_r;
+  logic [DEPTH-1:0][    IDX_W-1:0]   idx_r;
+  logic [DEPTH-1:0]                  reached_r;
+  logic [    CNT_W-1:0]              count_r;
 
-  logic [DEPTH-1:0]                taken;
-  logic [DEPTH-1:0]                last;
-  logic                            any_taken;
-  logic [CNT_W-1:0]                num_taken;
-  logic [CNT_W-1:0]                num_pushed;
-  logic [PAYLOAD_W-1:0]            last_payload;
-  logic [IDX_W-1:0]                last_idx;
-  logic                            starts;
-  logic                            swaps;
-  logic                            opens;
-  logic                            lead_valid;
-  logic [OP_W-1:0]                 lead_op;
-  logic                            swap_waiting;
+  // queue and input stage as one list, in order
+  logic [ALL-1:0]                    all_valid;
+  logic [ALL-1:0][      KIND_W-1:0]  all_kind;
+  logic [ALL-1:0][      TIME_W-1:0]  all_edge;
+  logic [ALL-1:0][   PAYLOAD_W-1:0]  all_payload;
+  logic [ALL-1:0][       IDX_W-1:0]  all_idx;
+  logic [ALL-1:0]                    all_reached;
 
-  logic                            idle_r;
-  logic                            restart_r;
-  logic [PAYLOAD_W-1:0]            shown_payload_r;
-  logic [IDX_W-1:0]                shown_idx_r;
-  logic                            entry_start_r;
-  logic                            lead_valid_r;
-  logic [OP_W-1:0]                 lead_op_r;
-  logic                            swap_r;
+  logic [TAKE-1:0]                   taken;
+  logic [TAKE-1:0]                   last;
+  logic [TAKE_W-1:0]                 num_taken;
+  logic                              any_taken;
+  logic [PAYLOAD_W-1:0]              last_payload;
+  logic [IDX_W-1:0]                  last_idx;
+  logic                              starts;
+  logic                              swaps;
+  logic                              opens;
+  logic                              lead_valid;
+  logic [OP_W-1:0]                   lead_op;
+  logic                              swap_waiting;
 
-  logic                            head_valid;
-  logic [PTR_W-1:0]                head;
-  logic                            cycle_found;
-  logic [PTR_W-1:0]                cycle_slot;
-  logic                            ent_vld_r;
-  logic [TIME_W-1:0]               ent_edge_r;
-  logic                            cyc_vld_r;
-  logic [TIME_W-1:0]               cyc_edge_r;
-  logic                            cyc_swap_r;
+  logic                              idle_r;
+  logic                              restart_r;
+  logic [PAYLOAD_W-1:0]              shown_payload_r;
+  logic [IDX_W-1:0]                  shown_idx_r;
+  logic                              entry_start_r;
+  logic                              lead_valid_r;
+  logic [OP_W-1:0]                   lead_op_r;
+  logic                              swap_r;
+
+  logic                              head_valid;
+  logic [KIND_W-1:0]                 head_kind;
+  logic [TIME_W-1:0]                 head_edge;
+  logic                              cycle_found;
+  logic                              cycle_swap;
+  logic [TIME_W-1:0]                 cycle_edge;
+  logic                              ent_vld_r;
+  logic [TIME_W-1:0]                 ent_edge_r;
+  logic                              cyc_vld_r;
+  logic [TIME_W-1:0]                 cyc_edge_r;
+  logic                              cyc_swap_r;
 
   // --------------------------------------------------------------------------
   // Edge compare, split over two cycles
   // --------------------------------------------------------------------------
-  // Every slot is compared each cycle. A slot written at this edge was
-  // compared with its old record, so its result waits a cycle.
-  always_ff @(posedge i_clk) begin
-    for (int p = 0; p < DEPTH; p++) begin
-      hi_gt_r[p] <= i_time_ns[TIME_W-1:HALF_W] > edge_r[p][TIME_W-1:HALF_W];
-      hi_eq_r[p] <= i_time_ns[TIME_W-1:HALF_W] == edge_r[p][TIME_W-1:HALF_W];
-      lo_ge_r[p] <= i_time_ns[HALF_W-1:0] >= edge_r[p][HALF_W-1:0];
-    end
-  end
+  // Every slot and every input lane is compared with the sample of the next
+  // edge, and the result moves with its record. A found entry is shown at
+  // once, because the port stays closed until its target comes.
+  function automatic logic at_or_after(input logic [TIME_W-1:0] now,
+                                       input logic [TIME_W-1:0] edge_time);
+    logic hi_gt;
+    logic hi_eq;
+    logic lo_ge;
+    hi_gt = now[TIME_W-1:HALF_W] > edge_time[TIME_W-1:HALF_W];
+    hi_eq = now[TIME_W-1:HALF_W] == edge_time[TIME_W-1:HALF_W];
+    lo_ge = now[HALF_W-1:0] >= edge_time[HALF_W-1:0];
+    return hi_gt || (hi_eq && lo_ge);
+  endfunction
 
-  // A found entry is shown at once, because the port is closed until its
-  // target comes.
   always_comb begin
-    for (int p = 0; p < DEPTH; p++) begin
-      reached[p] = valid_r[p] && ((kind_r[p] == KIND_FOUND)
-                                  || (!written_r[p] && (hi_gt_r[p] || (hi_eq_r[p] && lo_ge_r[p]))));
+    for (int j = 0; j < ALL; j++) begin
+      if (j < DEPTH) begin
+        all_valid[j]   = valid_r[j];
+        all_kind[j]    = kind_r[j];
+        all_edge[j]    = edge_r[j];
+        all_payload[j] = payload_r[j];
+        all_idx[j]     = idx_r[j];
+      end else begin
+        all_valid[j]   = 1'b0;
+        all_kind[j]    = in_kind_r[j-DEPTH];
+        all_edge[j]    = in_edge_r[j-DEPTH];
+        all_payload[j] = in_payload_r[j-DEPTH];
+        all_idx[j]     = in_idx_r[j-DEPTH];
+      end
+      all_reached[j] = at_or_after(i_time_ns, all_edge[j]);
     end
   end
 
   // --------------------------------------------------------------------------
   // Records taken this cycle
   // --------------------------------------------------------------------------
-  // Every record at the head whose edge the sample has reached is taken. The
-  // last one is shown, and the hold operations of the others come first as
-  // the lead, so that only their net value reaches the port.
+  // Every record at the head whose edge the sample has reached is taken, up
+  // to TAKE in a cycle. The last one is shown, and the hold operations of
+  // the others come first as the lead, so that only their net value reaches
+  // the port.
   always_comb begin
     logic run;
-    run          = 1'b1;
-    taken        = '0;
-    last         = '0;
-    num_taken    = '0;
+    run       = 1'b1;
+    taken     = '0;
+    num_taken = '0;
+    for (int j = 0; j < TAKE; j++) begin
+      run = run && valid_r[j] && (reached_r[j] || kind_r[j] == KIND_FOUND);
+      taken[j] = run;
+      if (run) begin
+        num_taken = num_taken + 1'b1;
+      end
+    end
+    for (int j = 0; j < TAKE; j++) begin
+      last[j] = taken[j] && ((j == TAKE - 1) || !taken[(j+1)%TAKE]);
+    end
+    any_taken = taken[0];
+  end
+
+  always_comb begin
     last_payload = shown_payload_r;
     last_idx     = shown_idx_r;
     starts       = 1'b0;
@@ -157,119 +194,103 @@ module rbt_gcl_show
     opens        = 1'b0;
     lead_valid   = 1'b0;
     lead_op      = OP_W'(0);
-    for (int j = 0; j < DEPTH; j++) begin
-      logic [PTR_W-1:0] p;
-      p = rd_r + PTR_W'(j);
-      run = run && reached[p];
-      if (run) begin
-        taken[p] = 1'b1;
-        num_taken = num_taken + 1'b1;
-      end
-    end
-    for (int j = 0; j < DEPTH; j++) begin
-      logic [PTR_W-1:0] p;
-      logic [PTR_W-1:0] q;
-      p = rd_r + PTR_W'(j);
-      q = p + 1'b1;
-      last[p] = taken[p] && !taken[q];
-      if (j == DEPTH - 1) begin
-        last[p] = taken[p];
-      end
-    end
-    for (int j = 0; j < DEPTH; j++) begin
-      logic [PTR_W-1:0] p;
-      p = rd_r + PTR_W'(j);
-      if (taken[p]) begin
-        if (kind_r[p] == KIND_FOUND && found_lead_valid_r) begin
+    for (int j = 0; j < TAKE; j++) begin
+      if (taken[j]) begin
+        if (kind_r[j] == KIND_FOUND && found_lead_valid_r) begin
           lead_valid = 1'b1;
           lead_op    = found_lead_r;
         end
-        if (!last[p] && kind_r[p] != KIND_OPEN
-            && moves_hold(payload_r[p][PAYLOAD_W-1-:OP_W])) begin
+        if (!last[j] && kind_r[j] != KIND_OPEN
+            && moves_hold(payload_r[j][PAYLOAD_W-1-:OP_W])) begin
           lead_valid = 1'b1;
-          lead_op    = payload_r[p][PAYLOAD_W-1-:OP_W];
+          lead_op    = payload_r[j][PAYLOAD_W-1-:OP_W];
         end
-        if (kind_r[p] != KIND_OPEN) begin
+        if (kind_r[j] != KIND_OPEN) begin
           starts = 1'b1;
         end
-        if (kind_r[p] == KIND_SWAP) begin
+        if (kind_r[j] == KIND_SWAP) begin
           swaps = 1'b1;
         end
-        if (kind_r[p] == KIND_OPEN) begin
+        if (kind_r[j] == KIND_OPEN) begin
           opens = 1'b1;
         end
       end
-      if (last[p]) begin
-        last_payload = payload_r[p];
-        last_idx     = idx_r[p];
+      if (last[j]) begin
+        last_payload = payload_r[j];
+        last_idx     = idx_r[j];
       end
     end
-    any_taken = |taken;
   end
 
   always_comb begin
     swap_waiting = 1'b0;
-    for (int p = 0; p < DEPTH; p++) begin
-      swap_waiting = swap_waiting || (valid_r[p] && kind_r[p] == KIND_SWAP);
+    for (int j = 0; j < DEPTH; j++) begin
+      swap_waiting = swap_waiting || (valid_r[j] && kind_r[j] == KIND_SWAP);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      swap_waiting = swap_waiting || (in_valid_r[lane] && in_kind_r[lane] == KIND_SWAP);
     end
   end
 
   // --------------------------------------------------------------------------
   // Queue
   // --------------------------------------------------------------------------
-  // A restart drops every record, including those of its own cycle.
-  always_comb begin
-    valid_nxt  = valid_r & ~taken;
-    written    = '0;
-    num_pushed = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (i_rec_valid[lane]) begin
-        num_pushed = num_pushed + 1'b1;
-      end
-    end
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [PTR_W-1:0] p;
-      p = wr_r + PTR_W'(lane);
-      if (i_rec_valid[lane] && !i_flush) begin
-        written[p]   = 1'b1;
-        valid_nxt[p] = 1'b1;
-      end
-    end
-    rd_nxt = rd_r + PTR_W'(num_taken);
-    wr_nxt = wr_r + PTR_W'(num_pushed);
-    if (i_flush) begin
-      valid_nxt = '0;
-      rd_nxt    = wr_r;
-      wr_nxt    = wr_r;
-    end
-  end
-
+  // The queue moves up by the records taken, and the input stage joins it
+  // behind the last record. A restart drops every record.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      valid_r   <= '0;
-      rd_r      <= '0;
-      wr_r      <= '0;
-      written_r <= '0;
+      in_valid_r <= '0;
+      valid_r    <= '0;
+      count_r    <= '0;
+    end else if (i_flush) begin
+      in_valid_r <= '0;
+      valid_r    <= '0;
+      count_r    <= '0;
     end else begin
-      valid_r   <= valid_nxt;
-      rd_r      <= rd_nxt;
-      wr_r      <= wr_nxt;
-      written_r <= written;
+      logic [CNT_W-1:0] kept;
+      logic [CNT_W-1:0] joined;
+      kept   = count_r - CNT_W'(num_taken);
+      joined = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        joined = joined + CNT_W'(in_valid_r[lane]);
+      end
+      in_valid_r <= i_rec_valid;
+      for (int j = 0; j < DEPTH; j++) begin
+        valid_r[j] <= (CNT_W'(j) < kept + joined);
+      end
+      count_r <= kept + joined;
     end
   end
 
   // Datapath registers need no reset: every use is qualified by a valid bit.
   always_ff @(posedge i_clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [PTR_W-1:0] p;
-      p = wr_r + PTR_W'(lane);
-      if (i_rec_valid[lane]) begin
-        kind_r[p]    <= i_rec_kind[lane];
-        edge_r[p]    <= i_rec_edge[lane];
-        payload_r[p] <= i_rec_payload[lane];
-        idx_r[p]     <= i_rec_idx[lane];
+    logic [CNT_W-1:0] kept;
+    kept = count_r - CNT_W'(num_taken);
+    for (int j = 0; j < DEPTH; j++) begin
+      logic [CNT_W:0] src;
+      src = (CNT_W + 1)'(j) + (CNT_W + 1)'(num_taken);
+      if (CNT_W'(j) < kept) begin
+        kind_r[j]    <= all_kind[src];
+        edge_r[j]    <= all_edge[src];
+        payload_r[j] <= all_payload[src];
+        idx_r[j]     <= all_idx[src];
+        reached_r[j] <= all_reached[src];
+      end else begin
+        logic [CNT_W-1:0] lane;
+        lane = CNT_W'(j) - kept;
+        if (lane < CNT_W'(LANES)) begin
+          kind_r[j]    <= in_kind_r[lane];
+          edge_r[j]    <= in_edge_r[lane];
+          payload_r[j] <= in_payload_r[lane];
+          idx_r[j]     <= in_idx_r[lane];
+          reached_r[j] <= all_reached[DEPTH+32'(lane)];
+        end
       end
     end
+    in_kind_r    <= i_rec_kind;
+    in_edge_r    <= i_rec_edge;
+    in_payload_r <= i_rec_payload;
+    in_idx_r     <= i_rec_idx;
     if (i_rec_valid[0] && i_rec_kind[0] == KIND_FOUND) begin
       found_lead_valid_r <= i_found_lead_valid;
       found_lead_r       <= i_found_lead;
@@ -328,20 +349,26 @@ module rbt_gcl_show
   // Edges of the entry and cycle shown
   // --------------------------------------------------------------------------
   // The first record ends the entry shown, and the first cycle start or
-  // change ends its cycle. Both are unknown for the cycle after records are
-  // taken, which the guard band treats as no open time.
+  // change ends its cycle. Records still in the input stage count behind the
+  // queue. Both edges are unknown for the cycle after records are taken,
+  // which the guard band treats as no open time.
   always_comb begin
-    head_valid  = 1'b0;
-    head        = rd_r;
+    logic [ALL-1:0] present;
+    present = all_valid;
+    for (int lane = 0; lane < LANES; lane++) begin
+      present[DEPTH+lane] = in_valid_r[lane];
+    end
+    head_valid  = valid_r[0] || in_valid_r[0];
+    head_kind   = valid_r[0] ? kind_r[0] : in_kind_r[0];
+    head_edge   = valid_r[0] ? edge_r[0] : in_edge_r[0];
     cycle_found = 1'b0;
-    cycle_slot  = rd_r;
-    head_valid  = valid_r[rd_r];
-    for (int j = DEPTH - 1; j >= 0; j--) begin
-      logic [PTR_W-1:0] p;
-      p = rd_r + PTR_W'(j);
-      if (valid_r[p] && (kind_r[p] == KIND_CYCLE || kind_r[p] == KIND_SWAP)) begin
+    cycle_swap  = 1'b0;
+    cycle_edge  = i_cycle_end;
+    for (int j = ALL - 1; j >= 0; j--) begin
+      if (present[j] && (all_kind[j] == KIND_CYCLE || all_kind[j] == KIND_SWAP)) begin
         cycle_found = 1'b1;
-        cycle_slot  = p;
+        cycle_swap  = (all_kind[j] == KIND_SWAP);
+        cycle_edge  = all_edge[j];
       end
     end
   end
@@ -356,15 +383,15 @@ module rbt_gcl_show
       cyc_vld_r  <= 1'b0;
       cyc_swap_r <= 1'b0;
     end else begin
-      ent_vld_r  <= head_valid ? (kind_r[head] == KIND_ENTRY) : i_entry_end_valid;
+      ent_vld_r  <= head_valid ? (head_kind == KIND_ENTRY) : i_entry_end_valid;
       cyc_vld_r  <= cycle_found || i_cycle_end_valid;
-      cyc_swap_r <= cycle_found ? (kind_r[cycle_slot] == KIND_SWAP) : i_cycle_end_swap;
+      cyc_swap_r <= cycle_found ? cycle_swap : i_cycle_end_swap;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    ent_edge_r <= head_valid ? edge_r[head] : i_entry_end;
-    cyc_edge_r <= cycle_found ? edge_r[cycle_slot] : i_cycle_end;
+    ent_edge_r <= head_valid ? head_edge : i_entry_end;
+    cyc_edge_r <= cycle_edge;
   end
 
   // --------------------------------------------------------------------------
@@ -390,33 +417,32 @@ module rbt_gcl_show
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [CNT_W-1:0] count;
+  logic [CNT_W:0] joined_count;
   always_comb begin
-    count = '0;
-    for (int p = 0; p < DEPTH; p++) begin
-      count = count + CNT_W'(valid_r[p]);
+    joined_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      joined_count = joined_count + (CNT_W + 1)'(in_valid_r[lane]);
     end
   end
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_flush |-> 32'(count) - 32'(num_taken) + 32'(num_pushed) <= DEPTH);
+                   !i_flush |-> 32'(count_r) - 32'(num_taken) + 32'(joined_count) <= DEPTH);
+  a_take_enough :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(taken[TAKE-1] && valid_r[TAKE] && reached_r[TAKE]));
+  a_valid_contiguous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r == DEPTH'((DEPTH + 1)'(1) << count_r) - DEPTH'(1)
+                   || (count_r == DEPTH && valid_r == '1));
   a_lanes_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rec_valid != 3'b010 && i_rec_valid != 3'b100 && i_rec_valid != 3'b110
-                   && i_rec_valid != 3'b101);
+                   i_rec_valid == 3'b000 || i_rec_valid == 3'b001 || i_rec_valid == 3'b011
+                   || i_rec_valid == 3'b111);
   a_found_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rec_valid[0] && i_rec_kind[0] == KIND_FOUND |-> i_rec_valid[2:1] == '0);
-  a_found_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rec_valid[0] && i_rec_kind[0] == KIND_FOUND |-> valid_r == '0);
-  a_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   PTR_W'(wr_r - rd_r) == PTR_W'(count));
-  a_contiguous :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   count == '0 || valid_r[rd_r]);
+                   i_rec_valid[0] && i_rec_kind[0] == KIND_FOUND
+                   |-> i_rec_valid[2:1] == '0 && valid_r == '0 && in_valid_r == '0);
   a_flush_with_restart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_restart || i_swap_made) |-> i_flush);
