@@ -24,7 +24,13 @@ review of the charge of an aborted cut-through copy and rows LC from the
 review of a list change close to its approval. Rows J and H come from the
 review of the restart on a time jump and of the operations of entries that
 no sample falls in, and rows Q and GE from the review of the discard of
-stored frames above QMAX_SDU and of the GATE_ENABLE lock. The last column names the test that covers the
+stored frames above QMAX_SDU and of the GATE_ENABLE lock. Rows L come from
+the review of the gate lists that run 48 ns ahead of the time with a record
+queue, which replaced the restart on a jump. That review worked from the
+description of the change while its first RTL was written, and its findings
+changed that RTL. Rows LT come from the failures that the tests of that
+change found. Rows J describe the jump rule as it stood, and a forward move
+of more than 16 ns is now a step. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -244,12 +250,11 @@ in dv/README.rst and to the unit documents.
          puts the restart target past the change               during the wait for the target         change)
          time.                                                 restarts the new list. Interface 5.2
                                                                states it.
-   J4    The bound of 7.2 does not count the gates   high      Not fixed: Interface 7.2 states that   ``gate_jump`` (gates closed
-         closed by a restart.                                  the bound assumes a time without       through each restart)
-                                                               steps or jumps. A catch-up walk
-                                                               from the current entry would shorten
-                                                               the closure. Listed in the known
-                                                               issues.
+   J4    The bound of 7.2 does not count the gates   high      Forward moves up to TIME_STEP_THRESH   ``gate_move_a`` to ``_e``,
+         closed by a restart.                                  (at most 16 ns) no longer restart the  ``gate_jump`` (steps)
+                                                               lists (rows L). Interface 7.2 states
+                                                               that the bound assumes a time
+                                                               without steps.
    J5    A TIME_STEP_THRESH below 3, a second step   low       Interface 3.4 gives the outcome of a   review
          during a restart and a time unit with a               low threshold and excludes a coarse
          coarse tick were not covered.                         tick. Section 5.5 counts 1,000 cycles
@@ -290,4 +295,51 @@ in dv/README.rst and to the unit documents.
          is pending was not described.                         change is kept, because GATE_ENABLE
                                                                only selects whether the gates follow
                                                                the list.
+   L1    A backward step 37 ns before a change time  high      A change made ahead stays undoable     ``gate_step_change_a``,
+         that the lead time had reached left the               until its record is shown: the copy    ``_b``
+         new list running from the earlier time,               into the admin bank starts then, the
+         before its change time, and a port that               old oper parameters are kept, and a
+         ran no list showed it before its base.                step before that brings back the old
+                                                               bank, parameters and pending flag.
+                                                               A restarting list, or a step in the
+                                                               cycle of the change, makes the change
+                                                               only when the time itself reaches it.
+   L2    A 40 ns correction, which the stream gates  medium    Not changed: a forward move of more    review
+         followed before, is now a step and                    than 16 ns is a step for every list.
+         restarts all 64 stream gates (about                   Interface 3.4 and 5.3 state it, and
+         20 us).                                               5.5 gives the 20 us.
+   L3    A 17 ns cycle with a last entry cut to      medium    The queue holds 16 records. Its        assertion ``a_no_overflow``
+         1 ns puts two edges in every 17 ns, so                overflow is asserted in every test.    in every test. No test builds
+         nine records can wait, not the six                    Microarchitecture 3.4 recounts the     the 17 ns cycle.
+         counted.                                              bound.
+   L4    A 480 MHz time with a correction of 12.5    medium    Interface 5.1 counts each move as      ``gate_move_e``,
+         ns (advances 3, 2, 2, 2, 2, 2, 15) broke              3 ns against 17 ns over seven cycles   ``tb_gcl_moves``
+         the 15 ns over seven cycles of the rule,              and 240 ns over 112, states the
+         although the design follows it.                       outcome outside the rule and lets a
+                                                               change cut entry 0 up to 15 ns.
+   L5    The entry a restart found, taken at once,   medium    Already met: the port keeps its gates  ``tb_sched_hold`` (hold moves
+         would show its gates and hold before the              closed and o_mm_hold at its value      in restarts)
+         restart target.                                       while the restart record waits.
+                                                               Interface 5.5.
+   L6    The guard band dropped the cap of a         high      Already met: the pending flag that     ``guard_change_lead``
+         pending change 48 ns before its time,                 the guard band takes stays set while
+         when the engine made the change.                      the change record waits, and that
+                                                               record, as the cycle end, brings the
+                                                               lead of the new list.
+   L7    OPER_LEN, OPER_CYCLE and OPER_ENTRY reads   low       The OPER registers and the bank reads  ``gate_step_change_a``,
+         showed the new list up to 48 ns before the            follow the lists as shown.             ``_b``
+         change while LIST_STATUS still showed it
+         pending.
+   L8    The step and the 16 ns limit were stated    low       Interface 3.4 defines the move, the    review
+         in 3.4 and again in 5.1, and 5.1 left out             step and the limit, and 5.1 refers
+         backward moves.                                       to it.
+   LT1   After a move the lead time passed an        high      A cycle end or change waits until the  ``tb_gcl_moves``,
+         entry end and a cycle end 1 to 5 ns                   entry end is set up and compared, and  ``tb_sched_hold`` (moves
+         behind it before the entry end was set                both edges pass in one event.          across operations),
+         up, so the last entry got no record and                                                      ``gate_move_a`` to ``_c``
+         its release was lost.
+   LT2   A restart target 10 ns after a pending      high      A restart target at or after a         ``tb_sched_hold`` (restart in
+         change was reached ahead of the time, so              pending change keeps the list          extension)
+         the list opened before the change and                 aligning until the time reaches the
+         showed the new list without a restart.                change.
    ====  ==========================================  ========  =====================================  ==============================
