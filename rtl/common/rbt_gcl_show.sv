@@ -174,7 +174,7 @@ module rbt_gcl_show
     taken     = '0;
     num_taken = '0;
     for (int j = 0; j < TAKE; j++) begin
-      run = run && valid_r[j] && (reached_r[j] || kind_r[j] == KIND_FOUND);
+      run = run && valid_r[j] && reached_r[j];
       taken[j] = run;
       if (run) begin
         num_taken = num_taken + 1'b1;
@@ -236,7 +236,55 @@ module rbt_gcl_show
   // Queue
   // --------------------------------------------------------------------------
   // The queue moves up by the records taken, and the input stage joins it
-  // behind the last record. A restart drops every record.
+  // behind the last record. The next contents are prepared for every number
+  // of records taken from the registered count, so that the take decision
+  // only selects among them. A found entry counts as reached. A restart drops
+  // every record.
+  logic [TAKE:0]                         take_num;
+  logic [TAKE:0][CNT_W-1:0]              count_next;
+  logic [TAKE:0][DEPTH-1:0]              valid_next;
+  logic [TAKE:0][DEPTH-1:0][KIND_W-1:0]  kind_next;
+  logic [TAKE:0][DEPTH-1:0][TIME_W-1:0]  edge_next;
+  logic [TAKE:0][DEPTH-1:0][PAYLOAD_W-1:0] payload_next;
+  logic [TAKE:0][DEPTH-1:0][IDX_W-1:0]   idx_next;
+  logic [TAKE:0][DEPTH-1:0]              reached_next;
+
+  always_comb begin
+    logic [CNT_W-1:0] joined;
+    joined = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      joined = joined + CNT_W'(in_valid_r[lane]);
+    end
+    for (int k = 0; k <= TAKE; k++) begin
+      logic [CNT_W-1:0] kept;
+      kept = (count_r > CNT_W'(k)) ? count_r - CNT_W'(k) : '0;
+      count_next[k] = kept + joined;
+      for (int j = 0; j < DEPTH; j++) begin
+        valid_next[k][j]   = (CNT_W'(j) < kept + joined);
+        kind_next[k][j]    = all_kind[(j+k)%ALL];
+        edge_next[k][j]    = all_edge[(j+k)%ALL];
+        payload_next[k][j] = all_payload[(j+k)%ALL];
+        idx_next[k][j]     = all_idx[(j+k)%ALL];
+        reached_next[k][j] = all_reached[(j+k)%ALL] || all_kind[(j+k)%ALL] == KIND_FOUND;
+        if (CNT_W'(j) >= kept) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (CNT_W'(j) - kept == CNT_W'(lane)) begin
+              kind_next[k][j]    = in_kind_r[lane];
+              edge_next[k][j]    = in_edge_r[lane];
+              payload_next[k][j] = in_payload_r[lane];
+              idx_next[k][j]     = in_idx_r[lane];
+              reached_next[k][j] = all_reached[DEPTH+lane] || in_kind_r[lane] == KIND_FOUND;
+            end
+          end
+        end
+      end
+    end
+    take_num = '0;
+    for (int k = 0; k <= TAKE; k++) begin
+      take_num[k] = (k == 0) ? !taken[0] : (taken[k-1] && ((k == TAKE) || !taken[k%TAKE]));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= '0;
@@ -247,44 +295,25 @@ module rbt_gcl_show
       valid_r    <= '0;
       count_r    <= '0;
     end else begin
-      logic [CNT_W-1:0] kept;
-      logic [CNT_W-1:0] joined;
-      kept   = count_r - CNT_W'(num_taken);
-      joined = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        joined = joined + CNT_W'(in_valid_r[lane]);
-      end
       in_valid_r <= i_rec_valid;
-      for (int j = 0; j < DEPTH; j++) begin
-        valid_r[j] <= (CNT_W'(j) < kept + joined);
+      for (int k = 0; k <= TAKE; k++) begin
+        if (take_num[k]) begin
+          valid_r <= valid_next[k];
+          count_r <= count_next[k];
+        end
       end
-      count_r <= kept + joined;
     end
   end
 
   // Datapath registers need no reset: every use is qualified by a valid bit.
   always_ff @(posedge i_clk) begin
-    logic [CNT_W-1:0] kept;
-    kept = count_r - CNT_W'(num_taken);
-    for (int j = 0; j < DEPTH; j++) begin
-      logic [CNT_W:0] src;
-      src = (CNT_W + 1)'(j) + (CNT_W + 1)'(num_taken);
-      if (CNT_W'(j) < kept) begin
-        kind_r[j]    <= all_kind[src];
-        edge_r[j]    <= all_edge[src];
-        payload_r[j] <= all_payload[src];
-        idx_r[j]     <= all_idx[src];
-        reached_r[j] <= all_reached[src];
-      end else begin
-        logic [CNT_W-1:0] lane;
-        lane = CNT_W'(j) - kept;
-        if (lane < CNT_W'(LANES)) begin
-          kind_r[j]    <= in_kind_r[lane];
-          edge_r[j]    <= in_edge_r[lane];
-          payload_r[j] <= in_payload_r[lane];
-          idx_r[j]     <= in_idx_r[lane];
-          reached_r[j] <= all_reached[DEPTH+32'(lane)];
-        end
+    for (int k = 0; k <= TAKE; k++) begin
+      if (take_num[k]) begin
+        kind_r    <= kind_next[k];
+        edge_r    <= edge_next[k];
+        payload_r <= payload_next[k];
+        idx_r     <= idx_next[k];
+        reached_r <= reached_next[k];
       end
     end
     in_kind_r    <= i_rec_kind;
