@@ -719,10 +719,13 @@ change, restart target, or the entry a restart walk found). An event that
 passes several edges writes one record for each, in time order and up to
 three in a cycle, so that the queue groups edges by the samples of the time
 itself and not by those of the lead time. An entry that a change meets at or
-before its start gets no record. The queue holds 16 records and compares
-each slot with the sampled time in two stages, like the engine. In one
-cycle it takes every record at its head whose edge the sample has reached,
-shows the gates and index of the last one, passes the hold operations of the
+before its start gets no record. The records of an event wait one cycle in
+an input stage and then join the queue of 16 behind its last record. Slot 0
+is the head. Every slot and stage lane is compared with the sampled time in
+two stages, like the engine, and the result moves with its record. In one
+cycle the queue takes every record at its head whose edge the sample has
+reached, up to four, and selects its next contents among those prepared for
+each number taken. It shows the gates and index of the last one, passes the hold operations of the
 others as the lead operation, and gives the swap when one of them was a
 change. A found entry is taken at once, because the port stays closed until
 the record of the restart target is taken. The list state seen by the port,
