@@ -185,7 +185,7 @@ module rbt_gcl_engine
   logic                                   show_idle;
   logic  [ PAYLOAD_W-1:0]                 show_payload;
   logic                                   swap_waiting;
-  logic                                   swap_taken;
+  logic                                   swap_due;
   logic                                   show_swap;
   logic                                   revert;
   logic                                   show_flush;
@@ -749,7 +749,7 @@ module rbt_gcl_engine
 
   // A step undoes a change that is made but not shown, unless this sample
   // shows it.
-  assign revert = step && swap_waiting && !swap_taken;
+  assign revert = step && swap_waiting && !swap_due;
 
   always_ff @(posedge i_clk) begin
     if (swap_event) begin
@@ -863,7 +863,7 @@ module rbt_gcl_engine
       .o_lead_operation  (o_lead_operation),
       .o_swap            (show_swap),
       .o_swap_waiting    (swap_waiting),
-      .o_swap_taken      (swap_taken),
+      .o_swap_due        (swap_due),
       .o_entry_end_valid (o_entry_end_valid),
       .o_entry_end       (o_entry_end),
       .o_cycle_end_valid (o_cycle_end_valid),

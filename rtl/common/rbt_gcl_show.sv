@@ -48,7 +48,7 @@ module rbt_gcl_show
     output logic [     OP_W-1:0] o_lead_operation,
     output logic                 o_swap,
     output logic                 o_swap_waiting,
-    output logic                 o_swap_taken,
+    output logic                 o_swap_due,
 
     // edges of the entry and cycle shown, one cycle behind the queue
     output logic              o_entry_end_valid,
@@ -91,6 +91,17 @@ module rbt_gcl_show
   logic [ALL-1:0][       IDX_W-1:0]  all_idx;
   logic [ALL-1:0]                    all_reached;
 
+  // Records taken in a cycle leave the queue at the edge after the next, so
+  // that the wide shift is selected by a register. Until then they stay at
+  // the head and are skipped.
+  logic [TAKE:0]                     gone_r;
+  logic [DEPTH-1:0]                  gone_mask;
+  logic [TAKE:0]                     lv_valid;
+  logic [TAKE:0]                     lv_reached;
+  logic [TAKE-1:0][   KIND_W-1:0]    lv_kind;
+  logic [TAKE-1:0][PAYLOAD_W-1:0]    lv_payload;
+  logic [TAKE-1:0][    IDX_W-1:0]    lv_idx;
+
   logic [TAKE-1:0]                   taken;
   logic [TAKE-1:0]                   last;
   logic [TAKE_W-1:0]                 num_taken;
@@ -103,6 +114,7 @@ module rbt_gcl_show
   logic                              lead_valid;
   logic [OP_W-1:0]                   lead_op;
   logic                              swap_waiting;
+  logic                              swap_due;
 
   logic                              idle_r;
   logic                              restart_r;
@@ -169,12 +181,37 @@ module rbt_gcl_show
   // the others come first as the lead, so that only their net value reaches
   // the port.
   always_comb begin
+    lv_valid   = '0;
+    lv_reached = '0;
+    lv_kind    = '0;
+    lv_payload = '0;
+    lv_idx     = '0;
+    gone_mask  = '0;
+    for (int k = 0; k <= TAKE; k++) begin
+      if (gone_r[k]) begin
+        for (int j = 0; j <= TAKE; j++) begin
+          lv_valid[j]   = valid_r[j+k];
+          lv_reached[j] = reached_r[j+k];
+          if (j < TAKE) begin
+            lv_kind[j]    = kind_r[j+k];
+            lv_payload[j] = payload_r[j+k];
+            lv_idx[j]     = idx_r[j+k];
+          end
+        end
+        for (int j = 0; j < k; j++) begin
+          gone_mask[j] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
     logic run;
     run       = 1'b1;
     taken     = '0;
     num_taken = '0;
     for (int j = 0; j < TAKE; j++) begin
-      run = run && valid_r[j] && reached_r[j];
+      run = run && lv_valid[j] && lv_reached[j];
       taken[j] = run;
       if (run) begin
         num_taken = num_taken + 1'b1;
@@ -196,36 +233,40 @@ module rbt_gcl_show
     lead_op      = OP_W'(0);
     for (int j = 0; j < TAKE; j++) begin
       if (taken[j]) begin
-        if (kind_r[j] == KIND_FOUND && found_lead_valid_r) begin
+        if (lv_kind[j] == KIND_FOUND && found_lead_valid_r) begin
           lead_valid = 1'b1;
           lead_op    = found_lead_r;
         end
-        if (!last[j] && kind_r[j] != KIND_OPEN
-            && moves_hold(payload_r[j][PAYLOAD_W-1-:OP_W])) begin
+        if (!last[j] && lv_kind[j] != KIND_OPEN
+            && moves_hold(lv_payload[j][PAYLOAD_W-1-:OP_W])) begin
           lead_valid = 1'b1;
-          lead_op    = payload_r[j][PAYLOAD_W-1-:OP_W];
+          lead_op    = lv_payload[j][PAYLOAD_W-1-:OP_W];
         end
-        if (kind_r[j] != KIND_OPEN) begin
+        if (lv_kind[j] != KIND_OPEN) begin
           starts = 1'b1;
         end
-        if (kind_r[j] == KIND_SWAP) begin
+        if (lv_kind[j] == KIND_SWAP) begin
           swaps = 1'b1;
         end
-        if (kind_r[j] == KIND_OPEN) begin
+        if (lv_kind[j] == KIND_OPEN) begin
           opens = 1'b1;
         end
       end
       if (last[j]) begin
-        last_payload = payload_r[j];
-        last_idx     = idx_r[j];
+        last_payload = lv_payload[j];
+        last_idx     = lv_idx[j];
       end
     end
   end
 
+  // A change record that this sample reaches is taken in this cycle, because
+  // every record ahead of it has an earlier edge.
   always_comb begin
     swap_waiting = 1'b0;
+    swap_due     = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
-      swap_waiting = swap_waiting || (valid_r[j] && kind_r[j] == KIND_SWAP);
+      swap_waiting = swap_waiting || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP);
+      swap_due = swap_due || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP && reached_r[j]);
     end
     for (int lane = 0; lane < LANES; lane++) begin
       swap_waiting = swap_waiting || (in_valid_r[lane] && in_kind_r[lane] == KIND_SWAP);
@@ -286,6 +327,14 @@ module rbt_gcl_show
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      gone_r <= (TAKE + 1)'(1);
+    end else begin
+      gone_r <= take_num;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= '0;
       valid_r    <= '0;
@@ -297,7 +346,7 @@ module rbt_gcl_show
     end else begin
       in_valid_r <= i_rec_valid;
       for (int k = 0; k <= TAKE; k++) begin
-        if (take_num[k]) begin
+        if (gone_r[k]) begin
           valid_r <= valid_next[k];
           count_r <= count_next[k];
         end
@@ -308,7 +357,7 @@ module rbt_gcl_show
   // Datapath registers need no reset: every use is qualified by a valid bit.
   always_ff @(posedge i_clk) begin
     for (int k = 0; k <= TAKE; k++) begin
-      if (take_num[k]) begin
+      if (gone_r[k]) begin
         kind_r    <= kind_next[k];
         edge_r    <= edge_next[k];
         payload_r <= payload_next[k];
@@ -384,12 +433,20 @@ module rbt_gcl_show
   always_comb begin
     logic [ALL-1:0] present;
     present = all_valid;
+    for (int j = 0; j < DEPTH; j++) begin
+      present[j] = all_valid[j] && !gone_mask[j];
+    end
     for (int lane = 0; lane < LANES; lane++) begin
       present[DEPTH+lane] = in_valid_r[lane];
     end
-    head_valid  = valid_r[0] || in_valid_r[0];
-    head_kind   = valid_r[0] ? kind_r[0] : in_kind_r[0];
-    head_edge   = valid_r[0] ? edge_r[0] : in_edge_r[0];
+    head_valid = lv_valid[0] || in_valid_r[0];
+    head_kind  = lv_valid[0] ? lv_kind[0] : in_kind_r[0];
+    head_edge  = in_edge_r[0];
+    for (int k = 0; k <= TAKE; k++) begin
+      if (gone_r[k] && valid_r[k]) begin
+        head_edge = edge_r[k];
+      end
+    end
     cycle_found = 1'b0;
     cycle_swap  = 1'b0;
     cycle_edge  = i_cycle_end;
@@ -435,7 +492,7 @@ module rbt_gcl_show
   assign o_lead_operation  = lead_op_r;
   assign o_swap            = swap_r;
   assign o_swap_waiting    = swap_waiting;
-  assign o_swap_taken      = swaps;
+  assign o_swap_due        = swap_due;
   assign o_entry_end_valid = ent_vld_r;
   assign o_entry_end       = ent_edge_r;
   assign o_cycle_end_valid = cyc_vld_r;
@@ -454,16 +511,28 @@ module rbt_gcl_show
     end
   end
 
+  logic [TAKE_W-1:0] gone_count;
+  always_comb begin
+    gone_count = '0;
+    for (int k = 0; k <= TAKE; k++) begin
+      if (gone_r[k]) gone_count = TAKE_W'(k);
+    end
+  end
+
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_flush |-> 32'(count_r) - 32'(num_taken) + 32'(joined_count) <= DEPTH);
+                   !i_flush |-> 32'(count_r) - 32'(gone_count) + 32'(joined_count) <= DEPTH);
   a_take_enough :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(taken[TAKE-1] && valid_r[TAKE] && reached_r[TAKE]));
+                   !(taken[TAKE-1] && lv_valid[TAKE] && lv_reached[TAKE]));
+  a_due_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due |-> swaps);
+  a_gone_one_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(gone_r));
   a_valid_contiguous :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    valid_r == DEPTH'((DEPTH + 1)'(1) << count_r) - DEPTH'(1)
-                   || (count_r == DEPTH && valid_r == '1));
+                   || (count_r == CNT_W'(DEPTH) && valid_r == '1));
   a_lanes_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rec_valid == 3'b000 || i_rec_valid == 3'b001 || i_rec_valid == 3'b011
