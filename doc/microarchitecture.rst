@@ -724,8 +724,10 @@ an input stage and then join the queue of 16 behind its last record. Slot 0
 is the head. Every slot and stage lane is compared with the sampled time in
 two stages, like the engine, and the result moves with its record. In one
 cycle the queue takes every record at its head whose edge the sample has
-reached, up to four, and selects its next contents among those prepared for
-each number taken. It shows the gates and index of the last one, passes the hold operations of the
+reached, up to four. Taken records stay at the head for one more cycle,
+marked gone by a registered count, so that the shift of all 16 slots is
+selected by a register among next contents prepared for each count, and the
+take decision reads the head past the gone records. It shows the gates and index of the last one, passes the hold operations of the
 others as the lead operation, and gives the swap when one of them was a
 change. A found entry is taken at once, because the port stays closed until
 the record of the restart target is taken. The list state seen by the port,
@@ -778,7 +780,8 @@ the next move. A time that advances by 16 ns over every seven cycles keeps
 the engine in time, as it did before the lead. The queue holds records whose
 edges lie up to 48 ns plus two samples ahead, at most 67 ns. A cycle of
 17 ns with a last entry cut to 1 ns puts two edges in every 17 ns, so at
-most eight such edges and a change wait, nine records.
+most eight such edges and a change wait, nine records, besides up to four
+gone ones.
 
 While a change is pending, its time is also compared on its own, so that a
 change a few cycles after a cycle start does not wait for the placement of
