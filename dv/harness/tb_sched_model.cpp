@@ -323,18 +323,15 @@ void SchedModel::restart_done(int index) {
 
 // A step (backward, or forward past the threshold) restarts every running
 // port list, and the ops of the entries it passes are not applied. A
-// forward advance up to the threshold is ordinary time.
+// forward advance up to the threshold is ordinary time. A step that lands
+// before a pending change time leaves the change pending, however close to
+// it the step came, and the first sample at or after the change time swaps.
 bool SchedModel::advance(uint64_t time_ns) {
   bool step = have_time_ && (time_ns < last_time_ || time_ns - last_time_ > step_threshold_);
   if (step) steps_++;
 
   for (int p = 0; p < NUM_PORTS; p++) {
     Port& port = ports_[p];
-    if (step && port.enable && port.pending && time_ns < port.change && last_time_ < port.change &&
-        port.change - last_time_ < CHANGE_MADE_NS)
-      throw Failure(format("not modelled: a time step %llu ns before the change time of port %d, which the step "
-                           "keeps made (List Change)",
-                           (unsigned long long)(port.change - last_time_), p));
 
     // entry starts in (last, now], the change included
     if (have_time_ && !step && port.enable && !port.restart_hold) {
@@ -357,6 +354,7 @@ bool SchedModel::advance(uint64_t time_ns) {
     PortExpect& expect = expect_[p];
     expect.gates       = segment(p, time_ns).gates;
     expect.hold        = port.restart_hold ? position_hold(p, time_ns) : port.hold_known ? port.hold : -1;
+    if (!port.enable) expect.hold = 0;
     expect.restarting  = restarting;
   }
 

@@ -79,9 +79,6 @@ class SchedModel {
   // TIME_STEP_THRESH after reset and the largest value it takes, ns
   static constexpr uint32_t STEP_THRESH_RESET = 16;
   static constexpr uint32_t STEP_THRESH_MAX   = 16;
-  // A list change is made once a sample lies less than this before its
-  // change time, and a step after that keeps it made, ns.
-  static constexpr uint64_t CHANGE_MADE_NS    = 48;
 
   // One sample of i_time_ns; returns true when it is a time step
   bool advance(uint64_t time_ns);
