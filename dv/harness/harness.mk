@@ -84,7 +84,7 @@ TOP_TESTS += corner_sgate_restart corner_swap_guard corner_table_race
 TOP_TESTS += guard_pending_change cut_through_window sdu_discard admission_gate_off admission_wide_bound gate_enable_lock
 TOP_TESTS += list_bank_read gate_edges_change_a gate_edges_change_b gate_edges_change_c hold_cut_entry_a hold_cut_entry_b gate_jump
 TOP_TESTS += cut_through_stop_10g cut_through_stop_1g_a cut_through_stop_1g_b admission_lock_race cut_through_idle_after_drop
-TOP_TESTS += gate_move_a gate_move_b gate_move_c gate_move_d
+TOP_TESTS += gate_move_a gate_move_b gate_move_c gate_move_d gate_move_e
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -142,6 +142,8 @@ class TimeUnit {
   // The next sample lies advance_ns after the last one on a whole ns, so
   // the next advance of 3 ns comes twelve cycles later.
   void     move(int64_t advance_ns) { units_ = (sampled_ + static_cast<uint64_t>(advance_ns)) * 3000; }
+  // Jumps ahead by a phase correction in units and keeps the phase it lands on.
+  void     correct(uint64_t units) { units_ += units; }
 
  private:
   uint64_t units_;

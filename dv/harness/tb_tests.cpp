@@ -1047,6 +1047,7 @@ const std::vector<TestInfo>& test_list() {
       {"gate_move_b", 400000, test_gate_move},
       {"gate_move_c", 400000, test_gate_move},
       {"gate_move_d", 400000, test_gate_move},
+      {"gate_move_e", 400000, test_gate_move},
   };
   return tests;
 }

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <deque>
 #include <numeric>
 #include <string>
 #include <vector>
@@ -27,7 +28,8 @@ namespace {
 // ----------------------------------------------------------------------------
 // Settings
 // ----------------------------------------------------------------------------
-constexpr int      MOVE_PARTS     = 4;
+constexpr int      MOVE_PARTS     = 5;
+constexpr int      PHASE_PART     = 4;
 constexpr int      MOVES_PER_PART = 130;
 constexpr uint64_t GAP_MIN        = 300;
 constexpr uint64_t GAP_MAX        = 600;
@@ -43,6 +45,17 @@ constexpr uint64_t LIST_LEAD      = 48;
 constexpr uint64_t AFTER_MOVE     = 120;
 constexpr uint64_t LAG_LIMIT      = 2000;
 constexpr uint64_t FOREVER_NS     = ~0ull;
+
+// Phase corrections of part e, in units of the time unit (a third of a ps)
+constexpr uint64_t CORRECTION_MIN = 1 * 3000;
+constexpr uint64_t CORRECTION_MAX = 13 * 3000;
+
+// Second kind of time of the Gate Control Lists section, moves counted as 3 ns
+constexpr int64_t  RULE_SHORT_NS     = 17;
+constexpr size_t   RULE_SHORT_CYCLES = 7;
+constexpr int64_t  RULE_LONG_NS      = 240;
+constexpr size_t   RULE_LONG_CYCLES  = 112;
+constexpr uint64_t RULE_MOVE_GAP     = 256;
 
 const std::vector<int> LISTED_PORTS = {0, 2};
 const std::vector<int> FRESH_PORTS  = {1, 3, 4, 5, 6, 7};
@@ -132,7 +145,9 @@ bool extends(const ScheduleList& oper, uint64_t change) {
 // the start of its cycle. A move is placed only where the six advances before
 // it are 2 ns, and the time unit puts the next 3 ns advance twelve cycles
 // after it, so that every seven cycles advance by at most 15 ns with the
-// move counted as 3 ns.
+// move counted as 3 ns. In part e a move is a phase correction of 1 to 13 ns
+// at any cycle, and the clock keeps the phase it lands on, so the next 3 ns
+// advance can follow within the same seven cycles.
 struct Target {
   Kind     kind       = RANDOM;
   int      port       = -1;
@@ -143,15 +158,18 @@ struct Target {
 
 struct Mover {
   Env&     env;
+  bool     phase         = false;
   bool     active        = false;
   uint64_t planned_cycle = 0;
   int64_t  planned_move  = 0;
+  uint64_t planned_units = 0;
   Target   planned;
   uint64_t last_cycle    = 0;
   int64_t  last_move     = 0;
   uint64_t applied       = 0;
   uint64_t of_largest    = 0;
   uint64_t fallbacks     = 0;
+  uint64_t after_three   = 0;
   std::array<uint64_t, KINDS> of_kind{};
   std::string error;
 
@@ -160,7 +178,48 @@ struct Mover {
   uint64_t time_at(uint64_t cycle) const {
     return sample_at(env.time.units() + (cycle - env.cycle) * UNITS_PER_CYCLE);
   }
-  bool room_at(uint64_t cycle) const { return time_at(cycle - 1) - time_at(cycle - 7) == 12; }
+  bool room_at(uint64_t cycle) const { return phase || time_at(cycle - 1) - time_at(cycle - 7) == 12; }
+
+  uint64_t units_at(uint64_t cycle) const { return env.time.units() + (cycle - env.cycle) * UNITS_PER_CYCLE; }
+
+  // Corrections that bring the sample of a cycle to first_ns to last_ns
+  bool correction_range(uint64_t cycle, uint64_t first_ns, uint64_t last_ns, uint64_t& low, uint64_t& high) const {
+    uint64_t natural = units_at(cycle);
+    low              = std::max(CORRECTION_MIN, first_ns * 3000 > natural ? first_ns * 3000 - natural : 0);
+    high             = CORRECTION_MAX;
+    if (last_ns != FOREVER_NS) {
+      if ((last_ns + 1) * 3000 <= natural) return false;
+      high = std::min(high, (last_ns + 1) * 3000 - 1 - natural);
+    }
+    return low <= high;
+  }
+
+  // Largest advance over seven cycles around a correction, the move counted
+  // as 3 ns
+  int64_t peak_short(uint64_t cycle, uint64_t units) const {
+    auto sample = [&](uint64_t at) { return static_cast<int64_t>((units_at(at) + (at >= cycle ? units : 0)) / 3000); };
+    int64_t peak = 0;
+    for (uint64_t first = cycle - RULE_SHORT_CYCLES; first < cycle; first++) {
+      int64_t sum = 0;
+      for (uint64_t at = first + 1; at <= first + RULE_SHORT_CYCLES; at++)
+        sum += std::min<int64_t>(3, sample(at) - sample(at - 1));
+      peak = std::max(peak, sum);
+    }
+    return peak;
+  }
+
+  // Half of the corrections are taken among those that make seven cycles
+  // advance by 17 ns, where the range holds any.
+  uint64_t choose_units(uint64_t cycle, uint64_t low, uint64_t high) {
+    if (env.rng() % 2) {
+      std::vector<uint64_t> peaks;
+      uint64_t              stride = std::max<uint64_t>(1, (high - low) / 64);
+      for (uint64_t units = low; units <= high; units += stride)
+        if (peak_short(cycle, units) == RULE_SHORT_NS) peaks.push_back(units);
+      if (!peaks.empty()) return peaks[env.rng() % peaks.size()];
+    }
+    return low + env.rng() % (high - low + 1);
+  }
 
   void start() {
     active = true;
@@ -170,14 +229,17 @@ struct Mover {
   void on_cycle() {
     if (!active || env.cycle != planned_cycle) return;
     const GateChecker& checker = env.gate_checker;
-    if (checker.time_at(env.cycle - 1) - checker.time_at(env.cycle - 7) != 12) {
+    bool               three   = checker.time_at(env.cycle - 1) - checker.time_at(env.cycle - 7) != 12;
+    if (three && !phase) {
       if (error.empty())
         error = format("testbench: the move planned for cycle %llu follows an advance of 3 ns",
                        (unsigned long long)env.cycle);
       plan();
       return;
     }
-    env.time.move(planned_move);
+    if (three) after_three++;
+    if (phase) env.time.correct(planned_units);
+    else env.time.move(planned_move);
     if (planned.kind != RANDOM && env.time.ns() != planned.landing && error.empty())
       error = format("testbench: %s move lands at %llu ns, planned %llu ns", KIND_NAMES[planned.kind],
                      (unsigned long long)env.time.ns(), (unsigned long long)planned.landing);
@@ -195,18 +257,28 @@ struct Mover {
   // Cycles of the window from which a move of 4 to 16 ns lands on the
   // target, with the sample before it within the bounds of the target
   bool take(const Target& target) {
-    std::vector<std::pair<uint64_t, int64_t>> found;
+    struct Found {
+      uint64_t cycle;
+      int64_t  move;
+      uint64_t low;
+      uint64_t high;
+    };
+    std::vector<Found> found;
     for (uint64_t cycle = env.cycle + GAP_MIN; cycle <= env.cycle + GAP_MAX; cycle++) {
       uint64_t before = time_at(cycle - 1);
       if (!room_at(cycle) || before < target.before_min || before >= target.before_max) continue;
       if (target.landing < before + MOVE_MIN_NS || target.landing > before + MOVE_MAX_NS) continue;
-      found.push_back({cycle, static_cast<int64_t>(target.landing - before)});
+      uint64_t low  = 0;
+      uint64_t high = 0;
+      if (phase && !correction_range(cycle, target.landing, target.landing, low, high)) continue;
+      found.push_back({cycle, static_cast<int64_t>(target.landing - before), low, high});
     }
     if (found.empty()) return false;
-    auto pick     = found[env.rng() % found.size()];
-    planned       = target;
-    planned_cycle = pick.first;
-    planned_move  = pick.second;
+    const Found& pick = found[env.rng() % found.size()];
+    planned           = target;
+    planned_cycle     = pick.cycle;
+    planned_move      = pick.move;
+    if (phase) planned_units = choose_units(pick.cycle, pick.low, pick.high);
     return true;
   }
 
@@ -214,6 +286,10 @@ struct Mover {
   // ahead, it lands 640 to 1,240 ns before it, so that the next window can
   // reach the target.
   void take_random(uint64_t ahead_of) {
+    if (phase) {
+      take_correction(ahead_of);
+      return;
+    }
     std::vector<std::pair<uint64_t, int64_t>> found;
     for (uint64_t cycle = env.cycle + GAP_MIN; cycle <= env.cycle + GAP_MAX; cycle++) {
       if (!room_at(cycle)) continue;
@@ -236,6 +312,32 @@ struct Mover {
     planned       = Target{};
     planned_cycle = pick.first;
     planned_move  = pick.second;
+  }
+
+  // A correction of random size at a random cycle of the window, with the
+  // same landing bounds as take_random
+  void take_correction(uint64_t ahead_of) {
+    std::vector<std::array<uint64_t, 3>> found;
+    for (uint64_t cycle = env.cycle + GAP_MIN; cycle <= env.cycle + GAP_MAX; cycle++) {
+      uint64_t first = 0;
+      uint64_t last  = FOREVER_NS;
+      if (ahead_of != FOREVER_NS) {
+        first = ahead_of - 1240;
+        last  = ahead_of - 640;
+      }
+      uint64_t low  = 0;
+      uint64_t high = 0;
+      if (correction_range(cycle, first, last, low, high)) found.push_back({cycle, low, high});
+    }
+    if (found.empty() && ahead_of != FOREVER_NS) {
+      take_correction(FOREVER_NS);
+      return;
+    }
+    const auto& pick = found[env.rng() % found.size()];
+    planned          = Target{};
+    planned_cycle    = pick[0];
+    planned_units    = choose_units(pick[0], pick[1], pick[2]);
+    planned_move     = static_cast<int64_t>((units_at(pick[0]) + planned_units) / 3000 - time_at(pick[0] - 1));
   }
 
   // Pending changes come first, then entry edges and cut cycle ends
@@ -430,6 +532,65 @@ struct EdgeWatch {
 };
 
 // ----------------------------------------------------------------------------
+// Time rule
+// ----------------------------------------------------------------------------
+// Checks the samples while the moves run against the second kind of time of
+// the Gate Control Lists section.
+struct TimeRule {
+  bool                active    = false;
+  bool                have      = false;
+  uint64_t            last_ns   = 0;
+  uint64_t            last_move = FOREVER_NS;
+  std::deque<int64_t> counted;
+  int64_t             short_max = 0;
+  int64_t             long_max  = 0;
+  uint64_t            short_top = 0;
+  uint64_t            gap_min   = FOREVER_NS;
+  uint64_t            broken    = 0;
+  std::string         first_broken;
+
+  void fail(const std::string& text) {
+    if (broken++ == 0) first_broken = text;
+  }
+
+  void sample(uint64_t cycle, uint64_t time_ns) {
+    if (!active) return;
+    if (!have) {
+      have    = true;
+      last_ns = time_ns;
+      return;
+    }
+    int64_t advance = static_cast<int64_t>(time_ns - last_ns);
+    last_ns         = time_ns;
+    if (advance < 0 || advance > static_cast<int64_t>(SchedModel::STEP_THRESH_RESET))
+      fail(format("an advance of %lld ns at cycle %llu", (long long)advance, (unsigned long long)cycle));
+    if (advance > 3) {
+      if (last_move != FOREVER_NS) gap_min = std::min(gap_min, cycle - last_move);
+      if (last_move != FOREVER_NS && cycle - last_move < RULE_MOVE_GAP)
+        fail(format("moves %llu cycles apart at cycle %llu", (unsigned long long)(cycle - last_move),
+                    (unsigned long long)cycle));
+      last_move = cycle;
+    }
+
+    counted.push_back(std::min<int64_t>(3, advance));
+    if (counted.size() > RULE_LONG_CYCLES) counted.pop_front();
+    if (counted.size() >= RULE_SHORT_CYCLES) {
+      int64_t sum = std::accumulate(counted.end() - RULE_SHORT_CYCLES, counted.end(), int64_t{0});
+      short_max   = std::max(short_max, sum);
+      if (sum == RULE_SHORT_NS) short_top++;
+      if (sum > RULE_SHORT_NS)
+        fail(format("%lld ns over seven cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
+    }
+    if (counted.size() == RULE_LONG_CYCLES) {
+      int64_t sum = std::accumulate(counted.begin(), counted.end(), int64_t{0});
+      long_max    = std::max(long_max, sum);
+      if (sum > RULE_LONG_NS)
+        fail(format("%lld ns over 112 cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
+    }
+  }
+};
+
+// ----------------------------------------------------------------------------
 // Register polling
 // ----------------------------------------------------------------------------
 struct StatusReads {
@@ -500,11 +661,12 @@ int part_of(const Env& env) {
 }  // namespace
 
 // ----------------------------------------------------------------------------
-// gate_move_a to _d
+// gate_move_a to _e
 // ----------------------------------------------------------------------------
 // Ports 0 (10 Gb/s) and 2 (1 Gb/s) run lists from the start, and the other
 // ports wait on their admin gate states until a first change, which a move
-// lands on. List changes follow one another on random ports.
+// lands on. List changes follow one another on random ports. Part e moves the
+// time by phase corrections.
 void test_gate_move(Env& env) {
   int part = part_of(env);
   start(env);
@@ -537,11 +699,15 @@ void test_gate_move(Env& env) {
   Mover       mover(env);
   EdgeWatch   watch(env, mover);
   StatusReads reads;
+  TimeRule    rule;
+  mover.phase       = part == PHASE_PART;
   env.on_cycle_hook = [&] {
+    rule.sample(env.cycle - 1, env.gate_checker.time_at(env.cycle - 1));
     mover.on_cycle();
     watch.on_cycle();
   };
   watch.restart();
+  rule.active = true;
   mover.start();
 
   // one list change at a time, every third on a port that runs no list yet
@@ -580,6 +746,7 @@ void test_gate_move(Env& env) {
   }
   mover.active = false;
   poll(env, mover, reads, env.time.ns() + 2000);
+  rule.active = false;
   uint32_t count_after_moves = env.read_ok(RBT_SCH_STEP_COUNT);
   watch.active = false;
 
@@ -633,6 +800,11 @@ void test_gate_move(Env& env) {
     env.figure(format("moves_%s", KIND_NAMES[kind]), static_cast<double>(mover.of_kind[kind]), "moves");
   env.figure("moves_of_16_ns", static_cast<double>(mover.of_largest), "moves");
   env.figure("moves_without_target", static_cast<double>(mover.fallbacks), "moves");
+  env.figure("moves_after_3_ns_advance", static_cast<double>(mover.after_three), "moves");
+  env.figure("time_over_7_cycles_max", static_cast<double>(rule.short_max), "ns");
+  env.figure("time_windows_at_17_ns", static_cast<double>(rule.short_top), "windows");
+  env.figure("time_over_112_cycles_max", static_cast<double>(rule.long_max), "ns");
+  env.figure("move_spacing_min", static_cast<double>(rule.gap_min), "cycles");
   env.figure("list_changes_requested", changes_run, "changes");
   env.figure("list_changes_extending", extended, "changes");
   env.figure("edges_checked", static_cast<double>(watch.edges), "edges");
@@ -656,6 +828,13 @@ void test_gate_move(Env& env) {
   env.figure("restart_cycles_max", static_cast<double>(env.gate_checker.restart_max), "cycles");
 
   verdict.expect(mover.error.empty(), mover.error);
+  verdict.expect(rule.broken == 0, format("testbench: the time broke the rule of the Gate Control Lists section %llu "
+                                          "times, first: %s",
+                                          (unsigned long long)rule.broken, rule.first_broken.c_str()));
+  if (mover.phase && wanted >= MOVES_PER_PART) {
+    verdict.expect(rule.short_top > 0, "testbench: no seven cycles advanced by 17 ns");
+    verdict.expect(mover.after_three > 0, "testbench: no correction followed an advance of 3 ns within six cycles");
+  }
   verdict.expect(static_cast<int>(mover.applied) >= wanted,
                  format("testbench: %llu moves applied, %d wanted", (unsigned long long)mover.applied, wanted));
   for (int kind = 0; kind < KINDS && wanted >= MOVES_PER_PART; kind++)
