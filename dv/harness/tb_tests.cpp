@@ -925,6 +925,8 @@ void test_cut_through_stop_1g_b(Env& env);
 void test_admission_lock_race(Env& env);
 void test_cut_through_idle_after_drop(Env& env);
 void test_gate_move(Env& env);
+void test_gate_step_change(Env& env);
+void test_guard_change_lead(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1048,6 +1050,9 @@ const std::vector<TestInfo>& test_list() {
       {"gate_move_c", 400000, test_gate_move},
       {"gate_move_d", 400000, test_gate_move},
       {"gate_move_e", 400000, test_gate_move},
+      {"gate_step_change_a", 400000, test_gate_step_change},
+      {"gate_step_change_b", 400000, test_gate_step_change},
+      {"guard_change_lead", 400000, test_guard_change_lead},
   };
   return tests;
 }
