@@ -594,9 +594,11 @@ when no time step falls between T and the change time. A step in that
 time restarts the list (section 5.5), the change keeps its
 change time and its T, and it is placed again by the same table against the
 restarted list. When the change time passes before the restart ends, the
-restart first finds its entry in the old list. The admin list then becomes
-the oper list with the first sample at or after the change time and
-restarts in turn. The gates stay closed throughout and open with the entry
+restart first finds its entry in the old list, at most 250 cycles after the
+first sample of the step. The admin list then becomes the oper list with the
+first sample at or after the change time that comes after the entry is
+found, and restarts in turn. LIST_STATUS, IRQ_STATUS.SWAP and the OPER
+registers show the change from that sample on. The gates stay closed throughout and open with the entry
 of the new list that holds the time, so no entry that the schedule has left
 is shown.
 

@@ -188,6 +188,7 @@ module rbt_gcl_engine
   logic                                   swap_due;
   logic                                   show_swap;
   logic                                   revert;
+  logic                                   wait_first;
   logic                                   show_flush;
   logic                                   swap_made;
 
@@ -350,8 +351,11 @@ module rbt_gcl_engine
   // if a step comes before the change is shown. With a step, or while a
   // restart waits for its target, the change is made only once the sampled
   // time itself has reached it, because the list restarts at once.
-  assign early_swap = !step && ((cyc_hit && cyc_swap_r) || change_hit)
-                    && ((mode_r == MODE_RUN && ent_settled) || mode_r == MODE_IDLE);
+  // A port that runs no list also takes a step that stops short of the
+  // change time ahead, because it has no list to restart.
+  assign early_swap = ((cyc_hit && cyc_swap_r) || change_hit)
+                    && ((mode_r == MODE_RUN && ent_settled && !step)
+                        || (mode_r == MODE_IDLE && !(step && change_raw_hit)));
   assign now_swap = change_raw_hit && (step || mode_r == MODE_ALIGN)
                   && (walking || mode_r == MODE_IDLE);
   assign swap_event = early_swap || now_swap;
@@ -708,25 +712,13 @@ module rbt_gcl_engine
 
     // ---- change undone --------------------------------------------------
     // A step before the change is shown brings back the old list with the
-    // change pending, as if it had not been made. A port that ran no list
-    // goes back to waiting for the change time.
+    // change pending, as if it had not been made.
     if (revert) begin
       oper_base_nxt  = prev_base_r;
       oper_cycle_nxt = prev_cycle_r;
       oper_ext_nxt   = prev_ext_r;
       oper_len_nxt   = prev_len_r;
       pending_nxt    = 1'b1;
-      if (prev_idle_r) begin
-        mode_nxt     = MODE_IDLE;
-        su_nxt       = SU_IDLE;
-        ent_vld_nxt  = 1'b0;
-        flush        = 1'b1;
-        cyc_edge_nxt = change_r;
-        cyc_swap_nxt = 1'b1;
-        cyc_vld_nxt  = 1'b1;
-        cyc_flush    = 1'b1;
-        ce_place     = 1'b0;
-      end
     end
 
     // ---- time step ------------------------------------------------------
@@ -734,8 +726,8 @@ module rbt_gcl_engine
     // a change time still being computed is computed again. A change that
     // falls due while a restarted list catches up also restarts it, because
     // the walk from the change time could take longer than the restart.
-    if ((step && mode_nxt != MODE_IDLE && mode_nxt != MODE_INIT)
-        || (swap_event && mode_r == MODE_ALIGN)) begin
+    if ((step && !wait_first && (walking || mode_r == MODE_RESTART))
+        || (step && now_swap) || (swap_event && mode_r == MODE_ALIGN)) begin
       restart     = 1'b1;
       mode_nxt    = MODE_RESTART;
       su_nxt      = SU_IDLE;
@@ -748,8 +740,11 @@ module rbt_gcl_engine
   assign ce_abort = restart;
 
   // A step undoes a change that is made but not shown, unless this sample
-  // shows it.
-  assign revert = step && swap_waiting && !swap_due;
+  // shows it. The first list of a port that ran no list starts at the change
+  // time whatever the time did before it, so a step before that time leaves
+  // it waiting as it is.
+  assign wait_first = step && swap_waiting && !swap_due && prev_idle_r;
+  assign revert = step && swap_waiting && !swap_due && !prev_idle_r;
 
   always_ff @(posedge i_clk) begin
     if (swap_event) begin
@@ -846,6 +841,7 @@ module rbt_gcl_engine
       .i_rec_idx         (rec_idx),
       .i_found_lead_valid(calc_restart_lead_valid),
       .i_found_lead      (calc_restart_lead),
+      .i_change_time     (change_r),
       .i_flush           (show_flush),
       .i_restart         (restart),
       .i_swap_made       (swap_made),

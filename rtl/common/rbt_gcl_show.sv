@@ -26,6 +26,9 @@ module rbt_gcl_show
     input logic                            i_found_lead_valid,
     input logic [     OP_W-1:0]            i_found_lead,
 
+    // change time, the edge of every change record
+    input logic [   TIME_W-1:0]            i_change_time,
+
     // records dropped, by a restart of the engine or an undone change
     input logic i_flush,
     input logic i_restart,
@@ -102,6 +105,7 @@ module rbt_gcl_show
   logic [TAKE-1:0][PAYLOAD_W-1:0]    lv_payload;
   logic [TAKE-1:0][    IDX_W-1:0]    lv_idx;
 
+  logic                              stage_take;
   logic [TAKE-1:0]                   taken;
   logic [TAKE-1:0]                   last;
   logic [TAKE_W-1:0]                 num_taken;
@@ -115,6 +119,9 @@ module rbt_gcl_show
   logic [OP_W-1:0]                   lead_op;
   logic                              swap_waiting;
   logic                              swap_due;
+  logic                              swap_due_queue;
+  logic                              swap_due_stage;
+  logic                              change_reached_r;
 
   logic                              idle_r;
   logic                              restart_r;
@@ -173,6 +180,12 @@ module rbt_gcl_show
     end
   end
 
+  // A change record in the input stage is compared through the change time,
+  // which is its edge, so that no compare hangs off the record inputs.
+  always_ff @(posedge i_clk) begin
+    change_reached_r <= at_or_after(i_time_ns, i_change_time);
+  end
+
   // --------------------------------------------------------------------------
   // Records taken this cycle
   // --------------------------------------------------------------------------
@@ -220,7 +233,13 @@ module rbt_gcl_show
     for (int j = 0; j < TAKE; j++) begin
       last[j] = taken[j] && ((j == TAKE - 1) || !taken[(j+1)%TAKE]);
     end
-    any_taken = taken[0];
+
+    // A port that runs no list makes a change ahead also in the cycle of a
+    // step that stops just short of it, so the change record can still be
+    // in the input stage at its time. It is taken from there, and marked
+    // gone when it joins the queue.
+    stage_take = !lv_valid[0] && in_valid_r[0] && in_kind_r[0] == KIND_SWAP && change_reached_r;
+    any_taken  = taken[0] || stage_take;
   end
 
   always_comb begin
@@ -257,17 +276,31 @@ module rbt_gcl_show
         last_idx     = lv_idx[j];
       end
     end
+    if (stage_take) begin
+      starts       = 1'b1;
+      swaps        = 1'b1;
+      last_payload = in_payload_r[0];
+      last_idx     = in_idx_r[0];
+    end
   end
 
-  // A change record that this sample reaches is taken in this cycle, because
-  // every record ahead of it has an earlier edge.
+  // A change record in the queue that this sample reaches is taken in this
+  // cycle, because every record ahead of it has an earlier edge. One still
+  // in the input stage is reached only by a step, which restarts the list.
   always_comb begin
-    swap_waiting = 1'b0;
-    swap_due     = 1'b0;
+    swap_waiting   = 1'b0;
+    swap_due_queue = 1'b0;
+    swap_due_stage = 1'b0;
     for (int j = 0; j < DEPTH; j++) begin
       swap_waiting = swap_waiting || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP);
-      swap_due = swap_due || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP && reached_r[j]);
+      swap_due_queue = swap_due_queue
+                     || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP && reached_r[j]);
     end
+    for (int lane = 0; lane < LANES; lane++) begin
+      swap_due_stage = swap_due_stage
+                     || (in_valid_r[lane] && in_kind_r[lane] == KIND_SWAP && change_reached_r);
+    end
+    swap_due = swap_due_queue || swap_due_stage;
     for (int lane = 0; lane < LANES; lane++) begin
       swap_waiting = swap_waiting || (in_valid_r[lane] && in_kind_r[lane] == KIND_SWAP);
     end
@@ -323,6 +356,9 @@ module rbt_gcl_show
     take_num = '0;
     for (int k = 0; k <= TAKE; k++) begin
       take_num[k] = (k == 0) ? !taken[0] : (taken[k-1] && ((k == TAKE) || !taken[k%TAKE]));
+    end
+    if (stage_take) begin
+      take_num = (TAKE + 1)'(2);
     end
   end
 
@@ -526,7 +562,9 @@ module rbt_gcl_show
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(taken[TAKE-1] && lv_valid[TAKE] && lv_reached[TAKE]));
   a_due_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due |-> swaps);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due_queue |-> swaps);
+  a_due_in_stage_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due_stage |-> i_flush || stage_take);
   a_gone_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(gone_r));
   a_valid_contiguous :
@@ -546,6 +584,9 @@ module rbt_gcl_show
                    (i_restart || i_swap_made) |-> i_flush);
   a_lead_with_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_valid_r |-> entry_start_r);
+  a_change_edge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rec_valid[0] && i_rec_kind[0] == KIND_SWAP |-> i_rec_edge[0] == i_change_time);
   a_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rec_valid[1] |-> i_rec_edge[0] <= i_rec_edge[1] || i_rec_kind[0] == KIND_FOUND);
