@@ -101,6 +101,10 @@ module rbt_gcl_show
   logic [DEPTH-1:0]                  gone_mask;
   logic [TAKE:0]                     lv_valid;
   logic [TAKE:0]                     lv_reached;
+  logic [TAKE:0]                     win_valid_r;
+  logic [TAKE:0]                     win_reached_r;
+  logic [DEPTH-1:0]                  valid_sel;
+  logic [DEPTH-1:0]                  reached_sel;
   logic [TAKE-1:0][   KIND_W-1:0]    lv_kind;
   logic [TAKE-1:0][PAYLOAD_W-1:0]    lv_payload;
   logic [TAKE-1:0][    IDX_W-1:0]    lv_idx;
@@ -224,7 +228,7 @@ module rbt_gcl_show
     taken     = '0;
     num_taken = '0;
     for (int j = 0; j < TAKE; j++) begin
-      run = run && lv_valid[j] && lv_reached[j];
+      run = run && win_valid_r[j] && win_reached_r[j];
       taken[j] = run;
       if (run) begin
         num_taken = num_taken + 1'b1;
@@ -238,7 +242,7 @@ module rbt_gcl_show
     // step that stops just short of it, so the change record can still be
     // in the input stage at its time. It is taken from there, and marked
     // gone when it joins the queue.
-    stage_take = !lv_valid[0] && in_valid_r[0] && in_kind_r[0] == KIND_SWAP && change_reached_r;
+    stage_take = !win_valid_r[0] && in_valid_r[0] && in_kind_r[0] == KIND_SWAP && change_reached_r;
     any_taken  = taken[0] || stage_take;
   end
 
@@ -367,6 +371,38 @@ module rbt_gcl_show
       gone_r <= (TAKE + 1)'(1);
     end else begin
       gone_r <= take_num;
+    end
+  end
+
+  // The valid and reached bits of the head past the gone records are kept in
+  // registers of their own, taken from the next contents by the records taken
+  // now, so that the take decision starts from flip-flops.
+  always_comb begin
+    valid_sel   = '0;
+    reached_sel = '0;
+    for (int k = 0; k <= TAKE; k++) begin
+      if (gone_r[k]) begin
+        valid_sel   = valid_next[k];
+        reached_sel = reached_next[k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      win_valid_r   <= '0;
+      win_reached_r <= '0;
+    end else begin
+      for (int j = 0; j <= TAKE; j++) begin
+        win_valid_r[j]   <= 1'b0;
+        win_reached_r[j] <= 1'b0;
+        for (int k = 0; k <= TAKE; k++) begin
+          if (take_num[k]) begin
+            win_valid_r[j]   <= valid_sel[j+k];
+            win_reached_r[j] <= reached_sel[j+k];
+          end
+        end
+      end
     end
   end
 
@@ -561,6 +597,9 @@ module rbt_gcl_show
   a_take_enough :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(taken[TAKE-1] && lv_valid[TAKE] && lv_reached[TAKE]));
+  a_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   win_valid_r == lv_valid && (win_reached_r & win_valid_r) == (lv_reached & lv_valid));
   a_due_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due_queue |-> swaps);
   a_due_in_stage_restarts :
