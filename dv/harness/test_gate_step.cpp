@@ -110,6 +110,7 @@ constexpr uint64_t SETTLE_CYCLES   = 300;
 constexpr uint64_t CASE_LIMIT      = 20000;
 constexpr uint64_t NEAR_NS         = 100;
 constexpr uint64_t WRONG_LOGGED    = 40;
+constexpr uint64_t FIND_CYCLES     = 250;
 
 // Four to seven entries of 60 to 200 ns, never closed all at once, each
 // unlike the entry of the same index in the list before it
@@ -214,6 +215,9 @@ struct PortTrace {
   uint8_t      expected_now    = 0xFF;
   uint8_t      expected_before = 0xFF;
   uint64_t     admin_cycles    = 0;
+  uint64_t     change_bound    = NEVER;
+  uint64_t     old_issued      = NEVER;
+  uint64_t     new_seen        = NEVER;
 };
 
 struct Tally {
@@ -229,6 +233,10 @@ struct Tally {
   uint64_t                   cases        = 0;
   uint64_t                   logged       = 0;
   uint64_t                   late_max     = 0;
+  uint64_t                   met_changes  = 0;
+  uint64_t                   window_reads = 0;
+  uint64_t                   delay_max    = 0;
+  uint64_t                   old_max      = 0;
   std::string                first_wrong;
   std::string                first_watch;
 };
@@ -382,7 +390,7 @@ struct StepRun {
 
   bool settled() const {
     if (!stepped()) return false;
-    uint64_t last = step_cycle;
+    uint64_t last = step_cycle + FIND_CYCLES;
     for (const PortTrace& trace : ports) {
       if (trace.swap_cycle == NEVER) return false;
       if (trace.restarted && trace.open_cycle == NEVER) return false;
@@ -393,22 +401,60 @@ struct StepRun {
   }
 
   // The first wrong reads are logged as they are judged.
-  void wrong(const Read& read, uint32_t expected, uint32_t mask, uint64_t event, const char* what) {
-    if (event != NEVER && read.seen > event) tally.late_max = std::max(tally.late_max, read.seen - event);
-    std::string when = event == NEVER ? format("before the %s", what)
-                                      : format("address %lld and data %lld cycles after the sample of the %s",
-                                               relative(read.issued, event), relative(read.seen, event), what);
+  void record(const Read& read, const std::string& detail) {
     std::string text = format("%s: port %d %s", name().c_str(), read.port, REG_NAMES[read.reg]);
     if (read.reg == ENTRY_GATES || read.reg == ENTRY_INTERVAL) text += format("[%zu]", read.index);
-    text += format(" read 0x%08x (bits 0x%08x), expected 0x%08x, %s", read.value, mask, expected & mask, when.c_str());
+    text += " " + detail;
     if (tally.first_wrong.empty()) tally.first_wrong = text;
     if (tally.logged++ < WRONG_LOGGED) std::printf("wrong read: %s\n", text.c_str());
     tally.wrong[read.reg]++;
   }
 
+  void wrong(const Read& read, uint32_t expected, uint32_t mask, uint64_t event, const char* what) {
+    if (event != NEVER && read.seen > event) tally.late_max = std::max(tally.late_max, read.seen - event);
+    std::string when = event == NEVER ? format("before the %s", what)
+                                      : format("address %lld and data %lld cycles after the sample of the %s",
+                                               relative(read.issued, event), relative(read.seen, event), what);
+    record(read, format("read 0x%08x (bits 0x%08x), expected 0x%08x, %s", read.value, mask, expected & mask,
+                        when.c_str()));
+  }
+
+  // A change that the restart of a running list meets is made with a sample
+  // between the first one at or after X and 250 cycles after the step, once
+  // the restart has found its entry in the old list.
+  void place_change(PortTrace& trace) const {
+    if (trace.fresh || !trace.restarted || trace.swap_cycle == NEVER || trace.swap_cycle <= step_cycle) return;
+    if (trace.open_cycle != NEVER && trace.open_cycle <= trace.swap_cycle) return;
+    trace.change_bound = std::max(trace.swap_cycle, step_cycle + FIND_CYCLES);
+  }
+
+  // Reads of such a port in the window may show either list, but once one
+  // has shown the new list no later read may show the old one.
+  void follow(const Read& read, PortTrace& trace, uint32_t value, uint32_t old_value, uint32_t new_value,
+              uint32_t mask) {
+    std::string when = format("address %lld and data %lld cycles after the first sample at or after X, change due "
+                              "by %lld",
+                              relative(read.issued, trace.swap_cycle), relative(read.seen, trace.swap_cycle),
+                              relative(trace.change_bound, trace.swap_cycle));
+    if (value != old_value && value != new_value) {
+      record(read, format("read 0x%08x (bits 0x%08x), neither the old list 0x%08x nor the new 0x%08x, %s", read.value,
+                          mask, old_value, new_value, when.c_str()));
+      return;
+    }
+    if (value == new_value) {
+      if (trace.new_seen == NEVER) trace.new_seen = read.seen;
+      return;
+    }
+    trace.old_issued = read.issued;
+    if (trace.new_seen != NEVER)
+      record(read, format("read 0x%08x (bits 0x%08x), the old list, after a read with data %lld cycles after the "
+                          "first sample at or after X showed the new list 0x%08x, %s",
+                          read.value, mask, relative(trace.new_seen, trace.swap_cycle), new_value, when.c_str()));
+  }
+
   void judge(const Read& read) {
     tally.reads[read.reg]++;
-    const PortTrace& trace = read.reg >= IRQ_STATUS ? ports[0] : ports[read.port == ports[0].port ? 0 : 1];
+    PortTrace&       trace = read.reg >= IRQ_STATUS ? ports[0] : ports[read.port == ports[0].port ? 0 : 1];
     uint64_t         swap  = std::min(ports[0].swap_cycle, ports[1].swap_cycle);
     if (read.reg < IRQ_STATUS) swap = trace.swap_cycle;
 
@@ -430,11 +476,23 @@ struct StepRun {
       return;
     }
 
+    // change window of a port whose restart met its change
+    bool met = trace.change_bound != NEVER;
+    if (met && phase != BEFORE) phase = read.issued >= trace.change_bound + 2 ? AFTER : EITHER;
+    if (met) {
+      if (phase == EITHER) tally.window_reads++;
+      if (phase == AFTER) swap = trace.change_bound;
+    }
+    const char* event = met && phase == AFTER ? "latest change (X, or 250 cycles after the step)" : "change";
+
     if (read.reg == LIST_STATUS) {
       const uint32_t change_bits = RBT_SCH_STATUS_PENDING | RBT_SCH_STATUS_CHANGE_VALID;
-      bool           judged      = phase != EITHER;
-      if (judged && (read.value & change_bits) != (phase == BEFORE ? change_bits : 0))
-        wrong(read, phase == BEFORE ? change_bits : 0, change_bits, swap, "change");
+      uint32_t       bits        = read.value & change_bits;
+      bool           judged      = phase != EITHER || met;
+      if (phase != EITHER && bits != (phase == BEFORE ? change_bits : 0))
+        wrong(read, phase == BEFORE ? change_bits : 0, change_bits, swap, event);
+      else if (met)
+        follow(read, trace, bits, change_bits, 0, change_bits);
 
       // The restart flag may trail the gates by two cycles on either side.
       bool set   = trace.restarted && read.issued >= step_cycle + 2 &&
@@ -451,14 +509,19 @@ struct StepRun {
       return;
     }
 
-    if (phase == EITHER) {
+    if (phase == EITHER && !met) {
       tally.straddled++;
       return;
     }
     tally.judged[read.reg]++;
     if (phase == BEFORE && read.time_ns + NEAR_NS >= change && read.time_ns < change) tally.near_reads++;
-    uint32_t expected = list_word(read.reg, phase == BEFORE ? trace.before : trace.after, read.index);
-    if (read.value != expected) wrong(read, expected, ~0u, swap, "change");
+    uint32_t old_value = list_word(read.reg, trace.before, read.index);
+    uint32_t new_value = list_word(read.reg, trace.after, read.index);
+    uint32_t expected  = phase == BEFORE ? old_value : new_value;
+    if (phase != EITHER && read.value != expected)
+      wrong(read, expected, ~0u, swap, event);
+    else if (met)
+      follow(read, trace, read.value, old_value, new_value, ~0u);
   }
 
   void run(int fresh_port) {
@@ -502,6 +565,7 @@ struct StepRun {
     }
     env.on_cycle_hook = nullptr;
 
+    for (PortTrace& trace : ports) place_change(trace);
     for (const Read& read : reads) judge(read);
     uint32_t count = env.read_ok(RBT_SCH_STEP_COUNT);
     if (count != steps_before + 1) {
@@ -518,6 +582,16 @@ struct StepRun {
       tally.admin_cycles += trace.admin_cycles;
       line += format(", port %d %s", trace.port, trace.fresh ? "fresh" : "listed");
       if (trace.swap_cycle != NEVER) line += format(" swap %+lld", relative(trace.swap_cycle, step_cycle));
+      if (trace.change_bound != NEVER) {
+        uint64_t low = std::max(trace.swap_cycle, trace.old_issued == NEVER ? 0 : trace.old_issued);
+        tally.met_changes++;
+        tally.old_max = std::max(tally.old_max, low - trace.swap_cycle);
+        line += format(" changed %+lld", relative(low, step_cycle));
+        if (trace.new_seen != NEVER) {
+          tally.delay_max = std::max(tally.delay_max, trace.new_seen - trace.swap_cycle);
+          line += format("..%+lld", relative(trace.new_seen, step_cycle));
+        }
+      }
       if (trace.shown_cycle != NEVER) line += format(" shown %+lld", relative(trace.shown_cycle, step_cycle));
       if (trace.restarted && trace.open_cycle != NEVER) {
         tally.restarts++;
@@ -588,6 +662,10 @@ void test_gate_step_change(Env& env) {
   env.figure("oper_reads_in_last_100_ns", static_cast<double>(tally.near_reads), "reads");
   env.figure("oper_reads_across_change", static_cast<double>(tally.straddled), "reads");
   env.figure("wrong_read_after_event_max", static_cast<double>(tally.late_max), "cycles");
+  env.figure("changes_met_by_restart", static_cast<double>(tally.met_changes), "changes");
+  env.figure("reads_in_change_window", static_cast<double>(tally.window_reads), "reads");
+  env.figure("old_list_read_after_x_max", static_cast<double>(tally.old_max), "cycles");
+  env.figure("change_after_x_max", static_cast<double>(tally.delay_max), "cycles");
   uint64_t wrong_total = 0;
   for (int reg = 0; reg < REGS; reg++) {
     std::string name = REG_NAMES[reg];
@@ -602,6 +680,7 @@ void test_gate_step_change(Env& env) {
   env.figure("schedule_mismatch_cycles", static_cast<double>(mismatches), "cycles");
 
   verdict.expect(tally.cases == cases.size(), "testbench: not every case ran");
+  verdict.expect(tally.met_changes > 0, "testbench: no change came while a restart was still finding its entry");
   verdict.expect(tally.near_reads >= cases.size(),
                  format("testbench: %llu OPER reads within %llu ns before a change time over %zu cases",
                         (unsigned long long)tally.near_reads, (unsigned long long)NEAR_NS, cases.size()));
