@@ -743,9 +743,9 @@ the change is shown brings back the old bank, the old parameters and the
 pending flag, and the old list restarts. A port that ran no list keeps the
 change, because its first list starts at the change time whatever the time
 did before, and it also makes the change ahead in the cycle of a step that
-stops short of the change time. A waiting change record is tracked by a
-flag of its own, and a step tests it through a registered compare of the
-change time, which is its edge. When the list is restarting, or a step comes in the cycle of the
+stops short of the change time. A step tests whether this sample reaches
+a waiting change record through a registered compare of the change time,
+which is the edge of every change record. When the list is restarting, or a step comes in the cycle of the
 change, the change is made only once the sampled time itself reaches it,
 from a compare of the change time with the sampled time beside the lead
 compare, because the new list then restarts at once. A restart target at or
