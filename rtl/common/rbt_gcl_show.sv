@@ -123,8 +123,8 @@ module rbt_gcl_show
   logic [OP_W-1:0]                   lead_op;
   logic                              swap_waiting;
   logic                              swap_due;
-  logic                              swap_held_r;
-  logic                              rec_swap;
+  logic                              swap_due_queue;
+  logic                              swap_due_stage;
   logic                              change_reached_r;
 
   logic                              idle_r;
@@ -288,28 +288,27 @@ module rbt_gcl_show
     end
   end
 
-  // A change record waits from its write into the input stage until it is
-  // taken. Its edge is the change time, so the registered compare of the
-  // change time tells whether this sample reaches it, wherever it waits.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      swap_held_r <= 1'b0;
-    end else if (swaps) begin
-      swap_held_r <= 1'b0;
-    end else if (rec_swap) begin
-      swap_held_r <= 1'b1;
-    end
-  end
-
+  // A change record in the queue that this sample reaches is taken in this
+  // cycle, because every record ahead of it has an earlier edge. One still
+  // in the input stage is reached only by a step, which restarts the list.
   always_comb begin
-    rec_swap = 1'b0;
+    swap_waiting   = 1'b0;
+    swap_due_queue = 1'b0;
+    swap_due_stage = 1'b0;
+    for (int j = 0; j < DEPTH; j++) begin
+      swap_waiting = swap_waiting || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP);
+      swap_due_queue = swap_due_queue
+                     || (valid_r[j] && !gone_mask[j] && kind_r[j] == KIND_SWAP && reached_r[j]);
+    end
     for (int lane = 0; lane < LANES; lane++) begin
-      rec_swap = rec_swap || (i_rec_valid[lane] && i_rec_kind[lane] == KIND_SWAP);
+      swap_due_stage = swap_due_stage
+                     || (in_valid_r[lane] && in_kind_r[lane] == KIND_SWAP && change_reached_r);
+    end
+    swap_due = swap_due_queue || swap_due_stage;
+    for (int lane = 0; lane < LANES; lane++) begin
+      swap_waiting = swap_waiting || (in_valid_r[lane] && in_kind_r[lane] == KIND_SWAP);
     end
   end
-
-  assign swap_waiting = swap_held_r;
-  assign swap_due     = swap_held_r && change_reached_r;
 
   // --------------------------------------------------------------------------
   // Queue
@@ -576,13 +575,6 @@ module rbt_gcl_show
   // Assertions
   // --------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [DEPTH-1:0] swap_kind;
-  logic [LANES-1:0] in_swap_kind;
-  always_comb begin
-    for (int j = 0; j < DEPTH; j++) swap_kind[j] = (kind_r[j] == KIND_SWAP);
-    for (int lane = 0; lane < LANES; lane++) in_swap_kind[lane] = (in_kind_r[lane] == KIND_SWAP);
-  end
-
   logic [CNT_W:0] joined_count;
   always_comb begin
     joined_count = '0;
@@ -609,11 +601,9 @@ module rbt_gcl_show
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    win_valid_r == lv_valid && (win_reached_r & win_valid_r) == (lv_reached & lv_valid));
   a_due_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due && !i_flush |-> swaps);
-  a_held_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   swap_held_r == ((|(valid_r & ~gone_mask & swap_kind))
-                                   || (|(in_valid_r & in_swap_kind))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due_queue |-> swaps);
+  a_due_in_stage_restarts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_due_stage |-> i_flush || stage_take);
   a_gone_one_hot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot(gone_r));
   a_valid_contiguous :
