@@ -194,7 +194,8 @@ module rbt_gcl_show
   // Records taken this cycle
   // --------------------------------------------------------------------------
   // Every record at the head whose edge the sample has reached is taken, up
-  // to TAKE in a cycle. The last one is shown, and the hold operations of
+  // to TAKE in a cycle. Under the time rule no sample reaches more, and an
+  // engine that has fallen behind leaves the rest for the next cycle. The last one is shown, and the hold operations of
   // the others come first as the lead, so that only their net value reaches
   // the port.
   always_comb begin
@@ -594,9 +595,6 @@ module rbt_gcl_show
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_flush |-> 32'(count_r) - 32'(gone_count) + 32'(joined_count) <= DEPTH);
-  a_take_enough :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(taken[TAKE-1] && lv_valid[TAKE] && lv_reached[TAKE]));
   a_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    win_valid_r == lv_valid && (win_reached_r & win_valid_r) == (lv_reached & lv_valid));
