@@ -35,7 +35,8 @@ process is ASAP7.
   per-class reserved and shared limits, per-copy demotion of unadmitted
   traffic and reference-counted multicast.
 - 802.1Qbv gate control lists of 128 entries per port with live list change,
-  a restart of the lists on a time step or jump, a length-aware guard band
+  forward time moves of up to 16 ns followed on the schedule, a restart of
+  the lists on a time step, a length-aware guard band
   that also covers a pending list change, the discard of stored frames
   above QMAX_SDU, two credit-based shapers per port, 802.1Qbu
   express and preemptable channels with hold and release, and express
@@ -80,19 +81,20 @@ one runs.
 
 This tree is not a release. It has every feature, but setup at 480 MHz is
 not met in synthesis, two units do not route and one misses setup in
-layout, four layouts keep router violations at the macro pins, a forward
-time jump closes the gates for a restart, and faults found by review, tests
-and analysis are still open (known issues below).
+layout, four layouts keep router violations at the macro pins, and faults
+found by review, tests and analysis are still open (known issues below).
 
 ## Measured results
 
-The figures below were measured on this tree. Each names the make target that
+The figures below were measured on this tree. `make synth` and `make pnr`
+ran on it before its last RTL change, which removed one simulation-only
+assertion and changed a comment of the gate list record queue. Each names the make target that
 produced it. Targets are the requirements' figures and are not adjusted to
 the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 155 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
+| Unit and top-level tests | all pass | 164 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
 | Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.12 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
@@ -105,7 +107,10 @@ the results, and a latency is the maximum over all samples of its test.
 | Next frame after an aborted cut-through copy | within the wire time of what was sent plus the usual gap | 10 Gb/s: 12 cycles past the wire time (15 after a good copy), 1 Gb/s: 0 (0 after a good copy) | `make test` (`cut_through_abort`) |
 | List change at the shortest lead with OPER_CYCLE_EXT set | extended at the lead, refused inside it (Interface Specification, section 5.2) | extended with its cycle end at T + 256 ns, refused with it 2 ns and 302 ns earlier | `make test` (`gate_change_lead`) |
 | Port gate edges near list changes, cut entries and extensions, and o_mm_hold at entries that no sample falls in | in the first or second cycle after the first sample at or after the edge (Interface Specification, section 5.1) | every one of 6,220 edges at 2 cycles or less, o_mm_hold right in 8 of 8 changes that cut an entry, a release cut to 1 ns by the cycle end taken 5 ns after its start | `make test` (`gate_edges_change_a` to `_c`, `hold_cut_entry_a`, `hold_cut_entry_b`) |
-| Forward time jumps of 100 to 950 ns within TIME_STEP_THRESH | the port lists restart, gates closed until the entry that holds the time, within 1,000 cycles | 12 jumps on 2 ports, 24 restarts seen, longest 311 cycles, gate outputs equal the schedule model in every cycle | `make test` (`gate_jump`) |
+| Forward moves of 4 to 16 ns within TIME_STEP_THRESH, random and placed at 16 ns entries, cut cycle ends, change times and extended cycles, and a 480 MHz time with corrections of 1 to 13 ns at any phase (Interface Specification, section 5.1) | every edge in the first or second cycle, no restart, STEP_COUNT 0 | 664 moves (123 of 16 ns), 96,302 edges checked, largest delay 2 cycles, no cycle against the schedule, no restart and STEP_COUNT 0 after the moves, 1 after the final 17 ns step | `make test` (`gate_move_a` to `_e`) |
+| Forward steps of 100 to 950 ns, above TIME_STEP_THRESH | the port lists restart and each step counts, gates closed until the entry that holds the time, within 1,000 cycles | 12 steps on 2 ports, STEP_COUNT 12, 24 restarts, longest 311 cycles, never open where the schedule is closed | `make test` (`gate_jump`) |
+| Steps 0 to 60 ns before a pending list change, backward by 100 ns to 5 us and forward by 17 ns to 2 us, on a running port and a port with no list | gates, o_mm_hold and registers as Interface Specification, sections 5.2 and 5.5 | 25 cases, 0 cycles against the schedule, 0 wrong of 5,694 judged register reads, a change met by a restart made at most 210 cycles after the change time | `make test` (`gate_step_change_a`, `_b`) |
+| 1,500-byte frames queued behind a list change that closes their class | no transmission past a close of either list | 7 frames, none past a close, smallest margin 399 ns | `make test` (`guard_change_lead`) |
 | Frames released before a pending list change | no transmission past a close of either list | 0 ns past a close over 7 frames | `make test` (`guard_pending_change`) |
 | Admitted stream behind best-effort frames above QMAX_SDU | within its bound, oversize copies never sent | worst 1,437.5 against a bound of 13,856, 57 of 57 oversize copies discarded and counted in SDU_DROPS | `make test` (`sdu_discard`) |
 | Cut-through copies stopped at QMAX_SDU of 60 to 1,518 bytes | end at the last 16-byte word at or below QMAX_SDU, next frame within the window of section 4.7 | 24 of 42 copies stopped, each at its stop, every next frame inside its window | `make test` (`cut_through_stop_10g`, `_1g_a`, `_1g_b`) |
@@ -116,15 +121,15 @@ the results, and a latency is the maximum over all samples of its test.
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.46 | `make test` (`admission_latency_0` to `_2`) |
 | Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 5,636 admitted copies timed, 143 to 448 per part, worst latency to bound 0.80 (0.20 to 0.80 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
-| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.3 % (3,295 of 3,351 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
+| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,444 of 3,501 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
 | Cover points of the test plan (dv/README.rst, section 7) | every one hit | 35 of 35 hit | `make coverage` (in `make ci`) |
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
-| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns. Two rows whose lines this tree rewrote in the buffer reader left the table, and the two new draws for the buffer that took their place were run alone after the `make ci` run, which killed the other 27 | `make mutants` |
+| Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` (in `make ci`) |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -229.0 ps (guard band open time of a port scheduler), total negative slack -136,472 ps | `make synth` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -174.0 ps (remainder step of the divider of a gate list restart), total negative slack -122,889 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 967,125 cells, of them 232,328 registers | `make synth` |
-| `make ci` run time on 8 cores | about 30 minutes | 55.9 minutes on a clean clone, with a synthesis run and layouts sharing the machine for part of it (known issue) | `.ci/run` |
+| Cells and registers, full design | reported | 1,087,389 cells, of them 248,213 registers | `make synth` |
+| `make ci` run time on 8 cores | about 30 minutes | 30.0 minutes on a clean clone (29 min 58 s), with nothing else running | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -132,46 +137,47 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 66,891 | 19,433 | -3.9 |
-| rbt_buffer | 253,361 | 66,845 | -90.4 |
-| rbt_edit | 65,747 | 15,610 | -78.0 |
-| rbt_frer | 36,477 | 8,791 | -94.6 |
-| rbt_ingress | 68,668 | 17,169 | +127.2 |
-| rbt_psfp | 92,545 | 18,692 | -163.2 |
-| rbt_regs | 1,346 | 258 | met |
-| rbt_sched | 382,072 | 85,530 | -229.0 |
-| total | 967,125 | 232,328 | -229.0 |
+| rbt_admit | 67,767 | 19,433 | -38.8 |
+| rbt_buffer | 255,292 | 66,845 | -34.3 |
+| rbt_edit | 66,285 | 15,610 | +6.1 |
+| rbt_frer | 37,906 | 8,791 | -35.8 |
+| rbt_ingress | 67,653 | 17,169 | +112.7 |
+| rbt_psfp | 92,489 | 18,692 | -89.6 |
+| rbt_regs | 1,354 | 258 | met |
+| rbt_sched | 498,615 | 101,415 | -174.0 |
+| total | 1,087,389 | 248,213 | -174.0 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
-(17,152) and reader line FIFOs (17,088), the editor express and preemptable
-FIFOs (5,440 each), the stream gate next-edge times (4,096), the stream gate
-next-edge pipeline (3,537), the admission burst sums (2,624), the queue head
-cache (2,496) and the two halves of the queue job FIFO (2,304 and 2,240). The
+(17,152) and reader line FIFOs (17,088), the edge times of the gate list
+record queues of the eight port schedulers (8,192), the editor express and
+preemptable FIFOs (5,440 each), the stream gate next-edge times (4,096), the
+stream gate next-edge pipeline (3,537), the admission burst sums (2,624), the
+queue head cache (2,496) and the upper half of the queue job FIFO (2,304). The
 twenty worst paths that `make synth` prints, one per pair of start and end
 groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -229.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
-| -192.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -163.2 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
-| -145.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
-| -138.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.charge_floor_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -136.7 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.quot_r` |
-| -133.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -126.8 | rbt_buffer | rbt_sched | `u_buffer/g_rd.u_rd.desc_r` | `u_sched/g_port.u_port.true_bytes_r` |
-| -123.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
-| -116.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -115.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -115.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` |
-| -112.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -109.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.wait_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.send_r` |
-| -107.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.dhi_r` |
-| -103.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.dur_r` | `u_sched/g_port.u_port.u_analyzer.cur_plus_r` |
-| -95.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.end_sum_r` |
-| -94.6 | rbt_frer | rbt_frer | `g_frer.u_frer/seq5_copy_r` | `g_frer.u_frer/u_rcv.st4_r` |
-| -90.7 | rbt_sched | rbt_sched | `u_sched/u_regs.admin_cycle_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
-| -90.4 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/g_rd.u_rd.drop_r` |
+| -174.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -163.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
+| -160.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -145.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -144.5 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -141.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.dur_r` | `u_sched/g_port.u_port.u_analyzer.cur_plus_r` |
+| -136.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_show.gone_r` | `u_sched/g_port.u_port.u_engine.u_show.shown_idx_r` |
+| -134.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -123.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -121.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
+| -111.3 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.reached_r` |
+| -108.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` |
+| -96.2 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
+| -92.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_show.gone_r` | `u_sched/g_port.u_port.u_engine.u_show.in_edge_r` |
+| -91.5 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
+| -89.6 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
+| -81.6 | rbt_sched | rbt_sched | `u_sched/u_regs.admin_cycle_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
+| -78.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.end_sum_r` |
+| -78.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.dur_r` |
+| -77.4 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_stamp_ram.g_macros.g_rows.g_cols.g_128x64.u_macro` | `u_psfp/u_meter.u_mul_excess.elapsed_r` |
 
 ### Layout
 
@@ -200,7 +206,7 @@ refuses the shorts left at fakeram pins. The figures below are from
 | rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
 | rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
-| rbt_sched_port | 53.1 / 0 | 491.9 | 14.1 | 10.0 | 0 | 133 (133) | 20,047 / 21,252 | 43.1 % | 47,677 / 7 | 244,740 | 30.1 | proved |
+| rbt_sched_port | 59.1 / 0 | 441.0 | 26.2 | 10.0 | 0 | 505 (505) | 25,162 / 26,518 | 43.0 % | 63,340 / 7 | 363,802 | 31.1 | proved |
 | rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
 
 rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
@@ -222,11 +228,11 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the guard band open time of the port scheduler, the remainder step of the shared sequential divider (stream gate change times and gate list restarts), the recovery stage into the buffer reader drop flag, the credit of the credit-based shapers, the channel occupancy, the list analyzer room sum and the meter multiplier and bucket loop. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and unit synthesis moves by up to 150 ps between runs of nearly the same text. |
+| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the credit of the credit-based shapers, the guard band open time of the port scheduler, the channel occupancy, the list analyzer sums, the take decision of the gate list record queue into the entry shown and its compare of the input time, and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and unit synthesis moves by up to 150 ps between runs of nearly the same text. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
 | - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
 | - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
-| - | A forward jump of the time by more than 3 ns that is not a step restarts every port list, which keeps the gates of the port closed for up to 1,000 cycles instead of showing the entry that holds the new time within two cycles. A position in a list held in RAM cannot be found in two cycles without a parallel compare of every entry start. Admitted bounds assume time without steps or jumps (Interface Specification, section 7.2). A catch-up walk from the current entry would shorten the closure (review J4). |
+| - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). No test builds that list, and the overflow is caught only by an assertion. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
 | - | The unit constraints bound a combinational path through three units only by the 40 % feedthrough budget of the middle unit, so such paths are timed as a whole only by full-size synthesis, where the recovery stage into the buffer reader drop flag misses (results table). |
 | - | An admission request decided while an approved list change is pending is checked under that list even if the scheduler refuses the change later, so it can be refused needlessly (review LC3). |
@@ -235,7 +241,6 @@ test covers the issue yet.
 | - | The formal proofs of buffer cell ownership (14 cycles) and queue order (10 cycles) are bounded checks from reset, because induction did not converge. Reference counts reaching zero exactly once are checked by assertions in simulation only. Replication and elimination, the guard band, progress and the read arbiter bound have no proof. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
 | - | `overload` runs about 154,000 cycles, past two minutes of wall time when every test runs side by side. Each part of a split would have to fill class 0 to its node limit and drain it at 1 Gb/s, so it is kept whole. |
-| - | `make ci` took 55.9 minutes on 8 cores, with a synthesis run and layouts sharing the machine for part of it, more than the half hour that CI aims at. The coverage step repeats every top-level test on plain Verilator builds, and the unit testbench builds under Verilator take much of the machine, most of it compiling (the tb_buffer build and run alone took 508 s). |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
 | `cut_through_idle_after_drop` | A class 0 frame sent while the discarded class 6 copy still waits in its queue for the closed gate leaves 72 cycles after its first beat in (40 before any drop) on every port, so it is not cut through; the cause is not yet found. The class 6 frame sent once the gate has opened leaves after 40 cycles at 10 Gb/s but 234 at 1 Gb/s, behind the 60-byte charge of the discarded copy that Interface Specification section 4.7 gives, which the test does not yet allow for. |
