@@ -932,7 +932,8 @@ module rbt_gcl_engine
   // Outputs
   // --------------------------------------------------------------------------
   // The list state seen outside is that of the display queue. The change
-  // time, its calculation and the oper parameters are those of the engine.
+  // time and its calculation are those of the engine, and the oper
+  // parameters are the old ones while a change waits to be shown.
   assign o_init_done = (mode_r != MODE_INIT);
   assign o_payload = show_idle ? i_idle_payload : show_payload;
   assign o_running = !show_idle;

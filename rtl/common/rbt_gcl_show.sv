@@ -112,7 +112,6 @@ module rbt_gcl_show
   logic                              stage_take;
   logic [TAKE-1:0]                   taken;
   logic [TAKE-1:0]                   last;
-  logic [TAKE_W-1:0]                 num_taken;
   logic                              any_taken;
   logic [PAYLOAD_W-1:0]              last_payload;
   logic [IDX_W-1:0]                  last_idx;
@@ -227,13 +226,9 @@ module rbt_gcl_show
     logic run;
     run       = 1'b1;
     taken     = '0;
-    num_taken = '0;
     for (int j = 0; j < TAKE; j++) begin
       run = run && win_valid_r[j] && win_reached_r[j];
       taken[j] = run;
-      if (run) begin
-        num_taken = num_taken + 1'b1;
-      end
     end
     for (int j = 0; j < TAKE; j++) begin
       last[j] = taken[j] && ((j == TAKE - 1) || !taken[(j+1)%TAKE]);
