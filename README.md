@@ -87,8 +87,9 @@ found by review, tests and analysis are still open (known issues below).
 ## Measured results
 
 The figures below were measured on this tree. `make synth` and `make pnr`
-ran on it before its last RTL change, which removed one simulation-only
-assertion and changed a comment of the gate list record queue. Each names the make target that
+ran on it before its last two RTL changes, which removed one
+simulation-only assertion and an unread count of the gate list record queue
+and changed two comments. Each names the make target that
 produced it. Targets are the requirements' figures and are not adjusted to
 the results, and a latency is the maximum over all samples of its test.
 
