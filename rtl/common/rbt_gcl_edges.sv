@@ -24,6 +24,7 @@ module rbt_gcl_edges
     input  logic              i_cycle_keep,
     input  logic [TIME_W-1:0] i_cycle_edge,
     output logic              o_cycle_hit,
+    output logic              o_cycle_compared,
 
     // pending change
     input  logic              i_change_valid,
@@ -116,6 +117,7 @@ module rbt_gcl_edges
   assign o_entry_compared = entry_compared_r && i_entry_valid;
   assign o_cycle_hit = cycle_compared_r && i_cycle_valid
                      && (cycle_hi_gt_r || (cycle_hi_eq_r && cycle_lo_ge_r));
+  assign o_cycle_compared = cycle_compared_r && i_cycle_valid;
   assign o_change_hit = change_compared_r && i_change_valid
                       && (change_hi_gt_r || (change_hi_eq_r && change_lo_ge_r));
   assign o_change_raw_hit = change_compared_r && i_change_valid

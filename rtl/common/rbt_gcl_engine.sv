@@ -162,6 +162,16 @@ module rbt_gcl_engine
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
 
+  // whether the entry after the one set up, and the current entry, end in
+  // the cycle
+  logic  [     OFF_W-1:0] next_end_r;
+  logic                   next_known_r;
+  logic                   next_known_nxt;
+  logic                   next_past_r;
+  logic                   next_past_nxt;
+  logic                   cur_past_r;
+  logic                   cur_past_nxt;
+
   // unclipped entry end, for an extension of the running cycle
   logic  [      HALF_W:0] open_lo_r;
   logic  [    TIME_W-1:0] open_edge;
@@ -217,7 +227,14 @@ module rbt_gcl_engine
   logic                   cyc_flush;
   logic                   ent_hit;
   logic                   ent_compared;
-  logic                   ent_settled;
+  logic                   cyc_compared;
+  logic                   cyc_hi_lt_r;
+  logic                   cyc_hi_eq_r;
+  logic                   cyc_lo_lt_r;
+  logic                   cyc_early;
+  logic                   next_pass;
+  logic                   cycle_clear;
+  logic                   change_clear;
   logic                   cyc_hit;
   logic                   swap_event;
   logic                   walking;
@@ -283,13 +300,23 @@ module rbt_gcl_engine
   assign open_early = open_small_r && (open_hi_lt_r || (open_hi_eq_r && open_lo_lt_r));
   assign at_cycle_end = !(end_off_r < cycle_len_r);
 
-  // An entry that a change meets at or before its start never runs.
+  // An entry that a change meets at or before its start never runs, and a
+  // cycle end at or after the change never comes.
   assign ent_early = ent_hi_lt_r || (ent_hi_eq_r && ent_lo_lt_r);
+  assign cyc_early = cyc_hi_lt_r || (cyc_hi_eq_r && cyc_lo_lt_r);
 
   always_ff @(posedge i_clk) begin
     ent_hi_lt_r <= ent_edge_r[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
     ent_hi_eq_r <= ent_edge_r[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
     ent_lo_lt_r <= ent_edge_r[HALF_W-1:0] < change_r[HALF_W-1:0];
+    cyc_hi_lt_r <= cyc_edge_r[TIME_W-1:HALF_W] < change_r[TIME_W-1:HALF_W];
+    cyc_hi_eq_r <= cyc_edge_r[TIME_W-1:HALF_W] == change_r[TIME_W-1:HALF_W];
+    cyc_lo_lt_r <= cyc_edge_r[HALF_W-1:0] < change_r[HALF_W-1:0];
+  end
+
+  // End offset of the entry after the one being set up, ready in SU_ADD_HI
+  always_ff @(posedge i_clk) begin
+    next_end_r <= OFF_W'(fast_sum(SUM_W'(end_off_r), SUM_W'(next_intv_r), 1'b0));
   end
 
   always_ff @(posedge i_clk) begin
@@ -325,6 +352,7 @@ module rbt_gcl_engine
       .i_cycle_keep  (!cyc_flush && cyc_vld_nxt),
       .i_cycle_edge  (cyc_edge_r),
       .o_cycle_hit   (cyc_hit),
+      .o_cycle_compared(cyc_compared),
       .i_change_valid(pending_r),
       .i_change_keep (pending_nxt),
       .i_change      (change_r),
@@ -339,11 +367,24 @@ module rbt_gcl_engine
   assign walking = (mode_r == MODE_RUN) || (mode_r == MODE_ALIGN);
   assign step = i_time_step && (mode_r != MODE_INIT);
 
-  // A cycle end or change waits until the end of the current entry is set up
-  // and compared. After a move the lead time can pass both that entry end
-  // and a cycle end just behind it before the entry end is known, and the
-  // entry between them would get no record.
-  assign ent_settled = (su_r == SU_IDLE) && (!ent_vld_r || ent_compared);
+  // Every entry end before a cycle end gets its record first, because
+  // after a move the lead time can pass an entry end and a cycle end just
+  // behind it together. The current entry is passed at once when the setup
+  // of the entry before it found that it ends at the cycle end, and
+  // otherwise once its own end is set up and compared. An entry end reached
+  // together with the cycle end goes with it only if the entry after it also
+  // ends at the cycle end.
+  assign next_pass = next_known_r && next_past_r;
+  assign cycle_clear = cur_past_r
+                     || ((su_r == SU_IDLE)
+                         && (!ent_vld_r || (ent_compared && (!ent_hit || next_pass))));
+
+  // A change waits for the current entry end in the same way, and for the
+  // cycle end to be compared, so that a cycle end before the change can go
+  // with it. It does not wait for entry ends behind the one compared, which
+  // under the time rule never lie before the change.
+  assign change_clear = cyc_compared
+                      && (cur_past_r || ((su_r == SU_IDLE) && (!ent_vld_r || ent_compared)));
 
   // The change time is compared on its own as well, so that a change soon
   // after a cycle start is not held up by the placement of the cycle end.
@@ -354,7 +395,7 @@ module rbt_gcl_engine
   // A port that runs no list also takes a step that stops short of the
   // change time ahead, because it has no list to restart.
   assign early_swap = ((cyc_hit && cyc_swap_r) || change_hit)
-                    && ((mode_r == MODE_RUN && ent_settled && !step)
+                    && ((mode_r == MODE_RUN && change_clear && !step)
                         || (mode_r == MODE_IDLE && !(step && change_raw_hit)));
   assign now_swap = change_raw_hit && (step || mode_r == MODE_ALIGN)
                   && (walking || mode_r == MODE_IDLE);
@@ -532,6 +573,9 @@ module rbt_gcl_engine
     cyc_vld_nxt     = cyc_vld_r;
     cyc_swap_nxt    = cyc_swap_r;
     su_lo_nxt       = su_lo_r;
+    next_known_nxt  = next_known_r;
+    next_past_nxt   = next_past_r;
+    cur_past_nxt    = cur_past_r;
     flush           = 1'b0;
     cyc_flush       = 1'b0;
     restart         = 1'b0;
@@ -572,8 +616,10 @@ module rbt_gcl_engine
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
+      next_known_nxt  = 1'b0;
+      cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
-    end else if (cyc_hit && !cyc_swap_r && walking && ent_settled && !step) begin
+    end else if (cyc_hit && !cyc_swap_r && walking && cycle_clear && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
       cs_nxt          = cyc_edge_r;
@@ -584,6 +630,8 @@ module rbt_gcl_engine
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
+      next_known_nxt  = 1'b0;
+      cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
     end else if (ent_hit && walking && !step) begin
       flush           = 1'b1;
@@ -593,6 +641,8 @@ module rbt_gcl_engine
       start_off_nxt   = end_off_r;
       ent_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
+      next_known_nxt  = 1'b0;
+      cur_past_nxt    = next_pass;
       ce_hold         = 1'b1;
     end else begin
 
@@ -623,6 +673,9 @@ module rbt_gcl_engine
             su_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], su_lo_r[HALF_W-1:0]
           };
           ent_vld_nxt = next_in_cycle_r;
+          next_known_nxt = 1'b1;
+          next_past_nxt = !(((NUM_W'(idx_r) + NUM_W'(2)) < oper_len_r)
+                            && (next_end_r < cycle_len_r));
           su_nxt = SU_IDLE;
         end
         SU_RECLIP: begin
@@ -647,7 +700,9 @@ module rbt_gcl_engine
       // unclipped end is ready, set at once: the entry then ends on its own
       // interval before the change, or holds until it.
       if (ce_extend) begin
-        cycle_len_nxt = OFF_W'(ce_extend_len);
+        cycle_len_nxt  = OFF_W'(ce_extend_len);
+        next_known_nxt = 1'b0;
+        cur_past_nxt   = 1'b0;
         case (su_r)
           SU_CLIP, SU_RECLIP: begin
             if (sum_r >= cycle_len_r) begin
@@ -686,6 +741,8 @@ module rbt_gcl_engine
       cur_intv_nxt    = calc_restart_intv;
       start_off_nxt   = calc_restart_off;
       su_nxt          = SU_SUM;
+      next_known_nxt  = 1'b0;
+      cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
     end
@@ -733,6 +790,8 @@ module rbt_gcl_engine
       su_nxt      = SU_IDLE;
       ent_vld_nxt = 1'b0;
       cyc_vld_nxt = 1'b0;
+      next_known_nxt = 1'b0;
+      cur_past_nxt = 1'b0;
       flush       = 1'b1;
     end
   end
@@ -803,7 +862,8 @@ module rbt_gcl_engine
         rec_idx[lane]     = idx_r + 1'b1;
         lane              = lane + 1'b1;
       end
-      if (walking && ent_settled && cyc_hit && !cyc_swap_r && !step) begin
+      if (walking && cycle_clear && cyc_hit && !cyc_swap_r && !step
+          && (!swap_event || cyc_early)) begin
         rec_valid[lane]   = 1'b1;
         rec_kind[lane]    = KIND_CYCLE;
         rec_edge[lane]    = cyc_edge_r;
@@ -887,6 +947,9 @@ module rbt_gcl_engine
       ent_vld_r     <= 1'b0;
       cyc_vld_r     <= 1'b0;
       cyc_swap_r    <= 1'b0;
+      next_known_r  <= 1'b0;
+      next_past_r   <= 1'b0;
+      cur_past_r    <= 1'b0;
     end else begin
       mode_r        <= mode_nxt;
       su_r          <= su_nxt;
@@ -903,6 +966,9 @@ module rbt_gcl_engine
       ent_vld_r     <= ent_vld_nxt;
       cyc_vld_r     <= cyc_vld_nxt;
       cyc_swap_r    <= cyc_swap_nxt;
+      next_known_r  <= next_known_nxt;
+      next_past_r   <= next_past_nxt;
+      cur_past_r    <= cur_past_nxt;
     end
   end
 
@@ -977,6 +1043,9 @@ module rbt_gcl_engine
   a_reload_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ce_load && !ce_flush && cyc_vld_r |-> ce_edge == cyc_edge_r && !ce_edge_swap);
+  a_passed_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                                    cur_past_r && su_r == SU_ADD_HI |-> !next_in_cycle_r);
   a_walk_in_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                      su_r == SU_SUM |-> start_off_r <= cycle_len_r);
