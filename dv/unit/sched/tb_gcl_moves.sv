@@ -16,6 +16,8 @@ module tb_gcl_moves;
   localparam int MOVES_PER_LIST = 30;
   localparam int PACE_LISTS = 6;
   localparam longint PACE_LIST_NS = 40_000;
+  localparam longint SHORT_LEAD_NS = 2016;
+  localparam longint SHORT_SPREAD_NS = 950;
   localparam longint MAX_TIME = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
 
@@ -677,6 +679,45 @@ module tb_gcl_moves;
       wait_ns(PACE_LIST_NS);
     end
   endtask
+
+  // --------------------------------------------------------------------------
+  // Short cycles
+  // --------------------------------------------------------------------------
+  // Two or three entries of 16 to 20 ns, and a cycle that ends 1 to 4 ns
+  // into entry 1. Entry 2 of a list of three starts past the cycle end and
+  // never runs. The known list is 16, 16 and a cycle of 17 ns.
+  task automatic make_short_list(input bit known);
+    int n;
+    while (copying || pending || pending_m) @(posedge clk);
+    n = known ? 2 : $urandom_range(2, 3);
+    admin_m.valid = 1'b1;
+    admin_m.len = n;
+    for (int i = 0; i < n; i++) begin
+      admin_m.intv[i] = known ? MIN_INTERVAL_NS : $urandom_range(MIN_INTERVAL_NS, 20);
+      admin_m.pay[i]  = PAYLOAD_W'($urandom_range(0, 255));
+      while ((i > 0 && admin_m.pay[i] == admin_m.pay[i-1])
+             || (i == n - 1 && admin_m.pay[i] == admin_m.pay[0]))
+      admin_m.pay[i] = PAYLOAD_W'($urandom_range(0, 255));
+      write_entry(i, admin_m.pay[i], int'(admin_m.intv[i]));
+    end
+    cut_ns        = known ? 1 : $urandom_range(1, 4);
+    admin_m.cycle = admin_m.intv[0] + cut_ns;
+    @(negedge clk);
+    admin_cycle = admin_m.cycle;
+    admin_len   = NUM_W'(n);
+  endtask
+
+  // The change time lies 2000 to 3000 ns after the commit is sampled. The
+  // 16 ns above 2000 cover the time that passes before that sample.
+  function automatic longint pick_short_change(change_e kind);
+    longint t;
+    t = longint'(time_ns) + SHORT_LEAD_NS + $urandom_range(0, SHORT_SPREAD_NS);
+    case (kind)
+      CHANGE_AFTER_START: return next_start(oper_m, 0, t) + $urandom_range(1, 2);
+      CHANGE_AT_START:    return next_start(oper_m, 0, t);
+      default:            return t;
+    endcase
+  endfunction
 
   // --------------------------------------------------------------------------
   // Sequence
