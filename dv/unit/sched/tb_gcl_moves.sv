@@ -16,8 +16,11 @@ module tb_gcl_moves;
   localparam int MOVES_PER_LIST = 30;
   localparam int PACE_LISTS = 6;
   localparam longint PACE_LIST_NS = 40_000;
+  localparam int SHORT_LISTS = 24;
   localparam longint SHORT_LEAD_NS = 2016;
   localparam longint SHORT_SPREAD_NS = 950;
+  localparam longint SHORT_MOVE_STOP_NS = 800;
+  localparam longint SHORT_TAIL_NS = 2000;
   localparam longint MAX_TIME = 64'h7FFF_FFFF_FFFF_FFFF;
   localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
 
@@ -683,6 +686,18 @@ module tb_gcl_moves;
   // --------------------------------------------------------------------------
   // Short cycles
   // --------------------------------------------------------------------------
+  typedef enum {
+    SHORT_CLOCK,
+    SHORT_SIXTEEN,
+    SHORT_TICK4,
+    SHORT_TICK8
+  } short_e;
+
+  int short_checked[4];
+  int short_errors [4];
+  int short_changes[4];
+  int short_moves;
+
   // Two or three entries of 16 to 20 ns, and a cycle that ends 1 to 4 ns
   // into entry 1. Entry 2 of a list of three starts past the cycle end and
   // never runs. The known list is 16, 16 and a cycle of 17 ns.
@@ -718,6 +733,46 @@ module tb_gcl_moves;
       default:            return t;
     endcase
   endfunction
+
+  // Moves are made only while the change is pending, and stop early enough
+  // for the move onto the change.
+  task automatic move_while_pending(input int n);
+    int aim;
+    forever begin
+      wait_spacing();
+      if (change_m - longint'(time_ns) <= SHORT_MOVE_STOP_NS) break;
+      aim = $urandom_range(0, 3);
+      if (aim <= 1) aim_edge();
+      else if (aim == 2) aim_cycle_end();
+      else aim_any();
+    end
+    if (n % 4 != 3) aim_change();
+  endtask
+
+  // The first list is the known one, and the second is another of its shape,
+  // committed 2 us ahead while the first runs.
+  task automatic run_short(input short_e kind, input int count, input bit moving);
+    int checked_before;
+    int errors_before;
+    int swaps_before;
+    int moves_before;
+    checked_before = exact_checked;
+    errors_before  = exact_errors;
+    swaps_before   = swaps_expected;
+    moves_before   = moves_done;
+    for (int n = 0; n < count; n++) begin
+      make_short_list(n < 2);
+      if (n < 2) commit_at(longint'(time_ns) + SHORT_LEAD_NS);
+      else commit_at(pick_short_change(change_e'(n % 3)));
+      if (moving && n > 0) move_while_pending(n);
+      wait_change_done();
+    end
+    wait_ns(SHORT_TAIL_NS);
+    short_checked[kind] = exact_checked - checked_before;
+    short_errors[kind]  = exact_errors - errors_before;
+    short_changes[kind] = swaps_expected - swaps_before;
+    if (moving) short_moves = moves_done - moves_before;
+  endtask
 
   // --------------------------------------------------------------------------
   // Sequence
@@ -762,6 +817,10 @@ module tb_gcl_moves;
     aim_done       = '{default: 0};
     aim_missed     = '{default: 0};
     move_sizes     = '{default: 0};
+    short_checked  = '{default: 0};
+    short_errors   = '{default: 0};
+    short_changes  = '{default: 0};
+    short_moves    = 0;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
@@ -792,7 +851,17 @@ module tb_gcl_moves;
     start = exact_checked;
     run_pace(PACE_LISTS / 2);
     checked_tick8 = exact_checked - start;
-    exact_check   = 1'b0;
+
+    // short cycles on each kind of time
+    set_pace(PACE_CLOCK, 0, 2);
+    run_short(SHORT_CLOCK, SHORT_LISTS, 1'b1);
+    set_pace(PACE_SIXTEEN, 0, 1);
+    run_short(SHORT_SIXTEEN, SHORT_LISTS, 1'b0);
+    set_pace(PACE_TICK, 4, 1);
+    run_short(SHORT_TICK4, SHORT_LISTS / 2, 1'b0);
+    set_pace(PACE_TICK, 8, 1);
+    run_short(SHORT_TICK8, SHORT_LISTS / 2, 1'b0);
+    exact_check = 1'b0;
 
     if (step_count != 0) begin
       errors++;
@@ -813,11 +882,20 @@ module tb_gcl_moves;
     $display(
         "cycles checked %0d with moves, %0d at 16 ns per seven, %0d on 4 ns and %0d on 8 ns ticks",
         checked_moves, checked_sixteen, checked_tick4, checked_tick8);
+    $display("short cycles checked %0d with moves, %0d at 16 ns per seven, %0d and %0d on ticks",
+             short_checked[SHORT_CLOCK], short_checked[SHORT_SIXTEEN], short_checked[SHORT_TICK4],
+             short_checked[SHORT_TICK8]);
+    $display("  moves %0d, changes %0d, %0d, %0d and %0d, entry errors %0d, %0d, %0d and %0d",
+             short_moves, short_changes[SHORT_CLOCK], short_changes[SHORT_SIXTEEN],
+             short_changes[SHORT_TICK4], short_changes[SHORT_TICK8], short_errors[SHORT_CLOCK],
+             short_errors[SHORT_SIXTEEN], short_errors[SHORT_TICK4], short_errors[SHORT_TICK8]);
     $display("swaps on time %0d of %0d, entry errors %0d, time rule errors %0d, errors %0d",
              swaps_on_time, swaps_expected, exact_errors, rule_errors, errors);
     if (errors == 0 && moves_done >= MOVE_LISTS * MOVES_PER_LIST / 2 && aim_done[AIM_EDGE] > 0
         && aim_done[AIM_CYCLE_END] > 0 && aim_done[AIM_CHANGE] > 0 && checked_sixteen > 0
-        && checked_tick4 > 0 && checked_tick8 > 0)
+        && checked_tick4 > 0 && checked_tick8 > 0 && short_checked[SHORT_CLOCK] > 0
+        && short_checked[SHORT_SIXTEEN] > 0 && short_checked[SHORT_TICK4] > 0
+        && short_checked[SHORT_TICK8] > 0 && short_moves > 0)
       $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
