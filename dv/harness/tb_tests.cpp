@@ -927,6 +927,7 @@ void test_cut_through_idle_after_drop(Env& env);
 void test_gate_move(Env& env);
 void test_gate_step_change(Env& env);
 void test_guard_change_lead(Env& env);
+void test_gate_short(Env& env);
 
 const std::vector<TestInfo>& test_list() {
   static const std::vector<TestInfo> tests = {
@@ -1053,6 +1054,10 @@ const std::vector<TestInfo>& test_list() {
       {"gate_step_change_a", 400000, test_gate_step_change},
       {"gate_step_change_b", 400000, test_gate_step_change},
       {"guard_change_lead", 400000, test_guard_change_lead},
+      {"gate_short_a", 200000, test_gate_short},
+      {"gate_short_b", 200000, test_gate_short},
+      {"gate_short_c", 200000, test_gate_short},
+      {"gate_short_d", 200000, test_gate_short},
   };
   return tests;
 }
