@@ -235,6 +235,8 @@ module rbt_gcl_engine
   logic                   next_pass;
   logic                   cycle_clear;
   logic                   change_clear;
+  logic                   ent_block;
+  logic                   cyc_block;
   logic                   cyc_hit;
   logic                   swap_event;
   logic                   walking;
@@ -385,6 +387,11 @@ module rbt_gcl_engine
   // under the time rule never lie before the change.
   assign change_clear = cyc_compared
                       && (cur_past_r || ((su_r == SU_IDLE) && (!ent_vld_r || ent_compared)));
+
+  // While a change that the lead time has reached waits, no entry end or
+  // cycle end at or after it is taken, so that records stay in time order.
+  assign ent_block = (mode_r == MODE_RUN) && change_hit && !ent_early;
+  assign cyc_block = (mode_r == MODE_RUN) && change_hit && !cyc_early;
 
   // The change time is compared on its own as well, so that a change soon
   // after a cycle start is not held up by the placement of the cycle end.
@@ -619,7 +626,7 @@ module rbt_gcl_engine
       next_known_nxt  = 1'b0;
       cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
-    end else if (cyc_hit && !cyc_swap_r && walking && cycle_clear && !step) begin
+    end else if (cyc_hit && !cyc_swap_r && walking && cycle_clear && !cyc_block && !step) begin
       flush           = 1'b1;
       cycle_len_nxt   = OFF_W'(oper_cycle_r);
       cs_nxt          = cyc_edge_r;
@@ -633,7 +640,7 @@ module rbt_gcl_engine
       next_known_nxt  = 1'b0;
       cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
-    end else if (ent_hit && walking && !step) begin
+    end else if (ent_hit && walking && !ent_block && !step) begin
       flush           = 1'b1;
       idx_nxt         = idx_r + 1'b1;
       payload_nxt     = next_pay_r;
@@ -854,7 +861,7 @@ module rbt_gcl_engine
         rec_idx[lane]     = idx_r;
         lane              = lane + 1'b1;
       end
-      if (walking && ent_hit && !step && (!swap_event || ent_early)) begin
+      if (walking && ent_hit && !step && (swap_event ? ent_early : !ent_block)) begin
         rec_valid[lane]   = 1'b1;
         rec_kind[lane]    = KIND_ENTRY;
         rec_edge[lane]    = ent_edge_r;
@@ -863,7 +870,7 @@ module rbt_gcl_engine
         lane              = lane + 1'b1;
       end
       if (walking && cycle_clear && cyc_hit && !cyc_swap_r && !step
-          && (!swap_event || cyc_early)) begin
+          && (swap_event ? cyc_early : !cyc_block)) begin
         rec_valid[lane]   = 1'b1;
         rec_kind[lane]    = KIND_CYCLE;
         rec_edge[lane]    = cyc_edge_r;
