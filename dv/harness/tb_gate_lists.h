@@ -39,6 +39,20 @@ void          report_gates(Env& env);
 void          start(Env& env);
 void          open_all(Env& env, const std::vector<int>& ports, uint64_t lead);
 
+// Failed checks of a test, reported together after its figures
+struct Verdict {
+  std::vector<std::string> errors;
+
+  void expect(bool condition, const std::string& reason) {
+    if (!condition) errors.push_back(reason);
+  }
+
+  void done() const;
+};
+
+// Part of a test split into runs named _a, _b and so on
+int part_of(const Env& env, int parts);
+
 // ----------------------------------------------------------------------------
 // Frames against the gates
 // ----------------------------------------------------------------------------

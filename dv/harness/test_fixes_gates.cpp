@@ -29,14 +29,8 @@ namespace {
 
 constexpr uint64_t RESULT_LIMIT = 20000;
 
-// Failed checks of one test, reported together after its figures
-struct Verdict {
-  std::vector<std::string> errors;
-
-  void expect(bool condition, const std::string& reason) {
-    if (!condition) errors.push_back(reason);
-  }
-
+// Failed checks with the figures of the schedule checker
+struct ScheduleVerdict : Verdict {
   // The schedule checker counts instead of failing, so that the figures of
   // the test are printed before its verdict.
   void schedule(Env& env) {
@@ -47,13 +41,6 @@ struct Verdict {
     expect(checker.mismatches == 0,
            format("%llu cycles against the schedule, first: %s", (unsigned long long)checker.mismatches,
                   checker.first_mismatch.c_str()));
-  }
-
-  void done() const {
-    if (errors.empty()) return;
-    std::string text = errors.front();
-    if (errors.size() > 1) text += format(" (and %zu more failed checks)", errors.size() - 1);
-    throw Failure(text);
   }
 };
 
@@ -133,7 +120,7 @@ void read_entry(Env& env, BankReads& tally, int port, bool oper, const ScheduleL
 
 void test_list_bank_read(Env& env) {
   begin(env);
-  Verdict         verdict;
+  ScheduleVerdict verdict;
   const int       ports = 4;
   const int       rounds = 12;
   BankReads       oper_reads;
@@ -268,8 +255,8 @@ struct EdgeWatch {
 // keeps its edges while T moves over the last 24 ns before a cycle start.
 void test_gate_edges_change_a(Env& env) {
   begin(env);
-  Verdict   verdict;
-  const int port = 0;
+  ScheduleVerdict verdict;
+  const int       port = 0;
 
   ScheduleList list = make_list(future_base(env, 4000), 753, 0, {entry(0x0F, 290), entry(0xF0, 255), entry(0x3C, 270)});
   program(env, port, list);
@@ -345,8 +332,8 @@ void test_gate_edges_change_a(Env& env) {
 // the cycle before it, at times while an entry end is being set up.
 void test_gate_edges_change_b(Env& env) {
   begin(env);
-  Verdict   verdict;
-  const int port = 0;
+  ScheduleVerdict verdict;
+  const int       port = 0;
 
   ScheduleList list = random_entries(env.rng, 8, 16, 18, 0);
   list.ext          = 3 * list.cycle;
@@ -404,8 +391,8 @@ void test_gate_edges_change_b(Env& env) {
 // cycles of 700 to 1,300 ns, six cycles each. Entry 0 raises hold and entry 1 releases it.
 void test_gate_edges_change_c(Env& env) {
   begin(env);
-  Verdict   verdict;
-  const int port = 0;
+  ScheduleVerdict verdict;
+  const int       port = 0;
 
   EdgeLags  after_cut;
   EdgeLags  after_skip;
@@ -464,8 +451,8 @@ void test_gate_edges_change_c(Env& env) {
 // trials place that nanosecond where no sample falls.
 void test_hold_cut_entry_a(Env& env) {
   begin(env);
-  Verdict   verdict;
-  const int port = 0;
+  ScheduleVerdict verdict;
+  const int       port = 0;
 
   const int trials   = 8;
   int       skipped  = 0;
@@ -532,9 +519,9 @@ void test_hold_cut_entry_a(Env& env) {
 // sample falls, must release the preemptable class 0 frame.
 void test_hold_cut_entry_b(Env& env) {
   begin(env);
-  Verdict   verdict;
-  WireCheck wire(env);
-  const int port = 0;
+  ScheduleVerdict verdict;
+  WireCheck       wire(env);
+  const int       port = 0;
   env.write_ok(RBT_SCH_EXPRESS_MAP(port), 0xFE);
 
   program(env, port, make_list(future_base(env, 4000), 1000, 0,
@@ -605,7 +592,7 @@ struct StepTrace {
 // lists and counts in STEP_COUNT.
 void test_gate_jump(Env& env) {
   begin(env);
-  Verdict                 verdict;
+  ScheduleVerdict         verdict;
   const std::vector<int>  ports = {0, 2};
   const int               steps = 12;
   const uint64_t          watch_cycles = GateChecker::RESTART_LIMIT + 50;

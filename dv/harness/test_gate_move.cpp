@@ -634,29 +634,7 @@ void poll(Env& env, const Mover& mover, StatusReads& reads, uint64_t until_ns) {
 // ----------------------------------------------------------------------------
 // Verdict
 // ----------------------------------------------------------------------------
-struct Verdict {
-  std::vector<std::string> errors;
 
-  void expect(bool condition, const std::string& reason) {
-    if (!condition) errors.push_back(reason);
-  }
-
-  void done() const {
-    if (errors.empty()) return;
-    std::string text = errors.front();
-    if (errors.size() > 1) text += format(" (and %zu more failed checks)", errors.size() - 1);
-    throw Failure(text);
-  }
-};
-
-int part_of(const Env& env) {
-  const std::string& name = env.options.test;
-  char               last = name.empty() ? 0 : name.back();
-  int                part = last - 'a';
-  if (name.size() < 2 || name[name.size() - 2] != '_' || part < 0 || part >= MOVE_PARTS)
-    throw Failure(format("testbench: test name %s has no part letter a to %c", name.c_str(), 'a' + MOVE_PARTS - 1));
-  return part;
-}
 
 }  // namespace
 
@@ -668,7 +646,7 @@ int part_of(const Env& env) {
 // lands on. List changes follow one another on random ports. Part e moves the
 // time by phase corrections.
 void test_gate_move(Env& env) {
-  int part = part_of(env);
+  int part = part_of(env, MOVE_PARTS);
   start(env);
   env.rng.seed(env.options.seed * 1000003ull + 104729ull * static_cast<uint64_t>(part + 1));
   env.gate_checker.count_mismatches = true;

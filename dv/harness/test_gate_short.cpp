@@ -568,30 +568,7 @@ struct Watch {
 // ----------------------------------------------------------------------------
 // Verdict
 // ----------------------------------------------------------------------------
-struct Verdict {
-  std::vector<std::string> errors;
 
-  void expect(bool condition, const std::string& reason) {
-    if (!condition) errors.push_back(reason);
-  }
-
-  void done() const {
-    if (errors.empty()) return;
-    for (const std::string& error : errors) std::printf("failed check: %s\n", error.c_str());
-    std::string text = errors.front();
-    if (errors.size() > 1) text += format(" (and %zu more failed checks)", errors.size() - 1);
-    throw Failure(text);
-  }
-};
-
-int part_of(const Env& env) {
-  const std::string& name = env.options.test;
-  char               last = name.empty() ? 0 : name.back();
-  int                part = last - 'a';
-  if (name.size() < 2 || name[name.size() - 2] != '_' || part < 0 || part >= SHORT_PARTS)
-    throw Failure(format("testbench: test name %s has no part letter a to %c", name.c_str(), 'a' + SHORT_PARTS - 1));
-  return part;
-}
 
 template <typename Item>
 Item deal(std::vector<Item>& deck, const std::vector<Item>& full, std::mt19937_64& rng) {
@@ -618,7 +595,7 @@ void run_to(Env& env, uint64_t time_ns, const char* what) {
 // change time lead ns ahead and followed by a quiet time without a pending
 // change. The steady port runs one list throughout.
 void test_gate_short(Env& env) {
-  int         part = part_of(env);
+  int         part = part_of(env, SHORT_PARTS);
   const Part& plan = PARTS[part];
   start(env);
   env.rng.seed(env.options.seed * 1000003ull + 7919ull * static_cast<uint64_t>(part + 1));

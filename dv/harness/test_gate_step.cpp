@@ -25,21 +25,6 @@ namespace {
 
 constexpr uint64_t NEVER = ~0ull;
 
-struct Verdict {
-  std::vector<std::string> errors;
-
-  void expect(bool condition, const std::string& reason) {
-    if (!condition) errors.push_back(reason);
-  }
-
-  void done() const {
-    if (errors.empty()) return;
-    for (const std::string& error : errors) std::printf("failed check: %s\n", error.c_str());
-    std::string text = errors.front();
-    if (errors.size() > 1) text += format(" (and %zu more failed checks)", errors.size() - 1);
-    throw Failure(text);
-  }
-};
 
 uint8_t port_gates(Env& env, int port) { return static_cast<uint8_t>(env.top->o_gate_state >> (8 * port)); }
 int     port_hold(Env& env, int port) { return (env.top->o_mm_hold >> port) & 1; }
@@ -607,14 +592,6 @@ struct StepRun {
   }
 };
 
-int part_of(const Env& env, int parts) {
-  const std::string& name = env.options.test;
-  char               last = name.empty() ? 0 : name.back();
-  int                part = last - 'a';
-  if (name.size() < 2 || name[name.size() - 2] != '_' || part < 0 || part >= parts)
-    throw Failure(format("testbench: test name %s has no part letter a to %c", name.c_str(), 'a' + parts - 1));
-  return part;
-}
 
 }  // namespace
 

@@ -252,6 +252,23 @@ ScheduleList random_list(std::mt19937_64& rng, bool preempt, size_t entries, uin
   return list;
 }
 
+void Verdict::done() const {
+  if (errors.empty()) return;
+  for (const std::string& error : errors) std::printf("failed check: %s\n", error.c_str());
+  std::string text = errors.front();
+  if (errors.size() > 1) text += format(" (and %zu more failed checks)", errors.size() - 1);
+  throw Failure(text);
+}
+
+int part_of(const Env& env, int parts) {
+  const std::string& name = env.options.test;
+  char               last = name.empty() ? 0 : name.back();
+  int                part = last - 'a';
+  if (name.size() < 2 || name[name.size() - 2] != '_' || part < 0 || part >= parts)
+    throw Failure(format("testbench: test name %s has no part letter a to %c", name.c_str(), 'a' + parts - 1));
+  return part;
+}
+
 }  // namespace gate_lists
 
 using namespace gate_lists;
