@@ -775,6 +775,16 @@ module tb_gcl_moves;
   endtask
 
   // --------------------------------------------------------------------------
+  // Record queue fill
+  // --------------------------------------------------------------------------
+  // Slots held by the display queue, taken records included, against its 16
+  int queue_most;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.u_show.count_r) > queue_most) queue_most = int'(dut.u_show.count_r);
+  end
+
+  // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   int checked_moves;
@@ -784,6 +794,7 @@ module tb_gcl_moves;
 
   initial begin
     int start;
+    queue_most     = 0;
     time_fs        = 64'd10_000_000_000_000;
     time_ns        = 10_000_000;
     pace           = PACE_CLOCK;
@@ -889,6 +900,7 @@ module tb_gcl_moves;
              short_moves, short_changes[SHORT_CLOCK], short_changes[SHORT_SIXTEEN],
              short_changes[SHORT_TICK4], short_changes[SHORT_TICK8], short_errors[SHORT_CLOCK],
              short_errors[SHORT_SIXTEEN], short_errors[SHORT_TICK4], short_errors[SHORT_TICK8]);
+    $display("record queue at most %0d of 16 slots", queue_most);
     $display("swaps on time %0d of %0d, entry errors %0d, time rule errors %0d, errors %0d",
              swaps_on_time, swaps_expected, exact_errors, rule_errors, errors);
     if (errors == 0 && moves_done >= MOVE_LISTS * MOVES_PER_LIST / 2 && aim_done[AIM_EDGE] > 0
