@@ -29,8 +29,10 @@ the review of the gate lists that run 48 ns ahead of the time with a record
 queue, which replaced the restart on a jump. That review worked from the
 description of the change while its first RTL was written, and its findings
 changed that RTL. Rows LT come from the failures that the tests of that
-change found. Rows J describe the jump rule as it stood, and a forward move
-of more than 16 ns is now a step. The last column names the test that covers the
+change found. Rows K come from the review of the cycle ends taken without
+waiting for the setup of a last entry that the cycle end cuts short, and
+rows KT from the failures that led to it. Rows J describe the jump rule as
+it stood, and a forward move of more than 16 ns is now a step. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -308,10 +310,10 @@ in dv/README.rst and to the unit documents.
          followed before, is now a step and                    than 16 ns is a step for every list.
          restarts all 64 stream gates (about                   Interface 3.4 and 5.3 state it, and
          20 us).                                               5.5 gives the 20 us.
-   L3    A 17 ns cycle with a last entry cut to      medium    The queue holds 16 records. Its        assertion ``a_no_overflow``
-         1 ns puts two edges in every 17 ns, so                overflow is asserted in every test.    in every test. No test builds
-         nine records can wait, not the six                    Microarchitecture 3.4 recounts the     the 17 ns cycle.
-         counted.                                              bound.
+   L3    A 17 ns cycle with a last entry cut to      medium    The queue holds 16 records. Its        ``tb_gcl_moves`` (short
+         1 ns puts two edges in every 17 ns, so                overflow is asserted in every test.    cycles, at most 7 slots held),
+         nine records can wait, not the six                    Microarchitecture 3.4 recounts the     ``gate_short_a``, assertion
+         counted.                                              bound.                                 ``a_no_overflow``
    L4    A 480 MHz time with a correction of 12.5    medium    Interface 5.1 counts each move as      ``gate_move_e``,
          ns (advances 3, 2, 2, 2, 2, 2, 15) broke              3 ns against 17 ns over seven cycles   ``tb_gcl_moves``
          the 15 ns over seven cycles of the rule,              and 240 ns over 112, states the
@@ -342,4 +344,27 @@ in dv/README.rst and to the unit documents.
          change was reached ahead of the time, so              pending change keeps the list          extension)
          the list opened before the change and                 aligning until the time reaches the
          showed the new list without a restart.                change.
+   KT1   A 17 ns cycle with a last entry cut to      high      The setup of each entry also finds     ``gate_short_a`` to ``_d``,
+         1 ns ran about 6 ns further behind its                whether the next entry ends before     ``tb_gcl_moves`` (short
+         schedule in every cycle while a change                the cycle end. A cycle end behind an   cycles)
+         was pending, because each cycle end                   entry that does not is taken without
+         waited for the setup of the 1 ns entry                waiting for its setup, so such a
+         (11 cycles for 17 ns).                                cycle takes seven cycles.
+                                                               Microarchitecture 3.4.
+   K1    A change 2 ns after a cycle start waits     high      While a change that the lead time has  ``gate_short_d`` (failed on
+         for the placement of the cycle end, and               reached waits, no entry end or cycle   ``a_due_taken`` before the
+         the end of entry 0, 16 ns after the                   end at or after it is taken.           fix)
+         start, is taken before it. Entry 1 gets
+         a record although it never runs, and the
+         swap shows 14 ns late.
+   K2    An extension in the cycle of an entry       high      Already met: an entry event holds the  ``gate_short_e``
+         event leaves the finding of the setup                 cycle unit, so an extension never
+         made with the nominal cycle length, and               comes in the cycle of an event. An
+         entry 2 of an extended 17 ns cycle (16,               extension discards what the setup
+         16, 16 ns, change 33 ns after the start)              found, and a setup finds it again in
+         gets no record.                                       SU_ADD_HI after the new length.
+   K3    Microarchitecture 3.4 still said that a     low       Microarchitecture 3.4 rewritten.       review
+         change does not wait for the placement
+         of the cycle end and that every cycle
+         end waits for the entry setup.
    ====  ==========================================  ========  =====================================  ==============================

@@ -498,8 +498,9 @@ example a time unit with a tick of 4 or 8 ns. The second is the time of a
 256 cycles apart, and with each move counted as 3 ns it advances by at most
 17 ns over any seven consecutive cycles and by at most 240 ns over any 112.
 A time that advances by 3 ns in every cycle is of neither kind. Under a time
-of neither kind the gate states still follow the list in order and no entry
-is lost, but an edge can show later than the rule allows.
+of neither kind the gate states still follow the list in order, but an edge
+can show later than the rule allows, and a list change does not wait for
+entries of the old list that show late, so these can be skipped.
 
 Every entry interval of a port list and its cycle time are at least 16 ns.
 This is a limit of this specification, and a list change that breaks it is

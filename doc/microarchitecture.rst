@@ -750,14 +750,31 @@ change, the change is made only once the sampled time itself reaches it,
 from a compare of the change time with the sampled time beside the lead
 compare, because the new list then restarts at once. A restart target at or
 after a pending change time is therefore not taken from the lead compare,
-and the list keeps aligning until the change. A cycle end or change is taken
-only once the entry setup is idle and the entry end, when it lies in the
-cycle, is compared, so that an entry between the two always gets its record.
+and the list keeps aligning until the change.
+
+Every entry end before a cycle end is passed before that cycle end or with
+it, so that the entry between them always gets its record. While entry k is
+set up, the engine also finds from the end of entry k and the interval of
+entry k + 1 whether entry k + 1 ends before the cycle end. An entry that
+does not, and the last entry of the list, count as passed from their start,
+so the cycle end behind them is taken without waiting for their setup.
+Otherwise the cycle end waits until the entry end is set up and compared,
+and an entry end reached together with the cycle end goes with it only if
+the entry after it is passed from its start. A cycle extension changes the
+cycle length, so it discards what the setup found. A change waits in the
+same way for the current entry end and also for the cycle end to be
+compared, so that a cycle end before the change goes with it. While a
+change that the lead time has reached waits, no entry end or cycle end at or
+after it is taken, which keeps the records in time order.
 
 An entry is compared against its own end six cycles after the edge that
 started it: four cycles set up its end time from the bank and two compare it.
-A cycle end with a pending change takes seven. The limit of 16 ns on entry
-intervals and cycle times in the specification follows from these figures.
+A cycle end with a pending change takes seven, and a change less than 16 ns
+after a cycle start is made at most seven cycles after that start, when the
+placement has loaded the cycle end. A cycle end less than 16 ns after the
+start of the last entry of its cycle is taken one cycle after that start,
+or with it. The limit of 16 ns on entry intervals and cycle times in the
+specification follows from these figures.
 An event keeps every compare whose edge it does not replace. An entry end
 retires only the entry compare, and the placement of a change loads the
 cycle end again without a flush unless it moves that end to the change time.
@@ -774,10 +791,16 @@ than 48 ns before E. The next edge lies at least 16 ns after E, and its
 record is ready for the sample of cycle k + 8 (k + 9 after a cycle end with
 a pending change). The time may therefore advance by up to 64 ns from the
 sample of cycle k - 1 to that of cycle k + 7 (k + 8). A 480 MHz time with one
-move of 16 ns advances by at most 33 ns in those nine samples. Each later
-edge lies at least 16 ns after the one before and is compared at most seven
-cycles after it, so the engine passes at least 16 ns of edges in seven
-cycles and makes up a lag while the time advances less. The rule of the
+move of 16 ns advances by at most 33 ns in those nine samples. An edge less
+than 16 ns after E is a cycle end behind the start of a last entry, whose
+record is ready one cycle later, or a change behind a cycle start, whose
+record is also ready for the sample of cycle k + 9, and the time advances by
+less than 48 ns in those samples. Later edges come in steps of at least 16 ns
+that the engine passes in at most seven cycles each, and in such pairs,
+which take at most one cycle more besides a change. So the engine passes at
+least 16 ns of edges in seven cycles and makes up a lag while the time
+advances less. A cycle of 17 ns with a last entry cut to 1 ns takes seven
+cycles, also with a change pending. The rule of the
 Interface Specification (section 5.1) limits the time to 240 ns over 112
 cycles besides its moves, which gains the engine at least 16 ns back before
 the next move. A time that advances by 16 ns over every seven cycles keeps
@@ -788,8 +811,8 @@ most eight such edges and a change wait, nine records, besides up to four
 gone ones.
 
 While a change is pending, its time is also compared on its own, so that a
-change a few cycles after a cycle start does not wait for the placement of
-that cycle end.
+change placed in the middle of a cycle is made once the lead time reaches
+it, before the placement has moved the cycle end to the change time.
 
 A change time is found with the same divider, from the time 256 ns after
 the sample taken in the commit cycle. A base at or after that time is taken
