@@ -144,7 +144,8 @@ std::string describe(const ScheduleList& list) {
 // ----------------------------------------------------------------------------
 // Gates and hold of one port as the Gate Control Lists and List Change
 // sections give them. Each list runs from its change time to the next, and
-// its base is its change time.
+// its base is its change time. A list whose last cycle was extended runs
+// that cycle from stretch to the change time.
 struct Expect {
   uint8_t gates = 0xFF;
   int     hold  = 0;
@@ -152,15 +153,19 @@ struct Expect {
   bool operator!=(const Expect& other) const { return !(*this == other); }
 };
 
-struct Span {
-  ScheduleList list;
-  uint64_t     from  = 0;
-  uint64_t     until = NEVER;
-};
-
 uint64_t cycle_start(const ScheduleList& list, uint64_t time_ns) {
   return time_ns - (time_ns - list.base) % list.cycle;
 }
+
+struct Span {
+  ScheduleList list;
+  uint64_t     from    = 0;
+  uint64_t     until   = NEVER;
+  uint64_t     stretch = NEVER;
+
+  uint64_t begun(uint64_t time_ns) const { return time_ns >= stretch ? stretch : cycle_start(list, time_ns); }
+  uint64_t length(uint64_t start) const { return start == stretch ? until - start : list.cycle; }
+};
 
 size_t entry_at(const ScheduleList& list, uint64_t position) {
   uint64_t begin = 0;
@@ -175,8 +180,11 @@ struct PortSchedule {
   std::deque<Span> spans;
   int              hold = 0;
 
-  void change(const ScheduleList& list, uint64_t at) {
-    if (!spans.empty()) spans.back().until = at;
+  void change(const ScheduleList& list, uint64_t at, uint64_t stretch = NEVER) {
+    if (!spans.empty()) {
+      spans.back().until   = at;
+      spans.back().stretch = stretch;
+    }
     Span span;
     span.list      = list;
     span.list.base = at;
@@ -195,7 +203,7 @@ struct PortSchedule {
     const Span* span = span_at(time_ns);
     if (!span) return 0xFF;
     const ScheduleList& list = span->list;
-    return list.entries[entry_at(list, time_ns - cycle_start(list, time_ns))].gates;
+    return list.entries[entry_at(list, time_ns - span->begun(time_ns))].gates;
   }
 
   // Entry starts in [low, high], a change time included as the start of
@@ -207,10 +215,10 @@ struct PortSchedule {
       uint64_t last  = span.until == NEVER ? high : std::min(high, span.until - 1);
       if (first > last) continue;
       const ScheduleList& list = span.list;
-      for (uint64_t start = cycle_start(list, first); start <= last; start += list.cycle) {
+      for (uint64_t start = span.begun(first); start <= last; start += span.length(start)) {
         uint64_t begin = 0;
         for (const ScheduleEntry& item : list.entries) {
-          if (begin >= list.cycle) break;
+          if (begin >= span.length(start)) break;
           uint64_t at = start + begin;
           if (at >= first && at <= last) visit(at, item.op);
           begin += item.interval;
