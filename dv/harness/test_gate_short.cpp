@@ -1,5 +1,5 @@
 // ============================================================================
-// test_gate_short.cpp : port gate lists with cycles of 16 to 24 ns
+// test_gate_short.cpp : port gate lists with cycles of 16 to 33 ns
 // ============================================================================
 #include <algorithm>
 #include <array>
@@ -55,11 +55,35 @@ constexpr uint64_t MOVE_GAP_SPAN     = 200;
 constexpr int64_t  MOVE_MIN_NS       = 4;
 constexpr int64_t  MOVE_MAX_NS       = 16;
 
-enum TimeKind { CLOCK, SEVEN, MOVES, TIME_KINDS };
-const char* const TIME_NAMES[TIME_KINDS] = {"480 MHz clock", "16 ns per seven cycles", "480 MHz clock with moves"};
+// Extended cycles of part e
+constexpr uint32_t STRETCH_CYCLE_MIN = 17;
+constexpr uint32_t STRETCH_CYCLE_MAX = 33;
+constexpr uint32_t STRETCH_SPAN      = 5;
+constexpr uint32_t EXT_MAX           = 33;
+constexpr uint32_t CASE_CYCLE        = 17;
+constexpr uint32_t CASE_PAST_NS      = 16;
+constexpr uint64_t SLOT_NS           = 800;
+constexpr uint64_t SLOT_SPAN         = 100;
+constexpr int64_t  AIM_MOVE_MIN_NS   = 10;
+constexpr int64_t  AIM_NEAR_NS       = 20;
+constexpr int64_t  AIM_FAR_NS        = 40;
+constexpr uint64_t OUTCOME_MARGIN_NS = 20;
+constexpr uint64_t POLL_LIMIT        = 20000;
+
+enum TimeKind { CLOCK, SEVEN, MOVES, AIMED, TIME_KINDS };
+const char* const TIME_NAMES[TIME_KINDS] = {"480 MHz clock", "16 ns per seven cycles", "480 MHz clock with moves",
+                                            "480 MHz clock, moves before extended cycles"};
 
 enum Landing { ON_START, EARLY, IN_CUT, MIDDLE, LANDINGS };
 const char* const LANDING_NAMES[LANDINGS] = {"on_start", "early", "in_cut", "middle"};
+
+enum Stretch { BY_ONE_OR_TWO, PAST_ENTRY, TO_LIMIT, ANYWHERE, AT_LIMIT, ON_CYCLE_START, STRETCHES };
+const char* const STRETCH_NAMES[STRETCHES] = {"extended_by_1_to_2_ns", "extended_past_an_entry_start",
+                                              "extended_to_the_limit", "extended_anywhere", "cut_at_the_limit",
+                                              "on_a_cycle_start"};
+
+enum Outcome { AT_CHANGE, CUT_SHORT, EXTENDED, REFUSED, OUTCOMES };
+const char* const OUTCOME_NAMES[OUTCOMES] = {"at_the_change_time", "cut_short", "extended", "refused"};
 
 enum Pattern { TICK_16, TICK_8, TICK_4, TWO_THREE, SCATTERED, PATTERNS };
 const char* const PATTERN_NAMES[PATTERNS] = {"tick_16", "tick_8", "tick_4", "two_three", "scattered"};
@@ -67,8 +91,10 @@ const char* const PATTERN_NAMES[PATTERNS] = {"tick_16", "tick_8", "tick_4", "two
 struct Part {
   TimeKind         time;
   bool             fixed_lists;
+  bool             stretch;
   std::vector<int> ports;
   int              steady_port;
+  int              case_port;
   int              rounds;
   uint64_t         lead_min;
   uint64_t         lead_max;
@@ -77,14 +103,17 @@ struct Part {
 };
 
 // Part a runs the two lists of 17 ns of fixed_list with changes pending for
-// at least 2 us. The other parts sweep the lists and times that the Gate
-// Control Lists section allows, each on its own kind of time.
-//                 time   fixed  ports          steady  rounds  lead        quiet
+// at least 2 us. Parts b to d sweep the lists and times that the Gate
+// Control Lists section allows, each on its own kind of time. Part e lands
+// its changes just past a cycle end of the running list, so that the cycle
+// is extended, and its case port runs the lists of stretch_case.
+//                 time   fixed  stretch  ports             steady  case  rounds  lead        quiet
 const Part PARTS[] = {
-    {CLOCK, true,  {0, 2, 5},    7, 8,  2000, 2600, 300, 600},
-    {CLOCK, false, {0, 1, 3, 6}, 4, 20, 1000, 3000, 400, 2500},
-    {SEVEN, false, {0, 2, 3, 7}, 5, 20, 1000, 3000, 400, 2500},
-    {MOVES, false, {1, 2, 4, 6}, 0, 20, 1000, 3000, 400, 2500},
+    {CLOCK, true,  false, {0, 2, 5},       7, -1, 8,  2000, 2600, 300, 600},
+    {CLOCK, false, false, {0, 1, 3, 6},    4, -1, 20, 1000, 3000, 400, 2500},
+    {SEVEN, false, false, {0, 2, 3, 7},    5, -1, 20, 1000, 3000, 400, 2500},
+    {MOVES, false, false, {1, 2, 4, 6},    0, -1, 20, 1000, 3000, 400, 2500},
+    {AIMED, false, true,  {2, 0, 3, 5, 6}, 7, 2,  16, 1000, 3000, 400, 1500},
 };
 constexpr int SHORT_PARTS = sizeof PARTS / sizeof PARTS[0];
 
@@ -133,8 +162,81 @@ ScheduleList short_list(std::mt19937_64& rng, uint32_t cycle) {
 
 uint32_t cut_of(const ScheduleList& list) { return list.cycle - std::min(list.cycle, list.entries[0].interval); }
 
+// Three entries of 16 ns in a cycle of 17 ns. Entry 2 runs only when a
+// change 16 ns past a cycle end extends the cycle, from 32 to 33 ns.
+ScheduleList stretch_case(bool second) {
+  uint8_t first = second ? 0xA5 : 0x3C;
+  uint8_t last  = second ? 0x69 : 0x5A;
+  return make_list(0, CASE_CYCLE, CASE_CYCLE,
+                   {entry(first, 16, RBT_SCH_OP_SET_GATES),
+                    entry(static_cast<uint8_t>(~first), 16, RBT_SCH_OP_SET_AND_RELEASE),
+                    entry(last, 16, RBT_SCH_OP_SET_AND_HOLD)});
+}
+
+std::vector<uint64_t> entry_starts(const ScheduleList& list) {
+  std::vector<uint64_t> starts;
+  uint64_t              begin = 0;
+  for (const ScheduleEntry& item : list.entries) {
+    starts.push_back(begin);
+    begin += item.interval;
+  }
+  return starts;
+}
+
+// Length the cycle end leaves to the last entry that starts in the cycle,
+// 0 when that entry runs whole
+uint32_t cut_length(const ScheduleList& list) {
+  std::vector<uint64_t> starts = entry_starts(list);
+  size_t                last   = 0;
+  while (last + 1 < starts.size() && starts[last + 1] < list.cycle) last++;
+  uint64_t left = list.cycle - starts[last];
+  return list.entries[last].interval > left ? static_cast<uint32_t>(left) : 0;
+}
+
+// Two to four entries of 16 to 20 ns. Up to a cycle of 24 ns entry 1 is cut
+// to 1 to 4 ns, from 25 to 31 ns to 5 to 15 ns. At 32 ns entry 2 starts on
+// the cycle end, and at 33 ns it is cut to 1 ns. Entries that start at or
+// past the cycle end run only in an extended cycle, and each holds or
+// releases, the opposite of the entry before it.
+ScheduleList stretch_list(std::mt19937_64& rng, uint32_t cycle, uint32_t ext) {
+  size_t count = 2 + rng() % 3;
+  if (cycle >= 2 * INTERVAL_MIN) count = std::max<size_t>(count, 3);
+
+  std::vector<uint32_t> intervals(count);
+  for (uint32_t& interval : intervals) interval = INTERVAL_MIN + static_cast<uint32_t>(rng() % STRETCH_SPAN);
+  uint32_t widest = INTERVAL_MIN + STRETCH_SPAN - 1;
+  if (cycle <= widest + CUT_MAX) {
+    uint32_t low  = cycle > widest ? cycle - widest : 1;
+    uint32_t high = std::min(CUT_MAX, cycle - INTERVAL_MIN);
+    intervals[0]  = cycle - (low + static_cast<uint32_t>(rng() % (high - low + 1)));
+  } else if (cycle >= 2 * INTERVAL_MIN) {
+    intervals[0] = intervals[1] = INTERVAL_MIN;
+  }
+
+  ScheduleList list;
+  list.cycle = cycle;
+  list.ext   = ext;
+  uint8_t previous = static_cast<uint8_t>(rng());
+  for (size_t i = 0; i < count; i++) {
+    uint8_t gates = other_gates(rng, previous);
+    list.entries.push_back(entry(gates, intervals[i], static_cast<int>(rng() % 3)));
+    previous = gates;
+  }
+
+  // hold and release past the cycle end
+  std::vector<uint64_t> starts = entry_starts(list);
+  bool                  hold   = rng() % 2;
+  for (size_t i = 1; i < count; i++) {
+    if (starts[i] < cycle) continue;
+    if (starts[i - 1] < cycle) list.entries[i - 1].op = hold ? RBT_SCH_OP_SET_AND_RELEASE : RBT_SCH_OP_SET_AND_HOLD;
+    list.entries[i].op = hold ? RBT_SCH_OP_SET_AND_HOLD : RBT_SCH_OP_SET_AND_RELEASE;
+    hold               = !hold;
+  }
+  return list;
+}
+
 std::string describe(const ScheduleList& list) {
-  std::string text = format("cycle %u,", list.cycle);
+  std::string text = list.ext ? format("cycle %u ext %u,", list.cycle, list.ext) : format("cycle %u,", list.cycle);
   for (const ScheduleEntry& item : list.entries) text += format(" %02X/%d/%u", item.gates, item.op, item.interval);
   return text;
 }
@@ -191,6 +293,13 @@ struct PortSchedule {
     span.from      = at;
     spans.push_back(span);
     while (spans.size() > 3) spans.pop_front();
+  }
+
+  void cancel() {
+    spans.pop_back();
+    if (spans.empty()) return;
+    spans.back().until   = NEVER;
+    spans.back().stretch = NEVER;
   }
 
   const Span* span_at(uint64_t time_ns) const {
@@ -260,6 +369,11 @@ struct TimeSource {
   uint64_t aimed      = 0;
   uint64_t of_largest = 0;
 
+  std::deque<uint64_t> targets;
+  uint64_t             missed    = 0;
+  int64_t              ahead_min = AIM_FAR_NS;
+  int64_t              ahead_max = 0;
+
   TimeSource(Env& environment, TimeKind chosen, const std::array<PortSchedule, NUM_PORTS>& ports)
       : env(environment), kind(chosen), schedules(ports) {}
 
@@ -303,7 +417,10 @@ struct TimeSource {
     if (!active) return;
     if (kind == SEVEN) seven();
     if (kind == MOVES) move();
+    if (kind == AIMED) aim();
   }
+
+  void aim_at(uint64_t target) { targets.insert(std::upper_bound(targets.begin(), targets.end(), target), target); }
 
   // The advance is cut where the six before it and the pattern would pass
   // 16 ns, which happens only after a change of pattern. Advances before
@@ -337,6 +454,32 @@ struct TimeSource {
     moves++;
     if (advance == MOVE_MAX_NS) of_largest++;
     next_move = env.cycle + RULE_MOVE_GAP + env.rng() % MOVE_GAP_SPAN;
+  }
+
+  // A move of 10 to 16 ns takes the place of an advance of 3 ns, and its
+  // sample lands 20 to 40 ns before the start of a cycle that a change will
+  // extend.
+  void aim() {
+    int64_t last = static_cast<int64_t>(env.time.last_sample());
+    while (!targets.empty() && last + AIM_MOVE_MIN_NS > static_cast<int64_t>(targets.front()) - AIM_NEAR_NS) {
+      targets.pop_front();
+      missed++;
+    }
+    if (targets.empty() || env.cycle < next_move || env.time.next_advance() != 3) return;
+
+    int64_t target = static_cast<int64_t>(targets.front());
+    int64_t low    = std::max(AIM_MOVE_MIN_NS, target - AIM_FAR_NS - last);
+    int64_t high   = std::min(MOVE_MAX_NS, target - AIM_NEAR_NS - last);
+    if (low > high) return;
+    int64_t advance = low + static_cast<int64_t>(env.rng() % static_cast<uint64_t>(high - low + 1));
+    env.time.move(advance);
+    targets.pop_front();
+    moves++;
+    aimed++;
+    if (advance == MOVE_MAX_NS) of_largest++;
+    ahead_min = std::min(ahead_min, target - last - advance);
+    ahead_max = std::max(ahead_max, target - last - advance);
+    next_move = env.cycle + RULE_MOVE_GAP;
   }
 };
 
@@ -574,6 +717,52 @@ struct Watch {
 };
 
 // ----------------------------------------------------------------------------
+// Change outcome
+// ----------------------------------------------------------------------------
+// Change time of List Change for T + 256 ns
+uint64_t due_change(const ScheduleList& admin, uint64_t earliest) {
+  if (admin.base >= earliest) return admin.base;
+  return admin.base + (earliest - admin.base + admin.cycle - 1) / admin.cycle * admin.cycle;
+}
+
+// Outcome by the table of List Change, and the start of the cycle that holds
+// the change time
+Outcome placement(const PortSchedule& schedule, uint64_t change, uint64_t earliest, uint64_t& begun) {
+  begun = change;
+  if (schedule.spans.empty()) return AT_CHANGE;
+  const ScheduleList& oper = schedule.spans.back().list;
+  begun                    = cycle_start(oper, change);
+  if (oper.ext == 0 || change == begun) return AT_CHANGE;
+  if (change - begun >= oper.ext) return CUT_SHORT;
+  return begun >= earliest ? EXTENDED : REFUSED;
+}
+
+// Offset of a change past a cycle start of the running list
+uint64_t stretch_offset(const ScheduleList& oper, Stretch& where, std::mt19937_64& rng) {
+  uint64_t reach = std::min(oper.ext, oper.cycle);
+  reach          = reach ? reach - 1 : 0;
+
+  std::vector<uint64_t> reachable;
+  for (uint64_t start : entry_starts(oper))
+    if (start >= oper.cycle && start - oper.cycle < reach) reachable.push_back(start - oper.cycle);
+
+  if (where == AT_LIMIT && oper.ext >= oper.cycle) where = TO_LIMIT;
+  if (where == PAST_ENTRY && reachable.empty()) where = ANYWHERE;
+  if (where != AT_LIMIT && reach == 0) where = ON_CYCLE_START;
+  switch (where) {
+    case BY_ONE_OR_TWO: return 1 + rng() % std::min<uint64_t>(2, reach);
+    case PAST_ENTRY: {
+      uint64_t past = reachable[rng() % reachable.size()] + 1;
+      return past + rng() % std::min<uint64_t>(2, reach - past + 1);
+    }
+    case TO_LIMIT:  return reach;
+    case ANYWHERE:  return 1 + rng() % reach;
+    case AT_LIMIT:  return oper.ext;
+    default:        return 0;
+  }
+}
+
+// ----------------------------------------------------------------------------
 // Verdict
 // ----------------------------------------------------------------------------
 
@@ -596,7 +785,7 @@ void run_to(Env& env, uint64_t time_ns, const char* what) {
 }  // namespace
 
 // ----------------------------------------------------------------------------
-// gate_short_a to _d
+// gate_short_a to _e
 // ----------------------------------------------------------------------------
 // Every port is checked in every cycle once the bridge is initialized. The ports of the part
 // take a first list and then one change per round, each committed with its
@@ -620,7 +809,7 @@ void test_gate_short(Env& env) {
                         SchedModel::STEP_THRESH_RESET));
 
   std::array<PortSchedule, NUM_PORTS> schedules;
-  TimeRule                            rule(plan.time);
+  TimeRule                            rule(plan.time == AIMED ? MOVES : plan.time);
   Watch                               watch(env, schedules, rule);
   TimeSource                          source(env, plan.time, schedules);
   env.on_cycle_hook = [&] {
@@ -630,17 +819,25 @@ void test_gate_short(Env& env) {
   watch.active = true;
   source.start();
 
-  // decks of cycle times and landings
+  // decks of cycle times, extensions and landings
+  uint32_t              cycle_min = plan.stretch ? STRETCH_CYCLE_MIN : CYCLE_MIN;
+  uint32_t              cycle_max = plan.stretch ? STRETCH_CYCLE_MAX : CYCLE_MAX;
   std::vector<uint32_t> all_cycles;
-  for (uint32_t cycle = CYCLE_MIN; cycle <= CYCLE_MAX; cycle++) all_cycles.push_back(cycle);
-  std::vector<Landing> all_landings = {ON_START, EARLY, IN_CUT, MIDDLE};
+  for (uint32_t cycle = cycle_min; cycle <= cycle_max; cycle++) all_cycles.push_back(cycle);
+  std::vector<uint32_t> all_exts;
+  for (uint32_t ext = 1; ext <= EXT_MAX; ext++) all_exts.push_back(ext);
+  std::vector<Landing> all_landings  = {ON_START, EARLY, IN_CUT, MIDDLE};
+  std::vector<Stretch> all_stretches = {BY_ONE_OR_TWO, PAST_ENTRY, PAST_ENTRY, PAST_ENTRY,
+                                        TO_LIMIT,      ANYWHERE,   AT_LIMIT,   ON_CYCLE_START};
   std::vector<uint32_t> cycle_deck;
+  std::vector<uint32_t> ext_deck;
   std::vector<Landing>  landing_deck;
+  std::vector<Stretch>  stretch_deck;
 
-  std::array<uint64_t, CYCLE_MAX + 1> of_cycle{};
-  std::array<uint64_t, CUT_MAX + 1>   of_cut{};
-  std::array<uint64_t, LANDINGS>      of_landing{};
-  std::array<int, NUM_PORTS>          fixed_turn{};
+  std::array<uint64_t, STRETCH_CYCLE_MAX + 1> of_cycle{};
+  std::array<uint64_t, STRETCH_CYCLE_MAX + 1> of_cut{};
+  std::array<uint64_t, LANDINGS>              of_landing{};
+  std::array<int, NUM_PORTS>                  fixed_turn{};
   uint64_t changes     = 0;
   uint64_t long_leads  = 0;
   uint64_t pending_min = NEVER;
@@ -649,8 +846,32 @@ void test_gate_short(Env& env) {
   uint64_t three_entry = 0;
   uint64_t quiet_sum   = 0;
 
+  // part e
+  std::array<uint64_t, STRETCHES> of_stretch{};
+  std::array<uint64_t, OUTCOMES>  of_outcome{};
+  std::array<uint64_t, 5>         of_length{};
+  std::array<bool, NUM_PORTS>     pending{};
+  std::vector<std::string>        outcome_errors;
+  uint64_t case_changes      = 0;
+  uint64_t past_end_entries  = 0;
+  uint64_t past_end_holds    = 0;
+  uint64_t past_end_releases = 0;
+  uint64_t extension_max     = 0;
+  uint64_t ext_wide          = 0;
+  uint64_t late_outcomes     = 0;
+
   auto next_list = [&](int p) {
     if (plan.fixed_lists) return fixed_list(fixed_turn[p]++ % 2);
+    if (plan.stretch && p == plan.case_port) return stretch_case(fixed_turn[p]++ % 2);
+    if (plan.stretch) {
+      uint32_t     cycle = deal(cycle_deck, all_cycles, env.rng);
+      ScheduleList list  = stretch_list(env.rng, cycle, deal(ext_deck, all_exts, env.rng));
+      of_cycle[list.cycle]++;
+      of_cut[cut_length(list)]++;
+      of_length[list.entries.size()]++;
+      if (list.ext >= list.cycle) ext_wide++;
+      return list;
+    }
     ScheduleList list = short_list(env.rng, deal(cycle_deck, all_cycles, env.rng));
     of_cycle[list.cycle]++;
     of_cut[cut_of(list)]++;
@@ -658,10 +879,152 @@ void test_gate_short(Env& env) {
     return list;
   };
 
+  // Part e commits a list with its change time past a cycle start E of the
+  // running list, at least lead ns ahead. The outcome is taken from the
+  // table of List Change with T from CHANGE_MIN, and the schedule follows it
+  // before E. A refusal that the table gives is counted, any other outcome
+  // that differs from it fails. Returns the change time, 0 when refused.
+  auto commit_stretched = [&](int p, ScheduleList list, uint64_t lead, bool aim) -> uint64_t {
+    program(env, p, list);
+    PortSchedule& schedule = schedules[p];
+    ScheduleList  old      = schedule.spans.empty() ? ScheduleList() : schedule.spans.back().list;
+    uint64_t      now      = env.time.last_sample();
+    if (schedule.spans.empty()) {
+      list.base = now + lead;
+    } else {
+      uint64_t start = cycle_start(old, now + lead) + old.cycle;
+      uint64_t past  = CASE_PAST_NS;
+      if (p == plan.case_port) {
+        case_changes++;
+      } else {
+        Stretch where = deal(stretch_deck, all_stretches, env.rng);
+        past          = stretch_offset(old, where, env.rng);
+        of_stretch[where]++;
+      }
+      list.base = start + past;
+      if (aim && past > 0 && past < old.ext) source.aim_at(start - old.cycle);
+    }
+    env.write_ok(RBT_SCH_ADMIN_BASE_LO(p), static_cast<uint32_t>(list.base));
+    env.write_ok(RBT_SCH_ADMIN_BASE_HI(p), static_cast<uint32_t>(list.base >> 32));
+    uint64_t last_change        = watch.ports[p].change;
+    watch.ports[p].commit_cycle = env.cycle;
+    watch.ports[p].change       = NEVER;
+    uint64_t written            = env.time.last_sample();
+    env.write_ok(RBT_SCH_PORT_CTRL(p), RBT_SCH_GATE_ENABLE | RBT_SCH_CONFIG_CHANGE | RBT_SCH_ADMIN_GATES(0xFF));
+
+    auto fail = [&](const std::string& text) {
+      std::printf("change outcome: port %d: %s\n", p, text.c_str());
+      outcome_errors.push_back(format("port %d: %s", p, text.c_str()));
+    };
+
+    // change time or refusal
+    uint32_t status = 0;
+    uint64_t polled = env.cycle;
+    do {
+      check(env.cycle - polled < POLL_LIMIT, format("port %d: list change neither valid nor refused after %llu cycles",
+                                                    p, (unsigned long long)POLL_LIMIT));
+      status = env.read_ok(RBT_SCH_LIST_STATUS(p));
+    } while ((status & RBT_SCH_STATUS_PENDING) && !(status & RBT_SCH_STATUS_CHANGE_VALID));
+    uint64_t earliest = env.read64(RBT_SCH_CHANGE_MIN_LO(p));
+    uint64_t read_at  = env.time.last_sample();
+    if (earliest < written + SchedModel::CHANGE_LEAD_NS || earliest > read_at + SchedModel::CHANGE_LEAD_NS)
+      fail(format("CHANGE_MIN reads %llu ns, outside T + 256 ns for a T between the write at %llu ns and the read "
+                  "at %llu ns",
+                  (unsigned long long)earliest, (unsigned long long)written, (unsigned long long)read_at));
+    uint64_t due    = due_change(list, earliest);
+    uint64_t change = due;
+
+    // CHANGE counts only if the change time is still valid after it is read,
+    // because a change refused at the placement can show bit 3 for a while.
+    if (status & RBT_SCH_STATUS_PENDING) {
+      uint64_t value = env.read64(RBT_SCH_CHANGE_LO(p));
+      status         = env.read_ok(RBT_SCH_LIST_STATUS(p));
+      if ((status & RBT_SCH_STATUS_PENDING) && value != due)
+        fail(format("CHANGE reads %llu ns, expected %llu ns", (unsigned long long)value, (unsigned long long)due));
+      if (status & RBT_SCH_STATUS_PENDING) change = value;
+    }
+    bool        refused  = !(status & RBT_SCH_STATUS_PENDING);
+    uint64_t    begun    = 0;
+    Outcome     expected = placement(schedule, change, earliest, begun);
+    std::string where    = format("change at %llu ns, C - E %llu ns, OPER_CYCLE_EXT %u, E - (T + 256 ns) %lld ns",
+                                  (unsigned long long)change, (unsigned long long)(change - begun), old.ext,
+                                  (long long)(begun - earliest));
+
+    // the schedule follows the outcome before the cycle end E
+    bool installed = false;
+    auto install   = [&](Outcome as) {
+      if (env.time.last_sample() >= begun) late_outcomes++;
+      schedule.change(list, change, as == EXTENDED ? begun - old.cycle : NEVER);
+      env.model.sched.confirm_change(p, change);
+      installed = true;
+    };
+    if (!refused && expected != REFUSED) install(expected);
+    if (expected == REFUSED) env.model.sched.refuse_change(p);
+
+    // a refusal at the placement comes before T + 256 ns
+    while (!refused && env.time.last_sample() < earliest + OUTCOME_MARGIN_NS &&
+           env.time.last_sample() + OUTCOME_MARGIN_NS < change) {
+      status  = env.read_ok(RBT_SCH_LIST_STATUS(p));
+      refused = !(status & RBT_SCH_STATUS_PENDING);
+    }
+    if (refused && (!(status & RBT_SCH_STATUS_REFUSED) || (status & RBT_SCH_STATUS_CHANGE_VALID)))
+      fail(format("LIST_STATUS 0x%08x with pending clear before the change time, expected bit 2 set and bit 3 "
+                  "clear",
+                  status));
+    if (refused && expected != REFUSED) {
+      fail(format("list change refused, expected %s (%s)", OUTCOME_NAMES[expected], where.c_str()));
+      if (installed) schedule.cancel();
+      env.model.sched.refuse_change(p);
+    } else if (!refused && expected == REFUSED) {
+      fail(format("list change taken, expected refused (%s)", where.c_str()));
+      install(EXTENDED);
+    }
+
+    // admission result, accepted also when refused at the placement
+    uint64_t waited = env.cycle;
+    uint32_t result = 0;
+    do {
+      check(env.cycle - waited < POLL_LIMIT, format("port %d: no admission result for the list change", p));
+      result = env.read_ok(RBT_AD_RES_STATUS);
+    } while (!RBT_AD_RES_VALID(result));
+    if (RBT_AD_RES_KIND(result) != 2 || !RBT_AD_RES_ACCEPTED(result) || RBT_AD_RES_ID(result) != uint32_t(p))
+      fail(format("RES_STATUS 0x%08x after a list change, expected an accepted list change of the port", result));
+    env.write_ok(RBT_AD_RES_POP, 1);
+
+    Outcome seen = refused ? REFUSED : expected == REFUSED ? EXTENDED : expected;
+    of_outcome[seen]++;
+    pending[p] = !refused;
+    if (refused) {
+      watch.ports[p].change = last_change;
+      return 0;
+    }
+
+    if (seen == EXTENDED) {
+      uint64_t              length = change - (begun - old.cycle);
+      std::vector<uint64_t> starts = entry_starts(old);
+      extension_max                = std::max(extension_max, change - begun);
+      for (size_t i = 0; i < old.entries.size(); i++) {
+        if (starts[i] < old.cycle || starts[i] >= length) continue;
+        past_end_entries++;
+        if (old.entries[i].op == RBT_SCH_OP_SET_AND_HOLD) past_end_holds++;
+        if (old.entries[i].op == RBT_SCH_OP_SET_AND_RELEASE) past_end_releases++;
+      }
+    }
+    watch.ports[p].change = change;
+    changes++;
+    if (!old.entries.empty()) {
+      pending_min = std::min(pending_min, change - written);
+      pending_max = std::max(pending_max, change - written);
+      pending_sum += change - written;
+    }
+    return change;
+  };
+
   // Commits a list. A port that runs a list takes the change at a point of
   // an old cycle that starts at least lead ns ahead. The base is written
   // after the entries, so that the lead counts from the request.
   auto commit = [&](int p, ScheduleList list, uint64_t lead) {
+    if (plan.stretch) return commit_stretched(p, list, lead, false);
     program(env, p, list);
     uint64_t now = env.time.last_sample();
     bool        had_list = !schedules[p].spans.empty();
@@ -711,8 +1074,20 @@ void test_gate_short(Env& env) {
     ScheduleList list = p == plan.steady_port ? fixed_list(false) : next_list(p);
     last_change       = std::max(last_change, commit(p, list, FIRST_LEAD));
   }
+  // oper registers once the change is made
+  auto finish = [&](int p) {
+    if (plan.stretch && !pending[p]) return;
+    finish_change(env, p, watch.ports[p].change);
+    if (!plan.stretch) return;
+    pending[p]   = false;
+    uint32_t ext = env.read_ok(RBT_SCH_OPER_CYCLE_EXT(p));
+    verdict.expect(ext == env.model.sched.oper(p).ext, format("port %d: OPER_CYCLE_EXT reads %u after the change, "
+                                                              "expected %u",
+                                                              p, ext, env.model.sched.oper(p).ext));
+  };
+
   run_to(env, last_change + SETTLE_NS, "the first change times");
-  for (int p : ports) finish_change(env, p, watch.ports[p].change);
+  for (int p : ports) finish(p);
   uint64_t quiet = FIRST_QUIET;
   run_to(env, env.time.last_sample() + quiet, "the first quiet time");
   quiet_sum += quiet;
@@ -722,15 +1097,27 @@ void test_gate_short(Env& env) {
     if (plan.time == SEVEN) source.choose_pattern();
     bool     long_lead = plan.fixed_lists || round % 2 == 0;
     uint64_t latest    = 0;
-    for (int p : plan.ports) {
-      uint64_t lead = long_lead ? std::max<uint64_t>(plan.lead_min, 1500) : plan.lead_min;
-      uint64_t span = long_lead ? plan.lead_max - lead : 300;
-      lead += env.rng() % (span + 1);
-      latest = std::max(latest, commit(p, next_list(p), lead));
-      if (long_lead) long_leads++;
+    if (plan.stretch) {
+      // In rounds with moves the changes lie a slot apart, so that each
+      // extended cycle takes its own move.
+      bool aim = plan.time == AIMED && round % 2 == 0;
+      for (size_t slot = 0; slot < plan.ports.size(); slot++) {
+        int      p    = plan.ports[slot];
+        uint64_t lead = aim ? plan.lead_min + slot * SLOT_NS + env.rng() % SLOT_SPAN
+                            : plan.lead_min + env.rng() % (plan.lead_max - plan.lead_min + 1);
+        latest = std::max(latest, commit_stretched(p, next_list(p), lead, aim));
+      }
+    } else {
+      for (int p : plan.ports) {
+        uint64_t lead = long_lead ? std::max<uint64_t>(plan.lead_min, 1500) : plan.lead_min;
+        uint64_t span = long_lead ? plan.lead_max - lead : 300;
+        lead += env.rng() % (span + 1);
+        latest = std::max(latest, commit(p, next_list(p), lead));
+        if (long_lead) long_leads++;
+      }
     }
     run_to(env, latest + SETTLE_NS, "the change times of a round");
-    for (int p : plan.ports) finish_change(env, p, watch.ports[p].change);
+    for (int p : plan.ports) finish(p);
     quiet = plan.quiet_min + env.rng() % (plan.quiet_max - plan.quiet_min + 1);
     run_to(env, env.time.last_sample() + quiet, "a quiet time");
     quiet_sum += quiet;
@@ -775,7 +1162,7 @@ void test_gate_short(Env& env) {
   env.figure("pending_time_max", static_cast<double>(pending_max), "ns");
   env.figure("pending_time_total", static_cast<double>(pending_sum), "ns");
   env.figure("quiet_time_total", static_cast<double>(quiet_sum), "ns");
-  if (!plan.fixed_lists) {
+  if (!plan.fixed_lists && !plan.stretch) {
     for (uint32_t cycle = CYCLE_MIN; cycle <= CYCLE_MAX; cycle++)
       env.figure(format("lists_of_cycle_%u", cycle), static_cast<double>(of_cycle[cycle]), "lists");
     for (uint32_t cut = 0; cut <= CUT_MAX; cut++)
@@ -784,13 +1171,37 @@ void test_gate_short(Env& env) {
     for (int where = 0; where < LANDINGS; where++)
       env.figure(format("changes_%s", LANDING_NAMES[where]), static_cast<double>(of_landing[where]), "changes");
   }
+  if (plan.stretch) {
+    for (uint32_t cycle = STRETCH_CYCLE_MIN; cycle <= STRETCH_CYCLE_MAX; cycle++)
+      env.figure(format("lists_of_cycle_%u", cycle), static_cast<double>(of_cycle[cycle]), "lists");
+    for (uint32_t cut = 0; cut <= STRETCH_CYCLE_MAX; cut++)
+      if (of_cut[cut]) env.figure(format("lists_cut_to_%u_ns", cut), static_cast<double>(of_cut[cut]), "lists");
+    for (size_t count = 2; count < of_length.size(); count++)
+      env.figure(format("lists_of_%zu_entries", count), static_cast<double>(of_length[count]), "lists");
+    env.figure("lists_with_ext_of_a_cycle_or_more", static_cast<double>(ext_wide), "lists");
+    for (int where = 0; where < STRETCHES; where++)
+      env.figure(format("changes_%s", STRETCH_NAMES[where]), static_cast<double>(of_stretch[where]), "changes");
+    env.figure("changes_of_the_33_ns_case", static_cast<double>(case_changes), "changes");
+    for (int outcome = 0; outcome < OUTCOMES; outcome++)
+      env.figure(format("outcome_%s", OUTCOME_NAMES[outcome]), static_cast<double>(of_outcome[outcome]), "changes");
+    env.figure("outcomes_against_the_table", static_cast<double>(outcome_errors.size()), "changes");
+    env.figure("extension_max", static_cast<double>(extension_max), "ns");
+    env.figure("entries_run_past_the_cycle_end", static_cast<double>(past_end_entries), "entries");
+    env.figure("holds_past_the_cycle_end", static_cast<double>(past_end_holds), "entries");
+    env.figure("releases_past_the_cycle_end", static_cast<double>(past_end_releases), "entries");
+  }
   if (plan.time == SEVEN)
     for (int pattern = 0; pattern < PATTERNS; pattern++)
       env.figure(format("pattern_%s", PATTERN_NAMES[pattern]), static_cast<double>(source.of_pattern[pattern]),
                  "rounds");
-  if (plan.time == MOVES) {
+  if (plan.time == MOVES || plan.time == AIMED) {
     env.figure("moves_applied", static_cast<double>(source.moves), "moves");
     env.figure("moves_aimed", static_cast<double>(source.aimed), "moves");
+    if (plan.time == AIMED) {
+      env.figure("moves_missed", static_cast<double>(source.missed), "moves");
+      env.figure("move_landing_before_cycle_min", static_cast<double>(source.ahead_min), "ns");
+      env.figure("move_landing_before_cycle_max", static_cast<double>(source.ahead_max), "ns");
+    }
     env.figure("moves_of_16_ns", static_cast<double>(source.of_largest), "moves");
     env.figure("move_spacing_min", static_cast<double>(rule.gap_min), "cycles");
     env.figure("time_over_112_cycles_max", static_cast<double>(rule.long_max), "ns");
@@ -803,6 +1214,12 @@ void test_gate_short(Env& env) {
               'a' + part, TIME_NAMES[plan.time],
               (unsigned long long)(watch.shown + watch.passed_over + watch.never_shown),
               (unsigned long long)watch.delay_max, (unsigned long long)watch.mismatches, (unsigned long long)changes);
+  if (plan.stretch)
+    std::printf("summary: %llu extended, %llu cut short, %llu at the change time, %llu refused, %llu outcomes against "
+                "the table, %llu entries run past the cycle end\n",
+                (unsigned long long)of_outcome[EXTENDED], (unsigned long long)of_outcome[CUT_SHORT],
+                (unsigned long long)of_outcome[AT_CHANGE], (unsigned long long)of_outcome[REFUSED],
+                (unsigned long long)outcome_errors.size(), (unsigned long long)past_end_entries);
 
   // checks
   std::string first = watch.failures.empty() ? std::string() : watch.failures.front();
@@ -827,7 +1244,29 @@ void test_gate_short(Env& env) {
   verdict.expect(swaps == changes, format("testbench: the model made %llu of %llu list changes",
                                           (unsigned long long)swaps, (unsigned long long)changes));
   verdict.expect(watch.gate_edges > 0 && watch.hold_edges > 0, "testbench: no gate or no hold edge");
-  if (!plan.fixed_lists && rounds >= plan.rounds) {
+  if (plan.stretch)
+    verdict.expect(outcome_errors.empty(),
+                   format("%zu list changes against the table of Interface Specification section 5.2, first: %s",
+                          outcome_errors.size(), outcome_errors.empty() ? "" : outcome_errors.front().c_str()));
+  if (plan.stretch && rounds >= plan.rounds) {
+    for (uint32_t cycle = STRETCH_CYCLE_MIN; cycle <= STRETCH_CYCLE_MAX; cycle++)
+      verdict.expect(of_cycle[cycle] > 0, format("testbench: no list of cycle %u ns", cycle));
+    for (uint32_t cut = 1; cut <= CUT_MAX; cut++)
+      verdict.expect(of_cut[cut] > 0, format("testbench: no list cut to %u ns", cut));
+    for (int where = 0; where < STRETCHES; where++)
+      verdict.expect(of_stretch[where] > 0, format("testbench: no change %s", STRETCH_NAMES[where]));
+    verdict.expect(case_changes > 0 && of_outcome[EXTENDED] > 0 && of_outcome[CUT_SHORT] > 0,
+                   "testbench: no change of the 33 ns case, none extended or none cut short");
+    verdict.expect(past_end_holds > 0 && past_end_releases > 0,
+                   "testbench: no hold or no release past the cycle end of an extended cycle");
+    verdict.expect(source.missed == 0, format("testbench: %llu moves missed the 20 to 40 ns before an extended cycle",
+                                              (unsigned long long)source.missed));
+  }
+  if (plan.stretch)
+    verdict.expect(late_outcomes == 0, format("testbench: %llu change outcomes known only after the cycle that holds "
+                                              "the change time began",
+                                              (unsigned long long)late_outcomes));
+  if (!plan.fixed_lists && !plan.stretch && rounds >= plan.rounds) {
     for (uint32_t cycle = CYCLE_MIN; cycle <= CYCLE_MAX; cycle++)
       verdict.expect(of_cycle[cycle] > 0, format("testbench: no list of cycle %u ns", cycle));
     for (uint32_t cut = 1; cut <= CUT_MAX; cut++)
@@ -835,7 +1274,8 @@ void test_gate_short(Env& env) {
     for (int where = 0; where < LANDINGS; where++)
       verdict.expect(of_landing[where] > 0, format("testbench: no change %s", LANDING_NAMES[where]));
   }
-  if (plan.time == MOVES && rounds >= plan.rounds) verdict.expect(source.moves > 0, "testbench: no move");
+  if ((plan.time == MOVES || plan.time == AIMED) && rounds >= plan.rounds)
+    verdict.expect(source.moves > 0, "testbench: no move");
   verdict.done();
 }
 
