@@ -88,7 +88,7 @@ TOP_TESTS += list_bank_read gate_edges_change_a gate_edges_change_b gate_edges_c
 TOP_TESTS += cut_through_stop_10g cut_through_stop_1g_a cut_through_stop_1g_b admission_lock_race cut_through_idle_after_drop
 TOP_TESTS += gate_move_a gate_move_b gate_move_c gate_move_d gate_move_e
 TOP_TESTS += gate_step_change_a gate_step_change_b guard_change_lead
-TOP_TESTS += gate_short_a gate_short_b gate_short_c gate_short_d
+TOP_TESTS += gate_short_a gate_short_b gate_short_c gate_short_d gate_short_e
 
 # The statistics tests also run on the reduced builds, each under its own
 # name, so that every run stays short.

@@ -1058,6 +1058,7 @@ const std::vector<TestInfo>& test_list() {
       {"gate_short_b", 200000, test_gate_short},
       {"gate_short_c", 200000, test_gate_short},
       {"gate_short_d", 200000, test_gate_short},
+      {"gate_short_e", 200000, test_gate_short},
   };
   return tests;
 }
