@@ -109,7 +109,7 @@ struct Part {
 // is extended, and its case port runs the lists of stretch_case.
 //                 time   fixed  stretch  ports             steady  case  rounds  lead        quiet
 const Part PARTS[] = {
-    {CLOCK, true,  false, {0, 2, 5},       7, -1, 8,  2000, 2600, 300, 600},
+    {CLOCK, true,  false, {0, 2, 5},       7, -1, 8,  2100, 2700, 300, 600},
     {CLOCK, false, false, {0, 1, 3, 6},    4, -1, 20, 1000, 3000, 400, 2500},
     {SEVEN, false, false, {0, 2, 3, 7},    5, -1, 20, 1000, 3000, 400, 2500},
     {MOVES, false, false, {1, 2, 4, 6},    0, -1, 20, 1000, 3000, 400, 2500},
