@@ -393,8 +393,9 @@ module rbt_gcl_engine
   assign ent_block = (mode_r == MODE_RUN) && change_hit && !ent_early;
   assign cyc_block = (mode_r == MODE_RUN) && change_hit && !cyc_early;
 
-  // The change time is compared on its own as well, so that a change soon
-  // after a cycle start is not held up by the placement of the cycle end.
+  // The change time is compared on its own as well, so that a change placed
+  // in the middle of a cycle is made before the placement has moved the
+  // cycle end to it.
   // A running or idle list makes the change ahead of the time, and undoes it
   // if a step comes before the change is shown. With a step, or while a
   // restart waits for its target, the change is made only once the sampled
@@ -794,12 +795,12 @@ module rbt_gcl_engine
         || (step && now_swap) || (swap_event && mode_r == MODE_ALIGN)) begin
       restart     = 1'b1;
       mode_nxt    = MODE_RESTART;
-      su_nxt      = SU_IDLE;
-      ent_vld_nxt = 1'b0;
-      cyc_vld_nxt = 1'b0;
+      su_nxt         = SU_IDLE;
+      ent_vld_nxt    = 1'b0;
+      cyc_vld_nxt    = 1'b0;
       next_known_nxt = 1'b0;
-      cur_past_nxt = 1'b0;
-      flush       = 1'b1;
+      cur_past_nxt   = 1'b0;
+      flush          = 1'b1;
     end
   end
 

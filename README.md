@@ -86,11 +86,8 @@ found by review, tests and analysis are still open (known issues below).
 
 ## Measured results
 
-The figures below were measured on this tree. `make synth` and `make pnr`
-ran on it before its last two RTL changes, which removed one
-simulation-only assertion and an unread count of the gate list record queue
-and changed two comments. Each names the make target that
-produced it. Targets are the requirements' figures and are not adjusted to
+The figures below were measured on this tree. Each names the make target
+that produced it. Targets are the requirements' figures and are not adjusted to
 the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
@@ -109,6 +106,7 @@ the results, and a latency is the maximum over all samples of its test.
 | List change at the shortest lead with OPER_CYCLE_EXT set | extended at the lead, refused inside it (Interface Specification, section 5.2) | extended with its cycle end at T + 256 ns, refused with it 2 ns and 302 ns earlier | `make test` (`gate_change_lead`) |
 | Port gate edges near list changes, cut entries and extensions, and o_mm_hold at entries that no sample falls in | in the first or second cycle after the first sample at or after the edge (Interface Specification, section 5.1) | every one of 6,220 edges at 2 cycles or less, o_mm_hold right in 8 of 8 changes that cut an entry, a release cut to 1 ns by the cycle end taken 5 ns after its start | `make test` (`gate_edges_change_a` to `_c`, `hold_cut_entry_a`, `hold_cut_entry_b`) |
 | Forward moves of 4 to 16 ns within TIME_STEP_THRESH, random and placed at 16 ns entries, cut cycle ends, change times and extended cycles, and a 480 MHz time with corrections of 1 to 13 ns at any phase (Interface Specification, section 5.1) | every edge in the first or second cycle, no restart, STEP_COUNT 0 | 664 moves (123 of 16 ns), 96,302 edges checked, largest delay 2 cycles, no cycle against the schedule, no restart and STEP_COUNT 0 after the moves, 1 after the final 17 ns step | `make test` (`gate_move_a` to `_e`) |
+| Port lists with cycles of 16 to 33 ns whose last entry the cycle end cuts to 1 to 4 ns, list changes pending for 1 to 3 us (part a: the two 17 ns lists with a 1 ns last entry, each change pending 2,080 to 2,666 ns), on the 480 MHz clock, at 16 ns per seven cycles, with moves of 4 to 16 ns and with cycles extended to the change | every edge in the first or second cycle (Interface Specification, section 5.1) | GATE_SHORT_FIGURES | `make test` (`gate_short_a` to `_e`) |
 | Forward steps of 100 to 950 ns, above TIME_STEP_THRESH | the port lists restart and each step counts, gates closed until the entry that holds the time, within 1,000 cycles | 12 steps on 2 ports, STEP_COUNT 12, 24 restarts, longest 311 cycles, never open where the schedule is closed | `make test` (`gate_jump`) |
 | Steps 0 to 60 ns before a pending list change, backward by 100 ns to 5 us and forward by 17 ns to 2 us, on a running port and a port with no list | gates, o_mm_hold and registers as Interface Specification, sections 5.2 and 5.5 | 25 cases, 0 cycles against the schedule, 0 wrong of 5,694 judged register reads, a change met by a restart made at most 210 cycles after the change time | `make test` (`gate_step_change_a`, `_b`) |
 | 1,500-byte frames queued behind a list change that closes their class | no transmission past a close of either list | 7 frames, none past a close, smallest margin 399 ns | `make test` (`guard_change_lead`) |
@@ -127,9 +125,9 @@ the results, and a latency is the maximum over all samples of its test.
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` (in `make ci`) |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -174.0 ps (remainder step of the divider of a gate list restart), total negative slack -122,889 ps | `make synth` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -258.4 ps (bit 48 of i_time_ns, which one inverter drives into 79 loads before buffering, into the stream gate edge logic), total negative slack -320,134 ps, of which -184,963 ps on the 1,410 paths from i_time_ns into the stream gates | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 1,087,389 cells, of them 248,213 registers | `make synth` |
+| Cells and registers, full design | reported | 1,087,970 cells, of them 248,533 registers | `make synth` |
 | `make ci` run time on 8 cores | about 30 minutes | 30.0 minutes on a clean clone (29 min 58 s), with nothing else running | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
@@ -138,15 +136,15 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 67,767 | 19,433 | -38.8 |
-| rbt_buffer | 255,292 | 66,845 | -34.3 |
-| rbt_edit | 66,285 | 15,610 | +6.1 |
-| rbt_frer | 37,906 | 8,791 | -35.8 |
-| rbt_ingress | 67,653 | 17,169 | +112.7 |
-| rbt_psfp | 92,489 | 18,692 | -89.6 |
-| rbt_regs | 1,354 | 258 | met |
-| rbt_sched | 498,615 | 101,415 | -174.0 |
-| total | 1,087,389 | 248,213 | -174.0 |
+| rbt_admit | 67,654 | 19,433 | -31.2 |
+| rbt_buffer | 254,369 | 66,845 | -113.4 |
+| rbt_edit | 65,517 | 15,610 | -60.7 |
+| rbt_frer | 37,539 | 8,791 | -69.7 |
+| rbt_ingress | 68,054 | 17,169 | +111.2 |
+| rbt_psfp | 92,873 | 18,692 | -258.4 |
+| rbt_regs | 1,357 | 258 | met |
+| rbt_sched | 500,564 | 101,735 | -198.7 |
+| total | 1,087,970 | 248,533 | -258.4 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
 (17,152) and reader line FIFOs (17,088), the edge times of the gate list
@@ -159,26 +157,26 @@ groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -174.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -163.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
-| -160.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
-| -145.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -144.5 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -141.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.dur_r` | `u_sched/g_port.u_port.u_analyzer.cur_plus_r` |
-| -136.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_show.gone_r` | `u_sched/g_port.u_port.u_engine.u_show.shown_idx_r` |
-| -134.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -123.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -121.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
-| -111.3 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.reached_r` |
-| -108.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` | `u_sched/g_port.u_port.u_engine.u_calc.sum_end_r` |
-| -96.2 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
-| -92.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_show.gone_r` | `u_sched/g_port.u_port.u_engine.u_show.in_edge_r` |
-| -91.5 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
-| -89.6 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
-| -81.6 | rbt_sched | rbt_sched | `u_sched/u_regs.admin_cycle_r` | `u_sched/g_port.u_port.u_analyzer.room_r` |
-| -78.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.end_sum_r` |
-| -78.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.dur_r` |
-| -77.4 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_stamp_ram.g_macros.g_rows.g_cols.g_128x64.u_macro` | `u_psfp/u_meter.u_mul_excess.elapsed_r` |
+| -258.4 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.cur_slot_r` |
+| -257.9 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.cur_state_r` |
+| -256.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.seen_r` |
+| -240.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.promote_r` |
+| -235.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.swap_r` |
+| -213.4 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.bank_r` |
+| -211.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.pending_r` |
+| -205.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.copy_r` |
+| -202.7 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.nxt_valid_r` |
+| -198.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.calc_r` | `u_sched/g_port.u_port.u_engine.end_off_r` |
+| -193.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -186.9 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.need_r` |
+| -185.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -181.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.ent_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -169.6 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.mode_r` |
+| -162.4 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.restart_r` |
+| -160.2 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
+| -158.7 | rbt_buffer | rbt_sched | `u_buffer/g_rd.u_rd.desc_r` | `u_sched/g_port.u_port.true_bytes_r` |
+| -147.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -145.8 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.job_gate_r` | `u_psfp/u_gates.u_lists.gate_r` |
 
 ### Layout
 
@@ -207,7 +205,7 @@ refuses the shorts left at fakeram pins. The figures below are from
 | rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
 | rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
-| rbt_sched_port | 59.1 / 0 | 441.0 | 26.2 | 10.0 | 0 | 505 (505) | 25,162 / 26,518 | 43.0 % | 63,340 / 7 | 363,802 | 31.1 | proved |
+| rbt_sched_port | 42.6 / 0 | 450.6 | 14.2 | 10.0 | 0 | 312 (312) | 25,334 / 26,698 | 42.8 % | 63,442 / 7 | 359,080 | 33.2 | proved |
 | rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
 
 rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
@@ -229,11 +227,11 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the credit of the credit-based shapers, the guard band open time of the port scheduler, the channel occupancy, the list analyzer sums, the take decision of the gate list record queue into the entry shown and its compare of the input time, and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and unit synthesis moves by up to 150 ps between runs of nearly the same text. |
+| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths run from bit 48 of i_time_ns, which synthesis drives from one inverter into 79 loads because the netlist is timed before buffering, into the stream gate edge logic. Behind them come the entry setup of the gate list engine after a restart result, the channel occupancy, the guard band open time, the record queue compare of the input time, the buffer reader length into the port scheduler and the remainder step of the shared sequential divider. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text: the tree before the last gate list engine change gave -174.0 ps and a total of -122,889 ps, and the path from i_time_ns bit 48 into the stream gates was not among its worst. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
 | - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
 | - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
-| - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). No test builds that list, and the overflow is caught only by an assertion. |
+| - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` now build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
 | - | The unit constraints bound a combinational path through three units only by the 40 % feedthrough budget of the middle unit, so such paths are timed as a whole only by full-size synthesis, where the recovery stage into the buffer reader drop flag misses (results table). |
 | - | An admission request decided while an approved list change is pending is checked under that list even if the scheduler refuses the change later, so it can be refused needlessly (review LC3). |
