@@ -3,7 +3,9 @@
 // ============================================================================
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <string>
 #include <utility>
@@ -52,6 +54,43 @@ struct Verdict {
 
 // Part of a test split into runs named _a, _b and so on
 int part_of(const Env& env, int parts);
+
+// ----------------------------------------------------------------------------
+// Kinds of time
+// ----------------------------------------------------------------------------
+// The Gate Control Lists section allows a time that advances by at most
+// 16 ns over any seven cycles, and a 480 MHz time whose moves lie at least
+// 256 cycles apart and, counted as 3 ns, keep 17 ns over seven cycles and
+// 240 ns over 112.
+constexpr int64_t  SEVEN_NS          = 16;
+constexpr int64_t  RULE_SHORT_NS     = 17;
+constexpr size_t   RULE_SHORT_CYCLES = 7;
+constexpr int64_t  RULE_LONG_NS      = 240;
+constexpr size_t   RULE_LONG_CYCLES  = 112;
+constexpr uint64_t RULE_MOVE_GAP     = 256;
+
+enum class TimeRuleKind { clock, seven, moves };
+
+// Checks every sample of the time against the kind of time a test drives
+struct TimeRule {
+  TimeRuleKind        kind;
+  bool                active;
+  bool                have      = false;
+  uint64_t            last_ns   = 0;
+  uint64_t            last_move = ~0ull;
+  std::deque<int64_t> counted;
+  int64_t             short_max = 0;
+  uint64_t            short_top = 0;
+  int64_t             long_max  = 0;
+  uint64_t            gap_min   = ~0ull;
+  uint64_t            broken    = 0;
+  std::string         first_broken;
+
+  explicit TimeRule(TimeRuleKind chosen, bool on = true) : kind(chosen), active(on) {}
+
+  void fail(const std::string& text);
+  void sample(uint64_t cycle, uint64_t time_ns);
+};
 
 // ----------------------------------------------------------------------------
 // Frames against the gates

@@ -50,13 +50,6 @@ constexpr uint64_t FOREVER_NS     = ~0ull;
 constexpr uint64_t CORRECTION_MIN = 1 * 3000;
 constexpr uint64_t CORRECTION_MAX = 13 * 3000;
 
-// Second kind of time of the Gate Control Lists section, moves counted as 3 ns
-constexpr int64_t  RULE_SHORT_NS     = 17;
-constexpr size_t   RULE_SHORT_CYCLES = 7;
-constexpr int64_t  RULE_LONG_NS      = 240;
-constexpr size_t   RULE_LONG_CYCLES  = 112;
-constexpr uint64_t RULE_MOVE_GAP     = 256;
-
 const std::vector<int> LISTED_PORTS = {0, 2};
 const std::vector<int> FRESH_PORTS  = {1, 3, 4, 5, 6, 7};
 
@@ -532,65 +525,6 @@ struct EdgeWatch {
 };
 
 // ----------------------------------------------------------------------------
-// Time rule
-// ----------------------------------------------------------------------------
-// Checks the samples while the moves run against the second kind of time of
-// the Gate Control Lists section.
-struct TimeRule {
-  bool                active    = false;
-  bool                have      = false;
-  uint64_t            last_ns   = 0;
-  uint64_t            last_move = FOREVER_NS;
-  std::deque<int64_t> counted;
-  int64_t             short_max = 0;
-  int64_t             long_max  = 0;
-  uint64_t            short_top = 0;
-  uint64_t            gap_min   = FOREVER_NS;
-  uint64_t            broken    = 0;
-  std::string         first_broken;
-
-  void fail(const std::string& text) {
-    if (broken++ == 0) first_broken = text;
-  }
-
-  void sample(uint64_t cycle, uint64_t time_ns) {
-    if (!active) return;
-    if (!have) {
-      have    = true;
-      last_ns = time_ns;
-      return;
-    }
-    int64_t advance = static_cast<int64_t>(time_ns - last_ns);
-    last_ns         = time_ns;
-    if (advance < 0 || advance > static_cast<int64_t>(SchedModel::STEP_THRESH_RESET))
-      fail(format("an advance of %lld ns at cycle %llu", (long long)advance, (unsigned long long)cycle));
-    if (advance > 3) {
-      if (last_move != FOREVER_NS) gap_min = std::min(gap_min, cycle - last_move);
-      if (last_move != FOREVER_NS && cycle - last_move < RULE_MOVE_GAP)
-        fail(format("moves %llu cycles apart at cycle %llu", (unsigned long long)(cycle - last_move),
-                    (unsigned long long)cycle));
-      last_move = cycle;
-    }
-
-    counted.push_back(std::min<int64_t>(3, advance));
-    if (counted.size() > RULE_LONG_CYCLES) counted.pop_front();
-    if (counted.size() >= RULE_SHORT_CYCLES) {
-      int64_t sum = std::accumulate(counted.end() - RULE_SHORT_CYCLES, counted.end(), int64_t{0});
-      short_max   = std::max(short_max, sum);
-      if (sum == RULE_SHORT_NS) short_top++;
-      if (sum > RULE_SHORT_NS)
-        fail(format("%lld ns over seven cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
-    }
-    if (counted.size() == RULE_LONG_CYCLES) {
-      int64_t sum = std::accumulate(counted.begin(), counted.end(), int64_t{0});
-      long_max    = std::max(long_max, sum);
-      if (sum > RULE_LONG_NS)
-        fail(format("%lld ns over 112 cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
-    }
-  }
-};
-
-// ----------------------------------------------------------------------------
 // Register polling
 // ----------------------------------------------------------------------------
 struct StatusReads {
@@ -677,7 +611,7 @@ void test_gate_move(Env& env) {
   Mover       mover(env);
   EdgeWatch   watch(env, mover);
   StatusReads reads;
-  TimeRule    rule;
+  TimeRule    rule{TimeRuleKind::moves, false};
   mover.phase       = part == PHASE_PART;
   env.on_cycle_hook = [&] {
     rule.sample(env.cycle - 1, env.gate_checker.time_at(env.cycle - 1));

@@ -42,15 +42,7 @@ constexpr size_t   HISTORY        = 64;
 constexpr uint64_t FAILURES_SHOWN = 8;
 constexpr uint64_t WAIT_LIMIT     = 400000;
 
-// First kind of time of the Gate Control Lists section
-constexpr int64_t  SEVEN_NS          = 16;
-
-// Second kind, moves counted as 3 ns
-constexpr int64_t  RULE_SHORT_NS     = 17;
-constexpr size_t   RULE_SHORT_CYCLES = 7;
-constexpr int64_t  RULE_LONG_NS      = 240;
-constexpr size_t   RULE_LONG_CYCLES  = 112;
-constexpr uint64_t RULE_MOVE_GAP     = 256;
+// Moves of the second kind of time
 constexpr uint64_t MOVE_GAP_SPAN     = 200;
 constexpr int64_t  MOVE_MIN_NS       = 4;
 constexpr int64_t  MOVE_MAX_NS       = 16;
@@ -483,64 +475,6 @@ struct TimeSource {
   }
 };
 
-// Checks the samples against the kind of time the part runs.
-struct TimeRule {
-  TimeKind            kind;
-  bool                have      = false;
-  uint64_t            last_ns   = 0;
-  uint64_t            last_move = NEVER;
-  std::deque<int64_t> counted;
-  int64_t             short_max = 0;
-  uint64_t            short_top = 0;
-  int64_t             long_max  = 0;
-  uint64_t            gap_min   = NEVER;
-  uint64_t            broken    = 0;
-  std::string         first_broken;
-
-  explicit TimeRule(TimeKind chosen) : kind(chosen) {}
-
-  void fail(const std::string& text) {
-    if (broken++ == 0) first_broken = text;
-  }
-
-  void sample(uint64_t cycle, uint64_t time_ns) {
-    if (!have) {
-      have    = true;
-      last_ns = time_ns;
-      return;
-    }
-    int64_t advance = static_cast<int64_t>(time_ns - last_ns);
-    last_ns         = time_ns;
-    if (advance < 0 || advance > static_cast<int64_t>(SchedModel::STEP_THRESH_RESET))
-      fail(format("an advance of %lld ns at cycle %llu", (long long)advance, (unsigned long long)cycle));
-    if (kind == CLOCK && advance != 2 && advance != 3)
-      fail(format("an advance of %lld ns at cycle %llu on the clock", (long long)advance, (unsigned long long)cycle));
-    if (kind == MOVES && advance > 3) {
-      if (last_move != NEVER) gap_min = std::min(gap_min, cycle - last_move);
-      if (last_move != NEVER && cycle - last_move < RULE_MOVE_GAP)
-        fail(format("moves %llu cycles apart at cycle %llu", (unsigned long long)(cycle - last_move),
-                    (unsigned long long)cycle));
-      last_move = cycle;
-    }
-
-    counted.push_back(kind == MOVES ? std::min<int64_t>(3, advance) : advance);
-    if (counted.size() > RULE_LONG_CYCLES) counted.pop_front();
-    int64_t limit = kind == SEVEN ? SEVEN_NS : RULE_SHORT_NS;
-    if (counted.size() >= RULE_SHORT_CYCLES) {
-      int64_t sum = std::accumulate(counted.end() - RULE_SHORT_CYCLES, counted.end(), int64_t{0});
-      short_max   = std::max(short_max, sum);
-      if (sum == limit) short_top++;
-      if (sum > limit)
-        fail(format("%lld ns over seven cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
-    }
-    if (kind == MOVES && counted.size() == RULE_LONG_CYCLES) {
-      int64_t sum = std::accumulate(counted.begin(), counted.end(), int64_t{0});
-      long_max    = std::max(long_max, sum);
-      if (sum > RULE_LONG_NS)
-        fail(format("%lld ns over 112 cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
-    }
-  }
-};
 
 // ----------------------------------------------------------------------------
 // Output watch
@@ -809,7 +743,9 @@ void test_gate_short(Env& env) {
                         SchedModel::STEP_THRESH_RESET));
 
   std::array<PortSchedule, NUM_PORTS> schedules;
-  TimeRule                            rule(plan.time == AIMED ? MOVES : plan.time);
+  TimeRule                            rule(plan.time == CLOCK   ? TimeRuleKind::clock
+                                             : plan.time == SEVEN ? TimeRuleKind::seven
+                                                                  : TimeRuleKind::moves);
   Watch                               watch(env, schedules, rule);
   TimeSource                          source(env, plan.time, schedules);
   env.on_cycle_hook = [&] {

@@ -5,6 +5,7 @@
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <numeric>
 #include <vector>
 
 #include "rbt_regs.h"
@@ -267,6 +268,49 @@ int part_of(const Env& env, int parts) {
   if (name.size() < 2 || name[name.size() - 2] != '_' || part < 0 || part >= parts)
     throw Failure(format("testbench: test name %s has no part letter a to %c", name.c_str(), 'a' + parts - 1));
   return part;
+}
+
+void TimeRule::fail(const std::string& text) {
+  if (broken++ == 0) first_broken = text;
+}
+
+void TimeRule::sample(uint64_t cycle, uint64_t time_ns) {
+  if (!active) return;
+  if (!have) {
+    have    = true;
+    last_ns = time_ns;
+    return;
+  }
+  int64_t advance = static_cast<int64_t>(time_ns - last_ns);
+  last_ns         = time_ns;
+  if (advance < 0 || advance > static_cast<int64_t>(SchedModel::STEP_THRESH_RESET))
+    fail(format("an advance of %lld ns at cycle %llu", (long long)advance, (unsigned long long)cycle));
+  if (kind == TimeRuleKind::clock && advance != 2 && advance != 3)
+    fail(format("an advance of %lld ns at cycle %llu on the clock", (long long)advance, (unsigned long long)cycle));
+  if (kind == TimeRuleKind::moves && advance > 3) {
+    if (last_move != ~0ull) gap_min = std::min(gap_min, cycle - last_move);
+    if (last_move != ~0ull && cycle - last_move < RULE_MOVE_GAP)
+      fail(format("moves %llu cycles apart at cycle %llu", (unsigned long long)(cycle - last_move),
+                  (unsigned long long)cycle));
+    last_move = cycle;
+  }
+
+  counted.push_back(kind == TimeRuleKind::moves ? std::min<int64_t>(3, advance) : advance);
+  if (counted.size() > RULE_LONG_CYCLES) counted.pop_front();
+  int64_t limit = kind == TimeRuleKind::seven ? SEVEN_NS : RULE_SHORT_NS;
+  if (counted.size() >= RULE_SHORT_CYCLES) {
+    int64_t sum = std::accumulate(counted.end() - RULE_SHORT_CYCLES, counted.end(), int64_t{0});
+    short_max   = std::max(short_max, sum);
+    if (sum == limit) short_top++;
+    if (sum > limit)
+      fail(format("%lld ns over seven cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
+  }
+  if (kind == TimeRuleKind::moves && counted.size() == RULE_LONG_CYCLES) {
+    int64_t sum = std::accumulate(counted.begin(), counted.end(), int64_t{0});
+    long_max    = std::max(long_max, sum);
+    if (sum > RULE_LONG_NS)
+      fail(format("%lld ns over 112 cycles up to cycle %llu", (long long)sum, (unsigned long long)cycle));
+  }
 }
 
 }  // namespace gate_lists
