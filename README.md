@@ -92,7 +92,7 @@ the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 164 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
+| Unit and top-level tests | all pass | 169 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
 | Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.12 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
@@ -106,7 +106,7 @@ the results, and a latency is the maximum over all samples of its test.
 | List change at the shortest lead with OPER_CYCLE_EXT set | extended at the lead, refused inside it (Interface Specification, section 5.2) | extended with its cycle end at T + 256 ns, refused with it 2 ns and 302 ns earlier | `make test` (`gate_change_lead`) |
 | Port gate edges near list changes, cut entries and extensions, and o_mm_hold at entries that no sample falls in | in the first or second cycle after the first sample at or after the edge (Interface Specification, section 5.1) | every one of 6,220 edges at 2 cycles or less, o_mm_hold right in 8 of 8 changes that cut an entry, a release cut to 1 ns by the cycle end taken 5 ns after its start | `make test` (`gate_edges_change_a` to `_c`, `hold_cut_entry_a`, `hold_cut_entry_b`) |
 | Forward moves of 4 to 16 ns within TIME_STEP_THRESH, random and placed at 16 ns entries, cut cycle ends, change times and extended cycles, and a 480 MHz time with corrections of 1 to 13 ns at any phase (Interface Specification, section 5.1) | every edge in the first or second cycle, no restart, STEP_COUNT 0 | 664 moves (123 of 16 ns), 96,302 edges checked, largest delay 2 cycles, no cycle against the schedule, no restart and STEP_COUNT 0 after the moves, 1 after the final 17 ns step | `make test` (`gate_move_a` to `_e`) |
-| Port lists with cycles of 16 to 33 ns whose last entry the cycle end cuts to 1 to 4 ns, list changes pending for 1 to 3 us (part a: the two 17 ns lists with a 1 ns last entry, each change pending 2,080 to 2,666 ns), on the 480 MHz clock, at 16 ns per seven cycles, with moves of 4 to 16 ns and with cycles extended to the change | every edge in the first or second cycle (Interface Specification, section 5.1) | GATE_SHORT_FIGURES | `make test` (`gate_short_a` to `_e`) |
+| Port lists with cycles of 16 to 33 ns whose last entry the cycle end cuts to 1 to 4 ns, list changes pending for 1.0 to 4.3 us (part a: the two 17 ns lists with a 1 ns last entry, each change pending 2,080 to 2,666 ns), on the 480 MHz clock, at 16 ns per seven cycles, with moves of 4 to 16 ns and with cycles extended to the change | every edge in the first or second cycle (Interface Specification, section 5.1) | 176,128 edges checked, 108,493 of them moving o_mm_hold, largest delay 2 cycles, no cycle against the schedule, 369 changes, 67 of them extending the running cycle with 33 entries run past the nominal cycle end | `make test` (`gate_short_a` to `_e`) |
 | Forward steps of 100 to 950 ns, above TIME_STEP_THRESH | the port lists restart and each step counts, gates closed until the entry that holds the time, within 1,000 cycles | 12 steps on 2 ports, STEP_COUNT 12, 24 restarts, longest 311 cycles, never open where the schedule is closed | `make test` (`gate_jump`) |
 | Steps 0 to 60 ns before a pending list change, backward by 100 ns to 5 us and forward by 17 ns to 2 us, on a running port and a port with no list | gates, o_mm_hold and registers as Interface Specification, sections 5.2 and 5.5 | 25 cases, 0 cycles against the schedule, 0 wrong of 5,694 judged register reads, a change met by a restart made at most 210 cycles after the change time | `make test` (`gate_step_change_a`, `_b`) |
 | 1,500-byte frames queued behind a list change that closes their class | no transmission past a close of either list | 7 frames, none past a close, smallest margin 399 ns | `make test` (`guard_change_lead`) |
