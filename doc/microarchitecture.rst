@@ -795,13 +795,14 @@ move of 16 ns advances by at most 33 ns in those nine samples. An edge less
 than 16 ns after E is a cycle end behind the start of a last entry, whose
 record is ready one cycle later, or a change behind a cycle start, whose
 record is also ready for the sample of cycle k + 9, and the time advances by
-less than 48 ns in those samples. Later edges come in steps of at least 16 ns
-that the engine passes in at most seven cycles each, and in such pairs,
-which take at most one cycle more besides a change. So the engine passes at
-least 16 ns of edges in seven cycles and makes up a lag while the time
-advances less. A cycle of 17 ns with a last entry cut to 1 ns takes seven
-cycles, also with a change pending. The rule of the
-Interface Specification (section 5.1) limits the time to 240 ns over 112
+less than 48 ns in those samples. Every later edge either lies at least
+16 ns after the one before and is passed at most seven cycles after it, or
+closes such a pair, which costs one more cycle. A change less than 16 ns
+after a cycle start costs up to seven cycles, once per change. So the engine
+passes at least 16 ns of edges in seven cycles and makes up a lag while the
+time advances less. A cycle of 17 ns with a last entry cut to 1 ns takes
+seven cycles, also with a change pending. The rule of the Interface
+Specification (section 5.1) limits the time to 240 ns over 112
 cycles besides its moves, which gains the engine at least 16 ns back before
 the next move. A time that advances by 16 ns over every seven cycles keeps
 the engine in time, as it did before the lead. The queue holds records whose
