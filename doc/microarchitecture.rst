@@ -798,7 +798,7 @@ record is also ready for the sample of cycle k + 9, and the time advances by
 less than 48 ns in those samples. Every later edge either lies at least
 16 ns after the one before and is passed at most seven cycles after it, or
 closes such a pair, which costs one more cycle. A change less than 16 ns
-after a cycle start costs up to seven cycles, once per change. So the engine
+after a cycle start costs up to seven cycles, once per change. Apart from it the engine
 passes at least 16 ns of edges in seven cycles and makes up a lag while the
 time advances less. A cycle of 17 ns with a last entry cut to 1 ns takes
 seven cycles, also with a change pending. The rule of the Interface
