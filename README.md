@@ -120,7 +120,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.46 | `make test` (`admission_latency_0` to `_2`) |
 | Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 5,636 admitted copies timed, 143 to 448 per part, worst latency to bound 0.80 (0.20 to 0.80 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
-| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,444 of 3,501 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
+| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,443 of 3,500 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
 | Cover points of the test plan (dv/README.rst, section 7) | every one hit | 35 of 35 hit | `make coverage` (in `make ci`) |
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` (in `make ci`) |
@@ -128,7 +128,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -258.4 ps (bit 48 of i_time_ns, which one inverter drives into 79 loads before buffering, into the stream gate edge logic), total negative slack -320,134 ps, of which -184,963 ps on the 1,410 paths from i_time_ns into the stream gates | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
 | Cells and registers, full design | reported | 1,087,970 cells, of them 248,533 registers | `make synth` |
-| `make ci` run time on 8 cores | about 30 minutes | 30.0 minutes on a clean clone (29 min 58 s), with nothing else running | `.ci/run` |
+| `make ci` run time on 8 cores | about 30 minutes | 29.0 minutes on a clean clone (lint 123 s, elab 7 s, tests and coverage runs 1,450 s, formal 12 s, mutants 145 s), with a full-size synthesis sharing the machine for the first ten minutes | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -239,6 +239,7 @@ test covers the issue yet.
 | - | The read slot wait bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through copy is read beside it. Each such copy adds 19 cycles, so a 10 Gb/s frame cut through to several 1 Gb/s ports could make a stored 10 Gb/s frame on the other 10 Gb/s port run dry. `read_wait_fanout` does not build that case, and the stored 10 Gb/s lead covers its bound with 1 cycle to spare at a cell boundary. |
 | - | The formal proofs of buffer cell ownership (14 cycles) and queue order (10 cycles) are bounded checks from reset, because induction did not converge. Reference counts reaching zero exactly once are checked by assertions in simulation only. Replication and elimination, the guard band, progress and the read arbiter bound have no proof. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
+| - | `tb_sched`, the unit testbench of the port scheduler, took 333 s in its coverage run of `make ci` (every run side by side), past the two minutes a single test may take. It is not split yet. |
 | - | `overload` runs about 154,000 cycles, past two minutes of wall time when every test runs side by side. Each part of a split would have to fill class 0 to its node limit and drain it at 1 Gb/s, so it is kept whole. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
