@@ -104,7 +104,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Stream gate edges as frames see them | within one cycle of the schedule | every probe read in the cycle of the first sample past the edge sees the old state and every probe read one cycle later the new one. 0 wrong verdicts: 320 frames at 40 edges, 64 gates switching together every 1,650 ns (64 probes) and every 500 ns (128 probes) beside 1,458 register accesses and 162 list changes, and 128 probes beside restarts after a time step | `make test` (`uc1_sgate_edges`, `psfp_gate_edges`, `sgate_edges_busy`, `sgate_edges_restart`) |
 | Next frame after an aborted cut-through copy | within the wire time of what was sent plus the usual gap | 10 Gb/s: 12 cycles past the wire time (15 after a good copy), 1 Gb/s: 0 (0 after a good copy) | `make test` (`cut_through_abort`) |
 | List change at the shortest lead with OPER_CYCLE_EXT set | extended at the lead, refused inside it (Interface Specification, section 5.2) | extended with its cycle end at T + 256 ns, refused with it 2 ns and 302 ns earlier | `make test` (`gate_change_lead`) |
-| Port gate edges near list changes, cut entries and extensions, and o_mm_hold at entries that no sample falls in | in the first or second cycle after the first sample at or after the edge (Interface Specification, section 5.1) | every one of 6,220 edges at 2 cycles or less, o_mm_hold right in 8 of 8 changes that cut an entry, a release cut to 1 ns by the cycle end taken 5 ns after its start | `make test` (`gate_edges_change_a` to `_c`, `hold_cut_entry_a`, `hold_cut_entry_b`) |
+| Port gate edges near list changes, cut entries and extensions, and o_mm_hold at entries that no sample falls in | in the first or second cycle after the first sample at or after the edge (Interface Specification, section 5.1) | every one of 6,221 edges at 2 cycles or less, o_mm_hold right in 8 of 8 changes that cut an entry, a release cut to 1 ns by the cycle end taken 5 ns after its start | `make test` (`gate_edges_change_a` to `_c`, `hold_cut_entry_a`, `hold_cut_entry_b`) |
 | Forward moves of 4 to 16 ns within TIME_STEP_THRESH, random and placed at 16 ns entries, cut cycle ends, change times and extended cycles, and a 480 MHz time with corrections of 1 to 13 ns at any phase (Interface Specification, section 5.1) | every edge in the first or second cycle, no restart, STEP_COUNT 0 | 664 moves (123 of 16 ns), 96,302 edges checked, largest delay 2 cycles, no cycle against the schedule, no restart and STEP_COUNT 0 after the moves, 1 after the final 17 ns step | `make test` (`gate_move_a` to `_e`) |
 | Port lists with cycles of 16 to 33 ns whose last entry the cycle end cuts to 1 to 4 ns, list changes pending for 1.0 to 4.3 us (part a: the two 17 ns lists with a 1 ns last entry, each change pending 2,080 to 2,666 ns), on the 480 MHz clock, at 16 ns per seven cycles, with moves of 4 to 16 ns and with cycles extended to the change | every edge in the first or second cycle (Interface Specification, section 5.1) | 176,128 edges checked, 108,493 of them moving o_mm_hold, largest delay 2 cycles, no cycle against the schedule, 369 changes, 67 of them extending the running cycle with 33 entries run past the nominal cycle end | `make test` (`gate_short_a` to `_e`) |
 | Forward steps of 100 to 950 ns, above TIME_STEP_THRESH | the port lists restart and each step counts, gates closed until the entry that holds the time, within 1,000 cycles | 12 steps on 2 ports, STEP_COUNT 12, 24 restarts, longest 311 cycles, never open where the schedule is closed | `make test` (`gate_jump`) |
