@@ -162,13 +162,11 @@ module rbt_gcl_engine
   logic  [      HALF_W:0] su_lo_r;
   logic  [      HALF_W:0] su_lo_nxt;
 
-  // whether the entry after the one set up, and the current entry, end in
-  // the cycle
+  // the entry after the one set up, and the current entry, end at the cycle
+  // end, as found by the last setup
   logic  [     OFF_W-1:0] next_end_r;
-  logic                   next_known_r;
-  logic                   next_known_nxt;
-  logic                   next_past_r;
-  logic                   next_past_nxt;
+  logic                   next_pass_r;
+  logic                   next_pass_nxt;
   logic                   cur_past_r;
   logic                   cur_past_nxt;
 
@@ -232,7 +230,6 @@ module rbt_gcl_engine
   logic                   cyc_hi_eq_r;
   logic                   cyc_lo_lt_r;
   logic                   cyc_early;
-  logic                   next_pass;
   logic                   cycle_clear;
   logic                   change_clear;
   logic                   ent_block;
@@ -376,10 +373,9 @@ module rbt_gcl_engine
   // otherwise once its own end is set up and compared. An entry end reached
   // together with the cycle end goes with it only if the entry after it also
   // ends at the cycle end.
-  assign next_pass = next_known_r && next_past_r;
   assign cycle_clear = cur_past_r
                      || ((su_r == SU_IDLE)
-                         && (!ent_vld_r || (ent_compared && (!ent_hit || next_pass))));
+                         && (!ent_vld_r || (ent_compared && (!ent_hit || next_pass_r))));
 
   // A change waits for the current entry end in the same way, and for the
   // cycle end to be compared, so that a cycle end before the change can go
@@ -581,8 +577,7 @@ module rbt_gcl_engine
     cyc_vld_nxt     = cyc_vld_r;
     cyc_swap_nxt    = cyc_swap_r;
     su_lo_nxt       = su_lo_r;
-    next_known_nxt  = next_known_r;
-    next_past_nxt   = next_past_r;
+    next_pass_nxt   = next_pass_r;
     cur_past_nxt    = cur_past_r;
     flush           = 1'b0;
     cyc_flush       = 1'b0;
@@ -624,7 +619,7 @@ module rbt_gcl_engine
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
-      next_known_nxt  = 1'b0;
+      next_pass_nxt   = 1'b0;
       cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
     end else if (cyc_hit && !cyc_swap_r && walking && cycle_clear && !cyc_block && !step) begin
@@ -638,7 +633,7 @@ module rbt_gcl_engine
       ent_vld_nxt     = 1'b0;
       cyc_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
-      next_known_nxt  = 1'b0;
+      next_pass_nxt   = 1'b0;
       cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
     end else if (ent_hit && walking && !ent_block && !step) begin
@@ -649,8 +644,8 @@ module rbt_gcl_engine
       start_off_nxt   = end_off_r;
       ent_vld_nxt     = 1'b0;
       su_nxt          = SU_SUM;
-      next_known_nxt  = 1'b0;
-      cur_past_nxt    = next_pass;
+      next_pass_nxt   = 1'b0;
+      cur_past_nxt    = next_pass_r;
       ce_hold         = 1'b1;
     end else begin
 
@@ -681,8 +676,7 @@ module rbt_gcl_engine
             su_lo_r[HALF_W] ? cs_hi_inc_r : cs_r[TIME_W-1:HALF_W], su_lo_r[HALF_W-1:0]
           };
           ent_vld_nxt = next_in_cycle_r;
-          next_known_nxt = 1'b1;
-          next_past_nxt = !(((NUM_W'(idx_r) + NUM_W'(2)) < oper_len_r)
+          next_pass_nxt = !(((NUM_W'(idx_r) + NUM_W'(2)) < oper_len_r)
                             && (next_end_r < cycle_len_r));
           su_nxt = SU_IDLE;
         end
@@ -709,7 +703,7 @@ module rbt_gcl_engine
       // interval before the change, or holds until it.
       if (ce_extend) begin
         cycle_len_nxt  = OFF_W'(ce_extend_len);
-        next_known_nxt = 1'b0;
+        next_pass_nxt  = 1'b0;
         cur_past_nxt   = 1'b0;
         case (su_r)
           SU_CLIP, SU_RECLIP: begin
@@ -749,7 +743,7 @@ module rbt_gcl_engine
       cur_intv_nxt    = calc_restart_intv;
       start_off_nxt   = calc_restart_off;
       su_nxt          = SU_SUM;
-      next_known_nxt  = 1'b0;
+      next_pass_nxt   = 1'b0;
       cur_past_nxt    = 1'b0;
       ce_start        = 1'b1;
       mode_nxt        = MODE_ALIGN;
@@ -793,12 +787,12 @@ module rbt_gcl_engine
     // the walk from the change time could take longer than the restart.
     if ((step && !wait_first && (walking || mode_r == MODE_RESTART))
         || (step && now_swap) || (swap_event && mode_r == MODE_ALIGN)) begin
-      restart     = 1'b1;
-      mode_nxt    = MODE_RESTART;
+      restart        = 1'b1;
+      mode_nxt       = MODE_RESTART;
       su_nxt         = SU_IDLE;
       ent_vld_nxt    = 1'b0;
       cyc_vld_nxt    = 1'b0;
-      next_known_nxt = 1'b0;
+      next_pass_nxt  = 1'b0;
       cur_past_nxt   = 1'b0;
       flush          = 1'b1;
     end
@@ -955,8 +949,7 @@ module rbt_gcl_engine
       ent_vld_r     <= 1'b0;
       cyc_vld_r     <= 1'b0;
       cyc_swap_r    <= 1'b0;
-      next_known_r  <= 1'b0;
-      next_past_r   <= 1'b0;
+      next_pass_r   <= 1'b0;
       cur_past_r    <= 1'b0;
     end else begin
       mode_r        <= mode_nxt;
@@ -974,8 +967,7 @@ module rbt_gcl_engine
       ent_vld_r     <= ent_vld_nxt;
       cyc_vld_r     <= cyc_vld_nxt;
       cyc_swap_r    <= cyc_swap_nxt;
-      next_known_r  <= next_known_nxt;
-      next_past_r   <= next_past_nxt;
+      next_pass_r   <= next_pass_nxt;
       cur_past_r    <= cur_past_nxt;
     end
   end
