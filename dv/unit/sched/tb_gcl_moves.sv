@@ -498,16 +498,22 @@ module tb_gcl_moves;
     admin_len   = NUM_W'(n);
   endtask
 
+  // Change time of the given kind at or after t, placed against the oper list
+  function automatic longint place_change(change_e kind, longint t);
+    case (kind)
+      CHANGE_AFTER_START: return next_start(oper_m, 0, t) + $urandom_range(1, 2);
+      CHANGE_AT_START:    return next_start(oper_m, 0, t);
+      default:            return t;
+    endcase
+  endfunction
+
   // Interface Specification, List Change: a base at least 256 ns after T is
   // the change time.
   function automatic longint pick_change(change_e kind);
     longint t;
     t = longint'(time_ns) + 1200;
-    case (kind)
-      CHANGE_AFTER_START: return next_start(oper_m, 0, t) + $urandom_range(1, 2);
-      CHANGE_AT_START:    return next_start(oper_m, 0, t);
-      default:            return t + $urandom_range(0, 1500);
-    endcase
+    if (kind == CHANGE_ANYWHERE) t += $urandom_range(0, 1500);
+    return place_change(kind, t);
   endfunction
 
   task automatic commit_at(input longint base);
@@ -634,10 +640,18 @@ module tb_gcl_moves;
     move_onto(AIM_CHANGE, change_m + $urandom_range(0, 4) - 2);
   endtask
 
+  // One move of a random placement
+  task automatic aim_random();
+    int aim;
+    aim = $urandom_range(0, 3);
+    if (aim <= 1) aim_edge();
+    else if (aim == 2) aim_cycle_end();
+    else aim_any();
+  endtask
+
   task automatic run_moves();
     shape_e  shape;
     change_e change;
-    int      aim;
     for (int n = 0; n < MOVE_LISTS; n++) begin
       shape  = shape_e'(n % 3);
       change = change_e'((n / 3) % 3);
@@ -647,10 +661,7 @@ module tb_gcl_moves;
       wait_change_done();
       for (int m = 0; m < MOVES_PER_LIST; m++) begin
         wait_spacing();
-        aim = $urandom_range(0, 3);
-        if (aim <= 1) aim_edge();
-        else if (aim == 2) aim_cycle_end();
-        else aim_any();
+        aim_random();
       end
     end
   endtask
@@ -725,26 +736,16 @@ module tb_gcl_moves;
   // The change time lies 2000 to 3000 ns after the commit is sampled. The
   // 16 ns above 2000 cover the time that passes before that sample.
   function automatic longint pick_short_change(change_e kind);
-    longint t;
-    t = longint'(time_ns) + SHORT_LEAD_NS + $urandom_range(0, SHORT_SPREAD_NS);
-    case (kind)
-      CHANGE_AFTER_START: return next_start(oper_m, 0, t) + $urandom_range(1, 2);
-      CHANGE_AT_START:    return next_start(oper_m, 0, t);
-      default:            return t;
-    endcase
+    return place_change(kind, longint'(time_ns) + SHORT_LEAD_NS + $urandom_range(0, SHORT_SPREAD_NS));
   endfunction
 
   // Moves are made only while the change is pending, and stop early enough
   // for the move onto the change.
   task automatic move_while_pending(input int n);
-    int aim;
     forever begin
       wait_spacing();
       if (change_m - longint'(time_ns) <= SHORT_MOVE_STOP_NS) break;
-      aim = $urandom_range(0, 3);
-      if (aim <= 1) aim_edge();
-      else if (aim == 2) aim_cycle_end();
-      else aim_any();
+      aim_random();
     end
     if (n % 4 != 3) aim_change();
   endtask
