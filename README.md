@@ -125,9 +125,9 @@ the results, and a latency is the maximum over all samples of its test.
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` (in `make ci`) |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -258.4 ps (bit 48 of i_time_ns, which one inverter drives into 79 loads before buffering, into the stream gate edge logic), total negative slack -320,134 ps, of which -184,963 ps on the 1,410 paths from i_time_ns into the stream gates | `make synth` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -165.3 ps (channel occupancy of the port scheduler), total negative slack -92,160 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 1,087,970 cells, of them 248,533 registers | `make synth` |
+| Cells and registers, full design | reported | 1,093,949 cells, of them 248,525 registers | `make synth` |
 | `make ci` run time on 8 cores | about 30 minutes | 29.0 minutes on a clean clone (lint 123 s, elab 7 s, tests and coverage runs 1,450 s, formal 12 s, mutants 145 s), with a full-size synthesis sharing the machine for the first ten minutes | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
@@ -136,15 +136,15 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 67,654 | 19,433 | -31.2 |
-| rbt_buffer | 254,369 | 66,845 | -113.4 |
-| rbt_edit | 65,517 | 15,610 | -60.7 |
-| rbt_frer | 37,539 | 8,791 | -69.7 |
-| rbt_ingress | 68,054 | 17,169 | +111.2 |
-| rbt_psfp | 92,873 | 18,692 | -258.4 |
-| rbt_regs | 1,357 | 258 | met |
-| rbt_sched | 500,564 | 101,735 | -198.7 |
-| total | 1,087,970 | 248,533 | -258.4 |
+| rbt_admit | 68,125 | 19,433 | -29.8 |
+| rbt_buffer | 254,977 | 66,845 | -24.3 |
+| rbt_edit | 65,635 | 15,610 | -57.7 |
+| rbt_frer | 37,181 | 8,791 | +22.4 |
+| rbt_ingress | 68,777 | 17,169 | +126.6 |
+| rbt_psfp | 93,437 | 18,692 | -155.1 |
+| rbt_regs | 1,356 | 258 | met |
+| rbt_sched | 504,430 | 101,727 | -165.3 |
+| total | 1,093,949 | 248,525 | -165.3 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
 (17,152) and reader line FIFOs (17,088), the edge times of the gate list
@@ -157,26 +157,26 @@ groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -258.4 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.cur_slot_r` |
-| -257.9 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.cur_state_r` |
-| -256.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.seen_r` |
-| -240.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.promote_r` |
-| -235.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.swap_r` |
-| -213.4 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.bank_r` |
-| -211.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.pending_r` |
-| -205.0 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.copy_r` |
-| -202.7 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.nxt_valid_r` |
-| -198.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.calc_r` | `u_sched/g_port.u_port.u_engine.end_off_r` |
-| -193.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -186.9 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.need_r` |
-| -185.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
-| -181.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.ent_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
-| -169.6 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.mode_r` |
-| -162.4 | top input | rbt_psfp | `i_time_ns` | `u_psfp/u_gates.u_lists.u_edge.restart_r` |
-| -160.2 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
-| -158.7 | rbt_buffer | rbt_sched | `u_buffer/g_rd.u_rd.desc_r` | `u_sched/g_port.u_port.true_bytes_r` |
-| -147.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -145.8 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.job_gate_r` | `u_psfp/u_gates.u_lists.gate_r` |
+| -165.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -163.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -155.1 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
+| -150.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -150.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -128.4 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.quot_r` |
+| -124.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -119.9 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
+| -115.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
+| -115.4 | rbt_buffer | rbt_sched | `u_buffer/g_rd.u_rd.desc_r` | `u_sched/g_port.u_port.true_bytes_r` |
+| -112.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.wait_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.send_r` |
+| -110.8 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.part_r` | `u_psfp/u_meter.u_mul_committed.o_product` |
+| -109.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.ent_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -103.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.dur_r` |
+| -99.9 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.elapsed_r` | `u_psfp/u_meter.u_mul_committed.part_r` |
+| -98.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
+| -93.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
+| -91.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.end_sum_r` |
+| -91.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.cs_r` | `u_sched/g_port.u_port.u_engine.u_cycle.dhi_r` |
+| -91.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_show.gone_r` | `u_sched/g_port.u_port.u_engine.u_show.idx_r` |
 
 ### Layout
 
@@ -205,7 +205,7 @@ refuses the shorts left at fakeram pins. The figures below are from
 | rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
 | rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
-| rbt_sched_port | 42.6 / 0 | 450.6 | 14.2 | 10.0 | 0 | 312 (312) | 25,334 / 26,698 | 42.8 % | 63,442 / 7 | 359,080 | 33.2 | proved |
+| rbt_sched_port | 55.8 / 0 | 445.0 | 34.3 | 10.0 | 0 | 410 (410) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,488 | 31.8 | proved |
 | rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
 
 rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
@@ -227,7 +227,7 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths run from bit 48 of i_time_ns, which synthesis drives from one inverter into 79 loads because the netlist is timed before buffering, into the stream gate edge logic. Behind them come the entry setup of the gate list engine after a restart result, the channel occupancy, the guard band open time, the record queue compare of the input time, the buffer reader length into the port scheduler and the remainder step of the shared sequential divider. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of a shared input changes. |
+| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
 | - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
 | - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
