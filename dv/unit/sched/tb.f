@@ -1,19 +1,4 @@
-rtl/pkg/rbt_pkg.sv
-rtl/common/rbt_ram_1r1w.sv
-rtl/common/rbt_divider.sv
-rtl/common/rbt_gcl_pkg.sv
-rtl/common/rbt_gcl_banks.sv
-rtl/common/rbt_gcl_calc.sv
-rtl/common/rbt_gcl_edges.sv
-rtl/common/rbt_gcl_cycle.sv
-rtl/common/rbt_gcl_show.sv
-rtl/common/rbt_gcl_engine.sv
-rtl/sched/rbt_sched_time.sv
-rtl/sched/rbt_sched_chan.sv
-rtl/sched/rbt_sched_cbs.sv
-rtl/sched/rbt_sched_guard.sv
-rtl/sched/rbt_sched_analyzer.sv
-rtl/sched/rbt_sched_port.sv
+-f dv/unit/sched/sched_port.f
 rtl/sched/rbt_sched_regs.sv
 rtl/sched/rbt_sched.sv
 dv/unit/sched/tb_sched.sv

@@ -7,12 +7,10 @@ module tb_gcl_change;
 
   localparam int unsigned LEN = 16;
   localparam int unsigned PAYLOAD_W = 8;
-  localparam int unsigned IDX_W = $clog2(LEN);
-  localparam int unsigned NUM_W = $clog2(LEN + 1);
-  localparam longint CYCLE_FS = 2_083_333;
+  localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
+  localparam longint STEP_THRESH = 1000;
   localparam int WATCHDOG = 4_000_000;
   localparam int CASE_LIMIT = 2_000;
-  localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
 
   // List Change: the change time is the first cycle start at or after the
   // approval time plus this lead.
@@ -25,161 +23,10 @@ module tb_gcl_change;
   // Bases run back over this many cycles of each list.
   localparam int PAST_CYCLES = 4;
 
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  logic [    TIME_W-1:0] time_ns;
-  logic                  time_step;
-  logic [    TIME_W-1:0] admin_base;
-  logic [INTERVAL_W-1:0] admin_cycle;
-  logic [     NUM_W-1:0] admin_len;
-  logic                  commit;
-  logic                  mem_req;
-  logic                  mem_write;
-  logic [     IDX_W-1:0] mem_idx;
-  logic [ PAYLOAD_W-1:0] mem_wpayload;
-  logic [INTERVAL_W-1:0] mem_winterval;
-  logic                  mem_ready;
-  logic                  init_done;
-  logic [ PAYLOAD_W-1:0] payload;
-  logic                  computing;
-  logic                  pending;
-  logic [    TIME_W-1:0] change_time;
-  logic                  copying;
-
-  // Outputs the checks do not use.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ PAYLOAD_W-1:0] mem_rpayload;
-  logic [INTERVAL_W-1:0] mem_rinterval;
-  logic [ PAYLOAD_W-1:0] scan_payload;
-  logic [INTERVAL_W-1:0] scan_interval;
-  logic                  swap;
-  logic [     IDX_W-1:0] entry_idx;
-  logic                  entry_start;
-  logic                  running;
-  logic                  restarting;
-  logic [    TIME_W-1:0] oper_base;
-  logic [INTERVAL_W-1:0] oper_cycle;
-  logic [INTERVAL_W-1:0] oper_ext;
-  logic [     NUM_W-1:0] oper_len;
-  logic                  entry_end_valid;
-  logic [    TIME_W-1:0] entry_end;
-  logic                  cycle_end_valid;
-  logic [    TIME_W-1:0] cycle_end;
-  logic                  cycle_end_swap;
-  logic [    TIME_W-1:0] time_sampled;
-  logic [          31:0] step_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always #1.0417 clk = ~clk;
-
-  rbt_sched_time u_time (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_time_ns    (time_ns),
-      .i_step_thresh(32'd1000),
-      .o_time_ns    (time_sampled),
-      .o_time_step  (time_step),
-      .o_step_count (step_count)
-  );
-
-  rbt_gcl_engine #(
-      .LEN      (LEN),
-      .PAYLOAD_W(PAYLOAD_W)
-  ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_time_ns        (time_ns),
-      .i_time_step      (time_step),
-      .i_admin_base     (admin_base),
-      .i_admin_cycle    (admin_cycle),
-      .i_admin_ext      ('0),
-      .i_admin_len      (admin_len),
-      .i_idle_payload   (IDLE_PAYLOAD),
-      .i_commit         (commit),
-      .i_mem_req        (mem_req),
-      .i_mem_write      (mem_write),
-      .i_mem_bank       (BANK_ADMIN),
-      .i_mem_idx        (mem_idx),
-      .i_mem_wpayload   (mem_wpayload),
-      .i_mem_winterval  (mem_winterval),
-      .o_mem_ready      (mem_ready),
-      .o_mem_rpayload   (mem_rpayload),
-      .o_mem_rinterval  (mem_rinterval),
-      .i_scan_rd        (1'b0),
-      .i_scan_idx       ('0),
-      .o_scan_payload   (scan_payload),
-      .o_scan_interval  (scan_interval),
-      .o_init_done      (init_done),
-      .o_payload        (payload),
-      .o_entry_idx      (entry_idx),
-      .o_entry_start    (entry_start),
-      .o_running        (running),
-      .o_restarting     (restarting),
-      .o_computing      (computing),
-      .o_pending        (pending),
-      .o_change_time    (change_time),
-      .o_swap           (swap),
-      .o_copying        (copying),
-      .o_oper_base      (oper_base),
-      .o_oper_cycle     (oper_cycle),
-      .o_oper_ext       (oper_ext),
-      .o_oper_len       (oper_len),
-      .o_entry_end_valid(entry_end_valid),
-      .o_entry_end      (entry_end),
-      .o_cycle_end_valid(cycle_end_valid),
-      .o_cycle_end      (cycle_end),
-      .o_cycle_end_swap (cycle_end_swap)
-  );
-
-  // --------------------------------------------------------------------------
-  // Time unit
-  // --------------------------------------------------------------------------
-  longint unsigned time_fs;
-  int              cycles;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
-    time_fs = time_fs + CYCLE_FS;
-    time_ns <= time_fs / 1_000_000;
-  end
-
-  // --------------------------------------------------------------------------
-  // List model
-  // --------------------------------------------------------------------------
-  typedef struct {
-    bit                   valid;
-    longint               base;
-    longint               cycle;
-    int                   len;
-    logic [PAYLOAD_W-1:0] pay[LEN];
-    longint               intv[LEN];
-  } list_t;
-
-  list_t  oper_m;
-  list_t  admin_m;
-  longint change_m;
-  bit     pending_m;
-
-  function automatic logic [PAYLOAD_W-1:0] list_state(list_t l, longint t);
-    longint pos;
-    longint acc;
-    pos = (t - l.base) % l.cycle;
-    if (pos < 0) pos += l.cycle;
-    acc = 0;
-    for (int i = 0; i < l.len; i++) begin
-      acc += l.intv[i];
-      if (pos < acc || i == l.len - 1) return l.pay[i];
-    end
-    return l.pay[l.len-1];
-  endfunction
-
-  // With no extension the running cycle is cut short at the change.
-  function automatic logic [PAYLOAD_W-1:0] expect_at(longint t);
-    if (pending_m && t >= change_m) return list_state(admin_m, t);
-    if (!oper_m.valid) return IDLE_PAYLOAD;
-    return list_state(oper_m, t);
-  endfunction
+  `include "gcl_engine_bench.svh"
+  `include "gcl_time_unit.svh"
+  `include "gcl_list_model.svh"
+  `include "gcl_shown_check.svh"
 
   // First of base + n x cycle, n >= 0, at or after the approval time plus
   // the lead
@@ -193,37 +40,9 @@ module tb_gcl_change;
   // --------------------------------------------------------------------------
   // Checker
   // --------------------------------------------------------------------------
-  // The state shown changes in the first or second cycle whose sampled time
-  // is at or after the edge, so it must equal the state at one of the two
-  // samples before.
-  int                              errors;
-  int                              checked;
-  bit                              check_en;
-  longint unsigned                 hist     [3];
-  logic            [PAYLOAD_W-1:0] exp1;
-  logic            [PAYLOAD_W-1:0] exp2;
-
   always @(posedge clk) begin
-    hist[2] = hist[1];
-    hist[1] = hist[0];
-    hist[0] = time_ns;
-    if (check_en && rst_n && init_done) begin
-      exp1 = expect_at(longint'(hist[1]));
-      exp2 = expect_at(longint'(hist[2]));
-      if (payload !== exp1 && payload !== exp2) begin
-        errors++;
-        if (errors < 20)
-          $error(
-              "t=%0d payload %h expected %h or %h (change at %0d)",
-              hist[1],
-              payload,
-              exp1,
-              exp2,
-              change_m
-          );
-      end
-      checked++;
-    end
+    take_sample();
+    if (check_en && rst_n && init_done) void'(check_shown(""));
   end
 
   // Cycles from the commit, whose cycle samples the approval time, to the
@@ -253,18 +72,6 @@ module tb_gcl_change;
   // --------------------------------------------------------------------------
   // Driver tasks
   // --------------------------------------------------------------------------
-  task automatic write_entry(input int idx, input logic [PAYLOAD_W-1:0] pay, input longint intv);
-    @(negedge clk);
-    mem_req       = 1'b1;
-    mem_write     = 1'b1;
-    mem_idx       = IDX_W'(idx);
-    mem_wpayload  = pay;
-    mem_winterval = INTERVAL_W'(intv);
-    do @(posedge clk); while (!mem_ready);
-    @(negedge clk);
-    mem_req = 1'b0;
-  endtask
-
   typedef enum {
     LIST_SHORT,
     LIST_LONG
@@ -372,14 +179,8 @@ module tb_gcl_change;
 
   task automatic reset_engine();
     check_en = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n        = 1'b1;
-    oper_m.valid = 1'b0;
-    pending_m    = 1'b0;
-    while (!init_done) @(posedge clk);
+    pulse_reset(5);
+    clear_lists();
     repeat (3) @(posedge clk);
     check_en = 1'b1;
   endtask
@@ -390,33 +191,20 @@ module tb_gcl_change;
   longint idle_distances[] = '{0, 1, 2, 47, 48, 49, 100, 150, 160, 255, 256, 257, 399, 400, 1000};
 
   initial begin
-    time_fs       = 64'd10_000_000_000_000;
-    time_ns       = 10_000_000;
-    rst_n         = 1'b0;
-    commit        = 1'b0;
-    admin_base    = '0;
-    admin_cycle   = '0;
-    admin_len     = '0;
-    mem_req       = 1'b0;
-    mem_write     = 1'b0;
-    mem_idx       = '0;
-    mem_wpayload  = '0;
-    mem_winterval = '0;
-    check_en      = 1'b0;
-    errors        = 0;
-    checked       = 0;
-    cycles        = 0;
-    flip          = 1'b0;
-    near          = 0;
-    far           = 0;
-    ahead         = 0;
-    cases         = 0;
-    known_min     = 1 << 30;
-    commit_at     = 0;
-    valid_late    = 0;
-    valid_max     = 0;
-    pending_q     = 1'b0;
-    hist          = '{default: 0};
+    start_time(64'd10_000_000_000_000);
+    clear_inputs();
+    clear_lists();
+    clear_checks();
+    flip       = 1'b0;
+    near       = 0;
+    far        = 0;
+    ahead      = 0;
+    cases      = 0;
+    known_min  = 1 << 30;
+    commit_at  = 0;
+    valid_late = 0;
+    valid_max  = 0;
+    pending_q  = 1'b0;
 
     // first change with no list running
     foreach (idle_distances[i]) begin

@@ -7,11 +7,9 @@ module tb_gcl_extend;
 
   localparam int unsigned LEN = 16;
   localparam int unsigned PAYLOAD_W = 8;
-  localparam int unsigned IDX_W = $clog2(LEN);
-  localparam int unsigned NUM_W = $clog2(LEN + 1);
-  localparam longint CYCLE_FS = 2_083_333;
-  localparam int WATCHDOG = 2_000_000;
   localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
+  localparam longint STEP_THRESH = 1000;
+  localparam int WATCHDOG = 2_000_000;
 
   // List Change: the earliest change time lies this far after the approval
   // time, and an extension needs the cycle end it moves to lie there or later.
@@ -22,126 +20,8 @@ module tb_gcl_extend;
   localparam longint EXT_NS = 300;
   localparam longint FIRST_NS = 400;
 
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  logic [    TIME_W-1:0] time_ns;
-  logic                  time_step;
-  logic [    TIME_W-1:0] admin_base;
-  logic                  commit;
-  logic                  mem_req;
-  logic                  mem_write;
-  logic [     IDX_W-1:0] mem_idx;
-  logic [ PAYLOAD_W-1:0] mem_wpayload;
-  logic [INTERVAL_W-1:0] mem_winterval;
-  logic                  mem_ready;
-  logic                  init_done;
-  logic [ PAYLOAD_W-1:0] payload;
-  logic                  computing;
-  logic                  pending;
-  logic [    TIME_W-1:0] change_time;
-  logic [    TIME_W-1:0] change_min;
-  logic                  refused;
-  logic                  swap;
-  logic                  copying;
-
-  // Outputs the checks do not use.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ PAYLOAD_W-1:0] mem_rpayload;
-  logic [INTERVAL_W-1:0] mem_rinterval;
-  logic [ PAYLOAD_W-1:0] scan_payload;
-  logic [INTERVAL_W-1:0] scan_interval;
-  logic [     IDX_W-1:0] entry_idx;
-  logic                  entry_start;
-  logic                  running;
-  logic                  restarting;
-  logic [    TIME_W-1:0] oper_base;
-  logic [INTERVAL_W-1:0] oper_cycle;
-  logic [INTERVAL_W-1:0] oper_ext;
-  logic [     NUM_W-1:0] oper_len;
-  logic                  entry_end_valid;
-  logic [    TIME_W-1:0] entry_end;
-  logic                  cycle_end_valid;
-  logic [    TIME_W-1:0] cycle_end;
-  logic                  cycle_end_swap;
-  logic [    TIME_W-1:0] time_sampled;
-  logic [          31:0] step_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always #1.0417 clk = ~clk;
-
-  rbt_sched_time u_time (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_time_ns    (time_ns),
-      .i_step_thresh(32'd1000),
-      .o_time_ns    (time_sampled),
-      .o_time_step  (time_step),
-      .o_step_count (step_count)
-  );
-
-  rbt_gcl_engine #(
-      .LEN      (LEN),
-      .PAYLOAD_W(PAYLOAD_W)
-  ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_time_ns        (time_ns),
-      .i_time_step      (time_step),
-      .i_admin_base     (admin_base),
-      .i_admin_cycle    (INTERVAL_W'(CYCLE_NS)),
-      .i_admin_ext      (INTERVAL_W'(EXT_NS)),
-      .i_admin_len      (NUM_W'(2)),
-      .i_idle_payload   (IDLE_PAYLOAD),
-      .i_commit         (commit),
-      .i_mem_req        (mem_req),
-      .i_mem_write      (mem_write),
-      .i_mem_bank       (BANK_ADMIN),
-      .i_mem_idx        (mem_idx),
-      .i_mem_wpayload   (mem_wpayload),
-      .i_mem_winterval  (mem_winterval),
-      .o_mem_ready      (mem_ready),
-      .o_mem_rpayload   (mem_rpayload),
-      .o_mem_rinterval  (mem_rinterval),
-      .i_scan_rd        (1'b0),
-      .i_scan_idx       ('0),
-      .o_scan_payload   (scan_payload),
-      .o_scan_interval  (scan_interval),
-      .o_init_done      (init_done),
-      .o_payload        (payload),
-      .o_entry_idx      (entry_idx),
-      .o_entry_start    (entry_start),
-      .o_running        (running),
-      .o_restarting     (restarting),
-      .o_computing      (computing),
-      .o_pending        (pending),
-      .o_change_time    (change_time),
-      .o_change_min     (change_min),
-      .o_refused        (refused),
-      .o_swap           (swap),
-      .o_copying        (copying),
-      .o_oper_base      (oper_base),
-      .o_oper_cycle     (oper_cycle),
-      .o_oper_ext       (oper_ext),
-      .o_oper_len       (oper_len),
-      .o_entry_end_valid(entry_end_valid),
-      .o_entry_end      (entry_end),
-      .o_cycle_end_valid(cycle_end_valid),
-      .o_cycle_end      (cycle_end),
-      .o_cycle_end_swap (cycle_end_swap)
-  );
-
-  // --------------------------------------------------------------------------
-  // Time unit
-  // --------------------------------------------------------------------------
-  longint unsigned time_fs;
-  int              cycles;
-
-  always @(posedge clk) begin
-    cycles <= cycles + 1;
-    if (cycles > WATCHDOG) $fatal(1, "watchdog expired");
-    time_fs = time_fs + CYCLE_FS;
-    time_ns <= time_fs / 1_000_000;
-  end
+  `include "gcl_engine_bench.svh"
+  `include "gcl_time_unit.svh"
 
   // --------------------------------------------------------------------------
   // List model
@@ -175,40 +55,14 @@ module tb_gcl_extend;
     return list_state(oper_m, t);
   endfunction
 
+  `include "gcl_shown_check.svh"
+
   // --------------------------------------------------------------------------
   // Checker
   // --------------------------------------------------------------------------
-  // The state shown changes in the first or second cycle whose sampled time
-  // is at or after the edge, so it must equal the state at one of the two
-  // samples before.
-  int                              errors;
-  int                              checked;
-  bit                              check_en;
-  longint unsigned                 hist     [3];
-  logic            [PAYLOAD_W-1:0] exp1;
-  logic            [PAYLOAD_W-1:0] exp2;
-
   always @(posedge clk) begin
-    hist[2] = hist[1];
-    hist[1] = hist[0];
-    hist[0] = time_ns;
-    if (check_en && rst_n && init_done) begin
-      exp1 = expect_at(longint'(hist[1]));
-      exp2 = expect_at(longint'(hist[2]));
-      if (payload !== exp1 && payload !== exp2) begin
-        errors++;
-        if (errors < 20)
-          $error(
-              "t=%0d payload %h expected %h or %h (change at %0d)",
-              hist[1],
-              payload,
-              exp1,
-              exp2,
-              change_m
-          );
-      end
-      checked++;
-    end
+    take_sample();
+    if (check_en && rst_n && init_done) void'(check_shown(""));
   end
 
   int refusals;
@@ -220,18 +74,6 @@ module tb_gcl_extend;
   // --------------------------------------------------------------------------
   // Driver tasks
   // --------------------------------------------------------------------------
-  task automatic write_entry(input int idx, input logic [PAYLOAD_W-1:0] pay, input longint intv);
-    @(negedge clk);
-    mem_req       = 1'b1;
-    mem_write     = 1'b1;
-    mem_idx       = IDX_W'(idx);
-    mem_wpayload  = pay;
-    mem_winterval = INTERVAL_W'(intv);
-    do @(posedge clk); while (!mem_ready);
-    @(negedge clk);
-    mem_req = 1'b0;
-  endtask
-
   logic [PAYLOAD_W-1:0] next_pay = 8'h10;
 
   task automatic load_list();
@@ -319,26 +161,16 @@ module tb_gcl_extend;
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
-    rst_n         = 1'b0;
-    commit        = 1'b0;
-    admin_base    = '0;
-    mem_req       = 1'b0;
-    mem_write     = 1'b0;
-    mem_idx       = '0;
-    mem_wpayload  = '0;
-    mem_winterval = '0;
-    time_fs       = 64'd5_000_000_000_000;
-    time_ns       = TIME_W'(time_fs / 1_000_000);
-    cycles        = 0;
-    errors        = 0;
-    checked       = 0;
-    check_en      = 1'b0;
-    refusals      = 0;
-    oper_m.valid  = 1'b0;
-    pending_m     = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    while (!init_done) @(posedge clk);
+    start_time(64'd5_000_000_000_000);
+    clear_inputs();
+    clear_checks();
+    admin_cycle  = INTERVAL_W'(CYCLE_NS);
+    admin_ext    = INTERVAL_W'(EXT_NS);
+    admin_len    = NUM_W'(2);
+    refusals     = 0;
+    oper_m.valid = 1'b0;
+    pending_m    = 1'b0;
+    release_reset(4);
     check_en = 1'b1;
 
     // first list, far ahead, also measures the delay from the commit to the

@@ -7,9 +7,7 @@ module tb_gcl_moves;
 
   localparam int unsigned LEN = 128;
   localparam int unsigned PAYLOAD_W = 8;
-  localparam int unsigned IDX_W = $clog2(LEN);
-  localparam int unsigned NUM_W = $clog2(LEN + 1);
-  localparam longint CYCLE_FS = 2_083_333;
+  localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
   localparam int WATCHDOG = 3_000_000;
   localparam int MIN_INTERVAL_NS = 16;
   localparam int MOVE_LISTS = 90;
@@ -22,7 +20,6 @@ module tb_gcl_moves;
   localparam longint SHORT_MOVE_STOP_NS = 800;
   localparam longint SHORT_TAIL_NS = 2000;
   localparam longint MAX_TIME = 64'h7FFF_FFFF_FFFF_FFFF;
-  localparam logic [PAYLOAD_W-1:0] IDLE_PAYLOAD = 8'hA5;
 
   // Interface Specification, Time and Gate Control Lists: TIME_STEP_THRESH
   // at reset, and the two kinds of time under which the edge rule holds
@@ -34,111 +31,7 @@ module tb_gcl_moves;
   localparam int WINDOW = 7;
   localparam int MOVE_SPACING = 256;
 
-  logic                  clk = 1'b0;
-  logic                  rst_n;
-  logic [    TIME_W-1:0] time_ns;
-  logic                  time_step;
-  logic [    TIME_W-1:0] admin_base;
-  logic [INTERVAL_W-1:0] admin_cycle;
-  logic [     NUM_W-1:0] admin_len;
-  logic                  commit;
-  logic                  mem_req;
-  logic                  mem_write;
-  logic [     IDX_W-1:0] mem_idx;
-  logic [ PAYLOAD_W-1:0] mem_wpayload;
-  logic [INTERVAL_W-1:0] mem_winterval;
-  logic                  mem_ready;
-  logic                  init_done;
-  logic [ PAYLOAD_W-1:0] payload;
-  logic [     IDX_W-1:0] entry_idx;
-  logic                  restarting;
-  logic                  pending;
-  logic [    TIME_W-1:0] change_time;
-  logic                  swap;
-  logic                  copying;
-  logic [          31:0] step_count;
-
-  // Outputs the checks do not use.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ PAYLOAD_W-1:0] mem_rpayload;
-  logic [INTERVAL_W-1:0] mem_rinterval;
-  logic [ PAYLOAD_W-1:0] scan_payload;
-  logic [INTERVAL_W-1:0] scan_interval;
-  logic                  entry_start;
-  logic                  running;
-  logic                  computing;
-  logic [    TIME_W-1:0] oper_base;
-  logic [INTERVAL_W-1:0] oper_cycle;
-  logic [INTERVAL_W-1:0] oper_ext;
-  logic [     NUM_W-1:0] oper_len;
-  logic                  entry_end_valid;
-  logic [    TIME_W-1:0] entry_end;
-  logic                  cycle_end_valid;
-  logic [    TIME_W-1:0] cycle_end;
-  logic                  cycle_end_swap;
-  logic [    TIME_W-1:0] time_sampled;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always #1.0417 clk = ~clk;
-
-  rbt_sched_time u_time (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_time_ns    (time_ns),
-      .i_step_thresh(32'(STEP_THRESH)),
-      .o_time_ns    (time_sampled),
-      .o_time_step  (time_step),
-      .o_step_count (step_count)
-  );
-
-  rbt_gcl_engine #(
-      .LEN      (LEN),
-      .PAYLOAD_W(PAYLOAD_W)
-  ) dut (
-      .i_clk            (clk),
-      .i_rst_n          (rst_n),
-      .i_time_ns        (time_ns),
-      .i_time_step      (time_step),
-      .i_admin_base     (admin_base),
-      .i_admin_cycle    (admin_cycle),
-      .i_admin_ext      ('0),
-      .i_admin_len      (admin_len),
-      .i_idle_payload   (IDLE_PAYLOAD),
-      .i_commit         (commit),
-      .i_mem_req        (mem_req),
-      .i_mem_write      (mem_write),
-      .i_mem_bank       (BANK_ADMIN),
-      .i_mem_idx        (mem_idx),
-      .i_mem_wpayload   (mem_wpayload),
-      .i_mem_winterval  (mem_winterval),
-      .o_mem_ready      (mem_ready),
-      .o_mem_rpayload   (mem_rpayload),
-      .o_mem_rinterval  (mem_rinterval),
-      .i_scan_rd        (1'b0),
-      .i_scan_idx       ('0),
-      .o_scan_payload   (scan_payload),
-      .o_scan_interval  (scan_interval),
-      .o_init_done      (init_done),
-      .o_payload        (payload),
-      .o_entry_idx      (entry_idx),
-      .o_entry_start    (entry_start),
-      .o_running        (running),
-      .o_restarting     (restarting),
-      .o_computing      (computing),
-      .o_pending        (pending),
-      .o_change_time    (change_time),
-      .o_swap           (swap),
-      .o_copying        (copying),
-      .o_oper_base      (oper_base),
-      .o_oper_cycle     (oper_cycle),
-      .o_oper_ext       (oper_ext),
-      .o_oper_len       (oper_len),
-      .o_entry_end_valid(entry_end_valid),
-      .o_entry_end      (entry_end),
-      .o_cycle_end_valid(cycle_end_valid),
-      .o_cycle_end      (cycle_end),
-      .o_cycle_end_swap (cycle_end_swap)
-  );
+  `include "gcl_engine_bench.svh"
 
   int errors;
 
@@ -270,47 +163,7 @@ module tb_gcl_moves;
   // --------------------------------------------------------------------------
   // List model
   // --------------------------------------------------------------------------
-  typedef struct {
-    bit                   valid;
-    longint               base;
-    longint               cycle;
-    int                   len;
-    logic [PAYLOAD_W-1:0] pay[LEN];
-    longint               intv[LEN];
-  } list_t;
-
-  list_t  oper_m;
-  list_t  admin_m;
-  longint change_m;
-  bit     pending_m;
-
-  function automatic longint modulo(longint a, longint b);
-    longint r;
-    r = a % b;
-    if (r < 0) r += b;
-    return r;
-  endfunction
-
-  // Entry i starts at the sum of the intervals before it, and the last entry
-  // holds to the cycle end.
-  function automatic int list_entry(list_t l, longint t);
-    longint pos;
-    longint acc;
-    pos = modulo(t - l.base, l.cycle);
-    acc = 0;
-    for (int i = 0; i < l.len; i++) begin
-      acc += l.intv[i];
-      if (pos < acc) return i;
-    end
-    return l.len - 1;
-  endfunction
-
-  function automatic longint entry_offset(list_t l, int i);
-    longint acc;
-    acc = 0;
-    for (int k = 0; k < i; k++) acc += l.intv[k];
-    return acc;
-  endfunction
+  `include "gcl_list_model.svh"
 
   // next start of entry i after t
   function automatic longint next_start(list_t l, int i, longint t);
@@ -428,27 +281,6 @@ module tb_gcl_moves;
   end
 
   // --------------------------------------------------------------------------
-  // Driver tasks
-  // --------------------------------------------------------------------------
-  task automatic write_entry(input int idx, input logic [PAYLOAD_W-1:0] pay, input int intv);
-    @(negedge clk);
-    mem_req       = 1'b1;
-    mem_write     = 1'b1;
-    mem_idx       = IDX_W'(idx);
-    mem_wpayload  = pay;
-    mem_winterval = intv;
-    do @(posedge clk); while (!mem_ready);
-    @(negedge clk);
-    mem_req = 1'b0;
-  endtask
-
-  task automatic wait_ns(input longint ns);
-    longint t_end;
-    t_end = longint'(time_ns) + ns;
-    while (longint'(time_ns) < t_end) @(posedge clk);
-  endtask
-
-  // --------------------------------------------------------------------------
   // Lists and changes without steps
   // --------------------------------------------------------------------------
   typedef enum {
@@ -482,7 +314,7 @@ module tb_gcl_moves;
              || (i == n - 1 && admin_m.pay[i] == admin_m.pay[0]))
       admin_m.pay[i] = PAYLOAD_W'($urandom_range(0, 255));
       sum += admin_m.intv[i];
-      write_entry(i, admin_m.pay[i], int'(admin_m.intv[i]));
+      write_entry(i, admin_m.pay[i], admin_m.intv[i]);
     end
     cut_ns = 0;
     case (shape)
@@ -724,7 +556,7 @@ module tb_gcl_moves;
       while ((i > 0 && admin_m.pay[i] == admin_m.pay[i-1])
              || (i == n - 1 && admin_m.pay[i] == admin_m.pay[0]))
       admin_m.pay[i] = PAYLOAD_W'($urandom_range(0, 255));
-      write_entry(i, admin_m.pay[i], int'(admin_m.intv[i]));
+      write_entry(i, admin_m.pay[i], admin_m.intv[i]);
     end
     cut_ns        = known ? 1 : $urandom_range(1, 4);
     admin_m.cycle = admin_m.intv[0] + cut_ns;
@@ -736,7 +568,8 @@ module tb_gcl_moves;
   // The change time lies 2000 to 3000 ns after the commit is sampled. The
   // 16 ns above 2000 cover the time that passes before that sample.
   function automatic longint pick_short_change(change_e kind);
-    return place_change(kind, longint'(time_ns) + SHORT_LEAD_NS + $urandom_range(0, SHORT_SPREAD_NS));
+    return
+        place_change(kind, longint'(time_ns) + SHORT_LEAD_NS + $urandom_range(0, SHORT_SPREAD_NS));
   endfunction
 
   // Moves are made only while the change is pending, and stop early enough
@@ -795,6 +628,8 @@ module tb_gcl_moves;
 
   initial begin
     int start;
+    clear_inputs();
+    clear_lists();
     queue_most     = 0;
     time_fs        = 64'd10_000_000_000_000;
     time_ns        = 10_000_000;
@@ -812,11 +647,6 @@ module tb_gcl_moves;
     rule_raw       = '{default: 0};
     rule_counted   = '{default: 0};
     rule_last_move = 0;
-    rst_n          = 1'b0;
-    commit         = 1'b0;
-    mem_req        = 1'b0;
-    mem_write      = 1'b0;
-    mem_idx        = '0;
     exact_check    = 1'b0;
     exact_checked  = 0;
     exact_errors   = 0;
@@ -824,8 +654,6 @@ module tb_gcl_moves;
     swaps_on_time  = 0;
     errors         = 0;
     cycles         = 0;
-    oper_m.valid   = 1'b0;
-    pending_m      = 1'b0;
     aim_done       = '{default: 0};
     aim_missed     = '{default: 0};
     move_sizes     = '{default: 0};
@@ -833,9 +661,7 @@ module tb_gcl_moves;
     short_errors   = '{default: 0};
     short_changes  = '{default: 0};
     short_moves    = 0;
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    while (!init_done) @(posedge clk);
+    release_reset(5);
 
     // first list
     rule_kind = 2;

@@ -5,7 +5,8 @@
 module tb_sched_hold;
   import rbt_pkg::*;
 
-  localparam longint CYCLE_FS = 2_083_333;
+  localparam int unsigned LEN = LIST_LEN;
+  localparam int unsigned PAYLOAD_W = 10;
   localparam int WATCHDOG = 3_000_000;
   localparam int CASE_LIMIT = 40_000;
   localparam int MAX_SEGS = 256;
@@ -27,29 +28,11 @@ module tb_sched_hold;
   localparam logic [1:0] OP_HOLD = 2'd1;
   localparam logic [1:0] OP_RELEASE = 2'd2;
 
-  logic                                                     clk = 1'b0;
-  logic                                                     rst_n;
-  logic  [     TIME_W-1:0]                                  time_ns;
-  logic                                                     time_step;
-  logic  [     TIME_W-1:0]                                  admin_base;
-  logic  [ INTERVAL_W-1:0]                                  admin_cycle;
-  logic  [ INTERVAL_W-1:0]                                  admin_ext;
-  logic  [   LIST_IDX_W:0]                                  admin_len;
-  logic                                                     commit;
-  logic                                                     mem_req;
-  logic                                                     mem_write;
-  logic  [ LIST_IDX_W-1:0]                                  mem_idx;
-  logic  [            9:0]                                  mem_wpayload;
-  logic  [ INTERVAL_W-1:0]                                  mem_winterval;
-  logic                                                     mem_ready;
+  `include "gcl_list_port.svh"
+
   logic  [NUM_CLASSES-1:0]                                  gate_state;
   logic                                                     mm_hold;
-  logic                                                     init_done;
-  logic                                                     restarting;
   logic                                                     change_valid;
-  logic                                                     swap;
-  logic                                                     copying;
-  logic  [     TIME_W-1:0]                                  change_time;
   head_t [NUM_CLASSES-1:0]                                  head;
 
   // Outputs the checks do not use.
@@ -58,35 +41,11 @@ module tb_sched_hold;
   logic  [            1:0][    CLASS_W-1:0]                 deq_class;
   logic  [            1:0]                                  chan_idle;
   logic                                                     analyze_done;
-  logic  [            9:0]                                  mem_rpayload;
-  logic  [ INTERVAL_W-1:0]                                  mem_rinterval;
-  logic                                                     running;
-  logic  [     TIME_W-1:0]                                  change_min;
-  logic                                                     refused;
-  logic  [     TIME_W-1:0]                                  oper_base;
-  logic  [ INTERVAL_W-1:0]                                  oper_cycle;
-  logic  [ INTERVAL_W-1:0]                                  oper_ext;
-  logic  [   LIST_IDX_W:0]                                  oper_len;
-  logic  [ LIST_IDX_W-1:0]                                  entry_idx;
   logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] closed_max;
   logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] open_min;
   logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_closed;
   logic  [            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] trail_closed;
-  logic  [     TIME_W-1:0]                                  time_sampled;
-  logic  [           31:0]                                  step_count;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  always #1.0417 clk = ~clk;
-
-  rbt_sched_time u_time (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_time_ns    (time_ns),
-      .i_step_thresh(32'(STEP_THRESH)),
-      .o_time_ns    (time_sampled),
-      .o_time_step  (time_step),
-      .o_step_count (step_count)
-  );
 
   rbt_sched_port #(
       .PREEMPT_EN(1'b1),
@@ -129,7 +88,7 @@ module tb_sched_hold;
       .i_commit       (commit),
       .i_mem_req      (mem_req),
       .i_mem_write    (mem_write),
-      .i_mem_bank     (BANK_ADMIN),
+      .i_mem_bank     (mem_bank),
       .i_mem_idx      (mem_idx),
       .i_mem_wpayload (mem_wpayload),
       .i_mem_winterval(mem_winterval),
@@ -537,19 +496,6 @@ module tb_sched_hold;
   // --------------------------------------------------------------------------
   // Driver tasks
   // --------------------------------------------------------------------------
-  task automatic write_entry(input int idx, input logic [1:0] op, input logic [7:0] gates,
-                             input longint intv);
-    @(negedge clk);
-    mem_req       = 1'b1;
-    mem_write     = 1'b1;
-    mem_idx       = LIST_IDX_W'(idx);
-    mem_wpayload  = {op, gates};
-    mem_winterval = INTERVAL_W'(intv);
-    do @(posedge clk); while (!mem_ready);
-    @(negedge clk);
-    mem_req = 1'b0;
-  endtask
-
   list_t admin_m;
 
   task automatic load_list(input logic [1:0] ops[$], input logic [7:0] gates[$],
@@ -562,7 +508,7 @@ module tb_sched_hold;
       admin_m.op[i]    = ops[i];
       admin_m.gates[i] = gates[i];
       admin_m.intv[i]  = intvs[i];
-      write_entry(i, ops[i], gates[i], intvs[i]);
+      write_entry(i, {ops[i], gates[i]}, intvs[i]);
     end
   endtask
 
@@ -573,7 +519,7 @@ module tb_sched_hold;
     admin_m.base = base;
     admin_base   = TIME_W'(base);
     admin_cycle  = INTERVAL_W'(admin_m.cycle);
-    admin_len    = (LIST_IDX_W + 1)'(admin_m.len);
+    admin_len    = NUM_W'(admin_m.len);
     seg_list[num_segs] = admin_m;
     seg_time[num_segs] = base;
     num_segs++;
@@ -616,12 +562,7 @@ module tb_sched_hold;
 
   task automatic reset_port();
     check_en = 1'b0;
-    @(negedge clk);
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    while (!init_done) @(posedge clk);
+    pulse_reset(3);
     num_segs   = 1;
     cur_seg    = 0;
     gates_m    = ADMIN_GATES;
@@ -632,10 +573,6 @@ module tb_sched_hold;
     settle     = 0;
     repeat (3) @(posedge clk);
     check_en = 1'b1;
-  endtask
-
-  task automatic wait_until(input longint t);
-    while (longint'(time_ns) < t) @(posedge clk);
   endtask
 
   function automatic longint oper_start_after(longint t);
@@ -1038,20 +975,10 @@ module tb_sched_hold;
   endtask
 
   initial begin
+    clear_inputs();
     time_fs           = 64'd20_000_000_000_000;
     time_ns           = TIME_W'(time_fs / 1_000_000);
     step_req          = 1'b0;
-    rst_n             = 1'b0;
-    commit            = 1'b0;
-    admin_base        = '0;
-    admin_cycle       = '0;
-    admin_ext         = '0;
-    admin_len         = '0;
-    mem_req           = 1'b0;
-    mem_write         = 1'b0;
-    mem_idx           = '0;
-    mem_wpayload      = '0;
-    mem_winterval     = '0;
     head              = '0;
     check_en          = 1'b0;
     errors            = 0;
@@ -1086,9 +1013,7 @@ module tb_sched_hold;
     hold_m            = 1'b0;
     hold_seen         = 1'b0;
     hist              = '{default: 0};
-    repeat (5) @(posedge clk);
-    rst_n = 1'b1;
-    while (!init_done) @(posedge clk);
+    release_reset(5);
     repeat (3) @(posedge clk);
     check_en = 1'b1;
 
