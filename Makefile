@@ -27,7 +27,7 @@ help:
 	@echo "make coverage             line, branch and cover point coverage of every test"
 	@echo "make synth                full-size synthesis, setup slow and hold fast"
 	@echo "make synth-unit UNIT=x    one unit alone, setup only"
-	@echo "make pnr [UNIT=x]         layout of every unit (or one), equivalence and report"
+	@echo "make pnr [UNIT=x]         layout of every unit (or one), equivalence, report and netlist test"
 	@echo "make pnr-report [UNIT=x]  figures of the layouts already run"
 	@echo "make equiv [UNIT=x]       routed netlists against the RTL"
 	@echo "make netlist-test         full netlist of make synth in one top-level test and from X"
@@ -378,10 +378,12 @@ PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG
 
 pnr:
 	@status=0; \
+	[ -n "$(UNIT)" ] || $(MAKE) --no-print-directory netlist-check || exit 1; \
 	for unit in $(PNR_LIST); do \
 	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || status=1; \
 	done; \
 	$(MAKE) --no-print-directory pnr-report || status=1; \
+	[ -n "$(UNIT)" ] || $(MAKE) --no-print-directory netlist-test || status=1; \
 	exit $$status
 
 # Figures of the layouts already run, without running them again
@@ -451,30 +453,49 @@ equiv-report:
 # ----------------------------------------------------------------------------
 # The full netlist of make synth runs with the kit's cell models and the
 # macro models of dv/macros: one top-level test on the two-state model with
-# the C++ testbench, then a four-state run from unknown state through reset.
-NETLIST_DIR   := $(BUILD)/netlist
-NETLIST       ?= $(SYNTH_DIR)/rbt_top.v
-NETLIST_TEST  ?= smoke
-NETLIST_CELLS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+# the C++ testbench, then a four-state run from unknown state through reset
+# and initialization. The top-level test sends frames through six ports.
+# flood_multicast, through all eight, passes too but runs past the two
+# minutes a test may take on the netlist. make pnr checks the netlist before
+# its layouts and runs these tests after them, unless UNIT names one unit.
+NETLIST_DIR     := $(BUILD)/netlist
+NETLIST         ?= $(SYNTH_DIR)/rbt_top.v
+NETLIST_TEST    ?= edit_rewrite
+NETLIST_TIMEOUT ?= $(TEST_TIMEOUT)
+NETLIST_CELLS   := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_INPUTS  := $(DV_RTL) $(ROOT)/syn/rbt_top.sdc $(SYNTH_SCRIPT)
 
-netlist-test:
-	@test -f $(NETLIST) || { echo "netlist-test: no netlist $(NETLIST), run make synth"; exit 1; }
+.PHONY: netlist-check
+netlist-check:
+	@test -f $(NETLIST) || { echo "netlist test: no netlist $(NETLIST), run make synth first"; exit 1; }
+	@newer=$$(find $(NETLIST_INPUTS) -newer $(NETLIST) 2>/dev/null | head -n 1); \
+	[ -z "$$newer" ] || { echo "netlist test: $(NETLIST) is older than $$newer, run make synth again"; exit 1; }
+
+netlist-test: netlist-check
 	@status=0; \
 	echo "---- netlist model"; \
 	$(MAKE) --no-print-directory $(NETLIST_DIR)/model/Vrbt_top || status=1; \
 	tail -n 1 $(NETLIST_DIR)/model/build.log; \
 	echo "---- netlist $(NETLIST_TEST)"; \
 	if [ $$status -eq 0 ]; then \
-	  $(MAKE) --no-print-directory netlist-run > $(NETLIST_DIR)/$(NETLIST_TEST).log 2>&1; \
+	  start=$$(date +%s); \
+	  timeout -k 10 $(NETLIST_TIMEOUT) $(MAKE) --no-print-directory netlist-run \
+	    > $(NETLIST_DIR)/$(NETLIST_TEST).log 2>&1; rc=$$?; \
 	  tail -n 3 $(NETLIST_DIR)/$(NETLIST_TEST).log; \
-	  tail -n 1 $(NETLIST_DIR)/$(NETLIST_TEST).log | grep -q '^TEST PASSED' || status=1; \
+	  [ $$rc -eq 124 ] && echo "TEST FAILED: timeout after $(NETLIST_TIMEOUT) s"; \
+	  echo "$(NETLIST_TEST) $$(( $$(date +%s) - start )) s, exit $$rc"; \
+	  { [ $$rc -eq 0 ] && tail -n 1 $(NETLIST_DIR)/$(NETLIST_TEST).log | grep -q '^TEST PASSED'; } || status=1; \
 	else echo "TEST FAILED: no model"; fi; \
 	echo "---- netlist from X"; \
 	{ cat $(NETLIST_DIR)/netlist.f; echo $(ROOT)/dv/netlist/tb_netlist_x.sv; } > $(NETLIST_DIR)/from_x.f; \
 	start=$$(date +%s); \
-	$(SIM_NETLIST_CMD) -f $(NETLIST_DIR)/from_x.f --top tb_netlist_x > $(NETLIST_DIR)/from_x.log 2>&1; rc=$$?; \
-	tail -n 2 $(NETLIST_DIR)/from_x.log; echo "from X $$(( $$(date +%s) - start )) s, exit $$rc"; \
+	timeout -k 10 $(NETLIST_TIMEOUT) $(SIM_NETLIST_CMD) -f $(NETLIST_DIR)/from_x.f --top tb_netlist_x \
+	  > $(NETLIST_DIR)/from_x.log 2>&1; rc=$$?; \
+	tail -n 4 $(NETLIST_DIR)/from_x.log; \
+	[ $$rc -eq 124 ] && echo "TEST FAILED: timeout after $(NETLIST_TIMEOUT) s"; \
+	echo "from X $$(( $$(date +%s) - start )) s, exit $$rc"; \
 	{ [ $$rc -eq 0 ] && tail -n 1 $(NETLIST_DIR)/from_x.log | grep -q '^TEST PASSED'; } || status=1; \
+	if [ $$status -eq 0 ]; then echo "netlist test passed"; else echo "netlist test failed"; fi; \
 	exit $$status
 
 # The build time and peak memory go to the end of build.log.

@@ -68,9 +68,9 @@ The targets below run outside CI.
 |---|---|
 | `make synth` | full-size synthesis at 480 MHz, setup at the slow corner and hold at the fast corner, cells, registers and worst paths per unit |
 | `make synth-unit UNIT=x` | one unit alone with the unit constraints, setup only |
-| `make pnr [UNIT=x]` | layout of each unit through the OpenROAD flow, the equivalence check of each routed netlist and the layout report |
+| `make pnr [UNIT=x]` | layout of each unit through the OpenROAD flow, the equivalence check of each routed netlist, the layout report and, without UNIT, the netlist test |
 | `make pnr-report`, `make equiv` | the report, or the equivalence checks, of layouts already run |
-| `make netlist-test` | the netlist of `make synth` in one top-level test, and from unknown state through reset |
+| `make netlist-test` | the netlist of `make synth` in one top-level test, and from unknown state through reset and initialization |
 | `make model` | the Murphi models of replication and elimination (needs the rumur package) |
 
 The commands of the synthesis, layout, simulation and equivalence tools are
@@ -128,6 +128,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -165.3 ps (channel occupancy of the port scheduler), total negative slack -92,160 ps | `make synth` |
 | Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
 | Cells and registers, full design | reported | 1,093,949 cells, of them 248,525 registers | `make synth` |
+| Synthesized netlist in one top-level test, and from unknown state through reset | passes, every control output known after reset | `edit_rewrite` passed (144 frames through six ports), and from unknown state 0 of 2,043 cycles after reset with an unknown output | `make netlist-test` (in `make pnr`) |
 | `make ci` run time on 8 cores | about 30 minutes | 31.6 minutes on a clean clone (lint 130 s, elab 6 s, tests and coverage runs 1,571 s, formal 14 s, mutants 174 s), with nothing else running | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
@@ -214,11 +215,42 @@ net routed, and miss on router violations, nearly all within the 2 um halo
 of the fakeram macros. rbt_frer routes every net but misses setup at the
 slow corner on the combinational path from its meter verdict input to its
 event output. rbt_ingress and rbt_buf_data do not route under these
-constraints (known issues). The synthesized netlist of the whole block
-(`make synth`) was last run through `make netlist-test` on an earlier tree,
-where it passed `smoke` and left reset with every control output known, and
-that test has not been rerun on this tree. `make pnr`, the equivalence checks
-and the netlist test run outside the per-landing CI.
+constraints (known issues). `make pnr`, the equivalence checks and the
+netlist test run outside the per-landing CI.
+
+### Netlist test
+
+`make netlist-test` takes the full netlist of `make synth` with the kit's
+cell models and the macro models of dv/macros. A two-state model of it runs
+one top-level test with the C++ testbench and a random start state:
+`edit_rewrite`, 144 frames from ports 0, 2 and 4 to ports 1, 3 and 5 with
+their VLAN tags and priorities rewritten. A four-state run then starts every
+register and macro word at x and holds reset for 16 cycles. From the first
+cycle after reset it samples every control output in each cycle (receive
+tready, both transmit tvalids, o_mm_hold, o_gate_state, the AXI4-Lite
+readies and valids and o_irq), together with the data, keep, last, user and
+response signals whose valid is asserted. It fails on any unknown bit, on
+initialization not done within 2,048 cycles, on an enable or address of a
+macro left unknown, or on a STATUS read that is not answered with INIT_DONE
+set. The run goes on for 1,000 idle cycles after initialization, then makes
+the read and watches 16 cycles more. Each step fails after 600 s.
+
+`make pnr` refuses to start when the netlist is missing or older than the
+RTL, the constraints or the synthesis script, and runs the netlist test
+after the layouts. With `UNIT=x` it does neither. The table below gives the
+figures of `make netlist-test` on this tree, after `make synth`, on a
+shared machine.
+
+| Step | Result | Wall time | Peak memory |
+|---|---|---|---|
+| Two-state model of the netlist (1,093,949 cells) | built | 194 to 280 s | 6.9 GiB |
+| `edit_rewrite` on the model (30,967 cycles) | passed, 144 of 144 frames delivered | 116 to 126 s | |
+| Four-state run from unknown state | passed, initialization done 1,024 cycles after reset, 2,043 cycles watched, 0 with an unknown output, STATUS reads 0x00000001 | 32 to 61 s | |
+
+Other tests run on the model with `NETLIST_TEST`. `smoke` (one frame from
+port 0 to port 1) passed in 37 s. `flood_multicast` (64 frames flooded and
+multicast between all eight ports, 362 copies, 69,530 cycles) passed in
+263 s, past the two minutes a test may take.
 
 ## Known issues
 
@@ -230,7 +262,7 @@ test covers the issue yet.
 | - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
 | - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
-| - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
+| - | `edit_rewrite`, the top-level test of `make netlist-test`, took 116 to 126 s on the netlist model on a shared machine, at and past the two minutes a single test may take. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
 | - | The unit constraints bound a combinational path through three units only by the 40 % feedthrough budget of the middle unit, so such paths are timed as a whole only by full-size synthesis, where the recovery stage into the buffer reader drop flag misses (results table). |
