@@ -98,6 +98,8 @@ module rbt_frer
   logic                                     red6;
   logic                                     red_able6_r;
   (* keep *)logic        [            1:0]            pre_rd_r;
+  evt_t                                     pass_evt;
+  evt_t                                     red_evt;
   evt_t                                     out_evt;
   cfg_rsp_t                                 rsp_r;
   logic                                     cfg_busy_r;
@@ -402,46 +404,59 @@ module rbt_frer
       .i_clear_fn(sweep_r[FRER_FN_W-1:0])
   );
 
+  // The meter result arrives late in the cycle and has most of its path
+  // outside this unit. The event is therefore built ahead for a passed and a
+  // red meter result, and red6 selects between the two at the output.
   always_comb begin
-    out_evt = s6_r.evt;
+    pass_evt = s6_r.evt;
     if (s6_r.valid && (s6_r.op == OP_EVENT)) begin
-      out_evt.dei = i_metered.dei;
       if (s6_r.evt.cut) begin
         if (s6_r.evt.kind == EVT_START) begin
-          out_evt.seq_valid = take6_r || s6_r.evt.rtag;
-          out_evt.seq       = take6_r ? gen6_r : s6_r.evt.seq_in;
+          pass_evt.seq_valid = take6_r || s6_r.evt.rtag;
+          pass_evt.seq       = take6_r ? gen6_r : s6_r.evt.seq_in;
         end else if (s6_r.evt.kind == EVT_END) begin
-          out_evt.seq_valid = cut_seq_valid_r[s6_r.evt.port];
-          out_evt.seq       = cut_seq_r[s6_r.evt.port];
-          if (red6) begin
-            out_evt.drop = DROP_RED;
-          end
+          pass_evt.seq_valid = cut_seq_valid_r[s6_r.evt.port];
+          pass_evt.seq       = cut_seq_r[s6_r.evt.port];
         end
       end else if ((s6_r.evt.kind == EVT_END) && (s6_r.evt.drop == DROP_NONE)) begin
-        if (red6) begin
-          out_evt.drop = DROP_RED;
-        end else if (verdict6_r == VERDICT_DISCARD) begin
-          out_evt.drop      = DROP_FRER;
-          out_evt.seq_valid = 1'b0;
-          out_evt.seq       = '0;
+        if (verdict6_r == VERDICT_DISCARD) begin
+          pass_evt.drop      = DROP_FRER;
+          pass_evt.seq_valid = 1'b0;
+          pass_evt.seq       = '0;
         end else begin
-          out_evt.held = (verdict6_r == VERDICT_HOLD);
+          pass_evt.held = (verdict6_r == VERDICT_HOLD);
           if (take6_r) begin
-            out_evt.seq_valid = 1'b1;
-            out_evt.seq       = gen6_r;
+            pass_evt.seq_valid = 1'b1;
+            pass_evt.seq       = gen6_r;
           end else if (w6_r.rcv_act) begin
-            out_evt.seq_valid = 1'b0;
-            out_evt.seq       = '0;
+            pass_evt.seq_valid = 1'b0;
+            pass_evt.seq       = '0;
           end else begin
-            out_evt.seq_valid = s6_r.evt.rtag;
-            out_evt.seq       = s6_r.evt.seq_in;
+            pass_evt.seq_valid = s6_r.evt.rtag;
+            pass_evt.seq       = s6_r.evt.seq_in;
           end
         end
       end
     end else if (rel6_r) begin
-      out_evt       = '0;
-      out_evt.kind  = EVT_RELEASE;
-      out_evt.frame = rel_frame6_r;
+      pass_evt       = '0;
+      pass_evt.kind  = EVT_RELEASE;
+      pass_evt.frame = rel_frame6_r;
+    end
+
+    // red END, which keeps the numbers it arrived with
+    red_evt = pass_evt;
+    if (s6_r.valid && (s6_r.op == OP_EVENT) && (s6_r.evt.kind == EVT_END)) begin
+      if (s6_r.evt.cut) begin
+        red_evt.drop = DROP_RED;
+      end else if (s6_r.evt.drop == DROP_NONE) begin
+        red_evt      = s6_r.evt;
+        red_evt.drop = DROP_RED;
+      end
+    end
+
+    out_evt = red6 ? red_evt : pass_evt;
+    if (s6_r.valid && (s6_r.op == OP_EVENT)) begin
+      out_evt.dei = i_metered.dei;
     end
   end
 
@@ -563,9 +578,9 @@ module rbt_frer
       rel_frame6_r  <= spec_frame5_r;
       irq_r         <= rcv_irq;
 
-      if (o_evt_valid && (o_evt.kind == EVT_START) && s6_r.evt.cut) begin
-        cut_seq_valid_r[s6_r.evt.port] <= out_evt.seq_valid;
-        cut_seq_r[s6_r.evt.port]       <= out_evt.seq;
+      if (o_evt_valid && (pass_evt.kind == EVT_START) && s6_r.evt.cut) begin
+        cut_seq_valid_r[s6_r.evt.port] <= pass_evt.seq_valid;
+        cut_seq_r[s6_r.evt.port]       <= pass_evt.seq;
       end
 
       // register answer
