@@ -67,6 +67,14 @@ module rbt_frer
     logic                 err;
   } work_t;
 
+  // fields of the output event that a red END changes
+  typedef struct packed {
+    drop_e            drop;
+    logic             seq_valid;
+    logic [SEQ_W-1:0] seq;
+    logic             held;
+  } meter_part_t;
+
   // The later stages read only part of the operation record.
   // verilator lint_off UNUSEDSIGNAL
   stage_t                                   s1_r;
@@ -98,8 +106,10 @@ module rbt_frer
   logic                                     red6;
   logic                                     red_able6_r;
   (* keep *)logic        [            1:0]            pre_rd_r;
+  logic                                     metered_red;
   evt_t                                     pass_evt;
-  evt_t                                     red_evt;
+  (* keep *)meter_part_t                              pass_part;
+  (* keep *)meter_part_t                              red_part;
   evt_t                                     out_evt;
   cfg_rsp_t                                 rsp_r;
   logic                                     cfg_busy_r;
@@ -378,8 +388,9 @@ module rbt_frer
   // nothing. The meter result and the verdict meet only behind registers.
   // The terms of the stage 6 event are registered in stage 5, so the commit
   // that gates every recovery write is a few gates from the join register.
-  assign red6 = red_able6_r && i_metered_valid && (i_metered.kind == EVT_END)
-             && (i_metered.drop == DROP_RED);
+  assign metered_red = i_metered_valid && (i_metered.kind == EVT_END) &&
+                       (i_metered.drop == DROP_RED);
+  assign red6 = red_able6_r && metered_red;
   assign commit6 = !red6 && !abort6_r;
 
   assign gen_upd_valid = s6_r.valid &&
@@ -406,7 +417,7 @@ module rbt_frer
 
   // The meter result arrives late in the cycle and has most of its path
   // outside this unit. The event is therefore built ahead for a passed and a
-  // red meter result, and red6 selects between the two at the output.
+  // red meter result, and the meter result picks one at the output.
   always_comb begin
     pass_evt = s6_r.evt;
     if (s6_r.valid && (s6_r.op == OP_EVENT)) begin
@@ -443,18 +454,34 @@ module rbt_frer
       pass_evt.frame = rel_frame6_r;
     end
 
-    // red END, which keeps the numbers it arrived with
-    red_evt = pass_evt;
-    if (s6_r.valid && (s6_r.op == OP_EVENT) && (s6_r.evt.kind == EVT_END)) begin
+    // The output fields that the meter can change are kept apart, so that
+    // synthesis leaves the meter result on the last choice and merges it
+    // into none of the logic before.
+    pass_part.drop      = pass_evt.drop;
+    pass_part.seq_valid = pass_evt.seq_valid;
+    pass_part.seq       = pass_evt.seq;
+    pass_part.held      = pass_evt.held;
+
+    // red END
+    red_part            = pass_part;
+    if (red_able6_r && s6_r.valid && (s6_r.op == OP_EVENT) && (s6_r.evt.kind == EVT_END)) begin
       if (s6_r.evt.cut) begin
-        red_evt.drop = DROP_RED;
+        red_part.drop = DROP_RED;
       end else if (s6_r.evt.drop == DROP_NONE) begin
-        red_evt      = s6_r.evt;
-        red_evt.drop = DROP_RED;
+        red_part.drop      = DROP_RED;
+        red_part.seq_valid = s6_r.evt.seq_valid;
+        red_part.seq       = s6_r.evt.seq;
+        red_part.held      = s6_r.evt.held;
       end
     end
 
-    out_evt = red6 ? red_evt : pass_evt;
+    out_evt = pass_evt;
+    if (metered_red) begin
+      out_evt.drop      = red_part.drop;
+      out_evt.seq_valid = red_part.seq_valid;
+      out_evt.seq       = red_part.seq;
+      out_evt.held      = red_part.held;
+    end
     if (s6_r.valid && (s6_r.op == OP_EVENT)) begin
       out_evt.dei = i_metered.dei;
     end
