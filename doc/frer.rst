@@ -57,7 +57,11 @@ therefore works the operation on both candidates side by side, the merged
 register and the stage 6 state, and the match of stage 6 and its commit bit
 pick the result at the end of the cycle. The loop from the stage 6 register
 back to itself then holds one update and one pick, and the meter result
-reaches only the pick.
+reaches only the pick. The event to the enqueue stage is built the same way.
+Its drop code, numbers and held flag are formed in stage 6 for a passed and
+for a red meter result, and the meter result picks one of the two just
+before the output, because the metered event arrives late in the cycle and
+its path to the enqueue stage passes through this unit.
 
 Recovery runs in stage 5 as if the frame had passed the meter, whose color
 appears in the same cycle. An operation commits in stage 6 only when the
