@@ -200,7 +200,7 @@ refuses the shorts left at fakeram pins. The figures below are from
 | Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | rbt_regs | 435.9 / 0 | 634.1 | 25.6 | 10.0 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | proved |
-| rbt_frer | -125.3 / -2,162 | 311.4 | 30.1 | 10.0 | 0 | 2,493 (2,481) | 90,404 / 92,982 | 40.9 % | 47,212 / 94 | 426,662 | 180.0 | proved |
+| rbt_frer | 84.3 / 0 at global route | | | 10.0 at global route | 1 | 1,520 (1,513) left after 7 rounds | | | | | | not run |
 | rbt_psfp | 58.6 / 0 | 474.5 | 24.3 | 9.9 | 0 | 7,344 (7,344) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 880,023 | 203.0 | proved |
 | rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
@@ -211,9 +211,9 @@ refuses the shorts left at fakeram pins. The figures below are from
 rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
 rbt_sched_port have positive setup and hold slack at both corners and every
 net routed, and miss on router violations, nearly all within the 2 um halo
-of the fakeram macros. rbt_frer routes every net but misses setup at the
-slow corner on the combinational path from its meter verdict input to its
-event output. rbt_ingress and rbt_buf_data do not route under these
+of the fakeram macros. rbt_frer meets setup and hold after global
+routing, but detailed routing stops with one net open beside a fakeram
+macro. rbt_ingress and rbt_buf_data do not route under these
 constraints (known issues). The synthesized netlist of the whole block
 (`make synth`) was last run through `make netlist-test` on an earlier tree,
 where it passed `smoke` and left reset with every control output known, and
@@ -229,7 +229,7 @@ test covers the issue yet.
 |---|---|
 | - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
+| - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer meets setup after global routing (worst slack 84.3 ps, on the path from i_metered to o_evt), but detailed routing stops after 7 rounds, because the count of violations at the fakeram pins no longer falls, and leaves one net open at an M1 cell pin 7 um from a fakeram macro. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes. The 7 violations of rbt_frer outside the 2 um halo, the open net among them, lie at four places 2.7 to 8.5 um from fakeregfile_128x64 macros, among the multiplexer cells packed into the channels beside them, and three of the four places are on nets to macro pins. Those of rbt_admit (24) are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
 | - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
