@@ -201,7 +201,7 @@ refuses the shorts left at fakeram pins. The figures below are from
 | Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | rbt_regs | 435.9 / 0 | 634.1 | 25.6 | 10.0 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | proved |
-| rbt_frer | -125.3 / -2,162 | 311.4 | 30.1 | 10.0 | 0 | 2,493 (2,481) | 90,404 / 92,982 | 40.9 % | 47,212 / 94 | 426,662 | 180.0 | proved |
+| rbt_frer | 84.3 / 0 at global route | | | 10.0 at global route | 1 | 1,520 (1,513) left after 7 rounds | | | | | | not run |
 | rbt_psfp | 58.6 / 0 | 474.5 | 24.3 | 9.9 | 0 | 7,344 (7,344) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 880,023 | 203.0 | proved |
 | rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
@@ -212,9 +212,9 @@ refuses the shorts left at fakeram pins. The figures below are from
 rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
 rbt_sched_port have positive setup and hold slack at both corners and every
 net routed, and miss on router violations, nearly all within the 2 um halo
-of the fakeram macros. rbt_frer routes every net but misses setup at the
-slow corner on the combinational path from its meter verdict input to its
-event output. rbt_ingress and rbt_buf_data do not route under these
+of the fakeram macros. rbt_frer meets setup and hold after global
+routing, but detailed routing stops with one net open beside a fakeram
+macro. rbt_ingress and rbt_buf_data do not route under these
 constraints (known issues). `make pnr`, the equivalence checks and the
 netlist test run outside the per-landing CI.
 
