@@ -69,19 +69,16 @@ export PLACE_DENSITY     = 0.55
 # difference between the parasitics of global and detailed routing.
 export HOLD_SLACK_MARGIN = 10
 
-# The final timing takes its parasitics from the global routes. Extraction
-# refuses a layout with shorts, and the routes to the fakeram pins that lie
-# beside the macro's own M4 power stripes leave some.
-override export RCX_RULES =
-
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
 # The reset is timed from the clock tree on, once placement has buffered it.
-# The port delays move to a register clock pin once the tree is built, and
-# the sign-off figures are written after the final report.
+# The port delays move to a register clock pin once the tree is built, the
+# macro pins are opened to wires on their own track only before global
+# routing, and the sign-off figures are written after the final report.
 export PRE_CTS_TCL           = $(SYN_DIR)/pnr_reset.tcl
 export POST_CTS_TCL          = $(SYN_DIR)/pnr_port_clock.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/pnr_macro_access.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
 
 # Timing is repaired after global routing only. The repair at the clock tree
