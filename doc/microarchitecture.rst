@@ -1091,11 +1091,17 @@ counts, wire length and power) are printed by ``make pnr``, and each routed
 netlist is proved equal to its RTL by ``make equiv``, with the macros
 compared at their pins.
 
-The fakeram views place their M4 signal pins 24 nm from the macro's own M4
-power stripes, so the router leaves spacing violations at the macro pins.
-The report counts the violations within the 2 um macro halo apart from the
-rest. The final timing takes its parasitics from the global routes, because
-extraction refuses a layout with shorts.
+The fakeram views place every signal pin on M4 at the macro edge. On the
+register file macros a pin is a 24 nm square that ends 24 nm short of the
+macro's own M4 power stripes. A via from M5 onto such a pin leaves too
+little M4 for the minimum area rule, and the router then extends the pin
+into the macro, against the stripes and the macro obstruction. Before
+global routing, syn/pnr_macro_access.tcl therefore obstructs the cut layer
+above each macro signal pin (V4), so that every pin is entered by an M4
+wire on its own track from outside the macro, as the router already does
+for pins that face open standard cell area. The obstructions only add to the rules that the router checks. The report
+counts the violations within the 2 um macro halo apart from the rest. The
+final timing takes its parasitics from extraction with the platform rules.
 
 4.5 Timing
 ----------

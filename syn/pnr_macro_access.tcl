@@ -2,7 +2,7 @@
 # pnr_macro_access.tcl : macro pins entered along their own track
 # ============================================================================
 
-# The fakeram signal pins are 24 nm squares on M4 at the macro edge. A via
+# The fakeram signal pins are short M4 stubs at the macro edge. A via
 # dropped onto one from M5 leaves too little M4 for the minimum area, and
 # the router then patches the pin inward, against the macro's M4 power
 # stripes and its obstruction. The cut layer above each signal pin is
