@@ -1096,12 +1096,15 @@ register file macros a pin is a 24 nm square that ends 24 nm short of the
 macro's own M4 power stripes. A via from M5 onto such a pin leaves too
 little M4 for the minimum area rule, and the router then extends the pin
 into the macro, against the stripes and the macro obstruction. Before
-global routing, syn/pnr_macro_access.tcl therefore obstructs the cut layer
-above each macro signal pin (V4), so that every pin is entered by an M4
-wire on its own track from outside the macro, as the router already does
-for pins that face open standard cell area. The obstructions only add to the rules that the router checks. The report
-counts the violations within the 2 um macro halo apart from the rest. The
-final timing takes its parasitics from extraction with the platform rules.
+global routing, syn/pnr_macro_access.tcl therefore obstructs the via (V4)
+on each M5 track that would overlap or abut a macro signal pin, so that
+every pin is entered by an M4 wire on its own track from outside the
+macro, as the router already does for pins that face open standard cell
+area. Each obstruction is a line 2 nm wide on the track, which leaves a via
+on the next track outside the pin at the full cut spacing. The obstructions
+only add to the rules that the router checks. The report counts the
+violations within the 2 um macro halo apart from the rest. The final timing
+takes its parasitics from extraction with the platform rules.
 
 4.5 Timing
 ----------
