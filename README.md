@@ -193,28 +193,30 @@ rbt_buffer are laid out at reduced size from the same config and
 constraints, by one of the eight port schedulers (rbt_sched_port) and by the
 cell store with its 32 data macros (rbt_buf_data), because a whole run of
 either was estimated at well over an hour (doc/microarchitecture.rst,
-section 4.4). Final timing uses global-route parasitics, because extraction
-refuses the shorts left at fakeram pins. The figures below are from
-`make pnr` and `make pnr-report` on this tree, power at the slow corner.
+section 4.4). Before global routing, the via on each M5 track over a macro
+signal pin is obstructed, so that every fakeram pin is entered by an M4
+wire from outside the macro rather than by a via that would need metal
+inside it. Final timing uses parasitics extracted with the platform rules.
+The figures below are from `make pnr` and `make pnr-report` on this tree,
+power at the slow corner. The rows of rbt_ingress and rbt_buf_data are from
+an earlier tree, without the macro pin obstructions.
 
 | Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbt_regs | 435.9 / 0 | 634.1 | 25.6 | 10.0 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | proved |
-| rbt_frer | -125.3 / -2,162 | 311.4 | 30.1 | 10.0 | 0 | 2,493 (2,481) | 90,404 / 92,982 | 40.9 % | 47,212 / 94 | 426,662 | 180.0 | proved |
-| rbt_psfp | 58.6 / 0 | 474.5 | 24.3 | 9.9 | 0 | 7,344 (7,344) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 880,023 | 203.0 | proved |
-| rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
-| rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
+| rbt_regs | 440.5 / 0 | 642.2 | 24.0 | 9.3 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | proved |
+| rbt_frer | -78.2 / -1,268 | 342.7 | 21.6 | 8.9 | 0 | 0 (0) | 90,404 / 92,982 | 40.9 % | 47,212 / 94 | 426,922 | 180.0 | proved |
+| rbt_psfp | 99.1 / 0 | 503.9 | 24.8 | 7.0 | 0 | 0 (0) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 879,064 | 203.0 | proved |
+| rbt_edit | 278.7 / 0 | 548.2 | 20.5 | 6.4 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.2 | proved |
+| rbt_admit | 155.6 / 0 | 463.6 | 40.7 | 8.9 | 0 | 0 (0) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,907 | 80.2 | proved |
 | rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
-| rbt_sched_port | 55.8 / 0 | 445.0 | 34.3 | 10.0 | 0 | 410 (410) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,488 | 31.8 | proved |
+| rbt_sched_port | 64.6 / 0 | 491.7 | 30.6 | 9.1 | 0 | 0 (0) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,533 | 31.7 | proved |
 | rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
 
-rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
-rbt_sched_port have positive setup and hold slack at both corners and every
-net routed, and miss on router violations, nearly all within the 2 um halo
-of the fakeram macros. rbt_frer routes every net but misses setup at the
-slow corner on the combinational path from its meter verdict input to its
-event output. rbt_ingress and rbt_buf_data do not route under these
-constraints (known issues). The synthesized netlist of the whole block
+rbt_regs, rbt_edit, rbt_psfp, rbt_admit and rbt_sched_port meet every
+layout target. rbt_frer routes every net without a router violation but
+misses setup at the slow corner on the combinational path from its meter
+verdict input to its event output. rbt_ingress and rbt_buf_data do not
+route under these constraints (known issues). The synthesized netlist of the whole block
 (`make synth`) was last run through `make netlist-test` on an earlier tree,
 where it passed `smoke` and left reset with every control output known, and
 that test has not been rerun on this tree. `make pnr`, the equivalence checks
