@@ -2,10 +2,18 @@
 # ============================================================================
 # equiv.sh : proves one routed unit netlist equal to its RTL
 # ============================================================================
-# Usage: equiv.sh UNIT LIST NETLIST STAGES OUT LIB...
+# Usage: equiv.sh [-G NAME=VALUE]... UNIT LIST NETLIST STAGES OUT LIB...
 # Exits with the exit code of eqcheck, so that only a proof passes.
 
 set -euo pipefail
+
+# Parameters of the unit, as its synthesis was given them
+parameters=()
+while [ "${1:-}" = "-G" ]; do
+  parameters+=(-G "$2")
+  shift 2
+done
+
 unit=$1 list=$2 netlist=$3 stages=$4 out=$5
 shift 5
 libs=("$@")
@@ -21,7 +29,8 @@ mkdir -p "$out/in"
 out=$(realpath "$out")
 
 # Unit list: the ASAP7 file list with absolute paths, without the top-level
-# parameters, because a unit alone keeps its own defaults.
+# parameters, because a unit alone keeps its own defaults or takes those
+# given with -G.
 rtl=$(dirname "$(realpath "$list")")
 while read -r word rest; do
   case "$word" in
@@ -50,7 +59,7 @@ lib_options=()
 for lib in "${libs[@]}"; do
   lib_options+=(--lib "$out/in/$(basename "$lib" .gz)")
 done
-gatesyn ref --top "$unit" "${lib_options[@]}" -F "$out/in/unit.f" \
+gatesyn ref --top "$unit" "${parameters[@]}" "${lib_options[@]}" -F "$out/in/unit.f" \
   -o "$out/in/reference.v" --findings "$out/in/findings.txt"
 
 # The findings decide how an x of the reference counts.

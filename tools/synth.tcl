@@ -2,11 +2,12 @@
 # synth.tcl : full-size synthesis at the slow corner
 # ============================================================================
 # Words: -list F -sdc F -out DIR -threads N -libs {..} -lefs {..} -dont_use {..}
-# -units {..}, -top NAME, -stages DIR and, for trials only, -memory_limit BITS.
+# -units {..}, -top NAME, -params {NAME=VALUE ..}, -stages DIR and, for trials
+# only, -memory_limit BITS.
 # Liberty files are read in the order given, so the macros must come last.
 
 array set opt {-threads 1 -lefs {} -dont_use {} -memory_limit {} -units {} -path_scan 20000 -top rbt_top
-               -stages {}}
+               -stages {} -params {}}
 array set opt $argv
 foreach key {-list -sdc -out -libs} {
   if {![info exists opt($key)]} {
@@ -78,7 +79,14 @@ if {[llength $opt(-units)]} {
   set_keep_hierarchy -in_place $opt(-units)
 }
 
+# Parameters of a unit laid out at one of its instance settings
 read_rtl -top $opt(-top)
+foreach parameter $opt(-params) {
+  if {![regexp {^[A-Za-z_][A-Za-z0-9_]*=\S+$} $parameter]} {
+    error "synth.tcl: -params takes NAME=VALUE words, not '$parameter'"
+  }
+  read_rtl -parameter $parameter
+}
 read_list $opt(-list)
 link_design $opt(-top)
 read_sdc $opt(-sdc)
