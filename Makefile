@@ -366,15 +366,40 @@ synth-unit:
 # The block is laid out unit by unit, smallest first, each from its own
 # synthesis with the unit constraints, through the stock OpenROAD flow and
 # syn/config.mk. Layouts run one after another with NUM_CORES each. The two
-# largest units are laid out at reduced size: rbt_sched by one of its eight
-# port schedulers, rbt_buffer by its cell store with the 32 data macros.
-# UNIT=rbt_sched or UNIT=rbt_buffer lays out the whole unit.
+# largest units are laid out module by module: every module that rbt_sched
+# or rbt_buffer instantiates is laid out once for each set of parameters it
+# is instantiated with. UNIT=rbt_sched or UNIT=rbt_buffer lays out the whole
+# unit.
 PNR_DIR   := $(BUILD)/pnr
-PNR_UNITS := rbt_regs rbt_frer rbt_psfp rbt_edit rbt_admit rbt_ingress rbt_sched_port rbt_buf_data
+PNR_WHOLE := rbt_regs rbt_frer rbt_psfp rbt_edit rbt_admit rbt_ingress
+PNR_SCHED := rbt_sched_time rbt_sched_regs rbt_sched_port rbt_sched_port_1g
+PNR_BUF   := rbt_buf_regs rbt_buf_admit rbt_buf_meta rbt_buf_cells rbt_buf_wr rbt_buf_enq \
+             rbt_buf_arb rbt_buf_desc rbt_buf_queue rbt_buf_release rbt_buf_data \
+             rbt_buf_rd_1g rbt_buf_rd_10g
+PNR_UNITS := $(PNR_WHOLE) $(PNR_SCHED) $(PNR_BUF)
 PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))
 NUM_CORES ?= 4
-PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
-             FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
+
+# Layouts named apart from their module, with the module parameters of the
+# instances they stand for. Any other layout is its module at its defaults,
+# which for rbt_sched_port are those of a 10 Gb/s port.
+PNR_TOP_rbt_sched_port_1g    := rbt_sched_port
+PNR_PARAMS_rbt_sched_port_1g := FAST=0
+PNR_TOP_rbt_buf_meta         := rbt_ram_1r1w
+PNR_PARAMS_rbt_buf_meta      := DEPTH=2048 WIDTH=40 STAGE=0
+PNR_TOP_rbt_buf_desc         := rbt_ram_1r1w
+PNR_PARAMS_rbt_buf_desc      := DEPTH=2048 WIDTH=111 STAGE=1
+PNR_PARAMS_rbt_buf_arb       := N=16
+PNR_TOP_rbt_buf_rd_1g        := rbt_buf_rd
+PNR_PARAMS_rbt_buf_rd_1g     := FAST=0
+PNR_TOP_rbt_buf_rd_10g       := rbt_buf_rd
+PNR_PARAMS_rbt_buf_rd_10g    := FAST=1
+
+PNR_TOP     = $(or $(PNR_TOP_$(PNR_UNIT)),$(PNR_UNIT))
+PNR_PARAMS  = $(PNR_PARAMS_$(PNR_UNIT))
+PNR_NETLIST = $(PNR_DIR)/$(PNR_UNIT)/synth/$(PNR_TOP).v
+PNR_FLOW    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(ROOT)/syn/config.mk \
+              FLOW_HOME=$(FLOW_HOME) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(NUM_CORES)
 
 pnr:
 	@status=0; \
@@ -392,22 +417,25 @@ pnr-report:
 	$(MAKE) --no-print-directory equiv-report || status=1; \
 	exit $$status
 
-# Synthesis keeps its inner stages for the equivalence check.
+# Synthesis keeps its inner stages for the equivalence check. The flow takes
+# the netlist of this build folder by name, so that no other build is read.
+# Each step writes its wall time to times.txt.
 .PHONY: pnr-unit
 pnr-unit:
 	@test -n "$(PNR_UNIT)" || { echo "pnr-unit needs PNR_UNIT"; exit 2; }
 	@rm -rf $(PNR_DIR)/$(PNR_UNIT); mkdir -p $(PNR_DIR)/$(PNR_UNIT)/synth
-	@echo "---- $(PNR_UNIT): synthesis"; start=$$(date +%s); \
+	@echo "---- $(PNR_UNIT): synthesis of $(PNR_TOP) $(PNR_PARAMS)"; start=$$(date +%s); \
 	$(SYNTH_RUN) -list $(ROOT)/rtl/rbt_asap7.f -sdc $(ROOT)/syn/rbt_unit.sdc \
 	  -out $(PNR_DIR)/$(PNR_UNIT)/synth -threads $(NUM_CORES) -libs "$(LIB_SLOW) $(LIB_MACROS)" \
-	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" -top $(PNR_UNIT) \
+	  -lefs "$(SYNTH_LEFS)" -dont_use "$(DONT_USE)" -top $(PNR_TOP) $(if $(PNR_PARAMS),-params "$(PNR_PARAMS)") \
 	  -stages $(PNR_DIR)/$(PNR_UNIT)/synth/stages > $(PNR_DIR)/$(PNR_UNIT)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$(PNR_UNIT)/synth/synth.log; exit 1; }; \
-	echo "synthesis $$(( $$(date +%s) - start )) s"
+	test -f $(PNR_NETLIST) || { echo "no netlist $(PNR_NETLIST)"; exit 1; }; \
+	echo "synthesis $$(( $$(date +%s) - start )) s" | tee $(PNR_DIR)/$(PNR_UNIT)/times.txt
 	@echo "---- $(PNR_UNIT): layout"; start=$$(date +%s); \
-	$(PNR_FLOW) RBT_UNIT=$(PNR_UNIT) WORK_HOME=$(PNR_DIR)/$(PNR_UNIT) \
-	  > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1; rc=$$?; \
-	echo "layout $$(( $$(date +%s) - start )) s, exit $$rc"; \
+	$(PNR_FLOW) RBT_UNIT=$(PNR_UNIT) RBT_TOP=$(PNR_TOP) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+	  WORK_HOME=$(PNR_DIR)/$(PNR_UNIT) > $(PNR_DIR)/$(PNR_UNIT)/flow.log 2>&1; rc=$$?; \
+	echo "layout $$(( $$(date +%s) - start )) s, exit $$rc" | tee -a $(PNR_DIR)/$(PNR_UNIT)/times.txt; \
 	[ $$rc -eq 0 ] || { tail -n 30 $(PNR_DIR)/$(PNR_UNIT)/flow.log; exit 1; }
 	@$(MAKE) --no-print-directory equiv-unit PNR_UNIT=$(PNR_UNIT)
 
@@ -430,7 +458,7 @@ equiv:
 equiv-unit:
 	@test -n "$(PNR_UNIT)" || { echo "equiv-unit needs PNR_UNIT"; exit 2; }
 	@dir=$(PNR_DIR)/$(PNR_UNIT); start=$$(date +%s); \
-	$(EQUIV_RUN) $(PNR_UNIT) $(ROOT)/rtl/rbt_asap7.f \
+	$(EQUIV_RUN) $(addprefix -G ,$(PNR_PARAMS)) $(PNR_TOP) $(ROOT)/rtl/rbt_asap7.f \
 	  $$dir/results/asap7/$(PNR_UNIT)/base/6_final.v $$dir/synth/stages $$dir/equiv \
 	  $(EQUIV_LIBS) > $$dir/equiv.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ]; then result=proved; else result="not proved (exit $$rc)"; fi; \

@@ -5,20 +5,28 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 # The block is laid out one unit at a time, each from its own netlist of
-# synthesis with the unit constraints. make pnr names the unit.
+# synthesis with the unit constraints. make pnr names the layout (RBT_UNIT),
+# which is also the name of its work folder, and its top module (RBT_TOP),
+# which differs where one module is laid out at several parameter settings.
 RBT_UNIT ?= rbt_regs
+RBT_TOP  ?= $(RBT_UNIT)
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(RBT_UNIT)
+export DESIGN_NAME     = $(RBT_TOP)
 export DESIGN_NICKNAME = $(RBT_UNIT)
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-# The flow starts from the netlist that make pnr synthesizes for the unit.
-export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/pnr/$(RBT_UNIT)/synth/$(RBT_UNIT).v)
-export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
-export SDC_FILE             = $(SYN_DIR)/rbt_unit.sdc
+# The flow starts from the netlist that make pnr synthesizes for the unit in
+# its own build folder, and make pnr names it. There is no default, so that
+# no netlist of another build folder is laid out by mistake.
+ifndef SYNTH_NETLIST_FILES
+$(error SYNTH_NETLIST_FILES must name the netlist of the unit, as make pnr does)
+endif
+export SYNTH_NETLIST_FILES
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(SYN_DIR)/rbt_unit.sdc
 
 # ----------------------------------------------------------------------------
 # Macros

@@ -6,8 +6,8 @@
 
 Usage: pnr_report.py PNR_DIR UNIT...
 
-A missing report or a line that cannot be read fails the run, and so does a
-layout that misses a target.
+Every layout named gets a row. A missing report or a line that cannot be
+read fails the run, and so does a layout that misses a target.
 """
 
 import re
@@ -48,6 +48,7 @@ COLUMNS = [
     ("macros", "macros", "{}"),
     ("wire_length_um", "wire um", "{:.0f}"),
     ("power_mw", "power mW", "{:.1f}"),
+    ("wall_s", "time s", "{}"),
 ]
 
 
@@ -102,6 +103,18 @@ def power_mw(path):
     raise ReportError(f"{path}: no total power line")
 
 
+def wall_seconds(path):
+    # Seconds of synthesis and layout, a dash for a layout run without them
+    if not path.is_file():
+        return "-"
+    total = 0
+    for line in path.read_text().splitlines():
+        match = re.match(r"^(synthesis|layout) (\d+) s", line)
+        if match:
+            total += int(match.group(2))
+    return str(total)
+
+
 def unit_figures(pnr_dir, unit):
     reports = pnr_dir / unit / "reports" / "asap7" / unit / "base"
     figures = signoff(reports / "6_signoff.rpt")
@@ -110,6 +123,7 @@ def unit_figures(pnr_dir, unit):
         raise ReportError(f"{reports}: router report and sign-off count differ")
     figures["power_mw"] = power_mw(reports / "6_signoff_power.rpt")
     figures["unit"] = unit
+    figures["wall_s"] = wall_seconds(pnr_dir / unit / "times.txt")
     return figures
 
 
@@ -132,14 +146,18 @@ def main(argv):
         return 2
     pnr_dir = Path(argv[1])
     rows = []
+    table = []
     failed = []
     for unit in argv[2:]:
         try:
-            rows.append(unit_figures(pnr_dir, unit))
+            row = unit_figures(pnr_dir, unit)
         except ReportError as error:
             failed.append(f"{unit}: {error}")
+            table.append([unit, "no figures"] + [""] * (len(COLUMNS) - 2))
+            continue
+        rows.append(row)
+        table.append([form.format(row[key]) for key, _, form in COLUMNS])
 
-    table = [[form.format(row[key]) for key, _, form in COLUMNS] for row in rows]
     widths = [max([len(title), 9] + [len(cells[index]) for cells in table])
               for index, (_, title, _) in enumerate(COLUMNS)]
     print("  ".join(title.rjust(width) for (_, title, _), width in zip(COLUMNS, widths)))
