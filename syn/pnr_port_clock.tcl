@@ -46,11 +46,14 @@ foreach entry $sampled {
     set best $distance
   }
 }
-# Where every sampled name has brackets, the other pins are searched too.
+# Where every sampled name has brackets, every pin is searched, and a name
+# with brackets is taken if it finds its own pin again. A small unit (an
+# arbiter of four registers) has only bus bits.
 if {$reference eq ""} {
   foreach pin $candidates {
     set name [get_full_name $pin]
-    if {[regexp {[][*?\\]} $name]} {
+    set found [get_pins -quiet $name]
+    if {[llength $found] != 1 || [get_full_name [lindex $found 0]] ne $name} {
       continue
     }
     set distance [expr {abs([get_property $pin arrival_max_rise] - $mean)}]
