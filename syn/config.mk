@@ -63,10 +63,14 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # wide read and write buses. The cell store of the buffer alone is mostly
 # macro area and is set higher, at 45%. rbt_ingress is set at 35%, because
 # at 40% global routing stopped on congestion after the timing repair.
-RBT_UTILIZATION_rbt_buffer   = 30
-RBT_UTILIZATION_rbt_sched    = 35
-RBT_UTILIZATION_rbt_buf_data = 45
-RBT_UTILIZATION_rbt_ingress  = 35
+# The scheduler registers drive the settings of all eight ports on 23,388
+# pins, which a core of its cell area at 40% cannot hold on its edges. Its
+# core is sized by its pins instead, at 1% utilization.
+RBT_UTILIZATION_rbt_buffer     = 30
+RBT_UTILIZATION_rbt_sched      = 35
+RBT_UTILIZATION_rbt_buf_data   = 45
+RBT_UTILIZATION_rbt_ingress    = 35
+RBT_UTILIZATION_rbt_sched_regs = 1
 
 export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
