@@ -1049,12 +1049,52 @@ macros of each unit are those in its own netlist, and they stay inside its
 layout.
 
 Six units are laid out whole. rbt_sched and rbt_buffer, each past 200,000
-cells, are laid out at reduced size from the same configuration and
+cells, are laid out module by module from the same configuration and
 constraints, because a whole run of either would take well over an hour on
-four cores, going by the run times of the smaller units. rbt_sched is represented by one of its eight equal port
-schedulers (rbt_sched_port, a 10 Gb/s port), and rbt_buffer by its cell
-store (rbt_buf_data, with the 32 data macros of 256 by 256 bits). ``make pnr UNIT=rbt_sched`` and ``UNIT=rbt_buffer`` lay out the
-whole units with the same settings.
+four cores, going by the run times of the smaller units. Every module that
+either unit instantiates is laid out once for each set of parameter values
+that its instances take, so each instance is represented by exactly one
+layout. A layout named apart from its module is synthesized with the
+parameters given, and its equivalence reference is built with the same
+ones. ``make pnr UNIT=rbt_sched`` and ``UNIT=rbt_buffer`` lay out the whole
+units with the same settings.
+
+The layouts of the two units are listed below. Parameters not given keep
+the module defaults, which are those of the full build.
+
+.. table:: Layouts of rbt_sched and rbt_buffer
+
+   =================  ===============  ==============================  ================================
+   Layout             Module           Parameters                      Instances
+   =================  ===============  ==============================  ================================
+   rbt_sched_time     rbt_sched_time   defaults                        u_sched/u_time
+   rbt_sched_regs     rbt_sched_regs   defaults                        u_sched/u_regs
+   rbt_sched_port     rbt_sched_port   defaults (FAST = 1)             g_port[0..1].u_port
+   rbt_sched_port_1g  rbt_sched_port   FAST = 0                        g_port[2..7].u_port
+   rbt_buf_regs       rbt_buf_regs     defaults                        u_buffer/u_regs
+   rbt_buf_admit      rbt_buf_admit    defaults                        u_buffer/u_admit
+   rbt_buf_meta       rbt_ram_1r1w     DEPTH = 2048, WIDTH = 40,       u_buffer/u_meta
+                                       STAGE = 0
+   rbt_buf_cells      rbt_buf_cells    defaults                        u_buffer/u_cells
+   rbt_buf_wr         rbt_buf_wr       defaults                        u_buffer/g_wr[0..7].u_wr
+   rbt_buf_enq        rbt_buf_enq      defaults                        u_buffer/u_enq
+   rbt_buf_arb        rbt_buf_arb      N = 16                          u_buffer/u_desc_arb,
+                                                                       u_buffer/u_link_arb
+   rbt_buf_desc       rbt_ram_1r1w     DEPTH = 2048, WIDTH = 111,      u_buffer/u_desc
+                                       STAGE = 1
+   rbt_buf_queue      rbt_buf_queue    defaults                        u_buffer/u_queue
+   rbt_buf_release    rbt_buf_release  defaults                        u_buffer/u_release
+   rbt_buf_data       rbt_buf_data     defaults                        u_buffer/u_data
+   rbt_buf_rd_1g      rbt_buf_rd       FAST = 0                        u_buffer/g_rd[2..7,10..15].u_rd
+   rbt_buf_rd_10g     rbt_buf_rd       FAST = 1                        u_buffer/g_rd[0,1,8,9].u_rd
+   =================  ===============  ==============================  ================================
+
+The logic that rbt_sched and rbt_buffer hold outside these modules is in no
+layout of ``make pnr`` and is laid out only in a run of the whole unit. In
+rbt_sched this is the list summary register for admission and the shaped
+class map. In rbt_buffer it is the cut-through progress of each ingress
+port, the drop verdict for the readers, and the selects of the descriptor
+and link lookups with the written flags.
 
 The floorplan is a square core. Its utilization is 40%, which includes the
 macro area. The cell store is mostly macro area and is set to 45%, and the
@@ -1063,7 +1103,9 @@ and write buses in their macro channels. The flow's macro placer places the
 macros with a halo of 2 um.
 
 A unit port faces another unit inside the block, so the output cone of one
-unit and the input cone of the other share one period. The input cone is
+unit and the input cone of the other share one period. The modules of
+rbt_sched and rbt_buffer take the same constraints at their own ports, as
+if each were a unit. The input cone is
 given half of the period and the output cone the other half, so two units
 that each meet their own constraints also meet the path between them. A
 combinational path from an input to an output passes through the unit
