@@ -65,12 +65,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # at 40% global routing stopped on congestion after the timing repair.
 # The scheduler registers drive the settings of all eight ports on 23,388
 # pins, which a core of its cell area at 40% cannot hold on its edges. Its
-# core is sized by its pins instead, at 1% utilization.
+# pins take every track of M4, M5 and M7, and its core is set at 8% to give
+# them room. At 1% on two layers the die grew to 685 um a side and setup
+# missed by 951 ps on the wires from the edges to the read data register.
+# Pins on every M6 track left a short between two neighbours.
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45
 RBT_UTILIZATION_rbt_ingress    = 35
-RBT_UTILIZATION_rbt_sched_regs = 1
+RBT_UTILIZATION_rbt_sched_regs = 8
+
+ifeq ($(RBT_UNIT),rbt_sched_regs)
+export IO_PLACER_H     = M4
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
