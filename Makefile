@@ -363,9 +363,9 @@ synth-unit:
 # ----------------------------------------------------------------------------
 # Layout
 # ----------------------------------------------------------------------------
-# The block is laid out unit by unit, smallest first, each from its own
-# synthesis with the unit constraints, through the stock OpenROAD flow and
-# syn/config.mk. Layouts run one after another with NUM_CORES each. The two
+# The block is laid out unit by unit, each from its own synthesis with the
+# unit constraints, through the stock OpenROAD flow and syn/config.mk.
+# Layouts run one after another with NUM_CORES each. The two
 # largest units are laid out module by module: every module that rbt_sched
 # or rbt_buffer instantiates is laid out once for each set of parameters it
 # is instantiated with. UNIT=rbt_sched or UNIT=rbt_buffer lays out the whole

@@ -1099,8 +1099,10 @@ and link lookups with the written flags.
 The floorplan is a square core. Its utilization is 40%, which includes the
 macro area. The cell store is mostly macro area and is set to 45%, and the
 whole rbt_buffer and rbt_sched are set lower (30% and 35%) for the wide read
-and write buses in their macro channels. The flow's macro placer places the
-macros with a halo of 2 um.
+and write buses in their macro channels. The scheduler registers
+(rbt_sched_regs) have 23,388 pins, which take every routing track of M4, M5
+and M7 on the die edge, and the core is set at 8% so that its edges hold
+them. The flow's macro placer places the macros with a halo of 2 um.
 
 A unit port faces another unit inside the block, so the output cone of one
 unit and the input cone of the other share one period. The modules of

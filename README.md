@@ -80,9 +80,10 @@ one runs.
 ## Release status
 
 This tree is not a release. It has every feature, but setup at 480 MHz is
-not met in synthesis, two units do not route and one misses setup in
-layout, four layouts keep router violations at the macro pins, and faults
-found by review, tests and analysis are still open (known issues below).
+not met in synthesis, three layouts do not route and two miss setup, nine
+layouts keep router violations at the macro pins, part of the scheduler and
+buffer logic is in no layout, and faults found by review, tests and
+analysis are still open (known issues below).
 
 ## Measured results
 
@@ -189,13 +190,24 @@ The unit constraints give the input cone and the output cone of a unit half
 of the period each, so the paths between two units are bounded by their two
 layouts, and a combinational path from an input to an output keeps 40% of
 the period inside its unit. Six units are laid out whole. rbt_sched and
-rbt_buffer are laid out at reduced size from the same config and
-constraints, by one of the eight port schedulers (rbt_sched_port) and by the
-cell store with its 32 data macros (rbt_buf_data), because a whole run of
-either was estimated at well over an hour (doc/microarchitecture.rst,
-section 4.4). Final timing uses global-route parasitics, because extraction
-refuses the shorts left at fakeram pins. The figures below are from
-`make pnr` and `make pnr-report` on this tree, power at the slow corner.
+rbt_buffer, whose whole runs were estimated at well over an hour, are laid
+out module by module from the same config and constraints. Every module
+that either instantiates is laid out once for each set of parameters that
+its instances take, and each module port is constrained as a unit port.
+The port scheduler and the buffer reader are laid out for a 10 Gb/s port
+(FAST = 1, layouts rbt_sched_port and rbt_buf_rd_10g) and for a 1 Gb/s port
+(FAST = 0, rbt_sched_port_1g and rbt_buf_rd_1g). The two RAM wrappers of the
+buffer are laid out as rbt_buf_meta (2,048 words of 40 bits) and
+rbt_buf_desc (2,048 words of 111 bits, staged), the lookup arbiter
+rbt_buf_arb at 16 requesters, and every other module under its own name at
+its defaults. doc/microarchitecture.rst, section 4.4, lists the instances
+that each layout stands for. The logic of rbt_sched and rbt_buffer outside
+these modules is in no layout (known issues). Final timing uses global-route
+parasitics, because extraction refuses the shorts left at fakeram pins. The
+figures below are from `make pnr` and `make pnr-report`, power at the slow
+corner. The rows of the six whole units, rbt_sched_port and rbt_buf_data
+were measured before the module layouts were added, and the other rows on
+this tree.
 
 | Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -205,8 +217,23 @@ refuses the shorts left at fakeram pins. The figures below are from
 | rbt_edit | 271.5 / 0 | 527.4 | 24.5 | 10.0 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.3 | proved |
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
 | rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
+| rbt_sched_time | 60.0 / 0 | 544.3 | 25.6 | 11.2 | 0 | 0 (0) | 185 / 317 | 52.3 % | 865 / 0 | 1,721 | 0.1 | proved |
+| rbt_sched_regs | 139.1 / 0 | 540.4 | 29.4 | 10.1 | 0 | 0 (0) | 58,030 / 60,041 | 11.9 % | 63,144 / 0 | 666,766 | 6.2 | proved |
 | rbt_sched_port | 55.8 / 0 | 445.0 | 34.3 | 10.0 | 0 | 410 (410) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,488 | 31.8 | proved |
+| rbt_sched_port_1g | 82.1 / 0 | 456.5 | 20.6 | 10.0 | 0 | 549 (547) | 25,420 / 26,787 | 43.0 % | 64,211 / 7 | 374,993 | 31.8 | proved |
+| rbt_buf_regs | 129.1 / 0 | 471.8 | 31.1 | 10.0 | 0 | 0 (0) | 4,830 / 5,427 | 44.8 % | 16,393 / 0 | 76,236 | 2.1 | proved |
+| rbt_buf_admit | 97.9 / 0 | 558.3 | 20.4 | 10.0 | 0 | 0 (0) | 4,752 / 5,340 | 45.2 % | 15,343 / 0 | 48,277 | 6.7 | proved |
+| rbt_buf_meta | 515.4 / 0 | 698.8 | 51.6 | 29.9 | 0 | 1,977 (1,973) | 11,351 / 12,272 | 41.3 % | 2,365 / 16 | 78,231 | 43.8 | proved |
+| rbt_buf_cells | 52.1 / 0 | 409.1 | 30.8 | 10.3 | 0 | 1,067 (1,063) | 12,088 / 13,019 | 41.4 % | 4,533 / 16 | 51,557 | 44.4 | proved |
+| rbt_buf_wr | 451.3 / 0 | 639.2 | 30.0 | 10.2 | 0 | 0 (0) | 3,345 / 3,837 | 43.0 % | 10,228 / 0 | 32,843 | 1.8 | proved |
+| rbt_buf_enq | 157.3 / 0 | 485.1 | 26.5 | 10.1 | 0 | 0 (0) | 184 / 315 | 62.9 % | 1,169 / 0 | 3,184 | 0.1 | proved |
+| rbt_buf_arb | 31.7 / 0 | 425.5 | 47.6 | 21.0 | 0 | 0 (0) | 58 / 140 | 51.1 % | 325 / 0 | 894 | 0.0 | proved |
+| rbt_buf_desc | 566.3 / 0 | 681.4 | 25.0 | 10.1 | 0 | 4,442 (4,437) | 23,478 / 24,781 | 41.0 % | 5,850 / 32 | 167,749 | 88.3 | proved |
+| rbt_buf_queue | not routed | | | | | 3,615 left (3,596 at macros) | | | | | | not run |
+| rbt_buf_release | -68.5 / -893 | 328.8 | 52.1 | 20.2 | 0 | 2,343 (2,328) | 28,249 / 29,679 | 42.5 % | 26,082 / 32 | 236,530 | 91.6 | proved |
 | rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
+| rbt_buf_rd_1g | 109.4 / 0 | 447.9 | 31.5 | 10.0 | 0 | 0 (0) | 1,944 / 2,330 | 46.2 % | 6,773 / 0 | 23,362 | 1.8 | proved |
+| rbt_buf_rd_10g | 73.1 / 0 | 429.8 | 28.2 | 10.1 | 0 | 0 (0) | 1,946 / 2,332 | 45.8 % | 6,690 / 0 | 23,245 | 1.8 | proved |
 
 rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
 rbt_sched_port have positive setup and hold slack at both corners and every
@@ -214,10 +241,26 @@ net routed, and miss on router violations, nearly all within the 2 um halo
 of the fakeram macros. rbt_frer routes every net but misses setup at the
 slow corner on the combinational path from its meter verdict input to its
 event output. rbt_ingress and rbt_buf_data do not route under these
-constraints (known issues). The synthesized netlist of the whole block
-(`make synth`) was last run through `make netlist-test` on an earlier tree,
-where it passed `smoke` and left reset with every control output known, and
-that test has not been rerun on this tree. `make pnr`, the equivalence checks
+constraints (known issues).
+
+Of the module layouts of rbt_sched and rbt_buffer, rbt_sched_time,
+rbt_sched_regs, rbt_buf_regs, rbt_buf_admit, rbt_buf_wr, rbt_buf_enq,
+rbt_buf_arb and both buffer readers meet every layout target.
+rbt_sched_port_1g, rbt_buf_meta, rbt_buf_cells and rbt_buf_desc have
+positive setup and hold slack at both corners and every net routed, and
+miss on router violations, nearly all within the macro halo. rbt_buf_release
+also misses setup at the slow corner, on the combinational path from the
+done requests of the readers to their grants, and rbt_buf_queue does not
+route (known issues). rbt_sched_regs is laid out on a core sized for its
+23,388 pins, with pins on every track of three metal layers. The fifteen
+module layouts other than rbt_sched_port and rbt_buf_data took 3,301 s in
+all on two cores (synthesis, layout and equivalence check, of which 1,496 s
+for rbt_buf_queue), as `make pnr` printed them.
+
+The synthesized netlist of the whole block (`make synth`) was last run
+through `make netlist-test` on an earlier tree, where it passed `smoke` and
+left reset with every control output known, and that test has not been
+rerun on this tree. `make pnr`, the equivalence checks
 and the netlist test run outside the per-landing CI.
 
 ## Known issues
@@ -229,7 +272,10 @@ test covers the issue yet.
 |---|---|
 | - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
+| - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data does not route either: global routing stops on congestion in two runs, while a run under the earlier constraints, which gave a feedthrough path no room, routed with 0 violations and missed setup by 554.8 ps on the write grant path from i_wr_req to o_wr_grant. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. Layout timing is taken on global-route parasitics. |
+| - | Of the fifteen module layouts of rbt_sched and rbt_buffer other than rbt_sched_port and rbt_buf_data, six miss their targets. rbt_buf_queue does not route: detailed routing leaves 3,615 violations, 3,596 of them within 2 um of its 32 register file macros, and unrouted nets, so the flow stops with no figures and no equivalence check. rbt_buf_release misses setup at the slow corner by 68.5 ps (total -893 ps) on the combinational path from i_done_req[14] to o_done_grant[15] through its done arbiter, which in the buffer runs from the done request register of a reader (rbt_buf_rd) back to the done grant input of a reader. rbt_sched_port_1g, rbt_buf_meta, rbt_buf_cells, rbt_buf_desc and rbt_buf_release keep router violations at the fakeram pins (547, 1,973, 1,063, 4,437 and 2,328), and 2, 4, 4, 5 and 15 violations away from the macros (end-of-line and corner spacing and dead ends on M2 and M3, cut spacing on V3 to V6) that are not yet analysed. |
+| - | The logic of rbt_sched and rbt_buffer outside their modules is in no layout of `make pnr`: the list summary register and the shaped class map of the scheduler, and the cut-through progress, the drop verdict for the readers, and the descriptor and link lookup selects with the written flags of the buffer. Only a whole run (`make pnr UNIT=rbt_sched`, `UNIT=rbt_buffer`) lays it out, and none has been made. |
+| - | On a combinational path from an input to an output of a layout, the input delay counts from the clock pin of the reference register, with its insertion delay, while the feedthrough limit at the output counts no clock delay. The path therefore keeps about the insertion delay less than the 40 % of the period that the constraints give it inside the unit. In rbt_buf_release the insertion delay is 457.8 ps at the slow corner, and the path from i_done_req[14] to o_done_grant[15] had 335.4 ps against the 793.2 ps intended (40 % less the 40 ps of uncertainty), and took 403.9 ps. |
 | - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
