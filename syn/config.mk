@@ -5,20 +5,28 @@
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 # The block is laid out one unit at a time, each from its own netlist of
-# synthesis with the unit constraints. make pnr names the unit.
+# synthesis with the unit constraints. make pnr names the layout (RBT_UNIT),
+# which is also the name of its work folder, and its top module (RBT_TOP),
+# which differs where one module is laid out at several parameter settings.
 RBT_UNIT ?= rbt_regs
+RBT_TOP  ?= $(RBT_UNIT)
 
 export PLATFORM        = asap7
-export DESIGN_NAME     = $(RBT_UNIT)
+export DESIGN_NAME     = $(RBT_TOP)
 export DESIGN_NICKNAME = $(RBT_UNIT)
 
 # ----------------------------------------------------------------------------
 # Sources
 # ----------------------------------------------------------------------------
-# The flow starts from the netlist that make pnr synthesizes for the unit.
-export SYNTH_NETLIST_FILES ?= $(abspath $(SYN_DIR)/../build/pnr/$(RBT_UNIT)/synth/$(RBT_UNIT).v)
-export VERILOG_FILES        = $(SYNTH_NETLIST_FILES)
-export SDC_FILE             = $(SYN_DIR)/rbt_unit.sdc
+# The flow starts from the netlist that make pnr synthesizes for the unit in
+# its own build folder, and make pnr names it. There is no default, so that
+# no netlist of another build folder is laid out by mistake.
+ifndef SYNTH_NETLIST_FILES
+$(error SYNTH_NETLIST_FILES must name the netlist of the unit, as make pnr does)
+endif
+export SYNTH_NETLIST_FILES
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE      = $(SYN_DIR)/rbt_unit.sdc
 
 # ----------------------------------------------------------------------------
 # Macros
@@ -55,10 +63,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # wide read and write buses. The cell store of the buffer alone is mostly
 # macro area and is set higher, at 45%. rbt_ingress is set at 35%, because
 # at 40% global routing stopped on congestion after the timing repair.
-RBT_UTILIZATION_rbt_buffer   = 30
-RBT_UTILIZATION_rbt_sched    = 35
-RBT_UTILIZATION_rbt_buf_data = 45
-RBT_UTILIZATION_rbt_ingress  = 35
+# The scheduler registers drive the settings of all eight ports on 23,388
+# pins, which a core of its cell area at 40% cannot hold on its edges. Its
+# pins take every track of M4, M5 and M7, and its core is set at 8% to give
+# them room. At 1% on two layers the die grew to 685 um a side and setup
+# missed by 951 ps on the wires from the edges to the read data register.
+# Pins on every M6 track left a short between two neighbours.
+RBT_UTILIZATION_rbt_buffer     = 30
+RBT_UTILIZATION_rbt_sched      = 35
+RBT_UTILIZATION_rbt_buf_data   = 45
+RBT_UTILIZATION_rbt_ingress    = 35
+RBT_UTILIZATION_rbt_sched_regs = 8
+
+ifeq ($(RBT_UNIT),rbt_sched_regs)
+export IO_PLACER_H     = M4
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
