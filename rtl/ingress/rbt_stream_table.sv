@@ -44,6 +44,7 @@ module rbt_stream_table
 
   localparam int unsigned TOTAL_WAYS = NUM_SUBTABLES * NUM_WAYS;
   localparam int unsigned SLOT_W = $clog2(TOTAL_WAYS);
+  localparam int unsigned ROW_W = NUM_WAYS * ENTRY_W;
 
   typedef enum logic [2:0] {
     ST_INIT,
@@ -165,17 +166,23 @@ module rbt_stream_table
   // verilator lint_on PINCONNECTEMPTY
 
   // --------------------------------------------------------------------------
-  // Bucket RAMs, one per sub-table and way
+  // Bucket RAMs, one per sub-table with the four ways side by side
   // --------------------------------------------------------------------------
   // The RAMs register their inputs, which fan out to many macros. Reads are
   // given from next-state values, so a read still returns its data in the
   // cycle after the lookup read stage. Writes reach the RAM one cycle after
   // they are given here, and no read of the written bank follows that closely.
-  logic                    rd_en_nxt;
-  logic [TABLE_ADDR_W-1:0] rd_addr_nxt[NUM_SUBTABLES];
-  logic [  TOTAL_WAYS-1:0] wr_en;
-  logic [TABLE_ADDR_W-1:0] wr_addr    [NUM_SUBTABLES] [NUM_WAYS];
-  logic [     ENTRY_W-1:0] wr_data    [NUM_SUBTABLES] [NUM_WAYS];
+  logic                     rd_en_nxt;
+  logic [ TABLE_ADDR_W-1:0] rd_addr_nxt[NUM_SUBTABLES];
+  logic [   TOTAL_WAYS-1:0] wr_en;
+  logic [ TABLE_ADDR_W-1:0] wr_addr    [NUM_SUBTABLES];
+  logic [      ENTRY_W-1:0] wr_data    [NUM_SUBTABLES] [NUM_WAYS];
+  logic [NUM_SUBTABLES-1:0] row_wr_en;
+  logic [        ROW_W-1:0] row_wr_data[NUM_SUBTABLES];
+  logic [        ROW_W-1:0] row_rd_data[NUM_SUBTABLES];
+  logic [        ROW_W-1:0] cmd_row_r  [NUM_SUBTABLES];
+  logic                     cmd_read_r;
+  logic                     cmd_data_r;
 
   assign copy_rd = (state_r == ST_COPY) && !lookup_read && (copy_rd_idx_r < (BUCKET_W + 1)'(NUM_BUCKETS));
   assign copy_rd_nxt = (state_nxt == ST_COPY) && !lookup_read_nxt &&
@@ -185,19 +192,27 @@ module rbt_stream_table
   always_comb begin
     for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
       rd_addr_nxt[sub] = lookup_addr_nxt[sub];
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        rd_data[sub][way] = row_rd_data[sub][way*ENTRY_W+:ENTRY_W];
+      end
     end
   end
 
   always_comb begin
     for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
+      wr_addr[sub] = {!active_r, copy_wr_idx_r};
+      unique case (state_r)
+        ST_INIT:  wr_addr[sub] = sweep_r;
+        ST_APPLY: wr_addr[sub] = {cmd_bank_r, dec_bucket_r};
+        default: begin
+        end
+      endcase
       for (int way = 0; way < NUM_WAYS; way++) begin
         wr_en[sub*NUM_WAYS+way] = 1'b0;
-        wr_addr[sub][way] = {!active_r, copy_wr_idx_r};
         wr_data[sub][way] = rd_data[sub][way];
         unique case (state_r)
           ST_INIT: begin
             wr_en[sub*NUM_WAYS+way] = i_rst_n;
-            wr_addr[sub][way] = sweep_r;
             wr_data[sub][way] = '0;
           end
           ST_COPY: begin
@@ -205,7 +220,6 @@ module rbt_stream_table
           end
           ST_APPLY: begin
             wr_en[sub*NUM_WAYS+way] = dec_ram_we_r && (32'(dec_slot_r) == sub * NUM_WAYS + way);
-            wr_addr[sub][way] = {cmd_bank_r, dec_bucket_r};
             wr_data[sub][way] = dec_valid_r ? {1'b1, cmd_key_r, cmd_info_r} : '0;
           end
           default: begin
@@ -215,23 +229,53 @@ module rbt_stream_table
     end
   end
 
-  for (genvar sub = 0; sub < NUM_SUBTABLES; sub++) begin : g_sub
-    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
-      rbt_ram_1r1w #(
-          .DEPTH (TABLE_DEPTH),
-          .WIDTH (ENTRY_W),
-          .ADDR_W(TABLE_ADDR_W),
-          .STAGE (1'b1)
-      ) u_ram (
-          .i_clk    (i_clk),
-          .i_wr_en  (wr_en[sub*NUM_WAYS+way]),
-          .i_wr_addr(wr_addr[sub][way]),
-          .i_wr_data(wr_data[sub][way]),
-          .i_rd_en  (rd_en_nxt),
-          .i_rd_addr(rd_addr_nxt[sub]),
-          .o_rd_data(rd_data[sub][way])
-      );
+  // A command writes one way of a bucket, so the other ways of the row are
+  // those its own lookup read. Nothing writes the bank between that read and
+  // the apply step, because commands run one at a time and copies only in
+  // between.
+  always_comb begin
+    for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
+      row_wr_en[sub] = (wr_en[sub*NUM_WAYS+:NUM_WAYS] != '0);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        row_wr_data[sub][way*ENTRY_W+:ENTRY_W] = wr_en[sub*NUM_WAYS+way] ?
+            wr_data[sub][way] : cmd_row_r[sub][way*ENTRY_W+:ENTRY_W];
+      end
     end
+  end
+
+  // The command read reaches the RAM one cycle after the hash stage takes
+  // it, and its row is on the read data in the cycle after that.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cmd_read_r <= 1'b0;
+      cmd_data_r <= 1'b0;
+    end else begin
+      cmd_read_r <= ctl_take;
+      cmd_data_r <= cmd_read_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cmd_data_r) begin
+      cmd_row_r <= row_rd_data;
+    end
+  end
+
+  for (genvar sub = 0; sub < NUM_SUBTABLES; sub++) begin : g_sub
+    rbt_ram_1r1w #(
+        .DEPTH (TABLE_DEPTH),
+        .WIDTH (ROW_W),
+        .ADDR_W(TABLE_ADDR_W),
+        .STAGE (1'b1)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (row_wr_en[sub]),
+        .i_wr_addr(wr_addr[sub]),
+        .i_wr_data(row_wr_data[sub]),
+        .i_rd_en  (rd_en_nxt),
+        .i_rd_addr(rd_addr_nxt[sub]),
+        .o_rd_data(row_rd_data[sub])
+    );
   end
 
   // --------------------------------------------------------------------------
@@ -551,12 +595,36 @@ module rbt_stream_table
       (state_r == ST_APPLY) && (dec_ram_we_r || dec_stash_we_r) |-> cmd_bank_r != active_r);
   a_copy_writes_shadow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_COPY) && copy_wr_r |-> wr_addr[0][0][TABLE_ADDR_W-1] != active_r);
+      (state_r == ST_COPY) && copy_wr_r |-> wr_addr[0][TABLE_ADDR_W-1] != active_r);
   // Reads and writes given in one cycle reach the RAMs together.
   a_no_read_write_clash :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_en_nxt && (wr_en != '0) |->
-      rd_addr_nxt[0][TABLE_ADDR_W-1] != wr_addr[0][0][TABLE_ADDR_W-1] || state_r == ST_APPLY);
+      rd_addr_nxt[0][TABLE_ADDR_W-1] != wr_addr[0][TABLE_ADDR_W-1] || state_r == ST_APPLY);
+  // The row merged by the apply step is the one its own command read.
+  logic                    row_fresh_r;
+  logic [TABLE_ADDR_W-1:0] row_addr_r  [NUM_SUBTABLES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_fresh_r <= 1'b0;
+    end else if (cmd_data_r) begin
+      row_fresh_r <= 1'b1;
+    end else if (row_wr_en != '0) begin
+      row_fresh_r <= 1'b0;
+    end
+    if (ctl_take) begin
+      row_addr_r <= rd_addr_nxt;
+    end
+  end
+
+  a_apply_row_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_APPLY) && (row_wr_en != '0) |-> row_fresh_r);
+  a_apply_row_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_APPLY) && row_wr_en[dec_slot_r[SLOT_W-1]] |->
+      wr_addr[dec_slot_r[SLOT_W-1]] == row_addr_r[dec_slot_r[SLOT_W-1]]);
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_done |=> !o_cmd_done);
 `endif
