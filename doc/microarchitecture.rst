@@ -948,7 +948,7 @@ The staged RAMs are listed below.
    RAM                   Words      Reads given                 Read latency
                                                                 seen by caller
    ====================  =========  ==========================  ================
-   stream table buckets  8 x 512    from next-state values      unchanged
+   stream table buckets  2 x 512    from next-state values      unchanged
    queue links           4,096      at the reload pick          unchanged
    node pool             4,096      at the issue                one cycle more
    recovery window       16,384     stage 2 of a release        unchanged
@@ -962,7 +962,15 @@ The staged RAMs are listed below.
 
 In the stream table the next-state values are the read stage valid, the hash
 of the key in the hash stage, the bank (active_nxt for a DA key, active_r for
-the SA key that follows it), the control state and the copy index. A queue
+the SA key that follows it), the control state and the copy index. Each
+word of a bucket RAM holds the four ways of one bucket of a sub-table (320
+bits), so each sub-table takes 20 register file macros with every column in
+use. A command writes one way only, so the apply step writes the whole word
+again, with the other three ways taken from the word that the lookup of the
+same command read. That word is registered two cycles after the hash stage
+takes the command. No write reaches the command's bank between that read and
+the apply step, because commands run one at a time and a flip copy never
+runs beside one. A queue
 link entry holds the next node and the contents of that node, so a reload
 reads one RAM and no RAM address is taken from another RAM's read data. The
 head cache takes the reload data straight from the link RAM in the second

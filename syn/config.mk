@@ -53,12 +53,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # buses between the pipeline stages. The core area counts the macros too.
 # rbt_buffer and rbt_sched are set lower, because their macro channels carry
 # wide read and write buses. The cell store of the buffer alone is mostly
-# macro area and is set higher, at 45%. rbt_ingress is set at 35%, because
-# at 40% global routing stopped on congestion after the timing repair.
+# macro area and is set higher, at 45%.
 RBT_UTILIZATION_rbt_buffer   = 30
 RBT_UTILIZATION_rbt_sched    = 35
 RBT_UTILIZATION_rbt_buf_data = 45
-RBT_UTILIZATION_rbt_ingress  = 35
 
 export CORE_UTILIZATION  = $(or $(RBT_UTILIZATION_$(RBT_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
