@@ -61,8 +61,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # buses between the pipeline stages. The core area counts the macros too.
 # rbt_buffer and rbt_sched are set lower, because their macro channels carry
 # wide read and write buses. The cell store of the buffer alone is mostly
-# macro area and is set higher, at 45%. rbt_ingress is set at 35%, because
-# at 40% global routing stopped on congestion after the timing repair.
+# macro area and is set higher, at 45%.
 # The scheduler registers drive the settings of all eight ports on 23,388
 # pins, which a core of its cell area at 40% cannot hold on its edges. Its
 # pins take every track of M4, M5 and M7, and its core is set at 8% to give
@@ -72,7 +71,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45
-RBT_UTILIZATION_rbt_ingress    = 35
 RBT_UTILIZATION_rbt_sched_regs = 8
 
 ifeq ($(RBT_UNIT),rbt_sched_regs)
