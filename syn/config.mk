@@ -37,6 +37,14 @@ export GDS_ALLOW_EMPTY  = fake.*
 # holds 32 large macros and a wider halo costs area on every side.
 export MACRO_PLACE_HALO = 2 2
 
+# The data macros of the buffer cell store stand in a regular array with a
+# channel at every pin edge (syn/pnr_buf_data_macros.tcl). Left to the macro
+# placer, they were packed with their pin edges 2 to 4 um from the next
+# macro, and global routing stopped on congestion in those channels.
+RBT_MACRO_PLACEMENT_rbt_buf_data = $(SYN_DIR)/pnr_buf_data_macros.tcl
+
+export MACRO_PLACEMENT_TCL = $(RBT_MACRO_PLACEMENT_$(RBT_UNIT))
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
