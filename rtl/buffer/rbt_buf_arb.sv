@@ -21,17 +21,29 @@ module rbt_buf_arb #(
   logic [    N-1:0] grant_first;
   logic [    N-1:0] grant_urgent;
   logic [    N-1:0] grant_any;
+  logic             any_first;
+  logic             any_urgent;
   logic             found;
   logic [IDX_W-1:0] pick;
 
+  // Bit k tells that some bit below k is set. The prefix OR doubles its
+  // span at each step, so the depth grows with log2(N).
+  function automatic logic [N-1:0] below_any(input logic [N-1:0] bits);
+    logic [N-1:0] span;
+    span = bits << 1;
+    for (int shift = 1; shift < N; shift = shift * 2) begin
+      span = span | (span << shift);
+    end
+    return span;
+  endfunction
+
   // Lowest request at or after the pointer, else the lowest one, as a
-  // one-hot vector. Masks and a carry chain keep the depth logarithmic.
+  // one-hot vector. Both searches run side by side and the second is kept
+  // only where the first finds nothing.
   function automatic logic [N-1:0] first_from(input logic [N-1:0] req, input logic [N-1:0] upper);
     logic [N-1:0] high;
-    logic [N-1:0] pool;
     high = req & upper;
-    pool = (high != '0) ? high : req;
-    return pool & (~pool + 1'b1);
+    return (high & ~below_any(high)) | ((high == '0) ? (req & ~below_any(req)) : '0);
   endfunction
 
   function automatic logic [IDX_W-1:0] index_of(input logic [N-1:0] onehot);
@@ -58,13 +70,17 @@ module rbt_buf_arb #(
   assign grant_urgent = first_from(i_req & i_urgent, from_next);
   assign grant_any    = first_from(i_req, from_next);
 
+  // The tier is chosen from the requests, beside the searches.
+  assign any_first  = ((i_req & i_first) != '0);
+  assign any_urgent = ((i_req & i_urgent) != '0);
+
   always_comb begin
-    if (grant_first != '0) begin
-      o_grant = grant_first;
-    end else if (grant_urgent != '0) begin
-      o_grant = grant_urgent;
-    end else begin
-      o_grant = grant_any;
+    o_grant = grant_first;
+    if (!any_first) begin
+      o_grant = o_grant | grant_urgent;
+    end
+    if (!any_first && !any_urgent) begin
+      o_grant = o_grant | grant_any;
     end
   end
 
