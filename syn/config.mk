@@ -45,6 +45,12 @@ RBT_MACRO_PLACEMENT_rbt_buf_data = $(SYN_DIR)/pnr_buf_data_macros.tcl
 
 export MACRO_PLACEMENT_TCL = $(RBT_MACRO_PLACEMENT_$(RBT_UNIT))
 
+# Its slot handshake pins and clock pin stand together beside the middle of
+# the array (syn/pnr_buf_data_pins.tcl).
+RBT_PIN_PLACEMENT_rbt_buf_data = $(SYN_DIR)/pnr_buf_data_pins.tcl
+
+export PRE_IO_PLACEMENT_TCL = $(RBT_PIN_PLACEMENT_$(RBT_UNIT))
+
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
