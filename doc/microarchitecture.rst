@@ -1062,6 +1062,21 @@ whole rbt_buffer and rbt_sched are set lower (30% and 35%) for the wide read
 and write buses in their macro channels. The flow's macro placer places the
 macros with a halo of 2 um.
 
+The data macros of the cell store are placed by a script of their own
+(syn/pnr_buf_data_macros.tcl) in eight columns of four, all in R0, because
+every signal pin of a fakeram lies on M4 at its left edge. Each column has a
+channel of standard cells of about 22 um at its pin edge, and no pin edge
+faces another macro or the die edge. A corridor across the middle of the
+array joins the channels. Banks 4c to 4c+3 stand in column c, so the read
+data of one column meet first in its own channel. Left to the macro placer,
+the 32 macros were packed with their pin edges 2 to 4 um from the next
+macro, nearly all cells ended up in the one channel where two rows of pin
+edges faced each other, and global routing stopped on congestion there. The
+request, urgency and grant pins of the two slot arbiters and the clock pin
+are placed together on the left edge beside the corridor
+(syn/pnr_buf_data_pins.tcl), because the request to grant paths pass
+through the unit in one cycle.
+
 A unit port faces another unit inside the block, so the output cone of one
 unit and the input cone of the other share one period. The input cone is
 given half of the period and the output cone the other half, so two units
