@@ -43,6 +43,7 @@ frer/rbt_frer_rcv.sv
 frer/rbt_frer.sv
 buffer/rbt_buf_pkg.sv
 buffer/rbt_buf_arb.sv
+buffer/rbt_buf_slot_arb.sv
 buffer/rbt_buf_data.sv
 buffer/rbt_buf_cells.sv
 buffer/rbt_buf_wr.sv

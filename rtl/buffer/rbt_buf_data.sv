@@ -11,6 +11,7 @@ module rbt_buf_data
     // line writes from the port writers
     input  logic [NUM_PORTS-1:0]                  i_wr_req,
     input  logic [NUM_PORTS-1:0]                  i_wr_urgent,
+    input  logic [NUM_PORTS-1:0]                  i_wr_urgent_nxt,
     input  logic [NUM_PORTS-1:0][LINE_ADDR_W-1:0] i_wr_addr,
     input  logic [NUM_PORTS-1:0][     LINE_W-1:0] i_wr_data,
     output logic [NUM_PORTS-1:0]                  o_wr_grant,
@@ -19,6 +20,8 @@ module rbt_buf_data
     input  logic [NUM_CHANNELS-1:0]                  i_rd_req,
     input  logic [NUM_CHANNELS-1:0]                  i_rd_urgent,
     input  logic [NUM_CHANNELS-1:0]                  i_rd_first,
+    input  logic [NUM_CHANNELS-1:0]                  i_rd_urgent_nxt,
+    input  logic [NUM_CHANNELS-1:0]                  i_rd_first_nxt,
     input  logic [NUM_CHANNELS-1:0][LINE_ADDR_W-1:0] i_rd_addr,
     output logic [NUM_CHANNELS-1:0]                  o_rd_grant,
 
@@ -50,29 +53,33 @@ module rbt_buf_data
   logic [NUM_PORTS-1:0] wr_onehot;
   logic                 wr_take;
 
-  logic [NUM_PORTS-1:0] wr_first;
+  logic [NUM_PORTS-1:0] wr_first_nxt;
 
   assign wr_take = !phase_r;
 
-  // Cut-through lines first, those of the fast ports ahead of the slow ones
+  // Cut-through lines first, those of the fast ports ahead of the slow ones.
+  // The arbiters take the tiers of the next cycle and set their order in the
+  // cycle before the slot, so a request passes only the grant stage in the
+  // slot itself.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr_first
-    assign wr_first[p] = i_wr_urgent[p] && is_fast_port(PORT_W'(p));
+    assign wr_first_nxt[p] = i_wr_urgent_nxt[p] && is_fast_port(PORT_W'(p));
   end
 
   // The write slot picks by the one-hot grant alone.
   // verilator lint_off PINCONNECTEMPTY
-  rbt_buf_arb #(
+  rbt_buf_slot_arb #(
       .N(NUM_PORTS)
   ) u_wr_arb (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (i_wr_req),
-      .i_urgent(i_wr_urgent),
-      .i_first (wr_first),
-      .i_accept(wr_take),
-      .o_valid (wr_found),
-      .o_grant (wr_onehot),
-      .o_index ()
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (i_wr_req),
+      .i_urgent_nxt(i_wr_urgent_nxt),
+      .i_first_nxt (wr_first_nxt),
+      .i_load      (!wr_take),
+      .i_accept    (wr_take),
+      .o_valid     (wr_found),
+      .o_grant     (wr_onehot),
+      .o_index     ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -121,18 +128,19 @@ module rbt_buf_data
 
   assign rd_take = phase_r;
 
-  rbt_buf_arb #(
+  rbt_buf_slot_arb #(
       .N(NUM_CHANNELS)
   ) u_rd_arb (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (i_rd_req),
-      .i_urgent(i_rd_urgent),
-      .i_first (i_rd_first),
-      .i_accept(rd_take),
-      .o_valid (rd_found),
-      .o_grant (rd_onehot),
-      .o_index (rd_index)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_req       (i_rd_req),
+      .i_urgent_nxt(i_rd_urgent_nxt),
+      .i_first_nxt (i_rd_first_nxt),
+      .i_load      (!rd_take),
+      .i_accept    (rd_take),
+      .o_valid     (rd_found),
+      .o_grant     (rd_onehot),
+      .o_index     (rd_index)
   );
 
   assign o_rd_grant = rd_take ? rd_onehot : '0;
@@ -242,6 +250,15 @@ module rbt_buf_data
   a_slots :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                               !((o_wr_grant != '0) && (o_rd_grant != '0)));
+  // The tiers given for the next cycle are those that the requesters show.
+  a_wr_tiers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_urgent == $past(i_wr_urgent_nxt));
+  a_rd_tiers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_rd_urgent == $past(
+      i_rd_urgent_nxt
+  )) && (i_rd_first == $past(
+      i_rd_first_nxt
+  )));
 `endif
 
 endmodule

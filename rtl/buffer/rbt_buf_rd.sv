@@ -37,6 +37,8 @@ module rbt_buf_rd
     output logic                   o_rd_req,
     output logic                   o_rd_first,
     output logic                   o_rd_urgent,
+    output logic                   o_rd_first_nxt,   // o_rd_first of the next cycle
+    output logic                   o_rd_urgent_nxt,  // o_rd_urgent of the next cycle
     output logic [LINE_ADDR_W-1:0] o_rd_addr,
     input  logic                   i_rd_grant,
     input  logic                   i_ret_valid,
@@ -129,6 +131,8 @@ module rbt_buf_rd
   logic                           drop_r;  // prog.ended and prog.drop
   logic       [    NUM_PORTS-1:0] port_sel_nxt;
   logic                           cut_nxt;
+  logic                           urgent_nxt;
+  logic                           first_nxt;
   logic                           urgent_r;
   logic                           first_r_tier;
   logic                           abort_push;
@@ -291,6 +295,16 @@ module rbt_buf_rd
   // A grant never meets an open, so the grant picks last.
   assign avail_hold = open_now ? open_lines + FRAME_LINES_W'(i_prog_line[open_desc.port]) : avail_base;
   assign avail_nxt = i_rd_grant ? avail_base - 1'b1 : avail_hold;
+  assign urgent_nxt = i_rd_grant ? urgent_at(
+      cut_nxt, held_base + 1'b1
+  ) : urgent_at(
+      cut_nxt, held_base
+  );
+  assign first_nxt = cut_nxt && FAST;
+
+  // The slot arbiter sets its order from the tiers of the next cycle.
+  assign o_rd_urgent_nxt = i_rst_n ? urgent_nxt : FAST;
+  assign o_rd_first_nxt = i_rst_n && first_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -311,8 +325,8 @@ module rbt_buf_rd
       drop_r <= (port_sel_nxt & i_drop_nxt) != '0;
       fits_r <= (prog.bytes <= qmax);
       held_r <= i_rd_grant ? held_base + 1'b1 : held_base;
-      urgent_r <= i_rd_grant ? urgent_at(cut_nxt, held_base + 1'b1) : urgent_at(cut_nxt, held_base);
-      first_r_tier <= cut_nxt && FAST;
+      urgent_r <= urgent_nxt;
+      first_r_tier <= first_nxt;
       avail_r <= avail_nxt;
       link_ok_r <= i_rd_grant ? (!cut_nxt || (avail_base != FRAME_LINES_W'(1)))
                              : (!cut_nxt || (avail_hold != '0));

@@ -25,6 +25,7 @@ module rbt_buf_wr
     // line write
     output logic                   o_line_req,
     output logic                   o_line_urgent,
+    output logic                   o_line_urgent_nxt,  // o_line_urgent of the next cycle
     output logic [LINE_ADDR_W-1:0] o_line_addr,
     output logic [     LINE_W-1:0] o_line_data,
     input  logic                   i_line_grant,
@@ -138,27 +139,28 @@ module rbt_buf_wr
   logic                     want_cell;
   logic                     write_line;
 
-  assign start_frame   = !busy_r && !dec_empty;
-  assign dec_pop       = start_frame;
-  assign take_word     = busy_r && !closing_r && !line_pend_r && !word_empty;
-  assign word_pop      = take_word;
-  assign full_frame    = (32'(lines_r) == MAX_FRAME_LINES);
+  assign start_frame       = !busy_r && !dec_empty;
+  assign dec_pop           = start_frame;
+  assign take_word         = busy_r && !closing_r && !line_pend_r && !word_empty;
+  assign word_pop          = take_word;
+  assign full_frame        = (32'(lines_r) == MAX_FRAME_LINES);
 
   // Lines past the largest frame are discarded, so an oversize frame never
   // takes more cells than its hold.
-  assign drop_line     = line_pend_r && full_frame;
-  assign want_cell     = line_pend_r && !full_frame && !cell_ok_r;
-  assign write_line    = line_pend_r && !full_frame && cell_ok_r;
+  assign drop_line         = line_pend_r && full_frame;
+  assign want_cell         = line_pend_r && !full_frame && !cell_ok_r;
+  assign write_line        = line_pend_r && !full_frame && cell_ok_r;
 
-  assign o_next_req    = want_cell;
-  assign o_next_prev   = cell_r;
-  assign o_line_req    = write_line;
-  assign o_line_urgent = cut_r;
-  assign o_line_addr   = {cell_r, line_sel_r};
-  assign o_line_data   = stage_data_r;
-  assign o_close_req   = closing_r;
-  assign o_close_frame = frame_r;
-  assign o_close_chain = '{tail: cell_r, cells: cells_r};
+  assign o_next_req        = want_cell;
+  assign o_next_prev       = cell_r;
+  assign o_line_req        = write_line;
+  assign o_line_urgent     = cut_r;
+  assign o_line_urgent_nxt = !i_rst_n ? 1'b0 : (start_frame ? dec_head[DEC_BITS-2] : cut_r);
+  assign o_line_addr       = {cell_r, line_sel_r};
+  assign o_line_data       = stage_data_r;
+  assign o_close_req       = closing_r;
+  assign o_close_frame     = frame_r;
+  assign o_close_chain     = '{tail: cell_r, cells: cells_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -134,6 +134,7 @@ module rbt_buffer
 
   logic       [         NUM_PORTS-1:0]                    line_req;
   logic       [         NUM_PORTS-1:0]                    line_urgent;
+  logic       [         NUM_PORTS-1:0]                    line_urgent_nxt;
   logic       [         NUM_PORTS-1:0][  LINE_ADDR_W-1:0] line_addr;
   logic       [         NUM_PORTS-1:0][       LINE_W-1:0] line_data;
   logic       [         NUM_PORTS-1:0]                    line_grant;
@@ -156,6 +157,8 @@ module rbt_buffer
   logic       [      NUM_CHANNELS-1:0]                    rd_req;
   logic       [      NUM_CHANNELS-1:0]                    rd_first;
   logic       [      NUM_CHANNELS-1:0]                    rd_urgent;
+  logic       [      NUM_CHANNELS-1:0]                    rd_first_nxt;
+  logic       [      NUM_CHANNELS-1:0]                    rd_urgent_nxt;
   logic       [      NUM_CHANNELS-1:0][  LINE_ADDR_W-1:0] rd_addr;
   logic       [      NUM_CHANNELS-1:0]                    rd_grant;
   logic                                                   ret_valid;
@@ -322,31 +325,32 @@ module rbt_buffer
                      && (o_adm_evt.port == PORT_W'(p));
 
     rbt_buf_wr u_wr (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_wr_valid   (i_wr_valid[p]),
-        .o_wr_ready   (o_wr_ready[p]),
-        .i_wr_word    (i_wr_word[p]),
-        .i_dec_valid  (dec_valid),
-        .i_dec_admit  (o_adm_evt.drop == DROP_NONE),
-        .i_dec_cut    (o_adm_evt.cut),
-        .i_dec_frame  (o_adm_evt.frame),
-        .o_line_req   (line_req[p]),
-        .o_line_urgent(line_urgent[p]),
-        .o_line_addr  (line_addr[p]),
-        .o_line_data  (line_data[p]),
-        .i_line_grant (line_grant[p]),
-        .o_next_req   (next_req[p]),
-        .o_next_prev  (next_prev[p]),
-        .i_next_grant (next_grant[p]),
-        .i_next_cell  (next_cell),
-        .o_close_req  (close_req[p]),
-        .o_close_frame(close_frame[p]),
-        .o_close_chain(close_chain[p]),
-        .i_close_grant(close_grant[p]),
-        .o_prog_line  (prog_line[p]),
-        .o_prog_bytes (prog_bytes[p]),
-        .o_prog_done  (prog_done[p])
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_wr_valid       (i_wr_valid[p]),
+        .o_wr_ready       (o_wr_ready[p]),
+        .i_wr_word        (i_wr_word[p]),
+        .i_dec_valid      (dec_valid),
+        .i_dec_admit      (o_adm_evt.drop == DROP_NONE),
+        .i_dec_cut        (o_adm_evt.cut),
+        .i_dec_frame      (o_adm_evt.frame),
+        .o_line_req       (line_req[p]),
+        .o_line_urgent    (line_urgent[p]),
+        .o_line_urgent_nxt(line_urgent_nxt[p]),
+        .o_line_addr      (line_addr[p]),
+        .o_line_data      (line_data[p]),
+        .i_line_grant     (line_grant[p]),
+        .o_next_req       (next_req[p]),
+        .o_next_prev      (next_prev[p]),
+        .i_next_grant     (next_grant[p]),
+        .i_next_cell      (next_cell),
+        .o_close_req      (close_req[p]),
+        .o_close_frame    (close_frame[p]),
+        .o_close_chain    (close_chain[p]),
+        .i_close_grant    (close_grant[p]),
+        .o_prog_line      (prog_line[p]),
+        .o_prog_bytes     (prog_bytes[p]),
+        .o_prog_done      (prog_done[p])
     );
   end
 
@@ -645,21 +649,24 @@ module rbt_buffer
   // Data store
   // --------------------------------------------------------------------------
   rbt_buf_data u_data (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_wr_req   (line_req),
-      .i_wr_urgent(line_urgent),
-      .i_wr_addr  (line_addr),
-      .i_wr_data  (line_data),
-      .o_wr_grant (line_grant),
-      .i_rd_req   (rd_req),
-      .i_rd_urgent(rd_urgent),
-      .i_rd_first (rd_first),
-      .i_rd_addr  (rd_addr),
-      .o_rd_grant (rd_grant),
-      .o_ret_valid(ret_valid),
-      .o_ret_chan (ret_chan),
-      .o_ret_data (ret_data)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wr_req       (line_req),
+      .i_wr_urgent    (line_urgent),
+      .i_wr_urgent_nxt(line_urgent_nxt),
+      .i_wr_addr      (line_addr),
+      .i_wr_data      (line_data),
+      .o_wr_grant     (line_grant),
+      .i_rd_req       (rd_req),
+      .i_rd_urgent    (rd_urgent),
+      .i_rd_first     (rd_first),
+      .i_rd_urgent_nxt(rd_urgent_nxt),
+      .i_rd_first_nxt (rd_first_nxt),
+      .i_rd_addr      (rd_addr),
+      .o_rd_grant     (rd_grant),
+      .o_ret_valid    (ret_valid),
+      .o_ret_chan     (ret_chan),
+      .o_ret_data     (ret_data)
   );
 
   // --------------------------------------------------------------------------
@@ -693,6 +700,8 @@ module rbt_buffer
         .o_rd_req       (rd_req[ch]),
         .o_rd_first     (rd_first[ch]),
         .o_rd_urgent    (rd_urgent[ch]),
+        .o_rd_first_nxt (rd_first_nxt[ch]),
+        .o_rd_urgent_nxt(rd_urgent_nxt[ch]),
         .o_rd_addr      (rd_addr[ch]),
         .i_rd_grant     (rd_grant[ch]),
         .i_ret_valid    (ret_valid && (ret_chan == CHANNEL_W'(ch))),

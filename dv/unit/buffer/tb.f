@@ -4,6 +4,7 @@ rtl/common/rbt_ram_1p.sv
 rtl/common/rbt_ram_1r1w.sv
 rtl/common/rbt_fifo.sv
 rtl/buffer/rbt_buf_arb.sv
+rtl/buffer/rbt_buf_slot_arb.sv
 rtl/buffer/rbt_buf_data.sv
 rtl/buffer/rbt_buf_cells.sv
 rtl/buffer/rbt_buf_wr.sv
