@@ -499,6 +499,20 @@ each copy then enters tier 2 again, and a round of the last tier among eight
 channels then gives a 10 Gb/s reader a line every 16 cycles, less than the
 one line per 12.3 cycles it sends.
 
+The slot arbiters of the cell store (rbt_buf_slot_arb) grant in the slot
+cycle itself, from the requests of that cycle, but their order is set one
+cycle earlier. The tier of every writer and reader is a register of its
+own, so each gives the value that its tier will have in the next cycle
+(o_line_urgent_nxt, o_rd_urgent_nxt and o_rd_first_nxt), and the round-robin
+pointer moves only in a slot. In the cycle before a slot the arbiter
+registers, for every pair of requesters, which of the two goes first, by
+tier, then from the pointer on, then by index. In the slot a requester is
+granted when no requester ahead of it requests. The grants are the same as
+those of rbt_buf_arb in every cycle, and an assertion in the cell store
+checks that each tier shown in a slot equals the value given the cycle
+before. The request to grant path then passes one AND-OR stage, because in a
+unit layout it is timed from port to port within the feedthrough bound.
+
 2.4.1 Read Slot Wait
 ^^^^^^^^^^^^^^^^^^^^
 

@@ -206,17 +206,15 @@ refuses the shorts left at fakeram pins. The figures below are from
 | rbt_admit | 130.7 / 0 | 429.7 | 30.1 | 10.0 | 0 | 2,128 (2,104) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,604 | 80.3 | proved |
 | rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
 | rbt_sched_port | 55.8 / 0 | 445.0 | 34.3 | 10.0 | 0 | 410 (410) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,488 | 31.8 | proved |
-| rbt_buf_data | -98.7 / -1,462 | 293.8 | 52.4 | 20.0 | 0 | 0 (0) | 200,690 / 204,386 | 45.6 % | 21,261 / 32 | 2,381,281 | 50.1 | proved |
+| rbt_buf_data | 25.6 / 0 | 357.1 | 46.6 | 13.8 | 0 | 0 (0) | 200,786 / 204,618 | 45.6 % | 21,415 / 32 | 2,195,069 | 52.3 | proved |
 
-rbt_regs and rbt_edit meet every layout target. rbt_psfp, rbt_admit and
-rbt_sched_port have positive setup and hold slack at both corners and every
-net routed, and miss on router violations, nearly all within the 2 um halo
-of the fakeram macros. rbt_frer routes every net but misses setup at the
+rbt_regs, rbt_edit and rbt_buf_data meet every layout target. rbt_psfp,
+rbt_admit and rbt_sched_port have positive setup and hold slack at both
+corners and every net routed, and miss on router violations, nearly all
+within the 2 um halo of the fakeram macros. rbt_frer routes every net but misses setup at the
 slow corner on the combinational path from its meter verdict input to its
-event output. rbt_ingress does not route under these constraints.
-rbt_buf_data routes every net without router violations and meets hold at
-both corners, but misses setup at the slow corner on the request to grant
-paths of its slot arbiters (known issues). The synthesized netlist of the whole block
+event output. rbt_ingress does not route under these constraints (known
+issues). The synthesized netlist of the whole block
 (`make synth`) was last run through `make netlist-test` on an earlier tree,
 where it passed `smoke` and left reset with every control output known, and
 that test has not been rerun on this tree. `make pnr`, the equivalence checks
@@ -231,7 +229,7 @@ test covers the issue yet.
 |---|---|
 | - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | Layout (`make pnr`) misses its targets on six of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_buf_data routes with 0 violations since its data macros stand in an array with a channel at every pin edge, but misses setup at the slow corner by 98.7 ps on the read grant paths (i_rd_req, i_rd_urgent and i_rd_first to o_rd_grant) and by up to 48.8 ps on the write grant paths (i_wr_req to o_wr_grant), 23 of its 24 grant outputs. These paths pass through the unit in one cycle. The layout times them against the feedthrough bound with the clock insertion delay at launch (about 475 ps, through the moved port delays) but none at capture, so about 320 ps of the 833 ps remain for the arbiter, which takes about 420 ps. A grant registered from the requests of the cycle before the slot was tried and adds up to two cycles to a read, and `tb_buffer` then finds 214 of 219 lone dequeues over its bound of 12 cycles to the first word. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
+| - | Layout (`make pnr`) misses its targets on five of eight units, after two attempts each under the present constraints. rbt_ingress does not route: at 40 % utilization global routing stops on congestion after the timing repair, and at 35 % detailed routing leaves unrouted nets with 6,545 violations. rbt_frer routes every net but misses setup at the slow corner by 125.3 ps on the combinational path from i_metered to o_evt. rbt_psfp, rbt_admit, rbt_frer and rbt_sched_port keep router violations, nearly all at fakeram pins, whose views place their M4 signal pins 24 nm from the macro's own M4 power stripes, and violations away from the macros in rbt_admit (24) and rbt_frer (12) that are not yet analysed. rbt_sched and rbt_buffer are laid out at reduced size only. Layout timing is taken on global-route parasitics. |
 | - | `make netlist-test` was not rerun on the netlist of this tree. On an earlier tree it ran `smoke` (one frame from port 0 to port 1) on the netlist model. A test with frames through every port (`flood_multicast`) ran past ten minutes on that model and was stopped. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
