@@ -80,7 +80,7 @@ one runs.
 ## Release status
 
 This tree is not a release. It has every feature, but setup at 480 MHz is
-not met in synthesis, two units do not route and one misses setup in
+not met in synthesis, one unit does not route and one misses setup in
 layout, four layouts keep router violations at the macro pins, and faults
 found by review, tests and analysis are still open (known issues below).
 
