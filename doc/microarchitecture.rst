@@ -499,6 +499,20 @@ each copy then enters tier 2 again, and a round of the last tier among eight
 channels then gives a 10 Gb/s reader a line every 16 cycles, less than the
 one line per 12.3 cycles it sends.
 
+The slot arbiters of the cell store (rbt_buf_slot_arb) grant in the slot
+cycle itself, from the requests of that cycle, but their order is set one
+cycle earlier. The tier of every writer and reader is a register of its
+own, so each gives the value that its tier will have in the next cycle
+(o_line_urgent_nxt, o_rd_urgent_nxt and o_rd_first_nxt), and the round-robin
+pointer moves only in a slot. In the cycle before a slot the arbiter
+registers, for every pair of requesters, which of the two goes first, by
+tier, then from the pointer on, then by index. In the slot a requester is
+granted when no requester ahead of it requests. The grants are the same as
+those of rbt_buf_arb in every cycle, and an assertion in the cell store
+checks that each tier shown in a slot equals the value given the cycle
+before. The request to grant path then passes one AND-OR stage, because in a
+unit layout it is timed from port to port within the feedthrough bound.
+
 2.4.1 Read Slot Wait
 ^^^^^^^^^^^^^^^^^^^^
 
@@ -1111,6 +1125,21 @@ and write buses in their macro channels. The scheduler registers
 (rbt_sched_regs) have 23,388 pins, which take every routing track of M4, M5
 and M7 on the die edge, and the core is set at 8% so that its edges hold
 them. The flow's macro placer places the macros with a halo of 2 um.
+
+The data macros of the cell store are placed by a script of their own
+(syn/pnr_buf_data_macros.tcl) in eight columns of four, all in R0, because
+every signal pin of a fakeram lies on M4 at its left edge. Each column has a
+channel of standard cells of about 22 um at its pin edge, and no pin edge
+faces another macro or the die edge. A corridor across the middle of the
+array joins the channels. Banks 4c to 4c+3 stand in column c, so the read
+data of one column meet first in its own channel. Left to the macro placer,
+the 32 macros were packed with their pin edges 2 to 4 um from the next
+macro, nearly all cells ended up in the one channel where two rows of pin
+edges faced each other, and global routing stopped on congestion there. The
+request, urgency and grant pins of the two slot arbiters and the clock pin
+are placed together on the left edge beside the corridor
+(syn/pnr_buf_data_pins.tcl), because the request to grant paths pass
+through the unit in one cycle.
 
 A unit port faces another unit inside the block, so the output cone of one
 unit and the input cone of the other share one period. The modules of
