@@ -79,9 +79,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The scheduler registers drive the settings of all eight ports on 23,388
 # pins, which a core of its cell area at 40% cannot hold on its edges. Its
 # pins take every track of M4, M5 and M7, and its core is set at 8% to give
-# them room. At 1% on two layers the die grew to 685 um a side and setup
-# missed by 951 ps on the wires from the edges to the read data register.
-# Pins on every M6 track left a short between two neighbours.
+# them room.
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45
