@@ -182,7 +182,8 @@ $(TEST_DIR)/top/%.result: $(TEST_DIR)/top-build.stamp
 # or timed-out proof fails the target.
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT ?= 300
-FORMAL_PROOFS  := fv_fifo fv_rr_arbiter fv_buf_cells:count fv_buf_cells:own fv_buf_queue
+FORMAL_PROOFS  := fv_fifo fv_rr_arbiter fv_buf_cells:count fv_buf_cells:own fv_buf_queue \
+                  fv_slot_arb:write fv_slot_arb:read
 
 formal:
 	@rm -rf $(FORMAL_DIR); mkdir -p $(FORMAL_DIR); cd $(ROOT)/dv/formal; status=0; \

@@ -508,9 +508,10 @@ pointer moves only in a slot. In the cycle before a slot the arbiter
 registers, for every pair of requesters, which of the two goes first, by
 tier, then from the pointer on, then by index. In the slot a requester is
 granted when no requester ahead of it requests. The grants are the same as
-those of rbt_buf_arb in every cycle, and an assertion in the cell store
-checks that each tier shown in a slot equals the value given the cycle
-before. The request to grant path then passes one AND-OR stage, because in a
+those of rbt_buf_arb in every cycle, which ``make formal`` proves for 8 and
+16 requesters (fv_slot_arb) and tb_slot_arb checks in simulation, and an
+assertion in the cell store checks that each tier shown in a slot equals the
+value given the cycle before. The request to grant path then passes one AND-OR stage, because in a
 unit layout it is timed from port to port within the feedthrough bound.
 
 2.4.1 Read Slot Wait
