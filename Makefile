@@ -379,7 +379,7 @@ PNR_BUF   := rbt_buf_regs rbt_buf_admit rbt_buf_meta rbt_buf_cells rbt_buf_wr rb
              rbt_buf_rd_1g rbt_buf_rd_10g
 PNR_UNITS := $(PNR_WHOLE) $(PNR_SCHED) $(PNR_BUF)
 PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))
-NUM_CORES ?= 4
+NUM_CORES ?= $(shell nproc)
 
 # Layouts named apart from their module, with the module parameters of the
 # instances they stand for. Any other layout is its module at its defaults,
