@@ -601,15 +601,17 @@ module rbt_stream_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       rd_en_nxt && (wr_en != '0) |->
       rd_addr_nxt[0][TABLE_ADDR_W-1] != wr_addr[0][TABLE_ADDR_W-1] || state_r == ST_APPLY);
-  // The row merged by the apply step is the one its own command read.
+  // The row merged by the apply step is the one its own command read. The
+  // read is issued at the take, so a write given in that cycle or later
+  // leaves the row stale.
   logic                    row_fresh_r;
   logic [TABLE_ADDR_W-1:0] row_addr_r  [NUM_SUBTABLES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_fresh_r <= 1'b0;
-    end else if (cmd_data_r) begin
-      row_fresh_r <= 1'b1;
+    end else if (ctl_take) begin
+      row_fresh_r <= (row_wr_en == '0);
     end else if (row_wr_en != '0) begin
       row_fresh_r <= 1'b0;
     end
@@ -625,6 +627,27 @@ module rbt_stream_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (state_r == ST_APPLY) && row_wr_en[dec_slot_r[SLOT_W-1]] |->
       wr_addr[dec_slot_r[SLOT_W-1]] == row_addr_r[dec_slot_r[SLOT_W-1]]);
+
+  // Kept row against the lookup result
+  localparam int unsigned INFO_W = $bits(stream_info_t);
+
+  logic [TOTAL_WAYS-1:0] row_valid;
+  logic [TOTAL_WAYS-1:0] row_hit;
+
+  always_comb begin
+    for (int sub = 0; sub < NUM_SUBTABLES; sub++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        row_valid[sub*NUM_WAYS+way] = cmd_row_r[sub][way*ENTRY_W+ENTRY_W-1];
+        row_hit[sub*NUM_WAYS+way] = row_valid[sub*NUM_WAYS+way] &&
+            (cmd_row_r[sub][way*ENTRY_W+INFO_W+:KEY_W] == KEY_W'(cmd_key_r));
+      end
+    end
+  end
+
+  a_cmd_row_matches_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_WAIT) && s4_valid && s4_ctl |->
+      (row_valid == s4_way_valid) && (row_hit == s4_way_hit));
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cmd_done |=> !o_cmd_done);
 `endif
