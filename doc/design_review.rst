@@ -32,7 +32,8 @@ changed that RTL. Rows LT come from the failures that the tests of that
 change found. Rows K come from the review of the cycle ends taken without
 waiting for the setup of a last entry that the cycle end cuts short, and
 rows KT from the failures that led to it. Rows J describe the jump rule as
-it stood, and a forward move of more than 16 ns is now a step. The last column names the test that covers the
+it stood, and a forward move of more than 16 ns is now a step. Rows IN come from the review of the stream
+table that keeps the four ways of a bucket in one RAM word. The last column names the test that covers the
 case, or says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
@@ -367,4 +368,15 @@ in dv/README.rst and to the unit documents.
          change does not wait for the placement
          of the cycle end and that every cycle
          end waits for the entry setup.
+   IN1   If the row kept for the apply step were     medium    In the cycle that the lookup result    ``tb_stream_table`` (frames in
+         taken one cycle late, one cycle early or              of the command is ready, the valid     the take cycle), assertion
+         from the live read data, a frame taken in             bits and key matches of the kept row   ``a_cmd_row_matches_lookup``
+         the take cycle of a command would have its            must equal those of the lookup. A
+         active-bank row merged into the shadow                directed case sends a frame in the
+         bucket, overwriting three ways. No                    take cycle on a filled active bucket.
+         assertion fired and tb_ingress passed.
+   IN2   a_apply_row_fresh missed a row write given  low       The flag is set at the take when no    assertion
+         in the take cycle or the two cycles after             row write is given in that cycle, and  ``a_apply_row_fresh``,
+         it, because the read data set the flag                any later row write clears it.         ``tb_stream_table``
+         with priority.
    ====  ==========================================  ========  =====================================  ==============================
