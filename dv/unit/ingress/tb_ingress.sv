@@ -604,6 +604,7 @@ module tb_ingress;
   int start_latency_max[2];
   int start_latency_min[2];
   int frames_sent[NUM_PORTS];
+  bit in_gap[NUM_PORTS];
 
   task automatic drive_port(int p);
     forever begin
@@ -612,9 +613,13 @@ module tb_ingress;
       @(negedge clk);
       if (stop_drivers || !rst_n) continue;
       if (tx_queue[p].size() == 0) continue;
+      // The frame counts as queued through its gap, because its words and
+      // events are expected only once it starts.
       f = tx_queue[p].pop_front();
+      in_gap[p] = 1;
       repeat (f.gap) @(negedge clk);
       expect_frame(p, f);
+      in_gap[p] = 0;
       beats = (f.bytes.size() + 7) / 8;
       for (int b = 0; b < beats; b++) begin
         logic [63:0] data = '0;
@@ -745,7 +750,8 @@ module tb_ingress;
       cycles++;
       busy = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (tx_queue[p].size() != 0 || exp_words[p].size() != 0 || exp_events[p].size() != 0)
+        if (tx_queue[p].size() != 0 || in_gap[p] || exp_words[p].size() != 0 ||
+            exp_events[p].size() != 0)
           busy = 1;
       end
       if (cycles > limit) begin
