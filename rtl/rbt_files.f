@@ -52,6 +52,8 @@ buffer/rbt_buf_queue.sv
 buffer/rbt_buf_release.sv
 buffer/rbt_buf_rd.sv
 buffer/rbt_buf_regs.sv
+buffer/rbt_buf_prog.sv
+buffer/rbt_buf_look.sv
 buffer/rbt_evt_join.sv
 buffer/rbt_buffer.sv
 sched/rbt_sched_time.sv
@@ -61,6 +63,7 @@ sched/rbt_sched_guard.sv
 sched/rbt_sched_analyzer.sv
 sched/rbt_sched_port.sv
 sched/rbt_sched_regs.sv
+sched/rbt_sched_sum.sv
 sched/rbt_sched.sv
 edit/rbt_edit_counter.sv
 edit/rbt_edit_chan.sv
@@ -73,4 +76,5 @@ admit/rbt_admit_queue.sv
 admit/rbt_admit_commit.sv
 admit/rbt_admit.sv
 regs/rbt_regs.sv
+top/rbt_top_join.sv
 top/rbt_top.sv

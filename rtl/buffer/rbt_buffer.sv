@@ -124,10 +124,6 @@ module rbt_buffer
   logic       [       NUM_CLASSES-1:0][FRAME_CELLS_W-1:0] rel_free_cells;
   logic                                                   rel_done;
   logic       [           CLASS_W-1:0]                    rel_done_class;
-  logic                                                   cut_end;
-  logic       [            PORT_W-1:0]                    cut_end_port;
-  logic                                                   cut_end_drop;
-  logic       [            CELL_W-1:0]                    cut_end_frame;
   logic                                                   cut_clear;
   logic       [            PORT_W-1:0]                    cut_clear_port;
   logic       [            CELL_W-1:0]                    cut_clear_frame;
@@ -145,7 +141,10 @@ module rbt_buffer
   logic       [         NUM_PORTS-1:0]                    prog_line;
   logic       [         NUM_PORTS-1:0][       WBYTES_W:0] prog_bytes;
   logic       [         NUM_PORTS-1:0]                    prog_done;
-  progress_t  [         NUM_PORTS-1:0]                    prog_r;
+  progress_t  [         NUM_PORTS-1:0]                    prog;
+  logic       [         NUM_PORTS-1:0]                    drop_nxt;
+  logic       [         NUM_PORTS-1:0]                    dec_valid;
+  logic                                                   dec_admit;
   logic       [         NUM_PORTS-1:0]                    cut_busy;
 
   logic       [      NUM_CHANNELS-1:0][       CELL_W-1:0] deq_frame;
@@ -171,7 +170,10 @@ module rbt_buffer
   logic       [      NUM_CHANNELS-1:0]                    done_req;
   done_t      [      NUM_CHANNELS-1:0]                    done;
   logic       [      NUM_CHANNELS-1:0]                    done_grant;
-
+  logic       [      NUM_CHANNELS-1:0]                    chan_desc_valid;
+  logic                                                   desc_written;
+  logic       [      NUM_CHANNELS-1:0]                    chan_link_valid;
+  logic       [      NUM_CHANNELS-1:0]                    chan_ret_valid;
 
   // Only the express channels decide cut-through.
   // verilator lint_off UNUSEDSIGNAL
@@ -179,23 +181,12 @@ module rbt_buffer
   // verilator lint_on UNUSEDSIGNAL
   logic       [         NUM_PORTS-1:0]                    express_idle;
 
-  assign chan_idle    = i_chan_idle;
-  assign express_idle = chan_idle[NUM_PORTS-1:0];
+  assign chan_idle          = i_chan_idle;
+  assign express_idle       = chan_idle[NUM_PORTS-1:0];
 
   // --------------------------------------------------------------------------
   // Registers
   // --------------------------------------------------------------------------
-  logic init_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-    end else begin
-      init_done_r <= 1'b1;
-    end
-  end
-
-  assign o_init_done        = init_done_r;
   assign o_reserved_classes = reserved_classes;
   assign o_be_class         = be_class;
 
@@ -287,10 +278,6 @@ module rbt_buffer
   logic [   CHANNEL_W-1:0] look_index;
   logic                    look_grant;
   logic [      CELL_W-1:0] look_next;
-  logic                    look_sent_r;
-  logic [   CHANNEL_W-1:0] look_sent_chan_r;
-  logic                    look_valid_r;
-  logic [   CHANNEL_W-1:0] look_chan_r;
   logic [NUM_CHANNELS-1:0] look_onehot;
   logic [      CELL_W-1:0] look_cell;
 
@@ -316,19 +303,14 @@ module rbt_buffer
   );
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_wr
-    logic dec_valid;
-
-    assign dec_valid = o_adm_evt_valid && (o_adm_evt.kind == EVT_START)
-                     && (o_adm_evt.port == PORT_W'(p));
-
     rbt_buf_wr u_wr (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_wr_valid   (i_wr_valid[p]),
         .o_wr_ready   (o_wr_ready[p]),
         .i_wr_word    (i_wr_word[p]),
-        .i_dec_valid  (dec_valid),
-        .i_dec_admit  (o_adm_evt.drop == DROP_NONE),
+        .i_dec_valid  (dec_valid[p]),
+        .i_dec_admit  (dec_admit),
         .i_dec_cut    (o_adm_evt.cut),
         .i_dec_frame  (o_adm_evt.frame),
         .o_line_req   (line_req[p]),
@@ -351,70 +333,37 @@ module rbt_buffer
   end
 
   // --------------------------------------------------------------------------
-  // Cut-through progress per ingress port
+  // Cut-through progress and writer decisions
   // --------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prog_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (cut_start && (cut_port == PORT_W'(p))) begin
-          prog_r[p] <= '{
-              active: 1'b1,
-              frame: first_cell,
-              lines: '0,
-              bytes: '0,
-              done: 1'b0,
-              ended: 1'b0,
-              drop: 1'b0
-          };
-        end else begin
-          if (prog_line[p]) begin
-            prog_r[p].lines <= prog_r[p].lines + 1'b1;
-            prog_r[p].bytes <= prog_r[p].bytes + LEN_W'(prog_bytes[p]);
-          end
-          if (prog_done[p]) begin
-            prog_r[p].done <= 1'b1;
-          end
-          if (cut_end && (cut_end_port == PORT_W'(p)) && (cut_end_frame == prog_r[p].frame)) begin
-            prog_r[p].ended <= 1'b1;
-            prog_r[p].drop  <= cut_end_drop;
-          end
-          if (cut_clear && (cut_clear_port == PORT_W'(p))
-              && (cut_clear_frame == prog_r[p].frame)) begin
-            prog_r[p].active <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_busy
-    assign cut_busy[p] = prog_r[p].active;
-  end
-
-  // The drop verdict of the next cycle, for the readers to register
-  logic [NUM_PORTS-1:0] drop_nxt;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (cut_start && (cut_port == PORT_W'(p))) begin
-        drop_nxt[p] = 1'b0;
-      end else if (cut_end && (cut_end_port == PORT_W'(p)) && (cut_end_frame == prog_r[p].frame)) begin
-        drop_nxt[p] = cut_end_drop;
-      end else begin
-        drop_nxt[p] = prog_r[p].ended && prog_r[p].drop;
-      end
-    end
-  end
-
-  // The readers take the END verdict of a cut-through frame at the enqueue
-  // stage, because the meter color and the SDU check only join the event
-  // there. No earlier stage carries every drop code.
-  assign cut_end       = i_enq_evt_valid && (i_enq_evt.kind == EVT_END) && i_enq_evt.cut;
-  assign cut_end_port  = i_enq_evt.port;
-  assign cut_end_frame = i_enq_evt.frame;
-  assign cut_end_drop  = (i_enq_evt.drop != DROP_NONE);
+  rbt_buf_prog u_prog (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .o_init_done      (o_init_done),
+      .i_adm_valid      (o_adm_evt_valid),
+      .i_adm_kind       (o_adm_evt.kind),
+      .i_adm_port       (o_adm_evt.port),
+      .i_adm_drop       (o_adm_evt.drop),
+      .o_dec_valid      (dec_valid),
+      .o_dec_admit      (dec_admit),
+      .i_cut_start      (cut_start),
+      .i_cut_port       (cut_port),
+      .i_cut_frame      (first_cell),
+      .i_enq_valid      (i_enq_evt_valid),
+      .i_enq_kind       (i_enq_evt.kind),
+      .i_enq_cut        (i_enq_evt.cut),
+      .i_enq_port       (i_enq_evt.port),
+      .i_enq_frame      (i_enq_evt.frame),
+      .i_enq_drop       (i_enq_evt.drop),
+      .i_cut_clear      (cut_clear),
+      .i_cut_clear_port (cut_clear_port),
+      .i_cut_clear_frame(cut_clear_frame),
+      .i_prog_line      (prog_line),
+      .i_prog_bytes     (prog_bytes),
+      .i_prog_done      (prog_done),
+      .o_prog           (prog),
+      .o_cut_busy       (cut_busy),
+      .o_drop_nxt       (drop_nxt)
+  );
 
   // --------------------------------------------------------------------------
   // Enqueue stage
@@ -445,22 +394,10 @@ module rbt_buffer
   // --------------------------------------------------------------------------
   // Descriptors, the release reads ahead of the readers
   // --------------------------------------------------------------------------
-  // The RAM registers its inputs per macro row. A release gives its read one
-  // cycle before its event, so the word is there in the second enqueue stage
-  // as with an unstaged read. Reader lookups take the cycles without one and
-  // get their answer two cycles after the grant.
   logic                    dlook_found;
   logic [NUM_CHANNELS-1:0] dlook_onehot;
   logic [   CHANNEL_W-1:0] dlook_index;
   logic                    dlook_take;
-  logic                    dlook_sent_r;
-  logic [   CHANNEL_W-1:0] dlook_sent_chan_r;
-  logic [      CELL_W-1:0] dlook_frame;
-  logic                    dlook_valid_r;
-  logic [   CHANNEL_W-1:0] dlook_chan_r;
-  logic                    dlook_written_r;
-
-  assign dlook_take = !i_rel_rd_valid;
 
   rbt_buf_arb #(
       .N(NUM_CHANNELS)
@@ -475,18 +412,6 @@ module rbt_buffer
       .o_grant (dlook_onehot),
       .o_index (dlook_index)
   );
-
-  assign look_desc_grant = dlook_take ? dlook_onehot : '0;
-
-  always_comb begin
-    dlook_frame = '0;
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      dlook_frame = dlook_frame | (dlook_onehot[ch] ? look_desc_frame[ch] : '0);
-    end
-  end
-
-  assign desc_re    = i_rel_rd_valid || (dlook_take && dlook_found);
-  assign desc_raddr = i_rel_rd_valid ? i_rel_rd_frame : dlook_frame;
 
   rbt_ram_1r1w #(
       .DEPTH(NUM_CELLS),
@@ -503,42 +428,6 @@ module rbt_buffer
   );
 
   assign desc_read = desc_word_t'(desc_rdata);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dlook_sent_r  <= 1'b0;
-      dlook_valid_r <= 1'b0;
-    end else begin
-      dlook_sent_r  <= dlook_take && dlook_found;
-      dlook_valid_r <= dlook_sent_r;
-    end
-  end
-
-  // The written flags are taken in the grant cycle and travel with the word.
-  // The row of 32 flags is taken then and its bit picked a cycle later, which
-  // keeps the full 2,048-way select off the grant path.
-  localparam int unsigned WRITTEN_ROW = 32;
-  localparam int unsigned WRITTEN_SEL_W = $clog2(WRITTEN_ROW);
-
-  logic [  WRITTEN_ROW-1:0]                            dlook_sent_row_r;
-  logic [WRITTEN_SEL_W-1:0]                            dlook_sent_sel_r;
-  logic [  WRITTEN_ROW-1:0][NUM_CELLS/WRITTEN_ROW-1:0] written_rows;
-
-  for (genvar b = 0; b < WRITTEN_ROW; b++) begin : g_written_rows
-    for (genvar r = 0; r < NUM_CELLS / WRITTEN_ROW; r++) begin : g_cell
-      assign written_rows[b][r] = written[r*WRITTEN_ROW+b];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dlook_sent_chan_r <= dlook_index;
-    for (int b = 0; b < WRITTEN_ROW; b++) begin
-      dlook_sent_row_r[b] <= written_rows[b][dlook_frame[CELL_W-1:WRITTEN_SEL_W]];
-    end
-    dlook_sent_sel_r <= dlook_frame[WRITTEN_SEL_W-1:0];
-    dlook_chan_r     <= dlook_sent_chan_r;
-    dlook_written_r  <= dlook_sent_row_r[dlook_sent_sel_r];
-  end
 
   // --------------------------------------------------------------------------
   // Link lookups
@@ -557,32 +446,36 @@ module rbt_buffer
       .o_index (look_index)
   );
 
-  assign look_link_grant = look_grant ? look_onehot : '0;
-
-  // The one-hot grant picks the cell, because the index comes later.
-  always_comb begin
-    look_cell = '0;
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      look_cell = look_cell | (look_onehot[ch] ? look_link_cell[ch] : '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      look_sent_r  <= 1'b0;
-      look_valid_r <= 1'b0;
-    end else begin
-      look_sent_r  <= look_grant;
-      look_valid_r <= look_sent_r;
-    end
-  end
-
-  // The link RAM registers its inputs, so the answer comes two cycles after
-  // the grant.
-  always_ff @(posedge i_clk) begin
-    look_sent_chan_r <= look_index;
-    look_chan_r      <= look_sent_chan_r;
-  end
+  // --------------------------------------------------------------------------
+  // Lookup selects and answers
+  // --------------------------------------------------------------------------
+  rbt_buf_look u_look (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_rel_rd_valid(i_rel_rd_valid),
+      .i_rel_rd_frame(i_rel_rd_frame),
+      .i_desc_frame  (look_desc_frame),
+      .o_desc_take   (dlook_take),
+      .i_desc_found  (dlook_found),
+      .i_desc_onehot (dlook_onehot),
+      .i_desc_index  (dlook_index),
+      .o_desc_grant  (look_desc_grant),
+      .o_desc_re     (desc_re),
+      .o_desc_raddr  (desc_raddr),
+      .i_written     (written),
+      .o_desc_valid  (chan_desc_valid),
+      .o_desc_written(desc_written),
+      .i_link_cell   (look_link_cell),
+      .i_link_take   (look_grant),
+      .i_link_onehot (look_onehot),
+      .i_link_index  (look_index),
+      .o_link_grant  (look_link_grant),
+      .o_look_cell   (look_cell),
+      .o_link_valid  (chan_link_valid),
+      .i_ret_valid   (ret_valid),
+      .i_ret_chan    (ret_chan),
+      .o_ret_valid   (chan_ret_valid)
+  );
 
   // --------------------------------------------------------------------------
   // Queues
@@ -599,7 +492,7 @@ module rbt_buffer
       .o_deq_node   (deq_node),
       .i_node_free  (node_free),
       .i_node       (node),
-      .i_prog       (prog_r),
+      .i_prog       (prog),
       .o_head       (o_head),
       .o_queue_empty(queue_empty),
       .o_depth      (depth),
@@ -682,22 +575,22 @@ module rbt_buffer
         .o_desc_req     (look_desc_req[ch]),
         .o_desc_frame   (look_desc_frame[ch]),
         .i_desc_grant   (look_desc_grant[ch]),
-        .i_desc_valid   (dlook_valid_r && (dlook_chan_r == CHANNEL_W'(ch))),
+        .i_desc_valid   (chan_desc_valid[ch]),
         .i_desc         (desc_read.desc),
-        .i_desc_written (dlook_written_r),
+        .i_desc_written (desc_written),
         .o_link_req     (look_link_req[ch]),
         .o_link_cell    (look_link_cell[ch]),
         .i_link_grant   (look_link_grant[ch]),
-        .i_link_valid   (look_valid_r && (look_chan_r == CHANNEL_W'(ch))),
+        .i_link_valid   (chan_link_valid[ch]),
         .i_link_next    (look_next),
         .o_rd_req       (rd_req[ch]),
         .o_rd_first     (rd_first[ch]),
         .o_rd_urgent    (rd_urgent[ch]),
         .o_rd_addr      (rd_addr[ch]),
         .i_rd_grant     (rd_grant[ch]),
-        .i_ret_valid    (ret_valid && (ret_chan == CHANNEL_W'(ch))),
+        .i_ret_valid    (chan_ret_valid[ch]),
         .i_ret_data     (ret_data),
-        .i_prog         (prog_r),
+        .i_prog         (prog),
         .i_prog_line    (prog_line),
         .i_drop_nxt     (drop_nxt),
         .i_qmax_sdu     (i_qmax_sdu[PORT]),
@@ -725,11 +618,6 @@ module rbt_buffer
   a_meta_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                                     meta_we && meta_re |-> (meta_waddr != meta_raddr));
-  a_desc_priority :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_rd_valid |-> (look_desc_grant == '0));
-  // A lookup waits at most one cycle behind a release read.
-  a_release_reads_spaced :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rel_rd_valid |=> !i_rel_rd_valid);
   // Both ports are staged, so a read sees the writes given before it. A
   // release read given with a write of its own word would miss it.
   a_release_read_after_write :
@@ -743,11 +631,6 @@ module rbt_buffer
   ) && ($past(
       i_rel_rd_frame
   ) == i_enq_evt.frame));
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
-    a_prog_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                                    32'(prog_r[p].lines) <= MAX_FRAME_LINES);
-  end
 `endif
 
 endmodule

@@ -59,60 +59,59 @@ module rbt_sched
   // --------------------------------------------------------------------------
   // Declarations
   // --------------------------------------------------------------------------
-  logic      [     TIME_W-1:0]                                                   time_ns;
-  logic                                                                          time_step;
-  logic      [           31:0]                                                   step_thresh;
-  logic      [           31:0]                                                   step_count;
+  logic  [    TIME_W-1:0]                                                   time_ns;
+  logic                                                                     time_step;
+  logic  [          31:0]                                                   step_thresh;
+  logic  [          31:0]                                                   step_count;
 
-  logic      [  NUM_PORTS-1:0]                                                   gate_enable;
-  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                  admin_gates;
-  logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  admin_base;
-  logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  admin_cycle;
-  logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  admin_ext;
-  logic      [  NUM_PORTS-1:0][   LIST_IDX_W:0]                                  admin_len;
-  logic      [  NUM_PORTS-1:0][NUM_CLASSES-1:0]                                  express_map;
-  logic      [  NUM_PORTS-1:0][            1:0]                                  cbs_enable;
-  logic      [  NUM_PORTS-1:0][            1:0][    CLASS_W-1:0]                 cbs_class;
-  logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_idle;
-  logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_send;
-  logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_hi;
-  logic      [  NUM_PORTS-1:0][            1:0][           31:0]                 cbs_lo;
+  logic  [ NUM_PORTS-1:0]                                                   gate_enable;
+  logic  [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                                  admin_gates;
+  logic  [ NUM_PORTS-1:0][     TIME_W-1:0]                                  admin_base;
+  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  admin_cycle;
+  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  admin_ext;
+  logic  [ NUM_PORTS-1:0][   LIST_IDX_W:0]                                  admin_len;
+  logic  [ NUM_PORTS-1:0][NUM_CLASSES-1:0]                                  express_map;
+  logic  [ NUM_PORTS-1:0][            1:0]                                  cbs_enable;
+  logic  [ NUM_PORTS-1:0][            1:0][    CLASS_W-1:0]                 cbs_class;
+  logic  [ NUM_PORTS-1:0][            1:0][           31:0]                 cbs_idle;
+  logic  [ NUM_PORTS-1:0][            1:0][           31:0]                 cbs_send;
+  logic  [ NUM_PORTS-1:0][            1:0][           31:0]                 cbs_hi;
+  logic  [ NUM_PORTS-1:0][            1:0][           31:0]                 cbs_lo;
 
-  logic      [  NUM_PORTS-1:0][            1:0]                                  sdu_drop;
+  logic  [ NUM_PORTS-1:0][            1:0]                                  sdu_drop;
 
-  logic      [  NUM_PORTS-1:0]                                                   mem_req;
-  logic                                                                          mem_write;
-  bank_e                                                                         mem_bank;
-  logic      [ LIST_IDX_W-1:0]                                                   mem_idx;
-  logic      [            9:0]                                                   mem_wpayload;
-  logic      [ INTERVAL_W-1:0]                                                   mem_winterval;
-  logic      [  NUM_PORTS-1:0]                                                   mem_ready;
-  logic      [  NUM_PORTS-1:0][            9:0]                                  mem_rpayload;
-  logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  mem_rinterval;
+  logic  [ NUM_PORTS-1:0]                                                   mem_req;
+  logic                                                                     mem_write;
+  bank_e                                                                    mem_bank;
+  logic  [LIST_IDX_W-1:0]                                                   mem_idx;
+  logic  [           9:0]                                                   mem_wpayload;
+  logic  [INTERVAL_W-1:0]                                                   mem_winterval;
+  logic  [ NUM_PORTS-1:0]                                                   mem_ready;
+  logic  [ NUM_PORTS-1:0][            9:0]                                  mem_rpayload;
+  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  mem_rinterval;
 
-  logic      [  NUM_PORTS-1:0]                                                   port_init_done;
-  logic      [  NUM_PORTS-1:0]                                                   running;
-  logic      [  NUM_PORTS-1:0]                                                   restarting;
-  logic      [  NUM_PORTS-1:0]                                                   copying;
-  logic      [  NUM_PORTS-1:0]                                                   change_valid;
-  logic      [  NUM_PORTS-1:0]                                                   swap;
-  logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  change_time;
-  logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  change_min;
-  logic      [  NUM_PORTS-1:0]                                                   refused;
-  logic      [  NUM_PORTS-1:0][     TIME_W-1:0]                                  oper_base;
-  logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  oper_cycle;
-  logic      [  NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  oper_ext;
-  logic      [  NUM_PORTS-1:0][   LIST_IDX_W:0]                                  oper_len;
-  logic      [  NUM_PORTS-1:0][ LIST_IDX_W-1:0]                                  entry_idx;
-  logic      [  NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] closed_max;
-  logic      [  NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] open_min;
-  logic      [  NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_closed;
-  logic      [  NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] trail_closed;
-  logic      [  NUM_PORTS-1:0]                                                   analyze;
-  logic      [  NUM_PORTS-1:0]                                                   analyze_done;
-  logic      [  NUM_PORTS-1:0]                                                   commit;
-  logic      [  NUM_PORTS-1:0]                                                   admin_valid;
-  list_sum_t [NUM_CLASSES-1:0]                                                   sum_r;
+  logic  [ NUM_PORTS-1:0]                                                   port_init_done;
+  logic  [ NUM_PORTS-1:0]                                                   running;
+  logic  [ NUM_PORTS-1:0]                                                   restarting;
+  logic  [ NUM_PORTS-1:0]                                                   copying;
+  logic  [ NUM_PORTS-1:0]                                                   change_valid;
+  logic  [ NUM_PORTS-1:0]                                                   swap;
+  logic  [ NUM_PORTS-1:0][     TIME_W-1:0]                                  change_time;
+  logic  [ NUM_PORTS-1:0][     TIME_W-1:0]                                  change_min;
+  logic  [ NUM_PORTS-1:0]                                                   refused;
+  logic  [ NUM_PORTS-1:0][     TIME_W-1:0]                                  oper_base;
+  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  oper_cycle;
+  logic  [ NUM_PORTS-1:0][ INTERVAL_W-1:0]                                  oper_ext;
+  logic  [ NUM_PORTS-1:0][   LIST_IDX_W:0]                                  oper_len;
+  logic  [ NUM_PORTS-1:0][ LIST_IDX_W-1:0]                                  entry_idx;
+  logic  [ NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] closed_max;
+  logic  [ NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] open_min;
+  logic  [ NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] lead_closed;
+  logic  [ NUM_PORTS-1:0][            1:0][NUM_CLASSES-1:0][INTERVAL_W-1:0] trail_closed;
+  logic  [ NUM_PORTS-1:0]                                                   analyze;
+  logic  [ NUM_PORTS-1:0]                                                   analyze_done;
+  logic  [ NUM_PORTS-1:0]                                                   commit;
+  logic  [ NUM_PORTS-1:0]                                                   admin_valid;
 
   // --------------------------------------------------------------------------
   // Time base
@@ -297,50 +296,39 @@ module rbt_sched
   end
 
   // --------------------------------------------------------------------------
-  // Shared port settings
+  // Shared port settings and list summaries
   // --------------------------------------------------------------------------
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_express_map[p] = PREEMPT_EN ? express_map[p] : '1;
-      o_shaped_map[p]  = '0;
-      for (int s = 0; s < 2; s++) begin
-        if (cbs_enable[p][s]) begin
-          o_shaped_map[p][cbs_class[p][s]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // List summaries for admission
-  // --------------------------------------------------------------------------
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sum_r <= '0;
-    end else if (i_sum_req) begin
-      for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (i_sum_bank == BANK_OPER) begin
-          sum_r[c].valid      <= running[i_sum_port];
-          sum_r[c].cycle_time <= oper_cycle[i_sum_port];
-          sum_r[c].cycle_ext  <= oper_ext[i_sum_port];
-        end else begin
-          sum_r[c].valid      <= admin_valid[i_sum_port];
-          sum_r[c].cycle_time <= admin_cycle[i_sum_port];
-          sum_r[c].cycle_ext  <= admin_ext[i_sum_port];
-        end
-        sum_r[c].gated        <= gate_enable[i_sum_port];
-        sum_r[c].closed_max   <= closed_max[i_sum_port][i_sum_bank][c];
-        sum_r[c].open_min     <= open_min[i_sum_port][i_sum_bank][c];
-        sum_r[c].lead_closed  <= lead_closed[i_sum_port][i_sum_bank][c];
-        sum_r[c].trail_closed <= trail_closed[i_sum_port][i_sum_bank][c];
-      end
-    end
-  end
+  rbt_sched_sum #(
+      .PREEMPT_EN(PREEMPT_EN)
+  ) u_sum (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_express_map   (express_map),
+      .i_cbs_enable    (cbs_enable),
+      .i_cbs_class     (cbs_class),
+      .o_express_map   (o_express_map),
+      .o_shaped_map    (o_shaped_map),
+      .i_port_init_done(port_init_done),
+      .o_init_done     (o_init_done),
+      .i_running       (running),
+      .i_admin_valid   (admin_valid),
+      .i_gate_enable   (gate_enable),
+      .i_oper_cycle    (oper_cycle),
+      .i_oper_ext      (oper_ext),
+      .i_admin_cycle   (admin_cycle),
+      .i_admin_ext     (admin_ext),
+      .i_closed_max    (closed_max),
+      .i_open_min      (open_min),
+      .i_lead_closed   (lead_closed),
+      .i_trail_closed  (trail_closed),
+      .i_sum_req       (i_sum_req),
+      .i_sum_port      (i_sum_port),
+      .i_sum_bank      (i_sum_bank),
+      .o_sum           (o_sum)
+  );
 
   assign o_time_ns   = time_ns;
   assign o_time_step = time_step;
-  assign o_sum       = sum_r;
-  assign o_init_done = &port_init_done;
 
 `ifndef SYNTHESIS
   a_swap_req_pulse :

@@ -143,8 +143,24 @@ module rbt_top
   logic                                                     swap_ok;
   logic      [   NUM_PORTS-1:0]                             port_reserved;
 
-  assign init_done = ingress_init_done & psfp_init_done & frer_init_done & buffer_init_done
-                   & sched_init_done & edit_init_done & admit_init_done;
+  // --------------------------------------------------------------------------
+  // Initialization join and START select
+  // --------------------------------------------------------------------------
+  rbt_top_join u_init_join (
+      .i_unit_init_done({
+        admit_init_done,
+        edit_init_done,
+        sched_init_done,
+        buffer_init_done,
+        frer_init_done,
+        psfp_init_done,
+        ingress_init_done
+      }),
+      .o_init_done(init_done),
+      .i_evt_valid(ingress_evt_valid),
+      .i_evt_kind(ingress_evt.kind),
+      .o_sel_valid(sel_valid)
+  );
 
   // --------------------------------------------------------------------------
   // Receive and identification
@@ -175,8 +191,6 @@ module rbt_top
       .o_irq_table    (irq_event[0])
   );
 
-  // per-handle lookups of a START, answered in stage 1
-  assign sel_valid  = ingress_evt_valid && (ingress_evt.kind == EVT_START);
   assign sel_handle = ingress_evt.handle;
 
   // --------------------------------------------------------------------------

@@ -13,5 +13,7 @@ rtl/buffer/rbt_buf_queue.sv
 rtl/buffer/rbt_buf_release.sv
 rtl/buffer/rbt_buf_rd.sv
 rtl/buffer/rbt_buf_regs.sv
+rtl/buffer/rbt_buf_prog.sv
+rtl/buffer/rbt_buf_look.sv
 rtl/buffer/rbt_buffer.sv
 dv/unit/buffer/tb_buffer.sv
