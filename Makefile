@@ -368,15 +368,17 @@ synth-unit:
 # Layouts run one after another with NUM_CORES each. The two
 # largest units are laid out module by module: every module that rbt_sched
 # or rbt_buffer instantiates is laid out once for each set of parameters it
-# is instantiated with. UNIT=rbt_sched or UNIT=rbt_buffer lays out the whole
-# unit.
+# is instantiated with. Both units hold only instances and wiring, so these
+# layouts cover all of their logic. UNIT=rbt_sched or UNIT=rbt_buffer lays
+# out the whole unit. The top level keeps its few gates in rbt_top_join.
 PNR_DIR   := $(BUILD)/pnr
 PNR_WHOLE := rbt_regs rbt_frer rbt_psfp rbt_edit rbt_admit rbt_ingress
-PNR_SCHED := rbt_sched_time rbt_sched_regs rbt_sched_port rbt_sched_port_1g
+PNR_SCHED := rbt_sched_time rbt_sched_regs rbt_sched_port rbt_sched_port_1g rbt_sched_sum
 PNR_BUF   := rbt_buf_regs rbt_buf_admit rbt_buf_meta rbt_buf_cells rbt_buf_wr rbt_buf_enq \
              rbt_buf_arb rbt_buf_desc rbt_buf_queue rbt_buf_release rbt_buf_data \
-             rbt_buf_rd_1g rbt_buf_rd_10g
-PNR_UNITS := $(PNR_WHOLE) $(PNR_SCHED) $(PNR_BUF)
+             rbt_buf_rd_1g rbt_buf_rd_10g rbt_buf_prog rbt_buf_look
+PNR_GLUE  := rbt_top_join
+PNR_UNITS := $(PNR_WHOLE) $(PNR_SCHED) $(PNR_BUF) $(PNR_GLUE)
 PNR_LIST   = $(or $(UNIT),$(PNR_UNITS))
 NUM_CORES ?= 4
 

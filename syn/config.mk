@@ -69,13 +69,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # them room. At 1% on two layers the die grew to 685 um a side and setup
 # missed by 951 ps on the wires from the edges to the read data register.
 # Pins on every M6 track left a short between two neighbours.
+# The list summary select of the scheduler (rbt_sched_sum) reads the list
+# figures of every port and bank on about 19,300 pins with some 1,600 um2
+# of cells. It takes the same pin layers, with its core set at 4% so that
+# its edges hold its pins at the density of rbt_sched_regs.
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45
 RBT_UTILIZATION_rbt_ingress    = 35
 RBT_UTILIZATION_rbt_sched_regs = 8
+RBT_UTILIZATION_rbt_sched_sum  = 4
 
-ifeq ($(RBT_UNIT),rbt_sched_regs)
+ifneq ($(filter $(RBT_UNIT),rbt_sched_regs rbt_sched_sum),)
 export IO_PLACER_H     = M4
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
