@@ -69,6 +69,12 @@ if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$out/in/findings.txt"; th
 fi
 
 libs_line=$(IFS=,; echo "${lib_words[*]}")
+
+# A unit without a clock (the top join) names none.
+clock_line="clock: ['i_clk']"
+if ! grep -qE '^ *input +i_clk *;' "$out/in/netlist.v"; then
+  clock_line=""
+fi
 cat > "$out/job.yaml" <<JOB
 input_paths:
   - ['in/reference.v', 'in/reference.v.boxes']
@@ -79,7 +85,7 @@ liberty_files: [$libs_line]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['i_clk']
+$clock_line
 hints: ['in/stages']
 budget_wall_s: 3600
 report_json: 'report.json'
