@@ -71,16 +71,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Pins on every M6 track left a short between two neighbours.
 # The list summary select of the scheduler (rbt_sched_sum) reads the list
 # figures of every port and bank on about 19,300 pins with some 1,600 um2
-# of cells. It takes the same pin layers, with its core set at 4% so that
-# its edges hold its pins at the density of rbt_sched_regs.
+# of cells, and the lookup selects of the buffer (rbt_buf_look) read the
+# 2,048 written flags with some 220 um2. Both take the same pin layers,
+# with their cores set at 4% and 20% so that the edges hold the pins.
+# The top join (rbt_top_join) has a handful of cells. At 40% its core is
+# too narrow for the M6 power straps, so it is set at 0.5%, a core of about
+# 9 um.
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45
 RBT_UTILIZATION_rbt_ingress    = 35
 RBT_UTILIZATION_rbt_sched_regs = 8
 RBT_UTILIZATION_rbt_sched_sum  = 4
+RBT_UTILIZATION_rbt_buf_look   = 20
+RBT_UTILIZATION_rbt_top_join   = 0.5
 
-ifneq ($(filter $(RBT_UNIT),rbt_sched_regs rbt_sched_sum),)
+ifneq ($(filter $(RBT_UNIT),rbt_sched_regs rbt_sched_sum rbt_buf_look),)
 export IO_PLACER_H     = M4
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks

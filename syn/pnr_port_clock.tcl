@@ -21,6 +21,13 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 set count [llength $candidates]
+
+# A module without registers (rbt_top_join) has no clock tree, so its port
+# delays stay on the virtual clock.
+if {$count == 0} {
+  puts "no register clock pins, port delays kept on clk_io"
+  return
+}
 set step [expr {max(1, $count / 4000)}]
 set sampled {}
 set total 0.0
