@@ -1021,8 +1021,10 @@ paths of every cut-through frame, and no FIFO holds more than 2,176 bits.
 Synthesis keeps the eight units as modules of their own, with the ports of
 the RTL, so that layout can take the design one unit at a time. No logic is
 optimised across unit borders. The cells and registers of each unit are given
-below, as ``make synth`` reports them. The top level holds only the wiring
-between the units.
+below, as ``make synth`` reports them. Apart from the wiring between the
+units, the top level holds only rbt_top_join, which joins the initialization
+flags of the units and picks the START events for the per-handle lookups.
+Synthesis does not keep it apart, so its cells count under rbt_top.
 
 .. table:: Cells and registers by unit
 
@@ -1071,6 +1073,7 @@ the module defaults, which are those of the full build.
    rbt_sched_regs     rbt_sched_regs   defaults                        u_sched/u_regs
    rbt_sched_port     rbt_sched_port   defaults (FAST = 1)             g_port[0..1].u_port
    rbt_sched_port_1g  rbt_sched_port   FAST = 0                        g_port[2..7].u_port
+   rbt_sched_sum      rbt_sched_sum    defaults                        u_sched/u_sum
    rbt_buf_regs       rbt_buf_regs     defaults                        u_buffer/u_regs
    rbt_buf_admit      rbt_buf_admit    defaults                        u_buffer/u_admit
    rbt_buf_meta       rbt_ram_1r1w     DEPTH = 2048, WIDTH = 40,       u_buffer/u_meta
@@ -1087,14 +1090,31 @@ the module defaults, which are those of the full build.
    rbt_buf_data       rbt_buf_data     defaults                        u_buffer/u_data
    rbt_buf_rd_1g      rbt_buf_rd       FAST = 0                        u_buffer/g_rd[2..7,10..15].u_rd
    rbt_buf_rd_10g     rbt_buf_rd       FAST = 1                        u_buffer/g_rd[0,1,8,9].u_rd
+   rbt_buf_prog       rbt_buf_prog     defaults                        u_buffer/u_prog
+   rbt_buf_look       rbt_buf_look     defaults                        u_buffer/u_look
    =================  ===============  ==============================  ================================
 
-The logic that rbt_sched and rbt_buffer hold outside these modules is in no
-layout of ``make pnr`` and is laid out only in a run of the whole unit. In
-rbt_sched this is the list summary register for admission and the shaped
-class map. In rbt_buffer it is the cut-through progress of each ingress
-port, the drop verdict for the readers, and the selects of the descriptor
-and link lookups with the written flags.
+rbt_sched and rbt_buffer hold nothing but instances and wiring, so these
+layouts together contain every gate of both units. The logic that joins
+their other modules is kept in three modules of its own, given below.
+
+.. table:: Joining logic of rbt_sched and rbt_buffer
+
+   =============  ============================================================
+   Module         Contents
+   =============  ============================================================
+   rbt_sched_sum  List summary register for admission, shaped class map,
+                  express map of the build, join of the port initialization
+                  flags
+   rbt_buf_prog   Cut-through progress of each ingress port, drop verdict for
+                  the readers, START decisions of the writers, END verdict
+                  decode, initialization flag
+   rbt_buf_look   Descriptor and link lookup selects, written flags and their
+                  row select, lookup answer pipeline, channel decodes of the
+                  lookup answers and line returns
+   =============  ============================================================
+
+rbt_top_join is laid out on its own as well.
 
 The floorplan is a square core. Its utilization is 40%, which includes the
 macro area. The cell store is mostly macro area and is set to 45%, and the
@@ -1102,7 +1122,11 @@ whole rbt_buffer and rbt_sched are set lower (30% and 35%) for the wide read
 and write buses in their macro channels. The scheduler registers
 (rbt_sched_regs) have 23,388 pins, which take every routing track of M4, M5
 and M7 on the die edge, and the core is set at 8% so that its edges hold
-them. The flow's macro placer places the macros with a halo of 2 um.
+them. The list summary select (rbt_sched_sum, 19,256 pins) and the
+lookup selects (rbt_buf_look, 2,566 pins) take their pins the same
+way, with the core at 4% and 20%. The top join (rbt_top_join) is set at
+0.5%, because a core at 40% of its few cells is too narrow for the power
+straps. The flow's macro placer places the macros with a halo of 2 um.
 
 A unit port faces another unit inside the block, so the output cone of one
 unit and the input cone of the other share one period. The modules of
@@ -1115,7 +1139,8 @@ between two others and is given 40% of the period inside the unit, so such
 a path is bounded as a whole only by the full-size synthesis. Both
 ends take 20 ps after the clock edge as the earliest change of a port, the
 outputs as a hold requirement and the inputs as their minimum delay. The ports are timed against a virtual copy of the
-clock until the clock tree of the unit is built. The port delays are then
+clock until the clock tree of the unit is built (for the whole layout in
+rbt_top_join, which has no registers). The port delays are then
 moved to count from the clock pin of one register of the unit, the one whose
 clock arrives nearest the mean insertion delay of the tree at the slow
 corner. A port path thus sees about the same clock delay at its launch and

@@ -70,13 +70,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # missed by 951 ps on the wires from the edges to the read data register.
 # Pins on every M6 track left a short between two neighbours.
 # The list summary select of the scheduler (rbt_sched_sum) reads the list
-# figures of every port and bank on about 19,300 pins with some 1,600 um2
-# of cells, and the lookup selects of the buffer (rbt_buf_look) read the
-# 2,048 written flags with some 220 um2. Both take the same pin layers,
-# with their cores set at 4% and 20% so that the edges hold the pins.
-# The top join (rbt_top_join) has a handful of cells. At 40% its core is
-# too narrow for the M6 power straps, so it is set at 0.5%, a core of about
-# 9 um.
+# figures of every port and bank on 19,256 pins with some 1,600 um2 of
+# cells, and the lookup selects of the buffer (rbt_buf_look) read the 2,048
+# written flags on 2,566 pins with some 220 um2. Both take the same pin
+# layers, with their cores set at 4% and 20% so that the edges hold the
+# pins. The top join (rbt_top_join) has a handful of cells, and at 40% its
+# core is too narrow for the M6 power straps. It is set at 0.5%, which gives
+# a core of about 8.5 um a side.
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45

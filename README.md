@@ -81,9 +81,8 @@ one runs.
 
 This tree is not a release. It has every feature, but setup at 480 MHz is
 not met in synthesis, three layouts do not route and two miss setup, nine
-layouts keep router violations at the macro pins, part of the scheduler and
-buffer logic is in no layout, and faults found by review, tests and
-analysis are still open (known issues below).
+layouts keep router violations at the macro pins, and faults found by
+review, tests and analysis are still open (known issues below).
 
 ## Measured results
 
@@ -202,13 +201,19 @@ buffer are laid out as rbt_buf_meta (2,048 words of 40 bits) and
 rbt_buf_desc (2,048 words of 111 bits, staged), the lookup arbiter
 rbt_buf_arb at 16 requesters, and every other module under its own name at
 its defaults. doc/microarchitecture.rst, section 4.4, lists the instances
-that each layout stands for. The logic of rbt_sched and rbt_buffer outside
-these modules is in no layout (known issues). Before global routing, the via on each M5 track over a macro signal pin is
-obstructed, so that every fakeram pin is entered by an M4 wire from outside
+that each layout stands for. rbt_sched and rbt_buffer hold only instances
+and wiring, so these layouts contain all of their logic. The logic that
+joins their modules is laid out in three modules of its own: rbt_sched_sum
+(list summaries for admission and the shared port maps), rbt_buf_prog
+(cut-through progress, drop verdict and writer decisions) and rbt_buf_look
+(lookup selects, written flags and answer decodes). The few gates of the top
+level are in rbt_top_join. Before global routing, the via on each M5 track
+over a macro signal pin is obstructed, so that every fakeram pin is entered by an M4 wire from outside
 the macro. Final timing uses parasitics extracted with the platform rules.
 The figures below are from `make pnr` and `make pnr-report`, power at the
-slow corner. The module rows other than rbt_sched_port were measured before
-the pin obstructions were added, and the rows of rbt_ingress and
+slow corner. The module rows other than rbt_sched_port, rbt_sched_sum,
+rbt_buf_prog, rbt_buf_look and rbt_top_join were measured before the pin
+obstructions were added, and the rows of rbt_ingress and
 rbt_buf_data on an earlier tree.
 
 | Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
@@ -223,6 +228,7 @@ rbt_buf_data on an earlier tree.
 | rbt_sched_regs | 139.1 / 0 | 540.4 | 29.4 | 10.1 | 0 | 0 (0) | 58,030 / 60,041 | 11.9 % | 63,144 / 0 | 666,766 | 6.2 | proved |
 | rbt_sched_port | 64.6 / 0 | 491.7 | 30.6 | 9.1 | 0 | 0 (0) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,533 | 31.7 | proved |
 | rbt_sched_port_1g | 82.1 / 0 | 456.5 | 20.6 | 10.0 | 0 | 549 (547) | 25,420 / 26,787 | 43.0 % | 64,211 / 7 | 374,993 | 31.8 | proved |
+| rbt_sched_sum | 213.7 / 0 | 543.7 | 53.0 | 12.7 | 0 | 0 (0) | 39,748 / 41,436 | 7.9 % | 31,295 / 0 | 224,853 | 1.8 | proved |
 | rbt_buf_regs | 129.1 / 0 | 471.8 | 31.1 | 10.0 | 0 | 0 (0) | 4,830 / 5,427 | 44.8 % | 16,393 / 0 | 76,236 | 2.1 | proved |
 | rbt_buf_admit | 97.9 / 0 | 558.3 | 20.4 | 10.0 | 0 | 0 (0) | 4,752 / 5,340 | 45.2 % | 15,343 / 0 | 48,277 | 6.7 | proved |
 | rbt_buf_meta | 515.4 / 0 | 698.8 | 51.6 | 29.9 | 0 | 1,977 (1,973) | 11,351 / 12,272 | 41.3 % | 2,365 / 16 | 78,231 | 43.8 | proved |
@@ -236,6 +242,9 @@ rbt_buf_data on an earlier tree.
 | rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
 | rbt_buf_rd_1g | 109.4 / 0 | 447.9 | 31.5 | 10.0 | 0 | 0 (0) | 1,944 / 2,330 | 46.2 % | 6,773 / 0 | 23,362 | 1.8 | proved |
 | rbt_buf_rd_10g | 73.1 / 0 | 429.8 | 28.2 | 10.1 | 0 | 0 (0) | 1,946 / 2,332 | 45.8 % | 6,690 / 0 | 23,245 | 1.8 | proved |
+| rbt_buf_prog | 293.7 / 0 | 546.4 | 31.3 | 12.4 | 0 | 0 (0) | 461 / 659 | 48.2 % | 1,924 / 0 | 5,881 | 0.2 | proved |
+| rbt_buf_look | 228.2 / 0 | 577.6 | 27.7 | 10.1 | 0 | 0 (0) | 1,074 / 1,366 | 38.8 % | 4,313 / 0 | 26,696 | 0.2 | proved |
+| rbt_top_join | 636.6 / 0 | 717.7 | 71.9 | 24.4 | 0 | 0 (0) | 72 / 162 | 1.7 % | 17 / 0 | 58 | 0.0 | proved |
 
 rbt_regs, rbt_edit, rbt_psfp, rbt_admit and rbt_sched_port meet every
 layout target. rbt_frer has not been laid out again since its meter verdict
@@ -244,11 +253,14 @@ constraints (known issues). `make pnr`, the equivalence checks and the
 netlist test run outside the per-landing CI.
 
 Of the module layouts of rbt_sched and rbt_buffer, rbt_sched_time,
-rbt_sched_regs, rbt_buf_regs, rbt_buf_admit, rbt_buf_wr, rbt_buf_enq,
-rbt_buf_arb and both buffer readers meet every layout target. The other
+rbt_sched_regs, rbt_sched_sum, rbt_buf_regs, rbt_buf_admit, rbt_buf_wr,
+rbt_buf_enq, rbt_buf_arb, rbt_buf_prog, rbt_buf_look and both buffer readers
+meet every layout target, and so does rbt_top_join. The other
 module layouts were run before the pin obstructions (known issues).
 rbt_sched_regs is laid out on a core sized for its 23,388 pins, with pins on
-every track of three metal layers.
+every track of three metal layers, and rbt_sched_sum and rbt_buf_look take
+their pins the same way. rbt_top_join has no registers, so its ports stay
+timed against the virtual clock.
 
 ### Netlist test
 
@@ -293,8 +305,7 @@ test covers the issue yet.
 |---|---|
 | - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | Of the fifteen module layouts of rbt_sched and rbt_buffer other than rbt_sched_port and rbt_buf_data, six miss their targets. rbt_buf_queue does not route: detailed routing leaves 3,615 violations, 3,596 of them within 2 um of its 32 register file macros, and unrouted nets, so the flow stops with no figures and no equivalence check. rbt_buf_release misses setup at the slow corner by 68.5 ps (total -893 ps) on the combinational path from i_done_req[14] to o_done_grant[15] through its done arbiter, which in the buffer runs from the done request register of a reader (rbt_buf_rd) back to the done grant input of a reader. rbt_sched_port_1g, rbt_buf_meta, rbt_buf_cells, rbt_buf_desc and rbt_buf_release keep router violations at the fakeram pins (547, 1,973, 1,063, 4,437 and 2,328), and 2, 4, 4, 5 and 15 violations away from the macros (end-of-line and corner spacing and dead ends on M2 and M3, cut spacing on V3 to V6) that are not yet analysed. |
-| - | The logic of rbt_sched and rbt_buffer outside their modules is in no layout of `make pnr`: the list summary register and the shaped class map of the scheduler, and the cut-through progress, the drop verdict for the readers, and the descriptor and link lookup selects with the written flags of the buffer. Only a whole run (`make pnr UNIT=rbt_sched`, `UNIT=rbt_buffer`) lays it out, and none has been made. |
+| - | Of the eighteen module layouts of rbt_sched and rbt_buffer other than rbt_sched_port and rbt_buf_data, six miss their targets. rbt_buf_queue does not route: detailed routing leaves 3,615 violations, 3,596 of them within 2 um of its 32 register file macros, and unrouted nets, so the flow stops with no figures and no equivalence check. rbt_buf_release misses setup at the slow corner by 68.5 ps (total -893 ps) on the combinational path from i_done_req[14] to o_done_grant[15] through its done arbiter, which in the buffer runs from the done request register of a reader (rbt_buf_rd) back to the done grant input of a reader. rbt_sched_port_1g, rbt_buf_meta, rbt_buf_cells, rbt_buf_desc and rbt_buf_release keep router violations at the fakeram pins (547, 1,973, 1,063, 4,437 and 2,328), and 2, 4, 4, 5 and 15 violations away from the macros (end-of-line and corner spacing and dead ends on M2 and M3, cut spacing on V3 to V6) that are not yet analysed. |
 | - | On a combinational path from an input to an output of a layout, the input delay counts from the clock pin of the reference register, with its insertion delay, while the feedthrough limit at the output counts no clock delay. The path therefore keeps about the insertion delay less than the 40 % of the period that the constraints give it inside the unit. In rbt_buf_release the insertion delay is 457.8 ps at the slow corner, and the path from i_done_req[14] to o_done_grant[15] had 335.4 ps against the 793.2 ps intended (40 % less the 40 ps of uncertainty), and took 403.9 ps. |
 | - | `edit_rewrite`, the top-level test of `make netlist-test`, took 116 to 126 s on the netlist model on a shared machine, at and past the two minutes a single test may take. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
