@@ -80,12 +80,23 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # pins, which a core of its cell area at 40% cannot hold on its edges. Its
 # pins take every track of M4, M5 and M7, and its core is set at 8% to give
 # them room.
+# The list summary select of the scheduler (rbt_sched_sum) reads the list
+# figures of every port and bank on 19,256 pins with some 1,600 um2 of
+# cells, and the lookup selects of the buffer (rbt_buf_look) read the 2,048
+# written flags on 2,566 pins with some 220 um2. Both take the same pin
+# layers, with their cores set at 4% and 20% so that the edges hold the
+# pins. The top join (rbt_top_join) has a handful of cells, and at 40% its
+# core is too narrow for the M6 power straps. It is set at 0.5%, which gives
+# a core of about 8.5 um a side.
 RBT_UTILIZATION_rbt_buffer     = 30
 RBT_UTILIZATION_rbt_sched      = 35
 RBT_UTILIZATION_rbt_buf_data   = 45
 RBT_UTILIZATION_rbt_sched_regs = 8
+RBT_UTILIZATION_rbt_sched_sum  = 4
+RBT_UTILIZATION_rbt_buf_look   = 20
+RBT_UTILIZATION_rbt_top_join   = 0.5
 
-ifeq ($(RBT_UNIT),rbt_sched_regs)
+ifneq ($(filter $(RBT_UNIT),rbt_sched_regs rbt_sched_sum rbt_buf_look),)
 export IO_PLACER_H     = M4
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
