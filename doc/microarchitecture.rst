@@ -1157,10 +1157,9 @@ every signal pin of a fakeram lies on M4 at its left edge. Each column has a
 channel of standard cells of about 22 um at its pin edge, and no pin edge
 faces another macro or the die edge. A corridor across the middle of the
 array joins the channels. Banks 4c to 4c+3 stand in column c, so the read
-data of one column meet first in its own channel. Left to the macro placer,
-the 32 macros were packed with their pin edges 2 to 4 um from the next
-macro, nearly all cells ended up in the one channel where two rows of pin
-edges faced each other, and global routing stopped on congestion there. The
+data of one column meet first in its own channel. The macro placer of the
+flow packs these macros with pin edges facing each other across channels
+of 2 to 4 um, which global routing cannot pass. The
 request, urgency and grant pins of the two slot arbiters and the clock pin
 are placed together on the left edge beside the corridor
 (syn/pnr_buf_data_pins.tcl), because the request to grant paths pass
@@ -1183,8 +1182,13 @@ moved to count from the clock pin of one register of the unit, the one whose
 clock arrives nearest the mean insertion delay of the tree at the slow
 corner. A port path thus sees about the same clock delay at its launch and
 at its capture, at each corner, as it will between two units on one block
-clock tree. Timing is repaired once, after global routing, because a repair
-before the port delays move would buffer every port path for hold.
+clock tree. The limit of a combinational path from an input to an output
+counts no clock delay at its end, while its input delay now counts from
+the reference clock pin, so such a path keeps about the insertion delay of
+the tree (415 to 490 ps at the slow corner) less than its 40% inside the
+unit. The layouts meet this tighter bound. Timing is repaired once, after
+global routing, because a repair before the port delays move would buffer
+every port path for hold.
 
 The reset is left untimed until the clock tree step, since its buffer tree is
 only built during placement. From then on it is timed like any input, with
