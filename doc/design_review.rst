@@ -32,9 +32,13 @@ changed that RTL. Rows LT come from the failures that the tests of that
 change found. Rows K come from the review of the cycle ends taken without
 waiting for the setup of a last entry that the cycle end cuts short, and
 rows KT from the failures that led to it. Rows J describe the jump rule as
-it stood, and a forward move of more than 16 ns is now a step. Rows IN come from the review of the stream
-table that keeps the four ways of a bucket in one RAM word. The last column names the test that covers the
-case, or says that no test covers it yet. Test names refer to the test plan
+it stood, and a forward move of more than 16 ns is now a step. Rows IN come
+from the review of the stream table that keeps the four ways of a bucket in
+one RAM word, which found no fault in the RTL, only gaps in its checks. The
+cell store slot arbiters that set their order a cycle ahead were reviewed
+in the same way, and no fault was found (proof ``fv_slot_arb``, unit test
+``tb_slot_arb``). The last column names the test that covers the case, or
+says that no test covers it yet. Test names refer to the test plan
 in dv/README.rst and to the unit documents.
 
 .. table:: Review findings
