@@ -1051,20 +1051,20 @@ Synthesis does not keep it apart, so its cells count under rbt_top.
 
 .. table:: Cells and registers by unit
 
-   ===========  ========  =========
-   Unit            Cells  Registers
-   ===========  ========  =========
-   rbt_ingress    68,668     17,169
-   rbt_psfp       92,545     18,692
-   rbt_frer       36,477      8,791
-   rbt_buffer    253,361     66,845
-   rbt_sched     382,072     85,530
-   rbt_edit       65,747     15,610
-   rbt_admit      66,891     19,433
-   rbt_regs        1,346        258
-   rbt_top            18          0
-   total         967,125    232,328
-   ===========  ========  =========
+   ===========  =========  =========
+   Unit             Cells  Registers
+   ===========  =========  =========
+   rbt_ingress     69,134     17,037
+   rbt_psfp        93,201     18,692
+   rbt_frer        37,944      8,791
+   rbt_buffer     256,393     67,141
+   rbt_sched      501,687    101,727
+   rbt_edit        65,837     15,610
+   rbt_admit       67,222     19,433
+   rbt_regs         1,365        258
+   rbt_top             40          0
+   total        1,092,823    248,689
+   ===========  =========  =========
 
 The block is far beyond the size that one layout run handles in reasonable
 time, so ``make pnr`` lays out the units one at a time. Each is synthesized

@@ -125,9 +125,9 @@ the results, and a latency is the maximum over all samples of its test.
 | Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` (in `make ci`) |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
-| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -165.3 ps (channel occupancy of the port scheduler), total negative slack -92,160 ps | `make synth` |
-| Hold at the fast corner, ideal clocks | slack at least 0 | -42.2 ps before the clock tree and hold repair, into macro pins | `make synth` |
-| Cells and registers, full design | reported | 1,093,949 cells, of them 248,525 registers | `make synth` |
+| Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -260.0 ps (transmit ready of an egress port into the carry register of the editor's express channel), total negative slack -136,878 ps | `make synth` |
+| Hold at the fast corner, ideal clocks | slack at least 0 | -43.1 ps before the clock tree and hold repair, into macro pins | `make synth` |
+| Cells and registers, full design | reported | 1,092,823 cells, of them 248,689 registers | `make synth` |
 | Synthesized netlist in one top-level test, and from unknown state through reset | passes, every control output known after reset | `edit_rewrite` passed (144 frames through six ports), and from unknown state 0 of 2,043 cycles after reset with an unknown output | `make netlist-test` (in `make pnr`) |
 | `make ci` run time on 8 cores | about 30 minutes | 31.6 minutes on a clean clone (lint 130 s, elab 6 s, tests and coverage runs 1,571 s, formal 14 s, mutants 174 s), with nothing else running | `.ci/run` |
 
@@ -137,15 +137,15 @@ can take the units one at a time (doc/microarchitecture.rst, section 4).
 
 | Unit | Cells | Registers | Worst setup slack (ps) |
 |---|---|---|---|
-| rbt_admit | 68,125 | 19,433 | -29.8 |
-| rbt_buffer | 254,977 | 66,845 | -24.3 |
-| rbt_edit | 65,635 | 15,610 | -57.7 |
-| rbt_frer | 37,181 | 8,791 | +22.4 |
-| rbt_ingress | 68,777 | 17,169 | +126.6 |
-| rbt_psfp | 93,437 | 18,692 | -155.1 |
-| rbt_regs | 1,356 | 258 | met |
-| rbt_sched | 504,430 | 101,727 | -165.3 |
-| total | 1,093,949 | 248,525 | -165.3 |
+| rbt_admit | 67,222 | 19,433 | -104.4 |
+| rbt_buffer | 256,393 | 67,141 | -232.4 |
+| rbt_edit | 65,837 | 15,610 | -260.0 |
+| rbt_frer | 37,944 | 8,791 | -120.9 |
+| rbt_ingress | 69,134 | 17,037 | +101.7 |
+| rbt_psfp | 93,201 | 18,692 | -222.3 |
+| rbt_regs | 1,365 | 258 | met |
+| rbt_sched | 501,687 | 101,727 | -226.2 |
+| total | 1,092,823 | 248,689 | -260.0 |
 
 The ten largest register groups, in bits, are the buffer write FIFOs
 (17,152) and reader line FIFOs (17,088), the edge times of the gate list
@@ -158,26 +158,26 @@ groups, are listed below.
 
 | Slack (ps) | From | To | Start point | End point |
 |---|---|---|---|---|
-| -165.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
-| -163.4 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -155.1 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
-| -150.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
-| -150.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
-| -128.4 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.quot_r` |
-| -124.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
-| -119.9 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
-| -115.8 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
-| -115.4 | rbt_buffer | rbt_sched | `u_buffer/g_rd.u_rd.desc_r` | `u_sched/g_port.u_port.true_bytes_r` |
-| -112.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.wait_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.send_r` |
-| -110.8 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.part_r` | `u_psfp/u_meter.u_mul_committed.o_product` |
-| -109.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.ent_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
-| -103.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.dur_r` |
-| -99.9 | rbt_psfp | rbt_psfp | `u_psfp/u_meter.u_mul_committed.elapsed_r` | `u_psfp/u_meter.u_mul_committed.part_r` |
-| -98.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
-| -93.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
-| -91.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.cum_r` | `u_sched/g_port.u_port.u_analyzer.end_sum_r` |
-| -91.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.cs_r` | `u_sched/g_port.u_port.u_engine.u_cycle.dhi_r` |
-| -91.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_show.gone_r` | `u_sched/g_port.u_port.u_engine.u_show.idx_r` |
+| -260.0 | top input | rbt_edit | `i_txe_tready` | `u_edit/g_express.u_chan.carry_r` |
+| -232.4 | rbt_frer | rbt_buffer | `g_frer.u_frer/s6_r` | `u_buffer/g_rd.u_rd.drop_r` |
+| -226.2 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.win_reached_r` |
+| -222.3 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.seq_r` | `u_psfp/u_gates.u_lists.u_edge.promote_r` |
+| -191.9 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_guard.cyc_dist_r` | `u_sched/g_port.u_port.u_guard.left_r` |
+| -187.0 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.seq_r` | `u_psfp/u_gates.u_lists.u_next.pick_gate_r` |
+| -180.1 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.seq_r` | `u_psfp/u_gates.u_lists.u_edge.pending_r` |
+| -171.6 | rbt_psfp | rbt_psfp | `u_psfp/u_gates.u_lists.u_time.u_divider.divisor_r` | `u_psfp/u_gates.u_lists.u_time.u_divider.rem_r` |
+| -153.3 | top input | rbt_sched | `i_time_ns` | `u_sched/g_port.u_port.u_engine.u_show.reached_r` |
+| -148.0 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.sub_r` |
+| -143.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.change_r` | `u_sched/g_port.u_port.u_engine.u_cycle.dhi_r` |
+| -141.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -137.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_analyzer.dur_r` | `u_sched/g_port.u_port.u_analyzer.cur_plus_r` |
+| -135.4 | top input | rbt_edit | `i_txe_tready` | `u_edit/g_express.u_chan.out_data_r` |
+| -134.6 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_cbs.u_cbs.sending_r` | `u_sched/g_port.u_port.g_cbs.u_cbs.credit_r` |
+| -128.2 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.divisor_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` |
+| -128.1 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.quot_r` | `u_sched/g_port.u_port.u_engine.u_calc.u_divider.rem_r` |
+| -124.7 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` | `u_sched/g_port.u_port.g_chan.u_chan.occ_r` |
+| -123.3 | rbt_sched | rbt_sched | `u_sched/g_port.u_port.u_engine.oper_cycle_r` | `u_sched/g_port.u_port.u_engine.u_calc.e_back_lo_r` |
+| -120.9 | rbt_frer | rbt_frer | `g_frer.u_frer/s5_r` | `g_frer.u_frer/u_rcv.st4_r` |
 
 ### Layout
 
@@ -303,14 +303,13 @@ test covers the issue yet.
 
 | Test | Issue |
 |---|---|
-| - | Setup at 480 MHz is not met in synthesis after three rounds of restructuring. The figures are in the results table. The worst paths are the channel occupancy of the port scheduler, the remainder step of the shared sequential divider (gate list restarts and stream gate change times), the guard band open time, the record queue compare of the input time, the credit of the credit-based shapers, the buffer reader length into the port scheduler and the meter multiplier. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by up to 150 ps between runs of nearly the same text, and more where the buffering of the shared time input changes. |
+| - | Setup at 480 MHz is not met in full-size synthesis after three rounds of restructuring (figures in the results table), although every unit and module layout meets it under the unit constraints. The worst paths are the transmit ready of the editor's express channel into its carry register, the FRER output stage into the drop flag of a buffer reader (a path through three units), the time input into the reached flags of the gate list window, the stream gate list sequencer into its edge and next-edge pipeline, the guard band open time, the remainder step of the shared sequential divider, the list change compare of the cycle unit and the credit of the credit-based shapers. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by about 100 ps between runs of nearly the same text. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | Of the eighteen module layouts of rbt_sched and rbt_buffer other than rbt_sched_port and rbt_buf_data, six miss their targets. rbt_buf_queue does not route: detailed routing leaves 3,615 violations, 3,596 of them within 2 um of its 32 register file macros, and unrouted nets, so the flow stops with no figures and no equivalence check. rbt_buf_release misses setup at the slow corner by 68.5 ps (total -893 ps) on the combinational path from i_done_req[14] to o_done_grant[15] through its done arbiter, which in the buffer runs from the done request register of a reader (rbt_buf_rd) back to the done grant input of a reader. rbt_sched_port_1g, rbt_buf_meta, rbt_buf_cells, rbt_buf_desc and rbt_buf_release keep router violations at the fakeram pins (547, 1,973, 1,063, 4,437 and 2,328), and 2, 4, 4, 5 and 15 violations away from the macros (end-of-line and corner spacing and dead ends on M2 and M3, cut spacing on V3 to V6) that are not yet analysed. |
-| - | On a combinational path from an input to an output of a layout, the input delay counts from the clock pin of the reference register, with its insertion delay, while the feedthrough limit at the output counts no clock delay. The path therefore keeps about the insertion delay less than the 40 % of the period that the constraints give it inside the unit. In rbt_buf_release the insertion delay is 457.8 ps at the slow corner, and the path from i_done_req[14] to o_done_grant[15] had 335.4 ps against the 793.2 ps intended (40 % less the 40 ps of uncertainty), and took 403.9 ps. |
 | - | `edit_rewrite`, the top-level test of `make netlist-test`, took 116 to 126 s on the netlist model on a shared machine, at and past the two minutes a single test may take. |
+| - | The joining logic of rbt_sched, rbt_buffer and rbt_top was moved into modules of its own (rbt_sched_sum, rbt_buf_prog, rbt_buf_look, rbt_top_join) without a change of behaviour. That rests on the tests and on each new layout being proved equal to its module. An equivalence check of the whole rbt_buffer before and after the move ended at its one-hour budget without an answer, and none was tried for rbt_sched. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
-| - | The unit constraints bound a combinational path through three units only by the 40 % feedthrough budget of the middle unit, so such paths are timed as a whole only by full-size synthesis, where the recovery stage into the buffer reader drop flag misses (results table). |
+| - | The unit constraints bound a combinational path through three units only by the 40 % feedthrough budget of the middle unit, so such paths are timed as a whole only by full-size synthesis, where the FRER output stage into the buffer reader drop flag misses (results table). |
 | - | An admission request decided while an approved list change is pending is checked under that list even if the scheduler refuses the change later, so it can be refused needlessly (review LC3). |
 | - | The refusal of a list change whose extension is longer than its cycle (OPER_CYCLE_EXT above OPER_CYCLE) has no test. |
 | - | The read slot wait bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through copy is read beside it. Each such copy adds 19 cycles, so a 10 Gb/s frame cut through to several 1 Gb/s ports could make a stored 10 Gb/s frame on the other 10 Gb/s port run dry. `read_wait_fanout` does not build that case, and the stored 10 Gb/s lead covers its bound with 1 cycle to spare at a cell boundary. |
