@@ -41,9 +41,14 @@ export ADDITIONAL_LIBS  = $(foreach m,$(RBT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Macros are placed by the flow's macro placer. A halo of 2 um leaves room
-# for the macro power straps and pin access and no more, because the buffer
-# holds 32 large macros and a wider halo costs area on every side.
-export MACRO_PLACE_HALO = 2 2
+# for the macro power straps and pin access and no more, because a wider
+# halo costs area on every side. The sixteen register files of the cell
+# links (rbt_buf_cells) stand in two rows, where a 2 um halo leaves some pin
+# edges 2.5 um from the back of the next macro, and the router could not
+# clear that channel on every run. They keep 6 um.
+RBT_HALO_rbt_buf_cells = 6 6
+
+export MACRO_PLACE_HALO = $(or $(RBT_HALO_$(RBT_UNIT)),2 2)
 
 # The data macros of the buffer cell store stand in a regular array with a
 # channel at every pin edge (syn/pnr_buf_data_macros.tcl). Left to the macro
