@@ -1149,7 +1149,10 @@ them. The list summary select (rbt_sched_sum, 19,256 pins) and the
 lookup selects (rbt_buf_look, 2,566 pins) take their pins the same
 way, with the core at 4% and 20%. The top join (rbt_top_join) is set at
 0.5%, because a core at 40% of its few cells is too narrow for the power
-straps. The flow's macro placer places the macros with a halo of 2 um.
+straps. The flow's macro placer places the macros with a halo of 2 um. The
+sixteen register files of the cell links (rbt_buf_cells) stand in two rows,
+where that halo left some pin edges 2.5 um from the back of the next macro,
+and they keep 6 um.
 
 The data macros of the cell store are placed by a script of their own
 (syn/pnr_buf_data_macros.tcl) in eight columns of four, all in R0, because
@@ -1185,7 +1188,7 @@ at its capture, at each corner, as it will between two units on one block
 clock tree. The limit of a combinational path from an input to an output
 counts no clock delay at its end, while its input delay now counts from
 the reference clock pin, so such a path keeps about the insertion delay of
-the tree (415 to 490 ps at the slow corner) less than its 40% inside the
+the tree (up to 536 ps at the slow corner) less than its 40% inside the
 unit. The layouts meet this tighter bound. Timing is repaired once, after
 global routing, because a repair before the port delays move would buffer
 every port path for hold.

@@ -79,10 +79,10 @@ one runs.
 
 ## Release status
 
-This tree is not a release. It has every feature, but setup at 480 MHz is
-not met in synthesis, three layouts do not route and two miss setup, nine
-layouts keep router violations at the macro pins, and faults found by
-review, tests and analysis are still open (known issues below).
+This tree is not a release. It has every feature, and every layout of
+`make pnr` meets its targets, but setup at 480 MHz is not met in full-size
+synthesis, and faults found by review, tests and analysis are still open
+(known issues below).
 
 ## Measured results
 
@@ -92,7 +92,7 @@ the results, and a latency is the maximum over all samples of its test.
 
 | Item | Target | Measured | Make target |
 |---|---|---|---|
-| Unit and top-level tests | all pass | 169 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
+| Unit and top-level tests | all pass | 171 passed, 0 failed, 1 expected failure of the known issues (`cut_through_idle_after_drop`) | `make test` (in `make ci`) |
 | Lint on the full, no-FRER, no-preemption and synthesis builds | clean | clean | `make lint` |
 | Elaboration check (latches, loops, undriven and multiply driven nets) | clean | clean | `make elab` |
 | Egress rate against offered line rate on every port, in steady state, 64-byte, 1,522-byte and mixed frames, and 64-byte identified streams | within 0.5 % | 99.98 to 100.12 % on every port, no loss, class occupancy equal at both ends of the window | `make test` (`line_rate_64`, `line_rate_1522`, `line_rate_mix`, `line_rate_streams`) |
@@ -120,9 +120,9 @@ the results, and a latency is the maximum over all samples of its test.
 | Measured latency of admitted copies against the bound in force | at most the bound | every copy within its bound, worst ratio 0.46 | `make test` (`admission_latency_0` to `_2`) |
 | Live reconfiguration, 1,000 random changes in twenty parts under best-effort overload | no loss, duplicate or reorder of untouched streams, admitted copies within bound, gate edges on schedule | 20 of 20 parts pass, 1,000 changes. 5,636 admitted copies timed, 143 to 448 per part, worst latency to bound 0.80 (0.20 to 0.80 by part). Gate outputs equal the schedule model in every cycle | `make test` (`uc1_live_0` to `_19`) |
 | Replication over two lossy radio paths, wrap past 65,535, R-TAGs decoded by tshark | one copy of each number, in order | 118 of 120 numbers delivered once and in order, the 2 lost on both paths counted as LOST, 459 R-TAGs decoded | `make test` (`frer_radio`) |
-| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,443 of 3,500 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
+| Line and branch coverage of the RTL by every unit and top-level test | 90 % in total and in every folder | 98.4 % (3,500 of 3,558 points), every folder at 97.2 % or more | `make coverage` (in `make ci`) |
 | Cover points of the test plan (dv/README.rst, section 7) | every one hit | 35 of 35 hit | `make coverage` (in `make ci`) |
-| Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness and buffer cell count proved by induction (depth 4, 4 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
+| Formal proofs at small sizes | proved | FIFO order and flags, round-robin arbiter fairness, buffer cell count and the cell store slot arbiters against the buffer arbiter (8 and 16 requesters) proved by induction (depth 4, 4, 6 and 6). Buffer cell ownership checked to 14 cycles and queue order and node ownership to 10 cycles from reset (bounded, known issue) | `make formal` |
 | Mutants, deliberate one-line faults (dv/mutants/mutants.rst) | every one killed, at most two waived | 29 killed, 1 waived as equivalent by a proof that `make mutants` reruns | `make mutants` (in `make ci`) |
 | Protocol models of replication and elimination | no error, under five minutes each | both pass on two threads, the message model in 219 s (16,377,891 states) and the pipeline model in 74 s (2,063,457 states) | `make model` |
 | Setup at the ASAP7 slow corner, ideal clocks, before buffering | 480 MHz, slack at least 0 | -260.0 ps (transmit ready of an egress port into the carry register of the editor's express channel), total negative slack -136,878 ps | `make synth` |
@@ -181,86 +181,81 @@ groups, are listed below.
 
 ### Layout
 
-`make pnr` synthesizes each unit alone with the unit constraints
+`make pnr` synthesizes each layout alone with the unit constraints
 (syn/rbt_unit.sdc), lays it out through the stock OpenROAD flow from
 syn/config.mk at 480 MHz, times setup and hold at the slow (WC) and the fast
-(BC) corner with separate minimum and maximum port delays, and proves the
-routed netlist equal to the unit RTL with the macros compared at their pins.
-The unit constraints give the input cone and the output cone of a unit half
-of the period each, so the paths between two units are bounded by their two
-layouts, and a combinational path from an input to an output keeps 40% of
-the period inside its unit. Six units are laid out whole. rbt_sched and
-rbt_buffer, whose whole runs were estimated at well over an hour, are laid
-out module by module from the same config and constraints. Every module
-that either instantiates is laid out once for each set of parameters that
-its instances take, and each module port is constrained as a unit port.
-The port scheduler and the buffer reader are laid out for a 10 Gb/s port
-(FAST = 1, layouts rbt_sched_port and rbt_buf_rd_10g) and for a 1 Gb/s port
-(FAST = 0, rbt_sched_port_1g and rbt_buf_rd_1g). The two RAM wrappers of the
-buffer are laid out as rbt_buf_meta (2,048 words of 40 bits) and
-rbt_buf_desc (2,048 words of 111 bits, staged), the lookup arbiter
-rbt_buf_arb at 16 requesters, and every other module under its own name at
-its defaults. doc/microarchitecture.rst, section 4.4, lists the instances
-that each layout stands for. rbt_sched and rbt_buffer hold only instances
-and wiring, so these layouts contain all of their logic. The logic that
-joins their modules is laid out in three modules of its own: rbt_sched_sum
-(list summaries for admission and the shared port maps), rbt_buf_prog
-(cut-through progress, drop verdict and writer decisions) and rbt_buf_look
-(lookup selects, written flags and answer decodes). The few gates of the top
-level are in rbt_top_join. Before global routing, the via on each M5 track
-over a macro signal pin is obstructed, so that every fakeram pin is entered by an M4 wire from outside
-the macro. Final timing uses parasitics extracted with the platform rules.
-The figures below are from `make pnr` and `make pnr-report`, power at the
-slow corner. The module rows other than rbt_sched_port, rbt_sched_sum,
-rbt_buf_prog, rbt_buf_look and rbt_top_join were measured before the pin
-obstructions were added, and the rows of rbt_ingress and
-rbt_buf_data on an earlier tree.
+(BC) corner with separate minimum and maximum port delays on every port, and
+proves the routed netlist equal to its RTL with the macros compared at their
+pins. It then runs the netlist test below. It fails when any layout misses a
+target or leaves no report, when a proof fails, or when the netlist test
+fails. The unit constraints give the input cone and the output cone of a
+unit half of the period each, so the paths between two units are bounded by
+their two layouts, and a combinational path from an input to an output
+keeps 40 % of the period inside its unit, less the insertion delay of the
+clock tree once the port delays count from a register of the tree
+(doc/microarchitecture.rst, section 4.4).
 
-| Unit | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Equivalence |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| rbt_regs | 440.5 / 0 | 642.2 | 24.0 | 9.3 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | proved |
-| rbt_frer | not run on this tree | | | | | | | | | | | |
-| rbt_psfp | 99.1 / 0 | 503.9 | 24.8 | 7.0 | 0 | 0 (0) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 879,064 | 203.0 | proved |
-| rbt_edit | 278.7 / 0 | 548.2 | 20.5 | 6.4 | 0 | 0 (0) | 23,569 / 24,885 | 43.7 % | 75,829 / 0 | 337,982 | 19.2 | proved |
-| rbt_admit | 155.6 / 0 | 463.6 | 40.7 | 8.9 | 0 | 0 (0) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,907 | 80.2 | proved |
-| rbt_ingress | not routed | | | | | 6,545 left at 35 % | | | | | | not run |
-| rbt_sched_time | 60.0 / 0 | 544.3 | 25.6 | 11.2 | 0 | 0 (0) | 185 / 317 | 52.3 % | 865 / 0 | 1,721 | 0.1 | proved |
-| rbt_sched_regs | 139.1 / 0 | 540.4 | 29.4 | 10.1 | 0 | 0 (0) | 58,030 / 60,041 | 11.9 % | 63,144 / 0 | 666,766 | 6.2 | proved |
-| rbt_sched_port | 64.6 / 0 | 491.7 | 30.6 | 9.1 | 0 | 0 (0) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,533 | 31.7 | proved |
-| rbt_sched_port_1g | 82.1 / 0 | 456.5 | 20.6 | 10.0 | 0 | 549 (547) | 25,420 / 26,787 | 43.0 % | 64,211 / 7 | 374,993 | 31.8 | proved |
-| rbt_sched_sum | 213.7 / 0 | 543.7 | 53.0 | 12.7 | 0 | 0 (0) | 39,748 / 41,436 | 7.9 % | 31,295 / 0 | 224,853 | 1.8 | proved |
-| rbt_buf_regs | 129.1 / 0 | 471.8 | 31.1 | 10.0 | 0 | 0 (0) | 4,830 / 5,427 | 44.8 % | 16,393 / 0 | 76,236 | 2.1 | proved |
-| rbt_buf_admit | 97.9 / 0 | 558.3 | 20.4 | 10.0 | 0 | 0 (0) | 4,752 / 5,340 | 45.2 % | 15,343 / 0 | 48,277 | 6.7 | proved |
-| rbt_buf_meta | 515.4 / 0 | 698.8 | 51.6 | 29.9 | 0 | 1,977 (1,973) | 11,351 / 12,272 | 41.3 % | 2,365 / 16 | 78,231 | 43.8 | proved |
-| rbt_buf_cells | 52.1 / 0 | 409.1 | 30.8 | 10.3 | 0 | 1,067 (1,063) | 12,088 / 13,019 | 41.4 % | 4,533 / 16 | 51,557 | 44.4 | proved |
-| rbt_buf_wr | 451.3 / 0 | 639.2 | 30.0 | 10.2 | 0 | 0 (0) | 3,345 / 3,837 | 43.0 % | 10,228 / 0 | 32,843 | 1.8 | proved |
-| rbt_buf_enq | 157.3 / 0 | 485.1 | 26.5 | 10.1 | 0 | 0 (0) | 184 / 315 | 62.9 % | 1,169 / 0 | 3,184 | 0.1 | proved |
-| rbt_buf_arb | 31.7 / 0 | 425.5 | 47.6 | 21.0 | 0 | 0 (0) | 58 / 140 | 51.1 % | 325 / 0 | 894 | 0.0 | proved |
-| rbt_buf_desc | 566.3 / 0 | 681.4 | 25.0 | 10.1 | 0 | 4,442 (4,437) | 23,478 / 24,781 | 41.0 % | 5,850 / 32 | 167,749 | 88.3 | proved |
-| rbt_buf_queue | not routed | | | | | 3,615 left (3,596 at macros) | | | | | | not run |
-| rbt_buf_release | -68.5 / -893 | 328.8 | 52.1 | 20.2 | 0 | 2,343 (2,328) | 28,249 / 29,679 | 42.5 % | 26,082 / 32 | 236,530 | 91.6 | proved |
-| rbt_buf_data | not routed | | | | | global routing stopped on congestion | | | | | | not run |
-| rbt_buf_rd_1g | 109.4 / 0 | 447.9 | 31.5 | 10.0 | 0 | 0 (0) | 1,944 / 2,330 | 46.2 % | 6,773 / 0 | 23,362 | 1.8 | proved |
-| rbt_buf_rd_10g | 73.1 / 0 | 429.8 | 28.2 | 10.1 | 0 | 0 (0) | 1,946 / 2,332 | 45.8 % | 6,690 / 0 | 23,245 | 1.8 | proved |
-| rbt_buf_prog | 293.7 / 0 | 546.4 | 31.3 | 12.4 | 0 | 0 (0) | 461 / 659 | 48.2 % | 1,924 / 0 | 5,881 | 0.2 | proved |
-| rbt_buf_look | 228.2 / 0 | 577.6 | 27.7 | 10.1 | 0 | 0 (0) | 1,074 / 1,366 | 38.8 % | 4,313 / 0 | 26,696 | 0.2 | proved |
-| rbt_top_join | 636.6 / 0 | 717.7 | 71.9 | 24.4 | 0 | 0 (0) | 72 / 162 | 1.7 % | 17 / 0 | 58 | 0.0 | proved |
+Six units are laid out whole. rbt_sched and rbt_buffer, which are past
+200,000 cells each, are laid out module by module from the same config and
+constraints. Every module that either instantiates is laid out once for each
+set of parameters that its instances take: the port scheduler and the
+buffer reader for a 10 Gb/s port (FAST = 1, layouts rbt_sched_port and
+rbt_buf_rd_10g) and for a 1 Gb/s port (FAST = 0, rbt_sched_port_1g and
+rbt_buf_rd_1g), the two RAM wrappers of the buffer as rbt_buf_meta (2,048
+words of 40 bits) and rbt_buf_desc (2,048 words of 111 bits, staged), the
+lookup arbiter rbt_buf_arb at 16 requesters, and every other module under
+its own name at its defaults. rbt_sched and rbt_buffer hold only instances
+and wiring, so these layouts contain every gate of both units. The logic
+that joins their modules sits in rbt_sched_sum, rbt_buf_prog and
+rbt_buf_look, and the few gates of the top level in rbt_top_join, each laid
+out as well. doc/microarchitecture.rst, section 4.4, lists the instances
+that each layout stands for. `make pnr UNIT=rbt_sched` and `UNIT=rbt_buffer`
+lay out the whole units with the same settings, and none has been run.
 
-rbt_regs, rbt_edit, rbt_psfp, rbt_admit and rbt_sched_port meet every
-layout target. rbt_frer has not been laid out again since its meter verdict
-path was rebuilt. rbt_ingress and rbt_buf_data do not route under these
-constraints (known issues). `make pnr`, the equivalence checks and the
-netlist test run outside the per-landing CI.
+Before global routing, the via on each M5 track over a macro signal pin is
+obstructed, so that every fakeram pin is entered by an M4 wire from outside
+the macro. The 32 data macros of the cell store stand in a regular array
+with a channel at every pin edge, and the register files of the cell links
+keep a 6 um halo. Final timing uses parasitics extracted with the platform
+rules. Each layout takes every core of the machine unless NUM_CORES says
+otherwise.
 
-Of the module layouts of rbt_sched and rbt_buffer, rbt_sched_time,
-rbt_sched_regs, rbt_sched_sum, rbt_buf_regs, rbt_buf_admit, rbt_buf_wr,
-rbt_buf_enq, rbt_buf_arb, rbt_buf_prog, rbt_buf_look and both buffer readers
-meet every layout target, and so does rbt_top_join. The other
-module layouts were run before the pin obstructions (known issues).
-rbt_sched_regs is laid out on a core sized for its 23,388 pins, with pins on
-every track of three metal layers, and rbt_sched_sum and rbt_buf_look take
-their pins the same way. rbt_top_join has no registers, so its ports stay
-timed against the virtual clock.
+The figures below are from `make pnr` on a clean checkout of this tree
+after `make synth`, power at the slow corner, on eight cores (the run time
+column is synthesis, layout and equivalence check of each layout). Every
+layout meets every target: all nets routed, no router violation, positive
+setup and hold slack at both corners, and the routed netlist proved equal to
+its RTL.
+
+| Layout | Setup WC WS / TNS (ps) | Setup BC WS (ps) | Hold WC WS (ps) | Hold BC WS (ps) | Unrouted nets | Router DRC (at macros) | Core / die (um2) | Utilization | Cells / macros | Wire (um) | Power (mW) | Run time (s) | Equivalence |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| rbt_regs | 440.5 / 0 | 642.2 | 24.0 | 9.3 | 0 | 0 (0) | 416 / 605 | 49.8 % | 1,829 / 0 | 6,479 | 0.2 | 84 | proved, 3 s |
+| rbt_frer | 104.6 / 0 | 443.1 | 25.8 | 4.4 | 0 | 0 (0) | 90,501 / 92,998 | 41.0 % | 47,596 / 94 | 412,336 | 180.0 | 298 | proved, 28 s |
+| rbt_psfp | 99.1 / 0 | 503.9 | 24.8 | 7.0 | 0 | 0 (0) | 78,758 / 81,132 | 42.0 % | 111,142 / 71 | 879,064 | 203.0 | 471 | proved, 54 s |
+| rbt_edit | 278.3 / 0 | 548.0 | 21.1 | 7.2 | 0 | 0 (0) | 23,569 / 24,885 | 43.6 % | 75,402 / 0 | 337,763 | 19.2 | 240 | proved, 27 s |
+| rbt_admit | 155.6 / 0 | 463.6 | 40.7 | 8.9 | 0 | 0 (0) | 43,402 / 45,186 | 42.7 % | 83,202 / 24 | 524,907 | 80.2 | 370 | proved, 55 s |
+| rbt_ingress | 242.8 / 0 | 514.4 | 13.6 | 4.1 | 0 | 0 (0) | 53,716 / 55,679 | 42.1 % | 81,261 / 40 | 633,494 | 125.0 | 342 | proved, 43 s |
+| rbt_sched_time | 60.6 / 0 | 544.7 | 25.6 | 11.1 | 0 | 0 (0) | 185 / 317 | 52.3 % | 865 / 0 | 1,721 | 0.1 | 67 | proved, 2 s |
+| rbt_sched_regs | 217.4 / 0 | 607.6 | 33.1 | 12.3 | 0 | 0 (0) | 58,030 / 60,041 | 11.9 % | 63,144 / 0 | 666,766 | 6.1 | 299 | proved, 27 s |
+| rbt_sched_port | 64.6 / 0 | 491.7 | 30.6 | 9.1 | 0 | 0 (0) | 25,316 / 26,662 | 43.1 % | 64,277 / 7 | 361,533 | 31.7 | 251 | proved, 38 s |
+| rbt_sched_port_1g | 82.2 / 0 | 490.0 | 32.1 | 7.3 | 0 | 0 (0) | 25,420 / 26,787 | 43.0 % | 64,211 / 7 | 374,976 | 31.7 | 254 | proved, 25 s |
+| rbt_sched_sum | 213.7 / 0 | 543.7 | 53.0 | 12.7 | 0 | 0 (0) | 39,748 / 41,436 | 7.9 % | 31,295 / 0 | 224,853 | 1.8 | 112 | proved, 7 s |
+| rbt_buf_regs | 135.0 / 0 | 487.3 | 29.9 | 10.7 | 0 | 0 (0) | 4,830 / 5,427 | 44.8 % | 16,393 / 0 | 76,236 | 2.1 | 136 | proved, 6 s |
+| rbt_buf_admit | 103.3 / 0 | 562.5 | 21.0 | 7.7 | 0 | 0 (0) | 4,752 / 5,340 | 45.2 % | 15,343 / 0 | 48,277 | 6.6 | 65 | proved, 5 s |
+| rbt_buf_meta | 533.3 / 0 | 703.4 | 49.1 | 27.8 | 0 | 0 (0) | 11,351 / 12,272 | 41.3 % | 2,365 / 16 | 78,567 | 43.8 | 57 | proved, 1 s |
+| rbt_buf_cells | 161.5 / 0 | 498.5 | 19.3 | 6.2 | 0 | 0 (0) | 12,094 / 13,021 | 41.2 % | 4,335 / 16 | 56,097 | 44.6 | 61 | proved, 2 s |
+| rbt_buf_wr | 509.9 / 0 | 654.5 | 25.9 | 10.0 | 0 | 0 (0) | 3,345 / 3,837 | 42.9 % | 10,153 / 0 | 33,273 | 1.8 | 55 | proved, 3 s |
+| rbt_buf_enq | 164.6 / 0 | 488.7 | 24.7 | 8.9 | 0 | 0 (0) | 184 / 315 | 62.9 % | 1,169 / 0 | 3,184 | 0.1 | 42 | proved, 1 s |
+| rbt_buf_arb | 64.1 / 0 | 442.3 | 48.4 | 21.5 | 0 | 0 (0) | 66 / 150 | 49.2 % | 376 / 0 | 925 | 0.0 | 42 | proved, 1 s |
+| rbt_buf_desc | 568.0 / 0 | 686.6 | 9.4 | 3.8 | 0 | 0 (0) | 23,478 / 24,781 | 41.0 % | 5,850 / 32 | 167,080 | 88.2 | 65 | proved, 1 s |
+| rbt_buf_queue | 89.9 / 0 | 399.3 | 36.4 | 6.7 | 0 | 0 (0) | 63,364 / 65,485 | 42.1 % | 67,234 / 64 | 615,719 | 185.0 | 161 | proved, 20 s |
+| rbt_buf_release | 84.0 / 0 | 418.0 | 51.7 | 14.0 | 0 | 0 (0) | 28,249 / 29,681 | 42.3 % | 25,733 / 32 | 253,114 | 91.2 | 104 | proved, 11 s |
+| rbt_buf_data | 119.9 / 0 | 426.0 | 41.5 | 10.6 | 0 | 0 (0) | 200,786 / 204,618 | 45.6 % | 21,415 / 32 | 2,195,076 | 51.8 | 164 | proved, 4 s |
+| rbt_buf_rd_1g | 119.3 / 0 | 457.3 | 28.0 | 10.4 | 0 | 0 (0) | 1,990 / 2,373 | 45.5 % | 6,788 / 0 | 22,785 | 1.8 | 51 | proved, 2 s |
+| rbt_buf_rd_10g | 101.2 / 0 | 447.9 | 28.8 | 10.4 | 0 | 0 (0) | 1,990 / 2,374 | 45.4 % | 6,771 / 0 | 22,693 | 1.9 | 54 | proved, 2 s |
+| rbt_buf_prog | 293.7 / 0 | 546.4 | 31.3 | 12.4 | 0 | 0 (0) | 461 / 659 | 48.2 % | 1,924 / 0 | 5,881 | 0.2 | 43 | proved, 1 s |
+| rbt_buf_look | 228.2 / 0 | 577.6 | 27.7 | 10.1 | 0 | 0 (0) | 1,074 / 1,366 | 38.8 % | 4,313 / 0 | 26,696 | 0.2 | 52 | proved, 1 s |
+| rbt_top_join | 636.6 / 0 | 717.7 | 71.9 | 24.4 | 0 | 0 (0) | 72 / 162 | 1.7 % | 17 / 0 | 58 | 0.0 | 40 | proved, 1 s |
 
 ### Netlist test
 
@@ -282,19 +277,19 @@ the read and watches 16 cycles more. Each step fails after 600 s.
 `make pnr` refuses to start when the netlist is missing or older than the
 RTL, the constraints or the synthesis script, and runs the netlist test
 after the layouts. With `UNIT=x` it does neither. The table below gives the
-figures of `make netlist-test` on this tree, after `make synth`, on a
-shared machine.
+figures of the netlist test in `make pnr` on this tree.
 
 | Step | Result | Wall time | Peak memory |
 |---|---|---|---|
-| Two-state model of the netlist (1,093,949 cells) | built | 194 to 280 s | 6.9 GiB |
-| `edit_rewrite` on the model (30,967 cycles) | passed, 144 of 144 frames delivered | 116 to 126 s | |
-| Four-state run from unknown state | passed, initialization done 1,024 cycles after reset, 2,043 cycles watched, 0 with an unknown output, STATUS reads 0x00000001 | 32 to 61 s | |
+| Two-state model of the netlist (1,092,823 cells) | built | 84 s | 7.1 GiB |
+| `edit_rewrite` on the model (30,967 cycles) | passed, 144 of 144 frames delivered | 100 s | |
+| Four-state run from unknown state | passed, initialization done 1,024 cycles after reset, 2,043 cycles watched, 0 with an unknown output, STATUS reads 0x00000001 | 6 s | |
 
-Other tests run on the model with `NETLIST_TEST`. `smoke` (one frame from
-port 0 to port 1) passed in 37 s. `flood_multicast` (64 frames flooded and
-multicast between all eight ports, 362 copies, 69,530 cycles) passed in
-263 s, past the two minutes a test may take.
+Other tests can run on the model with `NETLIST_TEST`. On the netlist of
+the tree before the last RTL changes, `smoke` (one frame from port 0 to
+port 1) passed in 37 s and `flood_multicast` (64 frames flooded and
+multicast between all eight ports, 362 copies, 69,530 cycles) in 263 s,
+past the two minutes a test may take. Neither was rerun on this netlist.
 
 ## Known issues
 
@@ -305,7 +300,6 @@ test covers the issue yet.
 |---|---|
 | - | Setup at 480 MHz is not met in full-size synthesis after three rounds of restructuring (figures in the results table), although every unit and module layout meets it under the unit constraints. The worst paths are the transmit ready of the editor's express channel into its carry register, the FRER output stage into the drop flag of a buffer reader (a path through three units), the time input into the reached flags of the gate list window, the stream gate list sequencer into its edge and next-edge pipeline, the guard band open time, the remainder step of the shared sequential divider, the list change compare of the cycle unit and the credit of the credit-based shapers. Synthesis builds most of these 33- to 48-bit sums as ripple chains, and its results move by about 100 ps between runs of nearly the same text. |
 | - | Hold misses at the fast corner on paths into macro pins in synthesis, before any clock tree or hold repair. |
-| - | `edit_rewrite`, the top-level test of `make netlist-test`, took 116 to 126 s on the netlist model on a shared machine, at and past the two minutes a single test may take. |
 | - | The joining logic of rbt_sched, rbt_buffer and rbt_top was moved into modules of its own (rbt_sched_sum, rbt_buf_prog, rbt_buf_look, rbt_top_join) without a change of behaviour. That rests on the tests and on each new layout being proved equal to its module. An equivalence check of the whole rbt_buffer before and after the move ended at its one-hour budget without an answer, and none was tried for rbt_sched. |
 | - | The gate list record queue holds 16 records, and a cycle of 17 ns with a last entry cut to 1 ns can put nine waiting records and four taken ones in it (review L3). `tb_gcl_moves` and `gate_short_a` build that list with changes pending for more than 2 us, on every kind of time and with moves of up to 16 ns, and the queue held at most 7 slots (`tb_gcl_moves`, seeds 1 to 8). No test reaches the bound of 13, and its overflow is caught by an assertion in every test. |
 | - | A cut-through head whose frame has ended good with a length above QMAX_SDU keeps the QMAX_SDU charge while its copy is stopped at QMAX_SDU (review Q1). No test builds that case. |
