@@ -220,9 +220,13 @@ keep a 6 um halo. Final timing uses parasitics extracted with the platform
 rules. Each layout takes every core of the machine unless NUM_CORES says
 otherwise.
 
-The figures below are from `make pnr` on a clean checkout of this tree
-after `make synth`, power at the slow corner, on eight cores (the run time
-column is synthesis, layout and equivalence check of each layout). Every
+The figures below are from `make pnr` on a clean checkout after `make
+synth`, power at the slow corner, on eight cores (the run time column is
+synthesis, layout and equivalence check of each layout). That checkout
+differed from this tree only in the halo of rbt_buf_cells, which detailed
+routing there left with 569 violations at its macro pins, and
+rbt_buf_cells was laid out again on this tree. The other layouts take the
+same settings on both trees. Every
 layout meets every target: all nets routed, no router violation, positive
 setup and hold slack at both corners, and the routed netlist proved equal to
 its RTL.
