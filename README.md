@@ -223,7 +223,7 @@ otherwise.
 The figures below are from `make pnr` on a clean checkout after `make
 synth`, power at the slow corner, on eight cores (the run time column is
 synthesis, layout and equivalence check of each layout). That checkout
-differed from this tree only in the halo of rbt_buf_cells, which detailed
+differed from this tree in its layout inputs only in the halo of rbt_buf_cells, which detailed
 routing there left with 569 violations at its macro pins, and
 rbt_buf_cells was laid out again on this tree. The other layouts take the
 same settings on both trees. Every
