@@ -129,7 +129,7 @@ the results, and a latency is the maximum over all samples of its test.
 | Hold at the fast corner, ideal clocks | slack at least 0 | -43.1 ps before the clock tree and hold repair, into macro pins | `make synth` |
 | Cells and registers, full design | reported | 1,092,823 cells, of them 248,689 registers | `make synth` |
 | Synthesized netlist in one top-level test, and from unknown state through reset | passes, every control output known after reset | `edit_rewrite` passed (144 frames through six ports), and from unknown state 0 of 2,043 cycles after reset with an unknown output | `make netlist-test` (in `make pnr`) |
-| `make ci` run time on 8 cores | about 30 minutes | 31.6 minutes on a clean clone (lint 130 s, elab 6 s, tests and coverage runs 1,571 s, formal 14 s, mutants 174 s), with nothing else running | `.ci/run` |
+| `make ci` run time on 8 cores | about 30 minutes | 67.0 minutes on a clean clone (lint 175 s, elab 13 s, tests and coverage runs 3,512 s, formal 24 s, mutants 295 s), while synthesis and layouts of `make synth` and `make pnr` shared the machine; not measured alone on this tree | `.ci/run` |
 
 The table below gives cells, registers and the worst setup slack of each unit
 from `make synth`. Every unit is kept as a module of its own, so that layout
@@ -313,7 +313,7 @@ test covers the issue yet.
 | - | The read slot wait bound of a stored 10 Gb/s reader holds only while no 1 Gb/s cut-through copy is read beside it. Each such copy adds 19 cycles, so a 10 Gb/s frame cut through to several 1 Gb/s ports could make a stored 10 Gb/s frame on the other 10 Gb/s port run dry. `read_wait_fanout` does not build that case, and the stored 10 Gb/s lead covers its bound with 1 cycle to spare at a cell boundary. |
 | - | The formal proofs of buffer cell ownership (14 cycles) and queue order (10 cycles) are bounded checks from reset, because induction did not converge. Reference counts reaching zero exactly once are checked by assertions in simulation only. Replication and elimination, the guard band, progress and the read arbiter bound have no proof. |
 | - | From a 1 Gb/s ingress the first beat of an express frame leaves far later than 48 cycles (figure in the results table), because a beat arrives every 31 cycles and the reader waits for two lines (review R10). |
-| - | `tb_sched`, the unit testbench of the port scheduler, took 401 s in its coverage run of `make ci` (every run side by side), past the two minutes a single test may take. It is not split yet. |
+| - | `tb_sched`, the unit testbench of the port scheduler, took 784 s in its coverage run of `make ci` (every run side by side, with synthesis and layouts sharing the machine), past the two minutes a single test may take. It is not split yet. |
 | - | `overload` runs about 154,000 cycles, past two minutes of wall time when every test runs side by side. Each part of a split would have to fill class 0 to its node limit and drain it at 1 Gb/s, so it is kept whole. |
 | - | The pipeline model of replication and elimination does not reach a release abort of the in-order release stage at its size (history 3, numbers modulo 8). Only the FRER unit test `test_release_abort` covers it. |
 | - | A transmit MAC that accepts beats faster than its line rate can make a frame run dry. The specification forbids such a MAC, and the tests pace every MAC at line rate. |
