@@ -218,10 +218,11 @@ the macro. The 32 data macros of the cell store stand in a regular array
 with a channel at every pin edge, and the register files of the cell links
 keep a 6 um halo. Final timing uses parasitics extracted with the platform
 rules. Each layout takes every core of the machine unless NUM_CORES says
-otherwise.
+otherwise. `make pnr`, the equivalence checks and the netlist test run
+outside the per-landing CI.
 
-The figures below are from `make pnr` on a clean checkout after `make
-synth`, power at the slow corner, on eight cores (the run time column is
+The figures below are from `make pnr` on a clean checkout after
+`make synth`, power at the slow corner, on eight cores (the run time column is
 synthesis, layout and equivalence check of each layout). That checkout
 differed from this tree in its layout inputs only in the halo of rbt_buf_cells, which detailed
 routing there left with 569 violations at its macro pins, and
